@@ -1,0 +1,268 @@
+Bidar-FIB interface
+===================
+
+Bidar-FIB answers one longest-prefix-match and ACL lookup per accepted request, exactly 30 cycles after acceptance, on a single clock. Table changes are written through the register port into a shadow copy of every table and become visible to lookups all at once when the card's epoch bit flips. The flip is ordered chassis-wide by a two-phase commit over the fabric port.
+
+Ports
+-----
+
+All ports are synchronous to ``clk``. ``rst_n`` is asserted asynchronously and released through a two-stage synchronizer, so the logic leaves reset on the second rising edge of ``clk`` after ``rst_n`` rises.
+
+=================== ====== ===== ================================================
+Port                Dir    Width Meaning
+=================== ====== ===== ================================================
+clk                 in     1     clock, 575 MHz
+rst_n               in     1     asynchronous reset, active low
+s_req_tvalid        in     1     lookup request valid
+s_req_tready        out    1     lookup request ready
+s_req_tdata         in     384   lookup request (see Request)
+m_res_tvalid        out    1     result valid, no TREADY
+m_res_tdata         out    128   result (see Result)
+m_fab_tvalid        out    1     fabric transmit valid
+m_fab_tready        in     1     fabric transmit ready
+m_fab_tdata         out    64    fabric transmit beat
+m_fab_tlast         out    1     last beat of a frame
+s_fab_tvalid        in     1     fabric receive valid
+s_fab_tready        out    1     fabric receive ready
+s_fab_tdata         in     64    fabric receive beat
+s_fab_tlast         in     1     last beat of a frame
+chassis_time        in     64    chassis time in nanoseconds
+s_axil_awvalid      in     1     AXI4-Lite write address valid
+s_axil_awready      out    1     AXI4-Lite write address ready
+s_axil_awaddr       in     16    byte address
+s_axil_awprot       in     3     ignored
+s_axil_wvalid       in     1     write data valid
+s_axil_wready       out    1     write data ready
+s_axil_wdata        in     32    write data
+s_axil_wstrb        in     4     byte strobes, see Registers
+s_axil_bvalid       out    1     write response valid
+s_axil_bready       in     1     write response ready
+s_axil_bresp        out    2     OKAY (0) or SLVERR (2)
+s_axil_arvalid      in     1     read address valid
+s_axil_arready      out    1     read address ready
+s_axil_araddr       in     16    byte address
+s_axil_arprot       in     3     ignored
+s_axil_rvalid       out    1     read data valid
+s_axil_rready       in     1     read data ready
+s_axil_rdata        out    32    read data
+s_axil_rresp        out    2     OKAY (0) or SLVERR (2)
+irq                 out    1     level interrupt, any enabled status bit set
+=================== ====== ===== ================================================
+
+Build options
+-------------
+
+The default build has IPv6, the ACL stage and the coordinator role. The minimal build (``BF_MINIMAL``) has none of the three. ``BF_REDUCED`` selects small tables for simulation and layout; it changes sizes only.
+
+============================ ============ ============
+Size                         default      reduced
+============================ ============ ============
+VRF index bits used          12           3
+root slots                   16,384       32
+pool level 1 to 5 nodes      128, 512, 2,048, 16,384, 98,304 8, 8, 16, 64, 512
+next-hop index bits used     16           8
+ECMP group index bits used   12           5
+change queue words           4,096        512
+============================ ============ ============
+
+Where fewer index bits are used than the field carries, the upper bits are ignored, so software must keep VRF, next-hop and group numbers below the table size.
+
+The host tables and the ACL stage are not built yet. Until they are, every build keeps IPv4 /32 routes in the tree, rejects IPv6 routes longer than /64 as malformed, and returns the ACL fields as described under Result.
+
+Lookup requests
+---------------
+
+A request is accepted in a cycle where ``s_req_tvalid`` and ``s_req_tready`` are both high. The 16-cycle frame counter starts at 0 in the first cycle out of reset. Cycle 15 of every frame is the slot cycle, in which ``s_req_tready`` is low. After reset, ``s_req_tready`` stays low until the root slots have been cleared (one root slot a cycle, so 16,384 cycles in the default size and 32 in the reduced one, plus at most 16 cycles to reach a frame boundary). From then on ``s_req_tready`` is high in every cycle except the slot cycle, whatever the state of the update path, so at most 15 requests are accepted in every 16 cycles. The request port has no other backpressure.
+
+Request layout (``s_req_tdata``, bit 0 first):
+
+========== ========= =====================================================
+Bits       Field     Meaning
+========== ========= =====================================================
+15:0       tag       returned with the result
+27:16      vrf       VRF number
+28         family    0 IPv4, 1 IPv6
+36:29      protocol  IP protocol
+52:37      src_port  L4 source port
+68:53      dst_port  L4 destination port
+100:69     flow_hash hash used for the ECMP member choice
+228:101    src_addr  source address, IPv4 in bits 31:0 of the field
+356:229    dst_addr  destination address, IPv4 in bits 31:0 of the field
+383:357    reserved  ignored
+========== ========= =====================================================
+
+The upper 96 bits of an IPv4 address field are ignored. In the build without IPv6, a request with family 1 returns a miss.
+
+Results
+-------
+
+Every accepted request produces exactly one result. ``m_res_tvalid`` is high on the 30th rising edge after the edge that accepted the request, for one cycle, so results leave in acceptance order and at most 15 in 16 cycles. The receiver is always ready.
+
+Result layout (``m_res_tdata``, bit 0 first):
+
+========== ============= ================================================
+Bits       Field         Meaning
+========== ============= ================================================
+15:0       tag           the request's tag
+16         epoch         epoch sampled when the request was accepted
+17         acl_hit       an ACL rule matched
+19:18      acl_action    0 permit, 1 deny, 2 redirect
+33:20      acl_count     count index of the matching rule or default action
+34         uncorrectable a double-bit error was met, next-hop fields are 0
+35         route_hit     a route matched and its next hop is valid
+37:36      source        0 none, 1 tree, 2 host table A, 3 host table B
+45:38      prefix_len    length of the matched route
+46         ecmp          the route points to an ECMP group
+52:47      member        chosen member, 0 when not ECMP
+68:53      nh_index      next-hop index after the member choice
+100:69     nh_data       next-hop data word
+127:101    reserved      0
+========== ============= ================================================
+
+The route is the longest prefix in the request's VRF and family that contains the destination address, in the tables of the epoch sampled at acceptance. A route holds an ECMP flag and a 16-bit index. A route without the flag names its next hop directly (``member`` is 0). A route with the flag names a group (the low 12 bits of the index). The group holds a size s from 1 to 64 and 64 member next-hop indices, and the member chosen is ``m = (flow_hash * s) >> 32``, using the full 32-bit hash. ``nh_data`` is the next-hop table's word for ``nh_index`` in the same epoch. A miss returns ``route_hit`` 0, ``source`` 0 and every next-hop field 0.
+
+When any node word on the lookup's path, the group's size, the chosen member or the next-hop word holds a double-bit error, the result has ``uncorrectable`` 1, ``route_hit`` 0, ``source`` 0 and ``prefix_len``, ``ecmp``, ``member``, ``nh_index`` and ``nh_data`` all 0. A single-bit error anywhere is corrected and the answer is the same as without it. Each corrected and each uncorrectable word is counted, and its table and address are kept (see Registers).
+
+Until the ACL stage is built, ``acl_hit`` is 0, ``acl_action`` is permit and ``acl_count`` is 0.
+
+Software must set every next hop and group that a route refers to, in the same batch or an earlier one. The next-hop and group tables are not cleared by reset, so a result through an entry that was never set is undefined.
+
+Change records
+--------------
+
+Software writes change records, one 32-bit word at a time, to the change-queue window register. Every record starts with a head word. A batch is any number of records followed by a batch-end record.
+
+Head word:
+
+======= ======== ===========================================
+Bits    Field    Meaning
+======= ======== ===========================================
+21:0    body     depends on the kind
+27:22   words    number of words in the record, head included
+31:28   kind     record kind
+======= ======== ===========================================
+
+============ ====== ====== ==============================================
+Kind         Code   Words  Body of the head word
+============ ====== ====== ==============================================
+route add    1      6      vrf 11:0, length 20:13, family 21
+route delete 2      6      vrf 11:0, length 20:13, family 21
+next-hop set 3      2      next-hop index 15:0
+group set    4      33     group 11:0, size 18:12 (1 to 64)
+ACL add      5             reserved, malformed until the ACL stage is built
+ACL delete   6             reserved, as above
+range set    7             reserved, as above
+tuple set    8             reserved, as above
+default set  9             reserved, as above
+batch end    15     2      batch number 15:0
+============ ====== ====== ==============================================
+
+Route records: words 1 to 4 hold address bits 31:0, 63:32, 95:64 and 127:96. An IPv4 prefix uses word 1 only, and words 2 to 4 must be 0. Word 5 holds a route word: index 15:0, ecmp 16, length 30:24, valid 31. For an add, the route word gives the route's own result, valid must be 1 and the length field is ignored. For a delete, the route word gives the cover, the longest prefix that contains the deleted one in the batch's final state, with its own length, or valid 0 when there is none. Every address bit below the prefix length must be 0. A prefix length above 32 for IPv4 or above 64 for IPv6 is malformed.
+
+Next-hop set: word 1 is the next-hop data. Group set: words 1 to 32 hold the 64 members, two per word, member 2k in bits 15:0 and member 2k+1 in bits 31:16 of word k+1. Members past the size are stored but never chosen.
+
+Batch end: word 1 is the number of records in the batch, batch end excluded.
+
+A record is malformed when its kind is unknown or reserved, its word count differs from the table, a length is out of range, an address has bits set below the prefix length, an IPv6 route arrives in the build without IPv6, or a group size is 0 or above 64. A batch whose record count differs from the batch end's count is malformed as well.
+
+Rules within a batch:
+
+* Records are applied in the order written. A later change to the same prefix overrides an earlier one in the same batch. Adding a prefix that exists replaces its result. Deleting a prefix that does not exist changes nothing.
+* Next-hop and group records in a batch change only the shadow copy, so lookups see them with the batch's routes at activation.
+* A delete's cover is trusted. A wrong cover gives wrong answers inside the deleted prefix until that range is changed again.
+
+Batches
+-------
+
+Records of a batch are taken by the builder from the change queue and applied to the shadow copy. When the batch end is consumed with a matching count, the batch is prepared and the card votes YES when asked. A batch fails when a pool level is exhausted beyond its reserve, a tree would pass height 5, a record is malformed, the count does not match, a log overflows or a probe meets an uncorrectable error. The failure reason is kept in the batch status register and the batch-failed interrupt is raised. The builder then discards every queued record up to and including that batch's batch end, and the shadow copy is restored from the active copy.
+
+The builder takes no record of the next batch until the current batch has been committed or aborted and the shadow copy has been brought back to equal the active copy. The queue holds what software writes meanwhile.
+
+The change-queue window never stalls. A write to the window while the queue is full is answered with SLVERR and takes nothing, so software retries the same word. Software can read the free word count first to avoid this.
+
+Before a batch starts, the shadow copy equals the active copy. The builder writes only shadow copies and nodes created in the current batch, and a node reachable from an active root is never written. A lookup therefore never meets a builder write, and the order between lookups and builder writes is free.
+
+Epochs and activation
+---------------------
+
+Each card holds one epoch bit, 0 after reset. A lookup samples it in its acceptance cycle and carries it to its result. Activation of a committed batch flips the bit. The registered chassis time of a cycle is the value of ``chassis_time`` sampled at the rising edge that starts it. The activation cycle is the first cycle whose registered chassis time is at or past the activation time. A lookup accepted in the activation cycle or later uses the new epoch, and a lookup accepted one cycle earlier uses the old epoch for its whole path, next hop included. When COMMIT arrives after its activation time has passed, the card flips at once and raises the late-activation interrupt.
+
+After the flip, nodes replaced by the batch are freed only after every lookup and probe of the old epoch has left the pipeline, and the touched entries are copied into the new shadow copy. The commit protocol, its frames and its recovery rules are given under Commit protocol.
+
+Registers
+---------
+
+All registers are 32 bits. Writes with ``s_axil_wstrb`` other than ``4'hf`` are answered with SLVERR and change nothing. Unmapped addresses answer SLVERR, and a read of one returns 0. Reserved bits read 0.
+
+======= ================ ==== ===================================================
+Address Name             Type Meaning
+======= ================ ==== ===================================================
+0x0000  ID               RO   0x42464942
+0x0004  BUILD            RO   0 IPv6, 1 ACL, 2 coordinator, 3 reduced, 4 host tables
+0x0008  CARD             RW   3:0 card number, reset 0
+0x000C  STATUS           RO   0 initialization done, 1 active epoch
+0x0020  CQ_WINDOW        WO   change-queue window, reads 0
+0x0024  CQ_FREE          RO   free words in the change queue
+0x0030  BATCH_STATUS     RO   2:0 state, 7:4 failure reason, 31:16 batch number
+0x0034  BATCH_RECORDS    RO   records consumed in the current batch
+0x0038  BATCH_CYCLES     RO   cycles from the batch's first record taken to prepared
+0x0040  POOL_FREE1       RO   free nodes at pool level 1
+0x0044  POOL_FREE2       RO   level 2
+0x0048  POOL_FREE3       RO   level 3
+0x004C  POOL_FREE4       RO   level 4
+0x0050  POOL_FREE5       RO   level 5
+0x0060  CORR_COUNT       RO   corrected words, saturating
+0x0064  CORR_WHERE       RO   last corrected word, 31:28 table, 27:0 address
+0x0068  UNCORR_COUNT     RO   uncorrectable words, saturating
+0x006C  UNCORR_WHERE     RO   last uncorrectable word, as CORR_WHERE
+0x0070  CRC_COUNT        RO   received frames dropped for a bad CRC
+0x0074  RETX_COUNT       RO   frames retransmitted
+0x0080  IRQ_STATUS       W1C  interrupt status
+0x0084  IRQ_ENABLE       RW   interrupt enable, reset 0
+0x0100  COORD_BATCH      RW   15:0 batch number to commit
+0x0104  COORD_MASK       RW   15:0 participant mask
+0x0108  COORD_TIMEOUT    RW   vote timeout in cycles
+0x010C  COORD_LEAD_LO    RW   activation lead in nanoseconds, bits 31:0
+0x0110  COORD_LEAD_HI    RW   bits 63:32
+0x0114  COORD_START      WO   write 1 to start the commit
+0x0118  COORD_STATUS     RO   coordinator state and last outcome
+0x011C  COORD_VOTES      RO   15:0 YES votes, 31:16 NACK votes
+0x0120  LINK_TIMEOUT     RW   retransmission timeout in cycles
+0x0140  PART_STATUS      RO   participant state, see Commit protocol
+0x0144  PART_TIME_LO     RO   activation time of the last decided batch, 31:0
+0x0148  PART_TIME_HI     RO   bits 63:32
+======= ================ ==== ===================================================
+
+Table codes in CORR_WHERE and UNCORR_WHERE: 0 to 5 node bank of that level (0 is the root slots), 6 group table, 7 next-hop table.
+
+Batch states: 0 idle, 1 building, 2 prepared, 3 failed, 4 discarding, 5 replaying. Failure reasons: 1 pool level exhausted, 2 height, 3 malformed record, 4 count mismatch, 5 log overflow, 6 uncorrectable error, 7 cuckoo bound.
+
+The coordinator registers answer SLVERR in the build without the coordinator.
+
+Interrupts
+----------
+
+======= ============================================
+Bit     Raised when
+======= ============================================
+0       a batch is prepared
+1       a batch fails (reason in BATCH_STATUS)
+2       a commit is done on this card
+3       a batch is aborted on this card
+4       a COMMIT arrived after its activation time
+5       the coordinator's vote timeout expired
+6       an uncorrectable error was met
+7       a decision named another batch, or a frame was unexpected
+======= ============================================
+
+A status bit is set by its event and cleared by writing 1 to it. ``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE. An event in the same cycle as a clearing write leaves the bit set.
+
+Reset and initialization
+------------------------
+
+While reset is asserted and until the synchronizer releases it, ``s_req_tready``, ``s_fab_tready``, ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low, and ``m_res_tvalid``, ``m_fab_tvalid``, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are low. Every port can take a transfer in the first cycle out of reset, except the request port, which waits for the root slots to be cleared. Lookups accepted before reset are lost, and no result for them appears after reset. A reset clears the root slots of both epochs, so the card serves every lookup as a miss until its first batch is activated. It empties the change queue, clears every register to its reset value, sets the epoch to 0 and leaves the participant with no open batch.
+
+Commit protocol
+---------------
+
+This section is completed with the commit unit. Frames are sequences of 64-bit beats with ``tlast`` on the final beat, the final beat carrying a CRC-32 over the earlier beats. The transmit port honours ``m_fab_tready``. The receive port is ready whenever the block is out of reset, and a frame with a bad CRC is dropped and counted in CRC_COUNT.
