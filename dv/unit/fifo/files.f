@@ -1,0 +1,4 @@
+rtl/bf_pkg.sv
+rtl/bf_ram_sp.sv
+rtl/bf_fifo.sv
+rtl/bf_fifo_chk.sv

@@ -1,0 +1,59 @@
+module bf_secded_dec #(
+  parameter int DATA_W = 64,
+  localparam int CHECK_W = (DATA_W > 120) ? 8 : (DATA_W > 57) ? 7 : (DATA_W > 26) ? 6 : (DATA_W > 11) ? 5 : 4,
+  localparam int CODE_W = DATA_W + CHECK_W + 1
+) (
+  input  logic [CODE_W-1:0] code,
+  output logic [DATA_W-1:0] data,
+  output logic              corrected,
+  output logic              uncorrectable
+);
+
+  // hamming position of data bit i, skipping the powers of two
+  function automatic int data_position(input int index);
+    int position;
+    int seen;
+    position = 0;
+    seen = 0;
+    for (int p = 3; p < 2 * CODE_W; p++) begin
+      if ((p & (p - 1)) != 0) begin
+        if (seen == index) begin
+          position = p;
+        end
+        seen++;
+      end
+    end
+    return position;
+  endfunction
+
+  logic [CHECK_W-1:0] syndrome;
+  logic overall;
+  logic in_range;
+
+  // syndrome and overall parity
+  for (genvar j = 0; j < CHECK_W; j++) begin : g_syndrome
+    logic parity;
+    always_comb begin
+      parity = 1'b0;
+      for (int p = 1; p < CODE_W; p++) begin
+        if (((p >> j) & 1) == 1) begin
+          parity ^= code[p];
+        end
+      end
+    end
+    assign syndrome[j] = parity;
+  end
+
+  assign overall = ^code;
+  assign in_range = syndrome <= CHECK_W'(CODE_W - 1);
+
+  // correct the data bit the syndrome points at
+  for (genvar i = 0; i < DATA_W; i++) begin : g_data
+    localparam int POSITION = data_position(i);
+    assign data[i] = code[POSITION] ^ (overall && syndrome == CHECK_W'(POSITION));
+  end
+
+  assign corrected = overall && in_range;
+  assign uncorrectable = overall ? !in_range : (syndrome != '0);
+
+endmodule
