@@ -1,0 +1,40 @@
+include tools/flow.mk
+
+BUILD ?= build
+BUILDS := default minimal
+LINT_DEFINES := BF_REDUCED
+
+.PHONY: ci lint test elab model mutants clean
+
+ci: lint elab mutants test
+
+# lint, both builds, waivers in lint/waivers.vlt
+lint:
+	@set -e; for b in $(BUILDS); do \
+	  echo "lint $$b"; \
+	  verilator --lint-only -Wall --top-module bf_top lint/waivers.vlt -f rtl/bf_$$b.f -f rtl/bf_checkers.f; \
+	  verilator --lint-only -Wall --top-module bf_top -DBF_REDUCED lint/waivers.vlt -f rtl/bf_$$b.f -f rtl/bf_checkers.f; \
+	  slang -q --top bf_top -f rtl/bf_$$b.f -f rtl/bf_checkers.f; \
+	done
+
+# unit and top-level tests
+test:
+	dv/run_tests.sh dv/tests.list $(BUILD)/test
+
+# the synthesis reader on the whole design
+elab:
+	@set -e; for b in $(BUILDS); do \
+	  echo "elab $$b"; \
+	  $(call synth_elab,rtl/bf_$$b.f,); \
+	done
+
+# protocol models, outside CI
+model:
+	model/run.sh $(BUILD)/model
+
+# deliberate test bugs, each applied to a copy
+mutants:
+	mutants/run.sh mutants/table.tsv $(BUILD)/mutants
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,53 @@
+#!/bin/bash
+# draws the lines of the deliberate test bugs once; later draws only append rows
+# usage: draw.sh COUNT SEED >> mutants/table.tsv
+set -eu
+count="$1"
+seed="$2"
+work=$(mktemp -d)
+trap 'rm -rf "$work"' EXIT
+
+# logic lines of the units, no declarations, checkers or models
+for f in rtl/bf_*.sv; do
+  case "$f" in
+    *_chk.sv | rtl/bf_pkg.sv | rtl/bf_top.sv) continue ;;
+  esac
+  grep -n -v -E '^\s*(//|$|logic|input|output|localparam|parameter|typedef|import|module|endmodule|end|begin|function|endfunction|`)' "$f" \
+    | sed "s|^|$f:|" || true
+done > "$work/lines"
+
+: > "$work/control"
+: > "$work/data"
+while IFS= read -r row; do
+  text="${row#*:*:}"
+  ops=$(mutants/mutate.py candidates "$text")
+  [ -n "$ops" ] || continue
+  if echo "$text" | grep -q -E '\b(if|else|case|state|valid|ready|done|busy|pending|start|taken|enable|count)\b'; then
+    echo "$row" >> "$work/control"
+  else
+    echo "$row" >> "$work/data"
+  fi
+done < "$work/lines"
+
+half=$((count / 2))
+{
+  shuf -n "$half" --random-source=<(yes "$seed") "$work/control"
+  shuf -n "$((count - half))" --random-source=<(yes "$seed") "$work/data"
+} > "$work/drawn"
+
+n=$(($(grep -c . mutants/table.tsv 2>/dev/null || echo 1) - 1))
+[ "$n" -ge 0 ] || n=0
+while IFS= read -r row; do
+  file="${row%%:*}"
+  rest="${row#*:}"
+  line="${rest%%:*}"
+  text="${rest#*:}"
+  read -r -a ops <<< "$(mutants/mutate.py candidates "$text")"
+  n=$((n + 1))
+  op="${ops[$((n % ${#ops[@]}))]}"
+  unit=$(basename "$file" .sv)
+  test=$(awk -v u="$unit" '$1 == u {print $2}' mutants/tests.map)
+  old=$(echo "$text" | sed 's/^\s*//')
+  new=$(python3 -c 'import sys; sys.path.insert(0, "mutants"); import mutate; print(mutate.apply(sys.argv[1], sys.argv[2]).strip())' "$text" "$op")
+  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$n" "$file" "$line" "$op" "$old" "$new" "$test"
+done < "$work/drawn"

@@ -1,0 +1,57 @@
+#!/usr/bin/env python3
+"""Fixed fault operators for the deliberate test bugs of mutants/table.tsv."""
+import re
+import sys
+
+# name, pattern, replacement; applied to the first match on the line
+OPERATORS = [
+    ("eq_to_ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne_to_eq", r"!=(?!=)", "=="),
+    ("and_to_or", r"&&", "||"),
+    ("or_to_and", r"\|\|", "&&"),
+    ("bitand_to_bitor", r"(?<![&])&(?![&=])", "|"),
+    ("bitor_to_bitand", r"(?<![|])\|(?![|=])", "&"),
+    ("plus_to_minus", r"(?<![+])\+(?![+:=])", "-"),
+    ("minus_to_plus", r"(?<![-])-(?![-:>=])", "+"),
+    ("lt_to_le", r"(?<![<])<(?![<=])", "<="),
+    ("gt_to_ge", r"(?<![>-])>(?![>=])", ">="),
+    ("not_dropped", r"!(?!=)", ""),
+    ("invert_dropped", r"~(?!\^)", ""),
+    ("one_to_zero", r"1'b1", "1'b0"),
+    ("zero_to_one", r"1'b0", "1'b1"),
+    ("xor_to_or", r"\^", "|"),
+]
+
+
+def candidates(text):
+    """Operators that change this line of code."""
+    code = text.split("//")[0]
+    names = []
+    for name, pattern, _ in OPERATORS:
+        if re.search(pattern, code):
+            names.append(name)
+    return names
+
+
+def apply(text, name):
+    pattern, replacement = {n: (p, r) for n, p, r in OPERATORS}[name]
+    code, sep, comment = text.partition("//")
+    new_code, count = re.subn(pattern, replacement, code, count=1)
+    if count != 1:
+        raise SystemExit(f"operator {name} does not apply")
+    return new_code + sep + comment
+
+
+if __name__ == "__main__":
+    command = sys.argv[1]
+    if command == "candidates":
+        print(" ".join(candidates(sys.argv[2])))
+    elif command == "apply":
+        path, line, name, old = sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[5]
+        lines = open(path).read().split("\n")
+        if lines[line - 1].strip() != old.strip():
+            raise SystemExit(f"{path}:{line} no longer holds the drawn text")
+        lines[line - 1] = apply(lines[line - 1], name)
+        open(path, "w").write("\n".join(lines))
+    else:
+        raise SystemExit("usage: mutate.py candidates TEXT | apply FILE LINE OPERATOR OLD")
