@@ -1,0 +1,158 @@
+Bidar-FIB microarchitecture
+===========================
+
+Bidar-FIB is a single synchronous block on one 575 MHz clock (1.739 ns). Lookups run through a 30-cycle pipeline that never stalls. Table changes are prepared by a background builder in a shadow copy of every versioned table, using the one access per RAM bank that every 16-cycle frame leaves free, and a chassis-wide two-phase commit flips one epoch bit to make a whole batch visible at once. The ports and registers are specified in the interface document of this folder.
+
+Units
+-----
+
+================ ==========================================================================
+Unit             Contents
+================ ==========================================================================
+bf_key           request port, frame counter and slot token, key build, epoch sampling, 32 + 32 port-range comparators with a copy per epoch
+bf_tree          six tree levels of four cycles each, 20 comparators of 33 bits a level (15 without IPv6), longest result along the path, probe returns to the builder
+bf_mem           root slots and the level 1 to 5 node banks, SECDED, the slot schedule, free lists with reserves, new-node and replaced-node logs, in-flight counts per epoch, the reset sweep
+bf_nh            merge of tree, host and ACL results, group word read, multiply-shift member choice, next-hop read, result port
+bf_build         record parser, batch control, next-hop and group writes, touched log, discard after failure, replay, probe and write arbitration
+bf_build_tree    route engine: endpoint insertion and removal, splits, joins and rebalances, span results under the placement rule, copy-on-write up to the shadow root
+bf_tpc           commit participant, coordinator (build option), link layer with sequence numbers, acknowledgements, retransmission and incarnations, activation timer
+bf_csr           AXI4-Lite registers, change queue, interrupts
+bf_csr_frame     control-frame transmit and receive with CRC-32
+================ ==========================================================================
+
+Shared pieces have their own files: the package bf_pkg (every type, width and table size), the single-port RAM wrapper bf_ram_sp, the SECDED encoder and decoder, a synchronous FIFO and the reset synchronizer. Each unit has a checker module bound to it that holds its concurrent assertions.
+
+The host tables (bf_host), the ACL stage (bf_acl) and the update sorter (bf_sort) are not built yet. Their inputs to the next-hop stage are tied to "no hit", and every build keeps IPv4 /32 routes in the tree.
+
+Build options
+-------------
+
+``BF_MINIMAL`` removes IPv6, the ACL stage and the coordinator. Without IPv6 a level has 15 comparators and the key field holds 15 keys of 33 bits. ``BF_REDUCED`` shrinks every table for simulation and layout and changes nothing else.
+
+Lookup pipeline
+---------------
+
+Frame cycle 15 is the slot cycle. The request port is not ready in it, so an empty position, the slot token, travels down the pipeline. Each RAM sees the token at its read stage in a fixed cycle of the frame, and that cycle is its only update access: a probe read or a builder write. Lookups never wait for updates.
+
+=========== ============= ====================================================================
+Cycle       Unit          Work
+=========== ============= ====================================================================
+0           bf_key        transfer on the request port, epoch sampled
+1           bf_key        token register with key, VRF, family, epoch, tag and hash
+1 to 24     bf_tree       levels 0 to 5, four cycles each (below)
+25          bf_nh         merge with host and ACL results, member-word address
+26          bf_nh         group word read
+27          bf_nh         correct the size and all 64 members, multiply in carry-save form
+28          bf_nh         final add, 64:1 member select, next-hop address
+29          bf_nh         next-hop read and correct, result register
+30          bf_nh         result valid on the port
+=========== ============= ====================================================================
+
+Level L occupies cycles 1 + 4L to 4 + 4L:
+
+===== ==================================================================================
+Stage Work
+===== ==================================================================================
+s0    address from the previous level's pointer, or the root slot {epoch, VRF, family}
+s1    RAM read, SECDED decode of every granule, register
+s2    key compares (IPv4: 15 compares of 33 bits; IPv6: upper 33-bit and lower 32-bit halves of 10 keys)
+s3    halves combined, keys at or below the search key counted, child pointer and span result selected, longest result kept
+===== ==================================================================================
+
+A root of height h has its children at level 6 − h, and the levels above them let the token pass. Leaves are always at level 5, and a tree of height 0 is one leaf held in the root slot.
+
+Keys
+----
+
+An IPv4 key is 33 bits, the address with a zero extra bit above it. An IPv6 key is 65 bits, address bits 127:64 with the extra bit above them. The extra bit lets the endpoint one past the last address (2^32 or 2^64) be stored. IPv6 prefixes up to /64 are held in the tree.
+
+Node words
+----------
+
+Every node, root slots included, has the same word. IPv4 and IPv6 nodes differ only in how the key field is cut.
+
+============ ================= ==================================================
+Field        Bits (default)    Contents
+============ ================= ==================================================
+header       8                 leaf flag, height (0 to 5), key count
+keys         650               15 keys of 33 bits, or 10 keys of 65 bits
+child        16 × 17           child pointers (internal nodes)
+result       16 × 25           span result per child, or result per leaf interval
+pad          14                zero
+============ ================= ==================================================
+
+The 1,344 data bits are stored as 21 granules of 72,64 SECDED, 1,512 bits a word. The build without IPv6 has a 495-bit key field and 19 granules. A route result holds a valid bit, the ECMP flag, a 16-bit next-hop or group index and a 7-bit prefix length.
+
+Range tree
+----------
+
+Each prefix becomes two endpoints, its first address and one past its last. Every VRF and family has its own B+ tree of endpoints. A node with n keys has n + 1 children or intervals, and the child taken is the number of keys at or below the search key.
+
+A result r is stored in a slot (a child's span result or a leaf interval) only if r covers the whole span of the slot and does not cover the whole span of the node that holds the slot. A lookup keeps the longest result met along its path. Under this rule every stored copy of a prefix lies in a node whose span contains one of its two endpoints, so an add or delete only visits the two boundary paths of its prefix.
+
+* Add: endpoints are inserted, then every slot on the two boundary paths that the prefix covers and where the rule allows it takes the result where the stored length is shorter or equal.
+* Delete: the record carries the cover, the longest prefix that contains the deleted one in the batch's final state. Every slot on the boundary paths holding the deleted prefix takes the cover where the rule allows it and is cleared otherwise. Where the rule bars the cover from a slot, the cover is also written into the nearest ancestor slot that allows it, unless a longer result is there. This handles a cover that was shadowed by longer routes when a split moved its span.
+* An endpoint e is removed only when the effective results on both sides are the same prefix, that is the same result and length l with e not a multiple of 2^(W − l). This holds across a leaf boundary.
+* A split lifts to the parent any result that now covers a whole half. A join pushes a span result down only when it does not cover the merged span. A rebalance pushes the donor's span result into the entries it gives away and the receiver's into its own old entries.
+* Inserts shift keys into a sibling with room before splitting, and split two full siblings into three. Deletes join or rebalance a node that falls below half full.
+
+Memories
+--------
+
+============== ============== ============ ===============================================
+Table          Entries        Word bits    Notes
+============== ============== ============ ===============================================
+root slots     16,384         1,512        {epoch, VRF, family}, cleared at reset
+level 1        128            1,512        pool
+level 2        512            1,512        pool
+level 3        2,048          1,512        pool
+level 4        16,384         1,512        pool
+level 5        98,304         1,512        pool, every leaf below a root slot
+group words    2 × 4,096      1,421        size and 64 members, each its own codeword
+next hops      2 × 65,536     39           32-bit data
+============== ============== ============ ===============================================
+
+Every RAM is a single-port bf_ram_sp. Arrays up to 4,096 bits are flops; larger ones are tiled from the PDK's one-port fakeram macros, which have no write mask, so whole words are written. Synthesis keeps the macros as black boxes, and simulation uses the project's own models of them.
+
+The pool is partitioned by level because every level reads its own bank in every cycle. Level 5 is sized for the fill that deletes guarantee, which is half a node: 524,288 IPv4 endpoints in leaves of 8 keys and 131,072 IPv6 endpoints in leaves of 5 keys take 91,751 leaves, and 98,304 leave room for a batch's copies. The upper levels are sized on the same basis. Child pointers are 17 bits wide.
+
+SECDED
+------
+
+Every stored word is protected by an extended Hamming code: 72,64 for node granules, 39,32 for next hops, 22,16 for group members and 13,8 for the group size. Bit 0 of a codeword is the overall parity. Bits 1 and up are Hamming positions, with check bit j at position 2^j and the data bits filling the other positions in increasing order. The all-zero word is a valid codeword, so the reset sweep writes zeros.
+
+A single-bit error is corrected in the cycle after the read and reported with its table and address. A double-bit error on a lookup's path marks the result uncorrectable, so no next hop is forwarded. A probe that meets one fails its batch, and the documented recovery is a card reset and reload.
+
+Update path
+-----------
+
+Software writes change records through the change-queue window. bf_build takes them in order, checks them, turns route records into engine operations, and writes next-hop and group records into the shadow copies. The route engine reads the shadow tree with probes, which are lookups with a builder key and the shadow epoch carried in the slot token. A probe returns the node word and address of every level it reads.
+
+Because a probe's words return frames after it was sent, the engine keeps the current root-to-leaf path and its writes that have not landed, uses them in place of probe returns for the same address, and probes only below the deepest cached node that covers the next key. A node reachable from an active root is never written. A modified node is copied into a new node, the replaced one is logged, and ancestors are rewritten up to the shadow root slot. A node created in the current batch is updated in place.
+
+Each pool level allocates below a high-water mark until nodes come back, then from a FIFO of returned nodes. A reserve per level may be used only while the batch's replaced nodes at that level cover it, so a batch whose node count at that level does not grow can always prepare.
+
+Epochs and recovery
+-------------------
+
+The epoch bit selects one copy of every versioned table: root slots, group words, next hops and, when built, host and ACL entries and the range comparators. Pool nodes are shared, and copy-on-write keeps those reachable from the active roots unchanged.
+
+On activation the bit flips in one cycle and nothing else changes then. bf_mem counts the lookups and probes in flight per epoch. Once the old epoch's count is zero, the replaced nodes are freed and bf_build replays the touched log: every touched root slot is read from the new active copy in one slot and written to the new shadow copy in a later one, and every touched next hop and group is copied the same way. On abort or failure the batch's new nodes are freed instead, and the same replay restores the shadow, so every free count returns to its value before the batch. No record of the next batch is taken until the replay ends.
+
+Two-phase commit
+----------------
+
+The commit protocol, its frames and its recovery rules are given in the interface document. The chassis time input is registered once, and every card compares the same registered value with the activation time, so all cards flip on the same tick.
+
+Budgets
+-------
+
+Lookups: 15 in 16 cycles at 575 MHz is 539 M keys/s, and every lookup takes exactly 30 cycles.
+
+Update rate: 1,024 random routes in 150,000 cycles leaves 146 cycles, about nine frames, a route. A route needs about two probes and two or three frames of writes, since one frame carries a write to every bank.
+
+Capacity: at the half fill that deletes guarantee, 256K IPv4 and 64K IPv6 routes need 91,751 leaves, within level 5. One VRF holding all 64K IPv6 routes does not fit in six levels at that fill (a full root over four levels of half-full 10-key nodes reaches 71,280 endpoints against 131,072), so that case depends on the insert rules keeping the fill higher.
+
+Logic depth: the longest planned cycles are a 33-bit compare, the 16-way count with a 16:1 pointer select, and the final add with the 64:1 member select. A 32-bit add takes 1.1 ns at the slow corner and a 16 × 16 multiply 1.5 ns, so the 32 × 7 member multiply is split over two cycles and the members are corrected before the select.
+
+Memory at default size is about 202 Mbit of node banks and 17 Mbit of group and next-hop tables.

@@ -1,0 +1,173 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the requirements and the plan. Each finding below was shown with a concrete failing case, and the plan was changed to carry its fix. A second reading of the plan against the requirements added the findings R1 to R6. The last column names the test or run that covers each finding, or says why none does yet.
+
+Severity is high where the case corrupts forwarding, loses a batch or hangs the card, and medium where it breaks a port rule without losing data.
+
+Ordinary operation
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - O1
+     - Two routes in one VRF land in different leaves. The second route's probe reads the shadow root before the first route's new root is written, so the second root write is built from a stale copy, the first route is lost and its leaf is freed while reachable.
+     - high
+     - The builder keeps the current root-to-leaf path and its writes that have not landed, and uses them over probe returns for the same address.
+     - not yet covered
+   * - O2
+     - A /8 stored in span slots over four leaves leaves a copy in an inner leaf when a /16 inside it is deleted. A later delete of the /8 visits only its boundary paths, so the inner copy survives.
+     - high
+     - The exact placement rule, lift on split, push-down on join only when the result does not cover the merged span, donor push on rebalance, delete writes the cover or clears.
+     - not yet covered
+   * - O3
+     - A cuckoo move that writes a new key over a slot the active epoch still reads makes active lookups miss, and an abort revives the new key.
+     - high
+     - Each host and ACL entry keeps a valid bit and a result per epoch. A move copies and clears both halves, and a new key takes only a slot invalid in both epochs.
+     - not yet covered: the host and ACL tables are not built
+   * - O4
+     - Two adjacent /24 routes with the same next hop have their shared endpoint removed, so a later delete of one leaves its addresses on the other's next hop.
+     - high
+     - An endpoint is removed only when both sides are the same prefix (same result and length l, endpoint not a multiple of 2^(W − l)).
+     - not yet covered
+   * - O5
+     - With overlapping port ranges, the lowest-numbered label hides a rule written on the other range.
+     - high
+     - Labels are computed per tuple over the ranges its descriptor enables, and enabled ranges of one tuple must not overlap (the batch fails).
+     - not yet covered: the ACL stage is not built
+
+Limits, errors and mode changes
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - A delayed duplicate COMMIT from before a supervisor reset carries the sequence number of a new ABORT and no batch number, so one card activates an aborted batch.
+     - high
+     - Every vote, decision and status frame carries the batch number, every frame carries the sender's incarnation, and a decision for another batch changes nothing.
+     - not yet covered
+   * - L2
+     - A supervisor reset after COMMIT reached only some cards leaves the others waiting for ever.
+     - high
+     - Participants keep their batch status, and a coordinator leaving reset asks every card and finishes open batches.
+     - not yet covered
+   * - L3
+     - After a failed batch the rest of its records stay in the change queue and are taken as the next batch.
+     - high
+     - Records are discarded through the failed batch's batch end, and the batch end carries a record count that is checked.
+     - not yet covered
+   * - L4
+     - With a pool level at zero free nodes, a batch of deletes also needs copy-on-write nodes and fails, and nothing frees nodes without a commit.
+     - high
+     - A reserve per level that only a batch whose node count there does not grow may use.
+     - not yet covered
+   * - L5
+     - A double-bit error in a shared node fails every batch that probes through it.
+     - high
+     - Single-bit errors are corrected and written back so they do not accumulate, and the documented recovery from a double-bit node error is a card reset and reload.
+     - not yet covered
+   * - L6
+     - Host entries sharing one result between epochs cannot change in place in a full bucket.
+     - medium
+     - A result per epoch, as for O3.
+     - not yet covered: the host tables are not built
+   * - L7
+     - The fabric receive port is ready during reset.
+     - medium
+     - Ready only out of reset.
+     - not yet covered
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - 256K IPv4 and 64K IPv6 routes need about 77,000 leaves at the fill a B+ tree keeps under random inserts, more than a 64K-node pool.
+     - high
+     - A larger leaf level and inserts that redistribute before splitting. Level 5 was later enlarged again (R4).
+     - not yet covered: needs the capacity test
+   * - B2
+     - One VRF cannot hold 64K IPv6 routes in six levels with 7-key nodes.
+     - high
+     - 10-key IPv6 nodes on 20 comparators of 33 bits.
+     - not yet covered: needs the capacity test
+   * - B3
+     - ACL tuples of 1,024 slots for 1,024 rated rules saturate a two-way cuckoo table.
+     - high
+     - 2 × 160 × 4 slots a tuple, multiply-shift bucket index.
+     - not yet covered: the ACL stage is not built
+   * - B4
+     - The final add, the 64:1 select and a member decode do not fit one cycle.
+     - high
+     - All members are corrected in the cycle before, so the select cycle holds only the add and the select.
+     - not yet covered: synthesis timing of the next-hop unit has not been run
+   * - B5
+     - Host table A cannot take 32K IPv4 /32 routes at full load.
+     - high
+     - Table A of 2 × 5,120 × 4 and table B of 2 × 512 × 4, with a cap of eight long routes per VRF and /64.
+     - not yet covered: the host tables are not built
+
+Second reading
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Routes 10.0.0.0/8, 10.0.0.0/9 and 10.128.0.0/9 with longer routes fill every interval of a leaf, so no slot holds the /8. The leaf splits at 10.64.0.0 and nothing is lifted. Deleting the first /9 with the /8 as cover clears its intervals in the right half, where the rule bars the /8, and 10.64.0.1 loses the /8.
+     - high
+     - Where the rule bars a delete's cover from a slot, the slot is cleared and the cover is also written into the nearest ancestor slot that allows it, unless a longer result is there.
+     - not yet covered
+   * - R2
+     - COMMIT 7 reaches one card and is lost to another, and the coordinator resets. The first card activates batch 7 and prepares batch 8, and reports only batch 8, so recovery sends ABORT 7 to the second card and the replicas differ.
+     - high
+     - Each participant keeps its last decided batch apart from its open batch and reports both, and recovery matches them by batch number.
+     - not yet covered
+   * - R3
+     - Software writes a second batch before committing the first. The builder takes nothing from it, the queue fills, and the stalled register write blocks the coordinator's start register on the same port, so the card deadlocks.
+     - high
+     - The change-queue window never stalls. A write to a full queue is answered with SLVERR and takes nothing.
+     - not yet covered
+   * - R4
+     - Deletes keep leaves only half full. Loading the rated routes, deleting a third of them so that leaves fall to half, and adding as many in other VRFs needs 80,782 leaves against 65,536.
+     - high
+     - Level 5 has 98,304 nodes and child pointers are 17 bits, sized for half-full leaves plus a batch's copies.
+     - not yet covered: needs the capacity test. One VRF holding all 64K IPv6 routes at half fill still needs a seventh level.
+   * - R5
+     - An incarnation cut to the 36 bits left in the header beat wraps every 68.7 s, so a card reset after a wrap looks older than before and its frames are dropped.
+     - high
+     - The full 64-bit incarnation has its own beat, covered by the CRC.
+     - not yet covered
+   * - R6
+     - A line card reset loses its sequence state. Its acknowledgement makes the coordinator restart numbering toward it, but the card takes the restarted frame 1 for an old duplicate and drops a COMMIT it has acknowledged.
+     - high
+     - Every frame carries the receiver's last known incarnation. On a mismatch the receiver drops the frame and returns its own, and both ends restart numbering in both directions.
+     - not yet covered
