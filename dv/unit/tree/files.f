@@ -1,0 +1,4 @@
+rtl/bf_pkg.sv
+rtl/bf_tree_level.sv
+rtl/bf_tree.sv
+rtl/bf_tree_chk.sv
