@@ -1,0 +1,1103 @@
+package bf_model_pkg;
+  import bf_pkg::*;
+
+  // check accounting
+  int unsigned check_count;
+  int unsigned error_count;
+  int unsigned error_print_limit = 40;
+  int unsigned cover_hits[string];
+
+  function automatic void check(bit ok, string what);
+    check_count++;
+    if (!ok) begin
+      error_count++;
+      if (error_count <= error_print_limit) $display("ERROR t=%0t %s", $time, what);
+    end
+  endfunction
+
+  function automatic void note(string what);
+    $display("NOTE t=%0t %s", $time, what);
+  endfunction
+
+  function automatic void cover_hit(string name);
+    if (cover_hits.exists(name)) cover_hits[name]++;
+    else cover_hits[name] = 1;
+  endfunction
+
+  function automatic int cover_count(string name);
+    return cover_hits.exists(name) ? int'(cover_hits[name]) : 0;
+  endfunction
+
+  function automatic void cover_report();
+    foreach (cover_hits[name]) $display("COVER %s %0d", name, cover_hits[name]);
+  endfunction
+
+  // index masks of the build
+  localparam int VRF_MASK = (1 << VRF_IDX_W) - 1;
+  localparam int NH_MASK = (1 << NH_IDX_W) - 1;
+  localparam int GROUP_MASK = (1 << GROUP_IDX_W) - 1;
+
+  // chassis time
+  longint unsigned time_base = 64'd1_000_000;
+
+  function automatic longint unsigned chassis_time_at(longint now);
+    return time_base + longint'((now * 1739 + 500) / 1000);
+  endfunction
+
+  // secded
+  function automatic int secded_check_bits(int k);
+    case (k)
+      64: return 7;
+      32: return 6;
+      16: return 5;
+      default: return 4;
+    endcase
+  endfunction
+
+  function automatic bit [71:0] secded_encode(bit [63:0] data, int k);
+    int r;
+    int d;
+    bit parity;
+    bit [71:0] code;
+    r = secded_check_bits(k);
+    code = '0;
+    d = 0;
+    for (int p = 1; p <= k + r; p++) begin
+      if ((p & (p - 1)) != 0) begin
+        code[p] = data[d];
+        d++;
+      end
+    end
+    for (int j = 0; j < r; j++) begin
+      bit c;
+      c = 1'b0;
+      for (int p = 1; p <= k + r; p++)
+        if (((p & (p - 1)) != 0) && (((p >> j) & 1) != 0)) c ^= code[p];
+      code[1 << j] = c;
+    end
+    parity = 1'b0;
+    for (int p = 1; p <= k + r; p++) parity ^= code[p];
+    code[0] = parity;
+    return code;
+  endfunction
+
+  // returns 0 clean, 1 corrected, 2 uncorrectable
+  function automatic int secded_decode(bit [71:0] code, int k, output bit [63:0] data);
+    int r;
+    int syndrome;
+    int d;
+    int status;
+    bit overall;
+    r = secded_check_bits(k);
+    syndrome = 0;
+    overall = 1'b0;
+    for (int p = 0; p <= k + r; p++) begin
+      overall ^= code[p];
+      if (p != 0 && code[p]) syndrome ^= p;
+    end
+    if (syndrome == 0 && !overall) status = 0;
+    else if (overall) begin
+      if (syndrome > k + r) status = 2;
+      else begin
+        status = 1;
+        if (syndrome != 0) code[syndrome] = ~code[syndrome];
+      end
+    end else status = 2;
+    data = '0;
+    d = 0;
+    for (int p = 1; p <= k + r; p++) begin
+      if ((p & (p - 1)) != 0) begin
+        data[d] = code[p];
+        d++;
+      end
+    end
+    return status;
+  endfunction
+
+  function automatic bit [NODE_CODE_W-1:0] node_encode(node_t node);
+    bit [NODE_DATA_W-1:0] data;
+    bit [NODE_CODE_W-1:0] code;
+    bit [71:0] granule;
+    data = node;
+    for (int g = 0; g < GRANULES; g++) begin
+      granule = secded_encode(data[64*g +: 64], 64);
+      code[72*g +: 72] = granule;
+    end
+    return code;
+  endfunction
+
+  // worst status over the granules
+  function automatic int node_decode(bit [NODE_CODE_W-1:0] code, output node_t node);
+    bit [NODE_DATA_W-1:0] data;
+    bit [63:0] granule;
+    int status;
+    int worst;
+    worst = 0;
+    for (int g = 0; g < GRANULES; g++) begin
+      status = secded_decode(code[72*g +: 72], 64, granule);
+      data[64*g +: 64] = granule;
+      if (status > worst) worst = status;
+    end
+    node = node_t'(data);
+    return worst;
+  endfunction
+
+  typedef bit [MEMBERS-1:0][MEMBER_DATA_W-1:0] members_t;
+
+  function automatic bit [GROUP_WORD_W-1:0] group_encode(int size, members_t members);
+    bit [GROUP_WORD_W-1:0] word;
+    bit [71:0] code;
+    code = secded_encode({57'b0, 7'(size)}, 8);
+    word = '0;
+    word[12:0] = code[12:0];
+    for (int m = 0; m < MEMBERS; m++) begin
+      code = secded_encode({48'b0, members[m]}, 16);
+      word[13 + 22*m +: 22] = code[21:0];
+    end
+    return word;
+  endfunction
+
+  function automatic bit [NH_CODE_W-1:0] nh_encode(bit [31:0] data);
+    bit [71:0] code;
+    code = secded_encode({32'b0, data}, 32);
+    return code[NH_CODE_W-1:0];
+  endfunction
+
+  // crc-32, reflected, over bytes least significant first
+  function automatic bit [31:0] crc32_update(bit [31:0] crc, bit [7:0] value);
+    crc ^= {24'b0, value};
+    for (int b = 0; b < 8; b++) crc = crc[0] ? ((crc >> 1) ^ 32'hEDB88320) : (crc >> 1);
+    return crc;
+  endfunction
+
+  typedef bit [63:0] beats_t[6];
+
+  function automatic bit [31:0] frame_crc(beats_t beats);
+    bit [31:0] crc;
+    crc = 32'hFFFFFFFF;
+    for (int k = 0; k < FRAME_BEATS; k++)
+      for (int b = 0; b < 8; b++) crc = crc32_update(crc, beats[k][8*b +: 8]);
+    return ~crc;
+  endfunction
+
+  function automatic void frame_pack(frame_t frame, output beats_t beats);
+    bit [FRAME_BEATS*64-1:0] flat;
+    flat = frame;
+    for (int k = 0; k < FRAME_BEATS; k++) beats[k] = flat[64*k +: 64];
+    beats[5] = {32'b0, frame_crc(beats)};
+  endfunction
+
+  function automatic frame_t frame_unpack(beats_t beats);
+    bit [FRAME_BEATS*64-1:0] flat;
+    for (int k = 0; k < FRAME_BEATS; k++) flat[64*k +: 64] = beats[k];
+    return frame_t'(flat);
+  endfunction
+
+  // prefixes
+  typedef struct {
+    bit [VRF_W-1:0] vrf;
+    bit family;
+    bit [127:0] addr;
+    int len;
+    bit ecmp;
+    bit [NH_W-1:0] index;
+  } prefix_s;
+
+  typedef struct packed {
+    bit [6:0] size;
+    members_t members;
+  } group_s;
+
+  function automatic int family_width(bit family);
+    return family ? 64 : 32;
+  endfunction
+
+  // search key, the extra bit included
+  function automatic bit [65:0] address_key(bit family, bit [127:0] addr);
+    return family ? {2'b0, addr[127:64]} : {34'b0, addr[31:0]};
+  endfunction
+
+  function automatic bit [127:0] key_address(bit family, bit [65:0] key);
+    return family ? {key[63:0], 64'b0} : {96'b0, key[31:0]};
+  endfunction
+
+  function automatic bit [65:0] prefix_low(prefix_s p);
+    return address_key(p.family, p.addr);
+  endfunction
+
+  function automatic bit [65:0] prefix_high(prefix_s p);
+    return prefix_low(p) + (66'd1 << (family_width(p.family) - p.len));
+  endfunction
+
+  function automatic bit [127:0] prefix_clean(bit family, bit [127:0] addr, int len);
+    bit [65:0] key;
+    bit [65:0] span;
+    key = address_key(family, addr);
+    span = (66'd1 << (family_width(family) - len)) - 1;
+    key &= ~span;
+    return key_address(family, key);
+  endfunction
+
+  function automatic bit prefix_contains(prefix_s outer, prefix_s inner);
+    return outer.vrf == inner.vrf && outer.family == inner.family && outer.len <= inner.len &&
+           prefix_low(outer) <= prefix_low(inner) && prefix_high(inner) <= prefix_high(outer);
+  endfunction
+
+  function automatic string prefix_text(prefix_s p);
+    return $sformatf("vrf %0d %s %h/%0d -> %s %0d", p.vrf, p.family ? "v6" : "v4",
+                     p.family ? p.addr[127:64] : {32'b0, p.addr[31:0]}, p.len, p.ecmp ? "group" : "nh", p.index);
+  endfunction
+
+  // tables of one epoch
+  class bf_tables;
+    prefix_s prefixes[$];
+    bit [31:0] nh[int];
+    group_s groups[int];
+
+    function bf_tables copy();
+      bf_tables other;
+      other = new();
+      other.prefixes = prefixes;
+      foreach (nh[i]) other.nh[i] = nh[i];
+      foreach (groups[i]) other.groups[i] = groups[i];
+      return other;
+    endfunction
+
+    function int find(bit [VRF_W-1:0] vrf, bit family, bit [127:0] addr, int len);
+      bit [VRF_W-1:0] index;
+      index = vrf & VRF_MASK;
+      foreach (prefixes[i])
+        if (prefixes[i].vrf == index && prefixes[i].family == family && prefixes[i].len == len &&
+            address_key(family, prefixes[i].addr) == address_key(family, addr))
+          return i;
+      return -1;
+    endfunction
+
+    function void add(prefix_s p);
+      int at;
+      p.vrf = p.vrf & VRF_MASK;
+      p.addr = prefix_clean(p.family, p.addr, p.len);
+      at = find(p.vrf, p.family, p.addr, p.len);
+      if (at >= 0) prefixes[at] = p;
+      else prefixes.push_back(p);
+    endfunction
+
+    function void remove(bit [VRF_W-1:0] vrf, bit family, bit [127:0] addr, int len);
+      int at;
+      at = find(vrf, family, addr, len);
+      if (at >= 0) prefixes.delete(at);
+    endfunction
+
+    // linear longest match
+    function int match(bit [VRF_W-1:0] vrf, bit family, bit [65:0] key);
+      int best;
+      bit [VRF_W-1:0] index;
+      best = -1;
+      index = vrf & VRF_MASK;
+      foreach (prefixes[i]) begin
+        if (prefixes[i].vrf == index && prefixes[i].family == family &&
+            prefix_low(prefixes[i]) <= key && key < prefix_high(prefixes[i]) &&
+            (best < 0 || prefixes[i].len > prefixes[best].len))
+          best = i;
+      end
+      return best;
+    endfunction
+
+    // longest prefix strictly containing p
+    function int cover_of(prefix_s p);
+      int best;
+      prefix_s q;
+      best = -1;
+      q = p;
+      q.vrf = p.vrf & VRF_MASK;
+      foreach (prefixes[i]) begin
+        if (prefixes[i].len < q.len && prefix_contains(prefixes[i], q) &&
+            (best < 0 || prefixes[i].len > prefixes[best].len))
+          best = i;
+      end
+      return best;
+    endfunction
+
+    function int count(bit [VRF_W-1:0] vrf, bit family);
+      int n;
+      n = 0;
+      foreach (prefixes[i]) if (prefixes[i].vrf == (vrf & VRF_MASK) && prefixes[i].family == family) n++;
+      return n;
+    endfunction
+  endclass
+
+  // tree image for the backdoor
+  class bf_tree_node;
+    bit leaf;
+    bit [65:0] low;
+    bit [65:0] high;
+    bit [65:0] slot_low[$];
+    bit [65:0] slot_high[$];
+    bf_tree_node children[$];
+    int level;
+    int addr;
+  endclass
+
+  class bf_tree_image;
+    node_t nodes[longint];
+    int used[POOL_LEVELS+1][int];
+    int height[int];
+    string error;
+    bit placed;
+    int leaf_fill_min;
+    int leaf_fill_max;
+    int narrow_root;
+    bit narrow;
+
+    function new();
+      placed = 1'b1;
+      leaf_fill_min = 2;
+      leaf_fill_max = 3;
+      narrow_root = -1;
+      narrow = 1'b0;
+    endfunction
+
+    static function longint node_key(int level, int addr);
+      return (longint'(level) << 32) | longint'(addr);
+    endfunction
+
+    static function int root_addr(bit epoch, int vrf, bit family);
+      return (int'(epoch) << (VRF_IDX_W + 1)) | ((vrf & VRF_MASK) << 1) | int'(family);
+    endfunction
+
+    function int allocate(int level);
+      int size;
+      int start;
+      size = level_nodes(level);
+      if (used[level].num() >= size) return -1;
+      start = $urandom_range(size - 1);
+      for (int k = 0; k < size; k++) begin
+        int addr;
+        addr = (start + k) % size;
+        if (!used[level].exists(addr)) begin
+          used[level][addr] = 1;
+          return addr;
+        end
+      end
+      return -1;
+    endfunction
+
+    function route_t slot_result(bf_tables t, int members[$], bit [65:0] node_low, bit [65:0] node_high,
+                                 bit [65:0] slot_low, bit [65:0] slot_high, bit leaf);
+      route_t best;
+      best = '0;
+      if (!placed && !leaf) return best;
+      foreach (members[i]) begin
+        prefix_s p;
+        bit [65:0] low;
+        bit [65:0] high;
+        p = t.prefixes[members[i]];
+        low = prefix_low(p);
+        high = prefix_high(p);
+        if (low <= slot_low && slot_high <= high) begin
+          if (placed && low <= node_low && node_high <= high) continue;
+          if (!best.valid || p.len > int'(best.length)) begin
+            best.valid = 1'b1;
+            best.ecmp = p.ecmp;
+            best.index = p.index;
+            best.length = PLEN_W'(p.len);
+          end
+        end
+      end
+      return best;
+    endfunction
+
+    function int chunk(int remaining, int max_children);
+      int size;
+      if (narrow) size = $urandom_range(leaf_fill_max, leaf_fill_min);
+      else size = $urandom_range(max_children, (max_children + 1) / 2);
+      if (size > max_children) size = max_children;
+      if (size < 1) size = 1;
+      return (size < remaining) ? size : remaining;
+    endfunction
+
+    function node_t encode_node(bf_tables t, int members[$], bf_tree_node n, bit family, int node_height);
+      node_t word;
+      bit [NODE_DATA_W-1:0] raw;
+      int count;
+      for (int w = 0; w < NODE_DATA_W / 32; w++) raw[32*w +: 32] = $urandom;
+      word = node_t'(raw);
+      count = n.slot_low.size() - 1;
+      word.header.leaf = n.leaf;
+      word.header.height = HEIGHT_W'(node_height);
+      word.header.count = COUNT_W'(count);
+      for (int i = 1; i <= count; i++) begin
+        if (family) word.keys[65*(i-1) +: 65] = n.slot_low[i][64:0];
+        else word.keys[33*(i-1) +: 33] = n.slot_low[i][32:0];
+      end
+      for (int i = 0; i <= count; i++) begin
+        word.result[i] = slot_result(t, members, n.low, n.high, n.slot_low[i], n.slot_high[i], n.leaf);
+        if (!n.leaf) word.child[i] = PTR_W'(n.children[i].addr);
+      end
+      return word;
+    endfunction
+
+    // one tree per vrf and family, roots written for both epochs
+    function bit build(bf_tables t);
+      int vrfs;
+      int families;
+      nodes.delete();
+      height.delete();
+      for (int l = 0; l <= POOL_LEVELS; l++) used[l].delete();
+      error = "";
+      vrfs = 1 << VRF_IDX_W;
+      families = IPV6_EN ? 2 : 1;
+      for (int v = 0; v < vrfs; v++)
+        for (int f = 0; f < families; f++)
+          if (!build_tree(t, v, f[0])) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function bit build_tree(bf_tables t, int vrf, bit family);
+      int members[$];
+      bit [65:0] points[$];
+      bit [65:0] bounds[$];
+      bit [65:0] top;
+      bf_tree_node row[$];
+      bf_tree_node next_row[$];
+      bf_tree_node all[$];
+      bf_tree_node root;
+      int max_children;
+      int tree_height;
+      int start;
+
+      foreach (t.prefixes[i])
+        if (t.prefixes[i].vrf == (vrf & VRF_MASK) && t.prefixes[i].family == family) members.push_back(i);
+      if (members.size() == 0) return 1'b1;
+      narrow = (root_addr(1'b0, vrf, family) == narrow_root);
+
+      // interval bounds
+      foreach (members[i]) begin
+        points.push_back(prefix_low(t.prefixes[members[i]]));
+        points.push_back(prefix_high(t.prefixes[members[i]]));
+      end
+      points.sort();
+      bounds.push_back(66'd0);
+      foreach (points[i]) if (points[i] != bounds[bounds.size()-1]) bounds.push_back(points[i]);
+      top = family ? (66'd1 << 65) : (66'd1 << 33);
+      max_children = (family ? KEYS6 : KEYS4) + 1;
+
+      // leaves
+      start = 0;
+      while (start < bounds.size()) begin
+        bf_tree_node n;
+        int size;
+        size = chunk(bounds.size() - start, max_children);
+        n = new();
+        n.leaf = 1'b1;
+        for (int i = start; i < start + size; i++) begin
+          n.slot_low.push_back(bounds[i]);
+          n.slot_high.push_back((i + 1 < bounds.size()) ? bounds[i+1] : top);
+        end
+        n.low = n.slot_low[0];
+        n.high = n.slot_high[n.slot_high.size()-1];
+        row.push_back(n);
+        start += size;
+      end
+
+      // internal rows
+      tree_height = 0;
+      while (row.size() > 1) begin
+        next_row.delete();
+        start = 0;
+        while (start < row.size()) begin
+          bf_tree_node n;
+          int size;
+          size = chunk(row.size() - start, max_children);
+          n = new();
+          n.leaf = 1'b0;
+          for (int i = start; i < start + size; i++) begin
+            n.children.push_back(row[i]);
+            n.slot_low.push_back(row[i].low);
+            n.slot_high.push_back(row[i].high);
+          end
+          n.low = n.slot_low[0];
+          n.high = n.slot_high[n.slot_high.size()-1];
+          next_row.push_back(n);
+          start += size;
+        end
+        row = next_row;
+        tree_height++;
+      end
+      if (tree_height > MAX_HEIGHT) begin
+        error = $sformatf("vrf %0d family %0d needs height %0d", vrf, family, tree_height);
+        return 1'b0;
+      end
+      root = row[0];
+      root.low = 66'd0;
+      root.high = top;
+      height[root_addr(1'b0, vrf, family)] = tree_height;
+
+      // levels and addresses, breadth first
+      root.level = 0;
+      all.push_back(root);
+      for (int i = 0; i < all.size(); i++) begin
+        bf_tree_node n;
+        n = all[i];
+        if (i > 0) begin
+          n.addr = allocate(n.level);
+          if (n.addr < 0) begin
+            error = $sformatf("pool level %0d exhausted at vrf %0d family %0d", n.level, vrf, family);
+            return 1'b0;
+          end
+        end
+        foreach (n.children[c]) begin
+          n.children[c].level = (n.level == 0) ? (LEVELS - tree_height) : (n.level + 1);
+          all.push_back(n.children[c]);
+        end
+      end
+
+      // node words
+      foreach (all[i]) begin
+        bf_tree_node n;
+        node_t word;
+        n = all[i];
+        if (n.level == 0) begin
+          word = encode_node(t, members, n, family, tree_height);
+          nodes[node_key(0, root_addr(1'b0, vrf, family))] = word;
+          nodes[node_key(0, root_addr(1'b1, vrf, family))] = word;
+        end else begin
+          word = encode_node(t, members, n, family, POOL_LEVELS - n.level);
+          nodes[node_key(n.level, n.addr)] = word;
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    // independent walk of the image: result and path
+    function route_t walk(bit epoch, int vrf, bit family, bit [65:0] key, ref longint path[$]);
+      route_t best;
+      node_t word;
+      int level;
+      int addr;
+      int tree_height;
+      path.delete();
+      best = '0;
+      level = 0;
+      addr = root_addr(epoch, vrf, family);
+      if (!nodes.exists(node_key(0, addr))) begin
+        path.push_back(node_key(0, addr));
+        return best;
+      end
+      tree_height = nodes[node_key(0, addr)].header.height;
+      forever begin
+        int count;
+        int index;
+        path.push_back(node_key(level, addr));
+        word = nodes[node_key(level, addr)];
+        count = word.header.count;
+        index = 0;
+        for (int i = 0; i < count; i++) begin
+          bit [65:0] stored;
+          stored = family ? {1'b0, word.keys[65*i +: 65]} : {33'b0, word.keys[33*i +: 33]};
+          if (stored <= key) index++;
+        end
+        if (word.result[index].valid && (!best.valid || word.result[index].length > best.length))
+          best = word.result[index];
+        if (word.header.leaf) break;
+        level = (level == 0) ? (LEVELS - tree_height) : (level + 1);
+        addr = word.child[index];
+        if (level > POOL_LEVELS || !nodes.exists(node_key(level, addr))) begin
+          error = "walk left the image";
+          break;
+        end
+      end
+      return best;
+    endfunction
+  endclass
+
+  // change records
+  class bf_record;
+    record_kind_e kind;
+    bit [VRF_W-1:0] vrf;
+    bit family;
+    bit [127:0] addr;
+    int len;
+    bit ecmp;
+    bit [NH_W-1:0] index;
+    bit cover_valid;
+    bit cover_ecmp;
+    bit [NH_W-1:0] cover_index;
+    int cover_len;
+    bit [NH_W-1:0] nh_index;
+    bit [31:0] nh_data;
+    bit [GROUP_W-1:0] group;
+    int size;
+    members_t members;
+    bit [BATCH_W-1:0] batch;
+    int count;
+    int raw_kind;
+    int raw_words;
+
+    function new(record_kind_e k = REC_BATCH_END);
+      kind = k;
+      raw_kind = -1;
+      raw_words = -1;
+    endfunction
+
+    function prefix_s prefix();
+      prefix_s p;
+      p.vrf = vrf;
+      p.family = family;
+      p.addr = addr;
+      p.len = len;
+      p.ecmp = ecmp;
+      p.index = index;
+      return p;
+    endfunction
+
+    function int word_count();
+      case (kind)
+        REC_ROUTE_ADD, REC_ROUTE_DEL: return ROUTE_WORDS;
+        REC_NH_SET: return NH_SET_WORDS;
+        REC_GROUP_SET: return GROUP_SET_WORDS;
+        default: return BATCH_END_WORDS;
+      endcase
+    endfunction
+
+    function void encode(ref bit [31:0] words[$]);
+      bit [31:0] head;
+      int n;
+      n = (raw_words >= 0) ? raw_words : word_count();
+      head = '0;
+      head[31:28] = (raw_kind >= 0) ? 4'(raw_kind) : kind;
+      head[27:22] = 6'(n);
+      case (kind)
+        REC_ROUTE_ADD, REC_ROUTE_DEL: begin
+          head[11:0] = vrf;
+          head[20:13] = 8'(len);
+          head[21] = family;
+          words.push_back(head);
+          words.push_back(addr[31:0]);
+          words.push_back(addr[63:32]);
+          words.push_back(addr[95:64]);
+          words.push_back(addr[127:96]);
+          if (kind == REC_ROUTE_ADD)
+            words.push_back({1'b1, PLEN_W'(len), 7'b0, ecmp, index});
+          else
+            words.push_back({cover_valid, PLEN_W'(cover_len), 7'b0, cover_ecmp, cover_index});
+        end
+        REC_NH_SET: begin
+          head[15:0] = nh_index;
+          words.push_back(head);
+          words.push_back(nh_data);
+        end
+        REC_GROUP_SET: begin
+          head[11:0] = group;
+          head[18:12] = 7'(size);
+          words.push_back(head);
+          for (int k = 0; k < MEMBERS / 2; k++) words.push_back({members[2*k+1], members[2*k]});
+        end
+        default: begin
+          head[15:0] = batch;
+          words.push_back(head);
+          words.push_back(32'(count));
+          for (int k = 2; k < n; k++) words.push_back($urandom);
+        end
+      endcase
+    endfunction
+  endclass
+
+  class bf_batch;
+    bf_record records[$];
+    bit [BATCH_W-1:0] number;
+    int count_adjust;
+
+    function new(bit [BATCH_W-1:0] n = 0);
+      number = n;
+      count_adjust = 0;
+    endfunction
+
+    function void apply(bf_tables t);
+      foreach (records[i]) begin
+        bf_record r;
+        r = records[i];
+        case (r.kind)
+          REC_ROUTE_ADD: t.add(r.prefix());
+          REC_ROUTE_DEL: t.remove(r.vrf, r.family, r.addr, r.len);
+          REC_NH_SET: t.nh[r.nh_index & NH_MASK] = r.nh_data;
+          REC_GROUP_SET: begin
+            group_s g;
+            g.size = 7'(r.size);
+            g.members = r.members;
+            t.groups[r.group & GROUP_MASK] = g;
+          end
+          default: ;
+        endcase
+      end
+    endfunction
+
+    // covers from the batch's final state
+    function void fill_covers(bf_tables shadow);
+      bf_tables final_state;
+      final_state = shadow.copy();
+      apply(final_state);
+      foreach (records[i]) begin
+        if (records[i].kind == REC_ROUTE_DEL) begin
+          int at;
+          at = final_state.cover_of(records[i].prefix());
+          records[i].cover_valid = (at >= 0);
+          records[i].cover_ecmp = (at >= 0) ? final_state.prefixes[at].ecmp : 1'b0;
+          records[i].cover_index = (at >= 0) ? final_state.prefixes[at].index : '0;
+          records[i].cover_len = (at >= 0) ? final_state.prefixes[at].len : 0;
+        end
+      end
+    endfunction
+
+    function void encode(ref bit [31:0] words[$]);
+      bf_record last;
+      foreach (records[i]) records[i].encode(words);
+      last = new(REC_BATCH_END);
+      last.batch = number;
+      last.count = records.size() + count_adjust;
+      last.encode(words);
+    endfunction
+
+    function int routes();
+      int n;
+      n = 0;
+      foreach (records[i]) if (records[i].kind == REC_ROUTE_ADD || records[i].kind == REC_ROUTE_DEL) n++;
+      return n;
+    endfunction
+  endclass
+
+  // reference model of one card
+  class bf_card_model;
+    bf_tables tables[2];
+    bit active;
+    bf_tree_image image;
+    bit bad_node[longint];
+    bit bad_nh[int];
+    bit bad_group_size[int];
+    bit bad_member[longint];
+    int undefined_count;
+
+    function new();
+      tables[0] = new();
+      tables[1] = new();
+      active = 1'b0;
+      image = null;
+      undefined_count = 0;
+    endfunction
+
+    // reset clears the routes, the next hops and groups stay
+    function void reset();
+      tables[0].prefixes.delete();
+      tables[1].prefixes.delete();
+      active = 1'b0;
+      bad_node.delete();
+      image = null;
+    endfunction
+
+    function bf_tables shadow();
+      return tables[!active];
+    endfunction
+
+    function void load_both(bf_tables t);
+      tables[0] = t.copy();
+      tables[1] = t.copy();
+    endfunction
+
+    function void apply_batch(bf_batch b);
+      b.apply(tables[!active]);
+    endfunction
+
+    function void activate();
+      active = !active;
+      tables[!active] = tables[active].copy();
+    endfunction
+
+    function void discard();
+      tables[!active] = tables[active].copy();
+    endfunction
+
+    function result_t answer(request_t request, bit epoch);
+      result_t result;
+      bf_tables t;
+      bit [65:0] key;
+      int best;
+      bit uncorrectable;
+      bit [NH_W-1:0] nh_index;
+      int member;
+      bit [31:0] data;
+      prefix_s p;
+      result = '0;
+      result.tag = request.tag;
+      result.epoch = epoch;
+      if (request.family && !IPV6_EN) return result;
+      t = tables[epoch];
+      key = address_key(request.family, request.dst_addr);
+      best = t.match(request.vrf, request.family, key);
+      uncorrectable = 1'b0;
+      if (image != null && bad_node.num() > 0) begin
+        longint path[$];
+        void'(image.walk(epoch, request.vrf & VRF_MASK, request.family, key, path));
+        foreach (path[i]) if (bad_node.exists(path[i])) uncorrectable = 1'b1;
+      end
+      member = 0;
+      nh_index = '0;
+      data = '0;
+      if (best >= 0) begin
+        p = t.prefixes[best];
+        if (p.ecmp) begin
+          int group;
+          int address;
+          group = p.index[GROUP_W-1:0] & GROUP_MASK;
+          address = (int'(epoch) << GROUP_IDX_W) | group;
+          if (!t.groups.exists(group)) undefined_count++;
+          else begin
+            bit [63:0] product;
+            product = 64'(request.flow_hash) * 64'(t.groups[group].size);
+            member = int'(product >> 32);
+            nh_index = t.groups[group].members[member];
+          end
+          if (bad_group_size.exists(address)) uncorrectable = 1'b1;
+          if (bad_member.exists((longint'(address) << 8) | member)) uncorrectable = 1'b1;
+        end else nh_index = p.index;
+        if (!t.nh.exists(nh_index & NH_MASK)) undefined_count++;
+        else data = t.nh[nh_index & NH_MASK];
+        if (bad_nh.exists((int'(epoch) << NH_IDX_W) | (nh_index & NH_MASK))) uncorrectable = 1'b1;
+      end
+      if (uncorrectable) begin
+        result.uncorrectable = 1'b1;
+        return result;
+      end
+      if (best < 0) return result;
+      result.route_hit = 1'b1;
+      result.source = SRC_TREE;
+      result.prefix_len = 8'(p.len);
+      result.ecmp = p.ecmp;
+      result.member = MEMBER_IDX_W'(member);
+      result.nh_index = nh_index;
+      result.nh_data = data;
+      return result;
+    endfunction
+  endclass
+
+  function automatic string result_text(result_t r);
+    return $sformatf("tag %h ep %0d unc %0d hit %0d src %0d len %0d ecmp %0d mem %0d nh %0d data %h acl %0d/%0d/%0d rsv %0h",
+                     r.tag, r.epoch, r.uncorrectable, r.route_hit, r.source, r.prefix_len, r.ecmp, r.member,
+                     r.nh_index, r.nh_data, r.acl_hit, r.acl_action, r.acl_count, r.pad);
+  endfunction
+
+  function automatic string request_text(request_t q);
+    return $sformatf("tag %h vrf %0d fam %0d dst %h hash %h", q.tag, q.vrf, q.family,
+                     q.family ? q.dst_addr : {96'b0, q.dst_addr[31:0]}, q.flow_hash);
+  endfunction
+
+  // random stimulus
+  class bf_stimulus;
+    bit [127:0] anchors[2][$];
+    int nh_entries;
+    int group_entries;
+    bit [15:0] next_tag;
+
+    function new(int anchor_count = 6);
+      for (int f = 0; f < 2; f++)
+        for (int i = 0; i < anchor_count; i++) anchors[f].push_back(random_address());
+      anchors[0].push_back(128'h0);
+      anchors[0].push_back(128'hFFFF_FFFF);
+      anchors[1].push_back(128'h0);
+      anchors[1].push_back({64'hFFFF_FFFF_FFFF_FFFF, 64'h0});
+      nh_entries = (NH_ENTRIES < 512) ? NH_ENTRIES : 512;
+      group_entries = (GROUP_ENTRIES < 32) ? GROUP_ENTRIES : 32;
+      next_tag = 16'h0;
+    endfunction
+
+    static function bit [127:0] random_address();
+      return {$urandom, $urandom, $urandom, $urandom};
+    endfunction
+
+    function int random_length(bit family);
+      int roll;
+      roll = $urandom_range(99);
+      if (!family) begin
+        if (roll < 2) return 0;
+        if (roll < 10) return 32;
+        if (roll < 20) return $urandom_range(7, 1);
+        return $urandom_range(31, 8);
+      end
+      if (roll < 2) return 0;
+      if (roll < 10) return 64;
+      return $urandom_range(63, 1);
+    endfunction
+
+    function prefix_s random_prefix(bit [VRF_W-1:0] vrf, bit family, int groups_set);
+      prefix_s p;
+      bit [127:0] base;
+      bit [127:0] noise;
+      int len;
+      len = random_length(family);
+      base = anchors[family][$urandom_range(anchors[family].size() - 1)];
+      noise = random_address();
+      if (family) begin
+        int keep;
+        keep = $urandom_range(len > 4 ? len - 4 : 0, 0);
+        for (int b = 0; b < 64; b++) if (63 - b >= keep) base[64 + b] = noise[64 + b];
+      end else begin
+        int keep;
+        keep = $urandom_range(len > 4 ? len - 4 : 0, 0);
+        for (int b = 0; b < 32; b++) if (31 - b >= keep) base[b] = noise[b];
+      end
+      p.vrf = vrf;
+      p.family = family;
+      p.len = len;
+      p.addr = prefix_clean(family, base, len);
+      p.ecmp = (groups_set > 0) && ($urandom_range(3) == 0);
+      p.index = p.ecmp ? NH_W'($urandom_range(groups_set - 1)) : NH_W'($urandom_range(nh_entries - 1));
+      return p;
+    endfunction
+
+    function bit [127:0] random_key(bf_tables t, bit [VRF_W-1:0] vrf, bit family);
+      int roll;
+      bit [65:0] key;
+      bit [127:0] noise;
+      int candidates[$];
+      roll = $urandom_range(99);
+      noise = random_address();
+      foreach (t.prefixes[i])
+        if (t.prefixes[i].vrf == (vrf & VRF_MASK) && t.prefixes[i].family == family) candidates.push_back(i);
+      if (candidates.size() == 0 || roll < 15) return noise;
+      begin
+        prefix_s p;
+        bit [65:0] low;
+        bit [65:0] high;
+        bit [65:0] span;
+        p = t.prefixes[candidates[$urandom_range(candidates.size() - 1)]];
+        low = prefix_low(p);
+        high = prefix_high(p);
+        span = high - low;
+        if (roll < 25) key = low;
+        else if (roll < 35) key = high - 1;
+        else if (roll < 42) key = high;
+        else if (roll < 50) key = low - 1;
+        else key = low + ({$urandom, $urandom, $urandom} % span);
+        if (family) key &= {2'b0, 64'hFFFF_FFFF_FFFF_FFFF};
+        else key &= {34'b0, 32'hFFFF_FFFF};
+        if (family) return {key[63:0], noise[63:0]};
+        return {noise[127:32], key[31:0]};
+      end
+    endfunction
+
+    function request_t random_request(bf_tables t, int vrfs[$], bit allow_v6);
+      request_t q;
+      bit [127:0] raw;
+      raw = random_address();
+      q = request_t'({raw, raw, raw});
+      q.tag = next_tag;
+      next_tag++;
+      q.vrf = VRF_W'(vrfs[$urandom_range(vrfs.size() - 1)]);
+      q.family = allow_v6 ? 1'($urandom_range(1)) : 1'b0;
+      q.protocol = 8'($urandom);
+      q.src_port = 16'($urandom);
+      q.dst_port = 16'($urandom);
+      q.flow_hash = $urandom;
+      q.src_addr = random_address();
+      q.dst_addr = random_key(t, q.vrf, q.family);
+      return q;
+    endfunction
+
+    function void fill_next_hops(bf_batch b, int count);
+      for (int i = 0; i < count; i++) begin
+        bf_record r;
+        r = new(REC_NH_SET);
+        r.nh_index = NH_W'(i);
+        r.nh_data = $urandom;
+        b.records.push_back(r);
+      end
+    endfunction
+
+    function bf_record random_group(int group);
+      bf_record r;
+      int roll;
+      r = new(REC_GROUP_SET);
+      r.group = GROUP_W'(group);
+      roll = $urandom_range(9);
+      r.size = (roll == 0) ? 64 : (roll == 1) ? 1 : $urandom_range(63, 1);
+      for (int m = 0; m < MEMBERS; m++) r.members[m] = 16'($urandom_range(nh_entries - 1));
+      return r;
+    endfunction
+
+    function void fill_groups(bf_batch b, int count);
+      for (int g = 0; g < count; g++) b.records.push_back(random_group(g));
+    endfunction
+
+    function bf_record route_add(prefix_s p);
+      bf_record r;
+      r = new(REC_ROUTE_ADD);
+      r.vrf = p.vrf;
+      r.family = p.family;
+      r.addr = p.addr;
+      r.len = p.len;
+      r.ecmp = p.ecmp;
+      r.index = p.index;
+      return r;
+    endfunction
+
+    function bf_record route_delete(prefix_s p);
+      bf_record r;
+      r = new(REC_ROUTE_DEL);
+      r.vrf = p.vrf;
+      r.family = p.family;
+      r.addr = p.addr;
+      r.len = p.len;
+      return r;
+    endfunction
+
+    // adds, deletes and changed next hops against the shadow state
+    function bf_batch random_batch(bf_tables shadow, int vrfs[$], int routes, int groups_set, bit allow_v6,
+                                   bit [BATCH_W-1:0] number);
+      bf_batch b;
+      bf_tables state;
+      b = new(number);
+      state = shadow.copy();
+      for (int i = 0; i < routes; i++) begin
+        int roll;
+        roll = $urandom_range(99);
+        if (roll < 25 && state.prefixes.size() > 0) begin
+          prefix_s p;
+          int at;
+          at = $urandom_range(state.prefixes.size() - 1);
+          p = state.prefixes[at];
+          b.records.push_back(route_delete(p));
+          state.remove(p.vrf, p.family, p.addr, p.len);
+        end else if (roll < 40 && state.prefixes.size() > 0) begin
+          prefix_s p;
+          p = state.prefixes[$urandom_range(state.prefixes.size() - 1)];
+          p.ecmp = (groups_set > 0) && ($urandom_range(3) == 0);
+          p.index = p.ecmp ? NH_W'($urandom_range(groups_set - 1)) : NH_W'($urandom_range(nh_entries - 1));
+          b.records.push_back(route_add(p));
+          state.add(p);
+        end else begin
+          prefix_s p;
+          bit family;
+          family = allow_v6 ? 1'($urandom_range(1)) : 1'b0;
+          p = random_prefix(VRF_W'(vrfs[$urandom_range(vrfs.size() - 1)]), family, groups_set);
+          b.records.push_back(route_add(p));
+          state.add(p);
+        end
+        if ($urandom_range(49) == 0) begin
+          bf_record r;
+          r = new(REC_NH_SET);
+          r.nh_index = NH_W'($urandom_range(nh_entries - 1));
+          r.nh_data = $urandom;
+          b.records.push_back(r);
+          state.nh[r.nh_index & NH_MASK] = r.nh_data;
+        end
+        if (groups_set > 0 && $urandom_range(99) == 0) begin
+          bf_record r;
+          r = random_group($urandom_range(groups_set - 1));
+          b.records.push_back(r);
+        end
+      end
+      b.fill_covers(shadow);
+      return b;
+    endfunction
+  endclass
+
+endpackage

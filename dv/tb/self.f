@@ -1,0 +1,2 @@
+dv/tb/bf_model_pkg.sv
+dv/tb/tb_self.sv
