@@ -25,7 +25,7 @@ module bf_tree
   assign level_uncorrectable[0] = 1'b0;
   assign level_height[0] = '0;
   assign level_addr[0] = PTR_W'({
-      key_tree_token_c1.epoch, key_tree_token_c1.vrf[VRF_IDX_W-1:0], key_tree_token_c1.family
+    key_tree_token_c1.epoch, key_tree_token_c1.vrf[VRF_IDX_W-1:0], key_tree_token_c1.family
   });
 
   for (genvar level = 0; level < LEVELS; level++) begin : g_level

@@ -30,10 +30,10 @@ module bf_tree_chk
   assign probe_c1 = key_tree_token_c1.probe;
   assign reader_c1 = (lookup_c1 | probe_c1) & (IPV6_EN | ~key_tree_token_c1.family);
   assign root_addr_c1 = PTR_W'({
-      key_tree_token_c1.epoch, key_tree_token_c1.vrf[VRF_IDX_W-1:0], key_tree_token_c1.family
+    key_tree_token_c1.epoch, key_tree_token_c1.vrf[VRF_IDX_W-1:0], key_tree_token_c1.family
   });
 
-  // token history, entry d-1 entered d cycles ago; reset empties it with the pipeline
+  // token history, where entry d-1 entered d cycles ago and reset empties it with the pipeline
   typedef struct packed {
     logic lookup;
     logic slot;
@@ -117,27 +117,33 @@ module bf_tree_chk
       |-> history_q[DEPTH-1].reader);
 
   a_known_control :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !$isunknown({tree_mem_read, tree_mem_slot, tree_nh_result_c25.valid, tree_nh_result_c25.slot,
-                 tree_nh_result_c25.probe}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        tree_mem_read,
+        tree_mem_slot,
+        tree_nh_result_c25.valid,
+        tree_nh_result_c25.slot,
+        tree_nh_result_c25.probe
+      }
+  ));
 
   a_known_result :
   assert property (@(posedge clk) disable iff (!rst_n)
     tree_nh_result_c25.valid || tree_nh_result_c25.probe
-      |-> !$isunknown({tree_nh_result_c25.route, tree_nh_result_c25.uncorrectable}));
+      |-> !$isunknown(
+      {tree_nh_result_c25.route, tree_nh_result_c25.uncorrectable}
+  ));
 
   // the root is read by every lookup and probe, at its own slot address
   a_root_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    tree_mem_read[0] == reader_c1);
+  assert property (@(posedge clk) disable iff (!rst_n) tree_mem_read[0] == reader_c1);
 
   a_root_addr :
   assert property (@(posedge clk) disable iff (!rst_n)
     tree_mem_read[0] |-> tree_mem_addr[0] == root_addr_c1);
 
   a_root_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    tree_mem_slot[0] == slot_c1);
+  assert property (@(posedge clk) disable iff (!rst_n) tree_mem_slot[0] == slot_c1);
 
   for (genvar level = 0; level < LEVELS; level++) begin : g_level
     localparam int S0 = LEVEL_CYCLES * level;
@@ -145,8 +151,9 @@ module bf_tree_chk
 
     // a real level of a lookup or probe is read once, in its s0
     a_read_known :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      tree_mem_read[level] |-> !$isunknown(tree_mem_addr[level]));
+    assert property (@(posedge clk) disable iff (!rst_n) tree_mem_read[level] |-> !$isunknown(
+        tree_mem_addr[level]
+    ));
 
     a_addr_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -156,11 +163,15 @@ module bf_tree_chk
     a_probe_return :
     assert property (@(posedge clk) disable iff (!rst_n)
       tree_mem_read[level] && tree_mem_slot[level] |-> ##2 (tree_build_probe_return[level].valid
-        && tree_build_probe_return[level].addr == $past(tree_mem_addr[level], 2)));
+        && tree_build_probe_return[level].addr == $past(
+        tree_mem_addr[level], 2
+    )));
 
     a_probe_return_source :
     assert property (@(posedge clk) disable iff (!rst_n)
-      tree_build_probe_return[level].valid |-> $past(tree_mem_read[level] && tree_mem_slot[level], 2));
+      tree_build_probe_return[level].valid |-> $past(
+        tree_mem_read[level] && tree_mem_slot[level], 2
+    ));
 
     a_probe_return_word :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -168,8 +179,9 @@ module bf_tree_chk
         && tree_build_probe_return[level].uncorrectable == mem_tree_uncorrectable[level]);
 
     a_probe_return_known :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown(tree_build_probe_return[level].valid));
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+        tree_build_probe_return[level].valid
+    ));
 
     // an uncorrectable word on a real level marks the result
     a_uncorrectable_kept :
@@ -187,8 +199,7 @@ module bf_tree_chk
         tree_mem_read[0] ##2 mem_tree_uncorrectable[0] |-> ##(DEPTH - S2) tree_nh_result_c25.uncorrectable);
     end else begin : g_pool
       a_slot_follows :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        slot_c1 |-> ##S0 tree_mem_slot[level]);
+      assert property (@(posedge clk) disable iff (!rst_n) slot_c1 |-> ##S0 tree_mem_slot[level]);
 
       a_slot_source :
       assert property (@(posedge clk) disable iff (!rst_n)

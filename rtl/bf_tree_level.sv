@@ -61,7 +61,7 @@ module bf_tree_level
   payload_t payload_s3_next;
   payload_t payload_out_q;
 
-  // s0: address and read strobe
+  // s0 address and read strobe
   logic active_s0;
   logic real_s0;
 
@@ -98,7 +98,7 @@ module bf_tree_level
   assign level_mem_addr_s0 = control_s0.read ? level_addr_s0 : '0;
   assign level_mem_slot_s0 = level_token_s0.slot;
 
-  // s2: one 33-bit compare per comparator
+  // s2 compares
   logic [COMPARATORS-1:0] less_s2;
   logic [COMPARATORS-1:0] equal_s2;
 
@@ -160,15 +160,15 @@ module bf_tree_level
 
   always_ff @(posedge clk) begin
     if (control_s2_q.read) begin
-      less_s3_q <= less_s2;
-      equal_s3_q <= equal_s2;
-      count_s3_q <= mem_level_word_s2.header.count;
-      child_s3_q <= mem_level_word_s2.child;
+      less_s3_q   <= less_s2;
+      equal_s3_q  <= equal_s2;
+      count_s3_q  <= mem_level_word_s2.header.count;
+      child_s3_q  <= mem_level_word_s2.child;
       result_s3_q <= mem_level_word_s2.result;
     end
   end
 
-  // s3: keys at or below the search key, then child and span result select
+  // s3 count and select
   logic [KEYS4-1:0] counted_s3;
   logic [COUNT_W-1:0] index_s3;
   logic [PTR_W-1:0] child_s3;
@@ -230,19 +230,19 @@ module bf_tree_level
   // stage registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      control_s1_q  <= '0;
-      control_s2_q  <= '0;
-      control_s3_q  <= '0;
-      valid_out_q <= 1'b0;
-      slot_out_q <= 1'b0;
-      probe_out_q <= 1'b0;
+      control_s1_q <= '0;
+      control_s2_q <= '0;
+      control_s3_q <= '0;
+      valid_out_q  <= 1'b0;
+      slot_out_q   <= 1'b0;
+      probe_out_q  <= 1'b0;
     end else begin
-      control_s1_q  <= control_s0;
-      control_s2_q  <= control_s1_q;
-      control_s3_q  <= control_s2_q;
-      valid_out_q <= control_s3_q.valid;
-      slot_out_q <= control_s3_q.slot;
-      probe_out_q <= control_s3_q.probe;
+      control_s1_q <= control_s0;
+      control_s2_q <= control_s1_q;
+      control_s3_q <= control_s2_q;
+      valid_out_q  <= control_s3_q.valid;
+      slot_out_q   <= control_s3_q.slot;
+      probe_out_q  <= control_s3_q.probe;
     end
   end
 

@@ -96,7 +96,7 @@ module tb_tree;
     return value;
   endfunction
 
-  // node banks: data two cycles after the read, random when nothing was read
+  // node banks answer two cycles after the read, with random data when nothing was read
   node_t bank_word[longint];
   bit bank_uncorrectable[longint];
   bit bank_corrupt[longint];
@@ -174,11 +174,11 @@ module tb_tree;
     n = node_total;
     if (n >= MAX_NODES) $fatal(1, "testbench node table full");
     node_total++;
-    node_level[n] = level;
-    node_index[n] = index;
+    node_level[n]  = level;
+    node_index[n]  = index;
     node_height[n] = height;
-    node_count[n] = 0;
-    node_root[n] = r;
+    node_count[n]  = 0;
+    node_root[n]   = r;
     for (int i = 0; i < FANOUT; i++) begin
       node_child[n][i] = -1;
       node_result[n][i] = '0;
@@ -197,8 +197,9 @@ module tb_tree;
     endcase
   endfunction
 
-  // shape first: every pending subtree holds one node on each level down to the leaves
-  function automatic bit build_shape(input int r, input int height, input int style, input int key_limit);
+  // every pending subtree keeps one node reserved on each level down to the leaves
+  function automatic bit build_shape(input int r, input int height, input int style,
+                                     input int key_limit);
     int pending[$];
     int most_keys;
     int keys_left;
@@ -256,7 +257,8 @@ module tb_tree;
     slot_key_total[r]++;
   endfunction
 
-  function automatic bit try_prefix(input int r, input span_t base, input int length, input int capacity);
+  function automatic bit try_prefix(input int r, input span_t base, input int length,
+                                    input int capacity);
     int width;
     span_t size;
     span_t low;
@@ -265,9 +267,9 @@ module tb_tree;
     route_t route;
 
     width = slot_width(r);
-    size = span_t'(1) << (width - length);
-    low = base & ~(size - 1);
-    high = low + size;
+    size  = span_t'(1) << (width - length);
+    low   = base & ~(size - 1);
+    high  = low + size;
     if (prefix_total[r] >= MAX_PREFIXES) return 0;
     for (int i = 0; i < prefix_total[r]; i++) begin
       if (prefix_low[r][i] == low && prefix_length[r][i] == length) return 0;
@@ -316,13 +318,14 @@ module tb_tree;
         parent = pick(0, prefix_total[r] - 1);
         if (prefix_length[r][parent] < width) begin
           length = pick(prefix_length[r][parent] + 1, width);
-          base = prefix_low[r][parent] + (random_span(width) & ((span_t'(1) << (width - prefix_length[r][parent])) - 1));
+          base = prefix_low[r][parent] +
+              (random_span(width) & ((span_t'(1) << (width - prefix_length[r][parent])) - 1));
           void'(try_prefix(r, base, length, capacity));
         end
       end else if (slot_ipv6(r) && choice < 8) begin
         // same upper half, told apart by the lower half only
         length = pick(33, 64);
-        base = {2'b0, slot_upper[r], $urandom};
+        base   = {2'b0, slot_upper[r], $urandom};
         void'(try_prefix(r, base, length, capacity));
       end else begin
         length = slot_ipv6(r) ? pick(0, 64) : (choice < 4 ? pick(0, 7) : pick(8, 32));
@@ -334,7 +337,7 @@ module tb_tree;
     for (int attempt = 0; slot_key_total[r] < capacity && attempt < 100000; attempt++) begin
       choice = pick(0, 9);
       if (choice < 5 && slot_key_total[r] > 0) begin
-        key = slot_key[r][pick(0, slot_key_total[r] - 1)];
+        key = slot_key[r][pick(0, slot_key_total[r]-1)];
         key = (choice < 3) ? key + span_t'(pick(1, 3)) : key - span_t'(pick(1, 3));
       end else if (choice < 9) begin
         key = random_span(width);
@@ -344,7 +347,8 @@ module tb_tree;
       end
       if (key < limit && !has_key(r, key)) add_key(r, key);
     end
-    if (slot_key_total[r] != capacity) $fatal(1, "testbench could not fill the keys of slot %0d", r);
+    if (slot_key_total[r] != capacity)
+      $fatal(1, "testbench could not fill the keys of slot %0d", r);
 
     for (int i = 1; i < slot_key_total[r]; i++) begin
       for (int j = i; j > 0 && slot_key[r][j-1] > slot_key[r][j]; j--) begin
@@ -402,8 +406,8 @@ module tb_tree;
     return prefix_low[r][i] <= low && high <= prefix_low[r][i] + size;
   endfunction
 
-  function automatic route_t slot_result(input int r, input int n, input span_t low, input span_t high,
-                                         input placement_e mode);
+  function automatic route_t slot_result(input int r, input int n, input span_t low,
+                                         input span_t high, input placement_e mode);
     route_t best;
     int best_length;
     best = '0;
@@ -431,10 +435,10 @@ module tb_tree;
     for (n = root_node[r]; n < node_total; n++) begin
       if (node_root[n] == r) begin
         for (int i = 0; i <= node_count[n]; i++) begin
-          low = (i == 0) ? node_low[n] : node_key[n][i-1];
+          low  = (i == 0) ? node_low[n] : node_key[n][i-1];
           high = (i == node_count[n]) ? node_high[n] : node_key[n][i];
           if (node_height[n] != 0) begin
-            node_low[node_child[n][i]] = low;
+            node_low[node_child[n][i]]  = low;
             node_high[node_child[n][i]] = high;
           end
           node_result[n][i] = slot_result(r, n, low, high, mode);
@@ -444,7 +448,7 @@ module tb_tree;
   endfunction
 
   function automatic node_t encode(input int n);
-    node_t word;
+    node_t  word;
     route_t garbage;
     word = random_word();
     word.header.leaf = node_height[n] == 0;
@@ -554,14 +558,18 @@ module tb_tree;
       bank_word[key] = encode(n);
     end
 
-    // uncorrectable words, some with the data destroyed as well
-    phase_unc_mode = (phase >= 2 && phase % 3 == 2) ? pick(1, 2) : 0;
+    // uncorrectable words, half of them on roots in use, and in every other such phase the data destroyed too
+    phase_unc_mode = (phase % 3 == 2) ? (phase / 3) % 2 + 1 : 0;
     if (phase_unc_mode != 0) begin
       foreach (bank_word[k]) keys.push_back(k);
-      for (int i = 0; i < 6; i++) begin
-        key = keys[pick(0, keys.size() - 1)];
+      for (int i = 0; i < 8; i++) begin
+        if (i % 2 == 0) begin
+          key = keys[pick(0, keys.size() - 1)];
+        end else begin
+          key = bank_key(0, pick_slot());
+        end
         bank_uncorrectable[key] = 1'b1;
-        if (phase_unc_mode == 2 && pick(0, 1) == 1) begin
+        if (phase_unc_mode == 2 && i % 4 < 2) begin
           bank_corrupt[key] = 1'b1;
           bank_word[key] = random_word();
         end
@@ -569,7 +577,7 @@ module tb_tree;
     end
   endfunction
 
-  // independent reference: linear longest-prefix scan
+  // reference longest-prefix scan
   function automatic route_t longest_match(input int r, input span_t search);
     route_t best;
     int best_length;
@@ -618,9 +626,9 @@ module tb_tree;
     int most_keys;
 
     for (int l = 0; l < LEVELS; l++) begin
-      walk_read[l] = 0;
+      walk_read[l]  = 0;
       walk_known[l] = 1;
-      walk_addr[l] = 0;
+      walk_addr[l]  = 0;
     end
     walk_uncorrectable = 0;
     walk_route_known = 1;
@@ -670,14 +678,14 @@ module tb_tree;
     int choice;
     span_t limit;
     span_t value;
-    width = slot_width(r);
-    limit = (span_t'(1) << width) - 1;
+    width  = slot_width(r);
+    limit  = (span_t'(1) << width) - 1;
     choice = pick(0, 19);
     if (choice < 9 && slot_key_total[r] > 0) begin
-      value = slot_key[r][pick(0, slot_key_total[r] - 1)];
+      value = slot_key[r][pick(0, slot_key_total[r]-1)];
       if (pick(0, 1) == 1 && value != 0) value = value - 1;
     end else if (choice < 13 && prefix_total[r] > 0) begin
-      value = prefix_low[r][pick(0, prefix_total[r] - 1)];
+      value = prefix_low[r][pick(0, prefix_total[r]-1)];
       if (pick(0, 1) == 1 && value != 0) value = value - 1;
     end else if (choice < 15) begin
       value = pick(0, 1) == 1 ? limit : '0;
@@ -787,7 +795,8 @@ module tb_tree;
     walk(r, search);
     expected = longest_match(r, search);
     if (walk_route_known && !same_route(walk_route, expected)) begin
-      fail($sformatf("testbench image of slot %0d disagrees with the prefix scan at %h", r, search));
+      fail($sformatf("testbench image of slot %0d disagrees with the prefix scan at %h", r, search
+           ));
     end
     exp_route_known[w] = walk_route_known;
     exp_route[w] = expected;
@@ -822,7 +831,8 @@ module tb_tree;
     if (slot_ipv6(r) && !IPV6_EN) cover_v6_absent++;
     if (slot_ipv6(r) && expected.valid && expected.length > 32) cover_lower_half++;
     if (!slot_ipv6(r) && expected.valid && expected.length == 0) cover_default++;
-    if (!slot_ipv6(r) && expected.valid && expected.length == 32 && search == 66'hffff_ffff) cover_top_host++;
+    if (!slot_ipv6(r) && expected.valid && expected.length == 32 && search == 66'hffff_ffff)
+      cover_top_host++;
     if (walk_route_known && walk_full_node) cover_full_node++;
     if (walk_route_known && walk_last_child) cover_last_child++;
     if (walk_uncorrectable) cover_uncorrectable++;
@@ -842,30 +852,55 @@ module tb_tree;
     for (int l = 0; l < LEVELS; l++) begin
       if (exp_read_known[l][w]) begin
         if (tree_mem_read[l] !== exp_read[l][w]) begin
-          fail($sformatf("cycle %0d level %0d read %b, expected %b", cycle, l, tree_mem_read[l], exp_read[l][w]));
+          fail(
+              $sformatf(
+              "cycle %0d level %0d read %b, expected %b", cycle, l, tree_mem_read[l], exp_read[l][w]
+              ));
         end else if (exp_read[l][w] && tree_mem_addr[l] !== PTR_W'(exp_read_addr[l][w])) begin
-          fail($sformatf("cycle %0d level %0d address %0d, expected %0d", cycle, l, tree_mem_addr[l],
-                         exp_read_addr[l][w]));
+          fail($sformatf(
+               "cycle %0d level %0d address %0d, expected %0d",
+               cycle,
+               l,
+               tree_mem_addr[l],
+               exp_read_addr[l][w]
+               ));
         end
       end
       if (tree_mem_slot[l] !== exp_slot[l][w]) begin
-        fail($sformatf("cycle %0d level %0d slot %b, expected %b", cycle, l, tree_mem_slot[l], exp_slot[l][w]));
+        fail($sformatf(
+             "cycle %0d level %0d slot %b, expected %b", cycle, l, tree_mem_slot[l], exp_slot[l][w]
+             ));
       end
       if (exp_probe_known[l][w]) begin
         if (tree_build_probe_return[l].valid !== exp_probe[l][w]) begin
-          fail($sformatf("cycle %0d level %0d probe return %b, expected %b", cycle, l,
-                         tree_build_probe_return[l].valid, exp_probe[l][w]));
+          fail($sformatf(
+               "cycle %0d level %0d probe return %b, expected %b",
+               cycle,
+               l,
+               tree_build_probe_return[l].valid,
+               exp_probe[l][w]
+               ));
         end else if (exp_probe[l][w]) begin
           if (tree_build_probe_return[l].addr !== PTR_W'(exp_probe_addr[l][w])) begin
-            fail($sformatf("cycle %0d level %0d probe address %0d, expected %0d", cycle, l,
-                           tree_build_probe_return[l].addr, exp_probe_addr[l][w]));
+            fail($sformatf(
+                 "cycle %0d level %0d probe address %0d, expected %0d",
+                 cycle,
+                 l,
+                 tree_build_probe_return[l].addr,
+                 exp_probe_addr[l][w]
+                 ));
           end
           if (tree_build_probe_return[l].word !== exp_probe_word[l][w]) begin
             fail($sformatf("cycle %0d level %0d probe word differs", cycle, l));
           end
           if (tree_build_probe_return[l].uncorrectable !== exp_probe_uncorrectable[l][w]) begin
-            fail($sformatf("cycle %0d level %0d probe uncorrectable %b, expected %b", cycle, l,
-                           tree_build_probe_return[l].uncorrectable, exp_probe_uncorrectable[l][w]));
+            fail($sformatf(
+                 "cycle %0d level %0d probe uncorrectable %b, expected %b",
+                 cycle,
+                 l,
+                 tree_build_probe_return[l].uncorrectable,
+                 exp_probe_uncorrectable[l][w]
+                 ));
           end
         end
       end
@@ -873,8 +908,16 @@ module tb_tree;
 
     result = tree_nh_result_c25;
     if ({result.valid, result.slot, result.probe} !== {exp_valid[w], exp_result_slot[w], exp_result_probe[w]}) begin
-      fail($sformatf("cycle %0d result valid/slot/probe %b%b%b, expected %b%b%b", cycle, result.valid, result.slot,
-                     result.probe, exp_valid[w], exp_result_slot[w], exp_result_probe[w]));
+      fail($sformatf(
+           "cycle %0d result valid/slot/probe %b%b%b, expected %b%b%b",
+           cycle,
+           result.valid,
+           result.slot,
+           result.probe,
+           exp_valid[w],
+           exp_result_slot[w],
+           exp_result_probe[w]
+           ));
     end else if (result.valid || result.probe) begin
       if (result.tag !== exp_tag[w] || result.hash !== exp_hash[w] || result.epoch !== exp_epoch[w]) begin
         fail($sformatf("cycle %0d result tag, hash or epoch differs", cycle));
@@ -885,7 +928,12 @@ module tb_tree;
         end
       end
       if (exp_uncorrectable_known[w] && result.uncorrectable !== exp_uncorrectable[w]) begin
-        fail($sformatf("cycle %0d uncorrectable %b, expected %b", cycle, result.uncorrectable, exp_uncorrectable[w]));
+        fail($sformatf(
+             "cycle %0d uncorrectable %b, expected %b",
+             cycle,
+             result.uncorrectable,
+             exp_uncorrectable[w]
+             ));
       end
     end
     clear_entry(w);
@@ -904,7 +952,7 @@ module tb_tree;
     check(cycle);
   endtask
 
-  // one cycle of the 16-cycle frame: the slot token, else a lookup or a bubble
+  // slot token in the last cycle of each frame, else a lookup or a bubble
   task automatic frame_step(input int density, input bit probes_on);
     token_kind_e kind;
     if (frame_position == FRAME_CYCLES - 1) begin
@@ -938,7 +986,7 @@ module tb_tree;
     @(negedge clk);
     check(cycle);
     frame_position = 0;
-    frame_lookups = 0;
+    frame_lookups  = 0;
   endtask
 
   function automatic void require(input string what, input int count);
@@ -967,7 +1015,8 @@ module tb_tree;
     end
 
     $display("tb_tree: %0d lookups, %0d probes, %0d cycles", lookups, probes, cycle);
-    for (int h = 0; h < LEVELS; h++) require($sformatf("hits in trees of height %0d", h), cover_height[h]);
+    for (int h = 0; h < LEVELS; h++)
+    require($sformatf("hits in trees of height %0d", h), cover_height[h]);
     require("misses", cover_miss);
     require("default route hits", cover_default);
     require("255.255.255.255/32 hits", cover_top_host);
