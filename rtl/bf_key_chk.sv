@@ -1,3 +1,6 @@
+// a checker reads parts of whole buses and samples the reset for disable iff
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off SYNCASYNCNET */
 module bf_key_chk
   import bf_pkg::*;
 (
@@ -87,6 +90,8 @@ module bf_key_chk
 `endif
 
 endmodule
+/* verilator lint_on SYNCASYNCNET */
+/* verilator lint_on UNUSEDSIGNAL */
 
 bind bf_key bf_key_chk u_chk (
   .clk(clk),

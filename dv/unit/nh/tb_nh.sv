@@ -1,0 +1,672 @@
+module tb_nh;
+  import bf_pkg::*;
+
+  localparam int CYCLES = 30000;
+  localparam int GROUP_DEPTH = 2 * GROUP_ENTRIES;
+  localparam int NH_DEPTH = 2 * NH_ENTRIES;
+  localparam int GROUP_MASK = GROUP_ENTRIES - 1;
+  localparam int NH_MASK = NH_ENTRIES - 1;
+
+  logic clk;
+  logic rst_n;
+  tree_result_t tree_nh_result_c25;
+  host_result_t host_nh_result_c25;
+  acl_result_t acl_nh_result_c25;
+  nh_access_t build_nh_access;
+  logic nh_build_access_done;
+  nh_return_t nh_build_return;
+  logic m_res_tvalid;
+  logic [RES_W-1:0] m_res_tdata;
+  logic nh_mem_exit;
+  logic nh_mem_exit_epoch;
+  mem_error_t nh_csr_corrected;
+  mem_error_t nh_csr_uncorrectable;
+
+  bf_nh dut (
+    .clk(clk),
+    .rst_n(rst_n),
+    .tree_nh_result_c25(tree_nh_result_c25),
+    .host_nh_result_c25(host_nh_result_c25),
+    .acl_nh_result_c25(acl_nh_result_c25),
+    .build_nh_access(build_nh_access),
+    .nh_build_access_done(nh_build_access_done),
+    .nh_build_return(nh_build_return),
+    .m_res_tvalid(m_res_tvalid),
+    .m_res_tdata(m_res_tdata),
+    .nh_mem_exit(nh_mem_exit),
+    .nh_mem_exit_epoch(nh_mem_exit_epoch),
+    .nh_csr_corrected(nh_csr_corrected),
+    .nh_csr_uncorrectable(nh_csr_uncorrectable)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  // watchdog
+  initial begin
+    #(4 * CYCLES + 400);
+    $error("watchdog");
+    $finish;
+  end
+
+  // extended hamming code, written from the code's definition
+  function automatic int check_bits(input int data_w);
+    int r;
+    r = 0;
+    while ((1 << r) < data_w + r + 1) begin
+      r++;
+    end
+    return r;
+  endfunction
+
+  function automatic logic [71:0] encode(input logic [63:0] data, input int data_w);
+    logic [71:0] code;
+    int r;
+    int d;
+    r = check_bits(data_w);
+    code = '0;
+    d = 0;
+    for (int p = 1; p <= data_w + r; p++) begin
+      if ((p & (p - 1)) != 0) begin
+        code[p] = data[d];
+        d++;
+      end
+    end
+    for (int j = 0; j < r; j++) begin
+      for (int p = 1; p <= data_w + r; p++) begin
+        if ((p & (p - 1)) != 0 && ((p >> j) & 1) == 1) begin
+          code[1<<j] ^= code[p];
+        end
+      end
+    end
+    for (int p = 1; p <= data_w + r; p++) begin
+      code[0] ^= code[p];
+    end
+    return code;
+  endfunction
+
+  // table model: clean data and the error mask stored over it
+  logic [6:0] size_model[GROUP_DEPTH];
+  logic [15:0] member_model[GROUP_DEPTH][MEMBERS];
+  logic [SIZE_CODE_W-1:0] size_mask[GROUP_DEPTH];
+  logic [MEMBER_CODE_W-1:0] member_mask[GROUP_DEPTH][MEMBERS];
+  logic [31:0] nh_model[NH_DEPTH];
+  logic [NH_CODE_W-1:0] nh_mask[NH_DEPTH];
+
+  function automatic logic [GROUP_WORD_W-1:0] group_codeword(input int address);
+    logic [GROUP_WORD_W-1:0] word;
+    logic [71:0] code;
+    code = encode(64'({1'b0, size_model[address]}), SIZE_DATA_W);
+    word[SIZE_CODE_W-1:0] = code[SIZE_CODE_W-1:0] ^ size_mask[address];
+    for (int m = 0; m < MEMBERS; m++) begin
+      code = encode(64'(member_model[address][m]), MEMBER_DATA_W);
+      word[SIZE_CODE_W+MEMBER_CODE_W*m+:MEMBER_CODE_W] = code[MEMBER_CODE_W-1:0] ^ member_mask[address][m];
+    end
+    return word;
+  endfunction
+
+  function automatic logic [NH_CODE_W-1:0] nh_codeword(input int address);
+    logic [71:0] code;
+    code = encode(64'(nh_model[address]), NH_DATA_W);
+    return code[NH_CODE_W-1:0] ^ nh_mask[address];
+  endfunction
+
+  function automatic logic [71:0] random_mask(input int code_w, input int flips);
+    logic [71:0] mask;
+    int first;
+    int second;
+    mask = '0;
+    first = $urandom_range(0, code_w - 1);
+    mask[first] = 1'b1;
+    if (flips == 2) begin
+      do begin
+        second = $urandom_range(0, code_w - 1);
+      end while (second == first);
+      mask[second] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  function automatic int error_flips(input int flips_rate_single, input int flips_rate_double);
+    int draw;
+    draw = $urandom_range(0, 999);
+    if (draw < flips_rate_double) begin
+      return 2;
+    end
+    if (draw < flips_rate_double + flips_rate_single) begin
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // expected results and events, by the cycle they leave
+  typedef struct {
+    logic valid;
+    logic exit;
+    logic exit_epoch;
+    result_t result;
+    logic done;
+    logic read;
+    logic return_uncorrectable;
+    logic return_group;
+    logic [31:0] return_data;
+    logic [6:0] return_size;
+    logic [15:0] return_members[MEMBERS];
+    mem_error_t uncorrectable;
+  } expect_t;
+
+  typedef struct {
+    logic valid;
+    logic probe;
+    logic epoch;
+    logic [TAG_W-1:0] tag;
+    logic hit;
+    logic uncorrectable;
+    route_source_e source;
+    logic [7:0] length;
+    logic ecmp;
+    logic [NH_W-1:0] index;
+    logic acl_hit;
+    acl_action_e acl_action;
+    logic [ACL_COUNT_W-1:0] acl_count;
+    logic group_uncorrectable;
+    logic group_corrected;
+    logic [MEMBER_IDX_W-1:0] member;
+    logic [NH_W-1:0] nh_index;
+    logic access;
+    nh_access_t op;
+  } stage_t;
+
+  expect_t expect_at[int];
+  stage_t stage28_at[int];
+  int expect_corrected[string];
+  int seen_corrected[string];
+
+  int errors = 0;
+  int cycle = 0;
+  int results = 0;
+  int ecmp_hits = 0;
+  int uncorrectable_results = 0;
+  int corrected_events = 0;
+  int group_reads = 0;
+  int nh_reads = 0;
+  int writes = 0;
+  int redirects = 0;
+  int host_hits = 0;
+  logic access_seen_done;
+  logic quiet = 1'b0;
+
+  task automatic check(input logic condition, input string what);
+    if (!condition) begin
+      errors++;
+      $error("cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  function automatic string event_key(input logic [3:0] table_id, input logic [27:0] address);
+    return $sformatf("%0d:%0h", table_id, address);
+  endfunction
+
+  function automatic expect_t empty_expect();
+    expect_t e;
+    e.valid = 1'b0;
+    e.exit = 1'b0;
+    e.exit_epoch = 1'b0;
+    e.result = '0;
+    e.done = 1'b0;
+    e.read = 1'b0;
+    e.return_uncorrectable = 1'b0;
+    e.return_group = 1'b0;
+    e.return_data = '0;
+    e.return_size = '0;
+    for (int m = 0; m < MEMBERS; m++) begin
+      e.return_members[m] = '0;
+    end
+    e.uncorrectable = '0;
+    return e;
+  endfunction
+
+  function automatic void ensure(input int at);
+    if (!expect_at.exists(at)) begin
+      expect_at[at] = empty_expect();
+    end
+  endfunction
+
+  function automatic void add_corrected(input logic [3:0] table_id, input int address);
+    string key;
+    key = event_key(table_id, 28'(address));
+    if (expect_corrected.exists(key)) begin
+      expect_corrected[key]++;
+    end else begin
+      expect_corrected[key] = 1;
+    end
+  endfunction
+
+  function automatic int popcount(input logic [71:0] mask);
+    return $countones(mask);
+  endfunction
+
+  // cycle 25 of the model: merge and member choice
+  task automatic model_c25();
+    stage_t s;
+    int group_address;
+    s.valid = tree_nh_result_c25.valid;
+    s.probe = tree_nh_result_c25.probe;
+    s.epoch = tree_nh_result_c25.epoch;
+    s.tag = tree_nh_result_c25.tag;
+    s.acl_hit = acl_nh_result_c25.hit;
+    s.acl_action = acl_nh_result_c25.action;
+    s.acl_count = acl_nh_result_c25.count;
+    s.hit = 1'b0;
+    s.source = SRC_NONE;
+    s.length = '0;
+    s.ecmp = 1'b0;
+    s.index = '0;
+    s.uncorrectable = tree_nh_result_c25.uncorrectable;
+    s.group_uncorrectable = 1'b0;
+    s.group_corrected = 1'b0;
+    s.member = '0;
+    s.nh_index = '0;
+    s.access = tree_nh_result_c25.slot && build_nh_access.valid;
+    s.op = build_nh_access;
+
+    if (!s.uncorrectable) begin
+      if (host_nh_result_c25.hit) begin
+        s.hit = 1'b1;
+        s.source = host_nh_result_c25.source;
+        s.length = host_nh_result_c25.length;
+        s.ecmp = host_nh_result_c25.ecmp;
+        s.index = host_nh_result_c25.index;
+      end else if (tree_nh_result_c25.route.valid) begin
+        s.hit = 1'b1;
+        s.source = SRC_TREE;
+        s.length = {1'b0, tree_nh_result_c25.route.length};
+        s.ecmp = tree_nh_result_c25.route.ecmp;
+        s.index = tree_nh_result_c25.route.index;
+      end
+      if (acl_nh_result_c25.hit && acl_nh_result_c25.action == ACL_REDIRECT) begin
+        s.hit = 1'b1;
+        s.ecmp = acl_nh_result_c25.redirect_ecmp;
+        s.index = acl_nh_result_c25.redirect_index;
+      end
+    end
+
+    if (s.valid && s.hit && s.ecmp) begin
+      longint unsigned product;
+      int size_flips;
+      int member_flips;
+      group_address = s.epoch * GROUP_ENTRIES + (int'(s.index) & GROUP_MASK);
+      size_flips = popcount(72'(size_mask[group_address]));
+      product = longint'(tree_nh_result_c25.hash) * longint'(size_model[group_address]);
+      s.member = MEMBER_IDX_W'(product >> 32);
+      member_flips = popcount(72'(member_mask[group_address][s.member]));
+      s.nh_index = member_model[group_address][s.member];
+      s.group_uncorrectable = size_flips == 2 || member_flips == 2;
+      s.group_corrected = !s.group_uncorrectable && (size_flips == 1 || member_flips == 1);
+      if (s.group_uncorrectable) begin
+        ensure(cycle + 5);
+        expect_at[cycle+5].uncorrectable = '{valid: 1'b1, table_id: 4'd6, addr: 28'(group_address)};
+      end else if (s.group_corrected) begin
+        add_corrected(4'd6, group_address);
+      end
+    end else begin
+      s.nh_index = s.index;
+    end
+
+    // builder access to the group table happens in this cycle
+    if (s.access && s.op.op inside {NH_OP_READ_GROUP, NH_OP_WRITE_GROUP}) begin
+      group_address = s.op.epoch * GROUP_ENTRIES + (int'(s.op.index) & GROUP_MASK);
+      ensure(cycle + 3);
+      expect_at[cycle+3].done = 1'b1;
+      if (s.op.op == NH_OP_READ_GROUP) begin
+        logic any_corrected;
+        logic any_uncorrectable;
+        group_reads++;
+        any_corrected = size_mask[group_address] != '0 && popcount(72'(size_mask[group_address])) == 1;
+        any_uncorrectable = popcount(72'(size_mask[group_address])) == 2;
+        for (int m = 0; m < MEMBERS; m++) begin
+          any_corrected |= popcount(72'(member_mask[group_address][m])) == 1;
+          any_uncorrectable |= popcount(72'(member_mask[group_address][m])) == 2;
+        end
+        expect_at[cycle+3].read = 1'b1;
+        expect_at[cycle+3].return_group = 1'b1;
+        expect_at[cycle+3].return_uncorrectable = any_uncorrectable;
+        expect_at[cycle+3].return_size = size_model[group_address];
+        for (int m = 0; m < MEMBERS; m++) begin
+          expect_at[cycle+3].return_members[m] = member_model[group_address][m];
+        end
+        if (any_uncorrectable) begin
+          ensure(cycle + 5);
+          expect_at[cycle+5].uncorrectable = '{valid: 1'b1, table_id: 4'd6, addr: 28'(group_address)};
+        end else if (any_corrected) begin
+          add_corrected(4'd6, group_address);
+        end
+      end else begin
+        writes++;
+        size_model[group_address] = s.op.size;
+        size_mask[group_address] = '0;
+        for (int m = 0; m < MEMBERS; m++) begin
+          member_model[group_address][m] = s.op.members[m];
+          member_mask[group_address][m] = '0;
+        end
+      end
+    end
+
+    stage28_at[cycle+3] = s;
+  endtask
+
+  // cycle 28 of the model: next-hop read, result
+  task automatic model_c28();
+    stage_t s;
+    expect_t e;
+    int nh_address;
+    int nh_flips;
+    logic uncorrectable;
+    if (!stage28_at.exists(cycle)) begin
+      return;
+    end
+    s = stage28_at[cycle];
+    stage28_at.delete(cycle);
+    ensure(cycle + 2);
+    e = expect_at[cycle+2];
+
+    e.valid = s.valid;
+    e.exit = s.valid || s.probe;
+    e.exit_epoch = s.epoch;
+    if (s.valid) begin
+      results++;
+      nh_address = s.epoch * NH_ENTRIES + (int'(s.nh_index) & NH_MASK);
+      nh_flips = popcount(72'(nh_mask[nh_address]));
+      uncorrectable = s.uncorrectable || (s.hit && s.ecmp && s.group_uncorrectable);
+      if (s.hit && !(s.ecmp && s.group_uncorrectable)) begin
+        if (nh_flips == 2) begin
+          uncorrectable = 1'b1;
+          e.uncorrectable = '{valid: 1'b1, table_id: 4'd7, addr: 28'(nh_address)};
+        end else if (nh_flips == 1) begin
+          add_corrected(4'd7, nh_address);
+        end
+      end
+      e.result = '0;
+      e.result.tag = s.tag;
+      e.result.epoch = s.epoch;
+      e.result.acl_hit = s.acl_hit;
+      e.result.acl_action = s.acl_action;
+      e.result.acl_count = s.acl_count;
+      e.result.uncorrectable = uncorrectable;
+      if (uncorrectable) begin
+        uncorrectable_results++;
+      end
+      if (s.hit && !uncorrectable) begin
+        if (s.ecmp) begin
+          ecmp_hits++;
+        end
+        e.result.route_hit = 1'b1;
+        e.result.source = s.source;
+        e.result.prefix_len = s.length;
+        e.result.ecmp = s.ecmp;
+        e.result.member = s.ecmp ? s.member : '0;
+        e.result.nh_index = s.nh_index;
+        e.result.nh_data = nh_model[nh_address];
+      end
+    end
+
+    // builder access to the next-hop table happens in this cycle
+    if (s.access && s.op.op inside {NH_OP_READ_NH, NH_OP_WRITE_NH}) begin
+      nh_address = s.op.epoch * NH_ENTRIES + (int'(s.op.index) & NH_MASK);
+      e.done = 1'b1;
+      if (s.op.op == NH_OP_READ_NH) begin
+        nh_reads++;
+        nh_flips = popcount(72'(nh_mask[nh_address]));
+        e.read = 1'b1;
+        e.return_data = nh_model[nh_address];
+        e.return_uncorrectable = nh_flips == 2;
+        if (nh_flips == 2) begin
+          e.uncorrectable = '{valid: 1'b1, table_id: 4'd7, addr: 28'(nh_address)};
+        end else if (nh_flips == 1) begin
+          add_corrected(4'd7, nh_address);
+        end
+      end else begin
+        writes++;
+        nh_model[nh_address] = s.op.data;
+        nh_mask[nh_address] = '0;
+      end
+    end
+    expect_at[cycle+2] = e;
+  endtask
+
+  // outputs of the cycle that ends at this edge
+  task automatic check_outputs();
+    expect_t e;
+    result_t result;
+    ensure(cycle);
+    e = expect_at[cycle];
+    expect_at.delete(cycle);
+    result = result_t'(m_res_tdata);
+
+    check(m_res_tvalid == e.valid, "result valid");
+    if (e.valid && m_res_tvalid) begin
+      if (result != e.result) begin
+        errors++;
+        $error("cycle %0d: result %h, expected %h", cycle, result, e.result);
+      end
+    end
+    check(nh_mem_exit == e.exit, "exit");
+    if (e.exit) begin
+      check(nh_mem_exit_epoch == e.exit_epoch, "exit epoch");
+    end
+    check(nh_build_access_done == e.done, "access done");
+    check(nh_build_return.valid == e.read, "return valid");
+    if (e.read && nh_build_return.valid) begin
+      check(nh_build_return.uncorrectable == e.return_uncorrectable, "return uncorrectable");
+      if (e.return_group && !e.return_uncorrectable) begin
+        check(nh_build_return.size == e.return_size, "return size");
+        for (int m = 0; m < MEMBERS; m++) begin
+          check(nh_build_return.members[m] == e.return_members[m], $sformatf("return member %0d", m));
+        end
+      end
+      if (!e.return_group && !e.return_uncorrectable) begin
+        check(nh_build_return.data == e.return_data, "return data");
+      end
+    end
+    check(nh_csr_uncorrectable == e.uncorrectable, $sformatf("uncorrectable event %h, expected %h",
+                                                             nh_csr_uncorrectable, e.uncorrectable));
+    if (nh_csr_corrected.valid) begin
+      string key;
+      corrected_events++;
+      key = event_key(nh_csr_corrected.table_id, nh_csr_corrected.addr);
+      if (seen_corrected.exists(key)) begin
+        seen_corrected[key]++;
+      end else begin
+        seen_corrected[key] = 1;
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      check_outputs();
+      model_c28();
+      model_c25();
+      access_seen_done = nh_build_access_done;
+      cycle++;
+    end
+  end
+
+  // stimulus
+  function automatic nh_access_t random_access();
+    nh_access_t access;
+    access.valid = 1'b1;
+    access.op = nh_op_e'($urandom_range(0, 3));
+    access.epoch = 1'($urandom());
+    access.index = 16'($urandom());
+    access.data = $urandom();
+    access.size = 7'($urandom_range(1, 64));
+    for (int m = 0; m < MEMBERS; m++) begin
+      access.members[m] = 16'($urandom());
+    end
+    return access;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      tree_result_t tree;
+      host_result_t host;
+      acl_result_t acl;
+      logic slot;
+      slot = (cycle % FRAME_CYCLES) == 3;
+      tree = '0;
+      tree.slot = slot;
+      tree.probe = slot && $urandom_range(0, 1) == 0;
+      tree.valid = !slot && $urandom_range(0, 9) < 9;
+      tree.epoch = 1'($urandom());
+      tree.tag = 16'($urandom());
+      tree.hash = $urandom();
+      tree.route.valid = $urandom_range(0, 9) < 8;
+      tree.route.ecmp = 1'($urandom());
+      tree.route.index = 16'($urandom());
+      tree.route.length = 7'($urandom());
+      tree.uncorrectable = $urandom_range(0, 49) == 0;
+      host = '0;
+      if ($urandom_range(0, 9) == 0) begin
+        host.hit = 1'b1;
+        host.source = ($urandom_range(0, 1) == 0) ? SRC_HOST_A : SRC_HOST_B;
+        host.length = 8'($urandom_range(65, 128));
+        host.ecmp = 1'($urandom());
+        host.index = 16'($urandom());
+        host_hits++;
+      end
+      acl = '0;
+      if ($urandom_range(0, 4) == 0) begin
+        acl.hit = 1'b1;
+        acl.action = acl_action_e'($urandom_range(0, 2));
+        acl.count = 14'($urandom());
+        acl.redirect_ecmp = 1'($urandom());
+        acl.redirect_index = 16'($urandom());
+        if (acl.action == ACL_REDIRECT) begin
+          redirects++;
+        end
+      end
+      if (quiet) begin
+        tree = '0;
+        host = '0;
+        acl = '0;
+      end
+      tree_nh_result_c25 <= tree;
+      host_nh_result_c25 <= host;
+      acl_nh_result_c25 <= acl;
+
+      // builder access, held until done
+      if (build_nh_access.valid && access_seen_done) begin
+        build_nh_access <= '0;
+      end else if (!quiet && !build_nh_access.valid && $urandom_range(0, 3) == 0) begin
+        build_nh_access <= random_access();
+      end
+
+      // errors injected over time, only into clean words
+      if (!quiet && $urandom_range(0, 99) == 0) begin
+        int address;
+        int flips;
+        flips = $urandom_range(1, 2);
+        if ($urandom_range(0, 1) == 0) begin
+          address = $urandom_range(0, NH_DEPTH - 1);
+          if (nh_mask[address] == '0) begin
+            nh_mask[address] = NH_CODE_W'(random_mask(NH_CODE_W, flips));
+            dut.u_nh_ram.mem_q[address] = dut.u_nh_ram.mem_q[address] ^ nh_mask[address];
+          end
+        end else begin
+          int member;
+          address = $urandom_range(0, GROUP_DEPTH - 1);
+          member = int'($urandom_range(0, MEMBERS)) - 1;
+          if (member < 0 && size_mask[address] == '0) begin
+            size_mask[address] = SIZE_CODE_W'(random_mask(SIZE_CODE_W, flips));
+            dut.u_group_ram.mem_q[address][SIZE_CODE_W-1:0] =
+                dut.u_group_ram.mem_q[address][SIZE_CODE_W-1:0] ^ size_mask[address];
+          end else if (member >= 0 && member_mask[address][member] == '0) begin
+            member_mask[address][member] = MEMBER_CODE_W'(random_mask(MEMBER_CODE_W, flips));
+            dut.u_group_ram.mem_q[address][SIZE_CODE_W+MEMBER_CODE_W*member+:MEMBER_CODE_W] =
+                dut.u_group_ram.mem_q[address][SIZE_CODE_W+MEMBER_CODE_W*member+:MEMBER_CODE_W] ^
+                member_mask[address][member];
+          end
+        end
+      end
+    end
+  end
+
+  initial begin
+    int flips;
+    rst_n = 1'b0;
+    tree_nh_result_c25 = '0;
+    host_nh_result_c25 = '0;
+    acl_nh_result_c25 = '0;
+    build_nh_access = '0;
+    access_seen_done = 1'b0;
+
+    // tables loaded by backdoor, with a few errors
+    #1;
+    for (int a = 0; a < GROUP_DEPTH; a++) begin
+      size_model[a] = 7'($urandom_range(1, 64));
+      flips = error_flips(30, 10);
+      size_mask[a] = (flips == 0) ? '0 : SIZE_CODE_W'(random_mask(SIZE_CODE_W, flips));
+      for (int m = 0; m < MEMBERS; m++) begin
+        member_model[a][m] = 16'($urandom());
+        flips = error_flips(30, 10);
+        member_mask[a][m] = (flips == 0) ? '0 : MEMBER_CODE_W'(random_mask(MEMBER_CODE_W, flips));
+      end
+      dut.u_group_ram.mem_q[a] = group_codeword(a);
+    end
+    for (int a = 0; a < NH_DEPTH; a++) begin
+      nh_model[a] = $urandom();
+      flips = error_flips(30, 10);
+      nh_mask[a] = (flips == 0) ? '0 : NH_CODE_W'(random_mask(NH_CODE_W, flips));
+      dut.u_nh_ram.mem_q[a] = nh_codeword(a);
+    end
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    while (cycle < CYCLES) begin
+      @(negedge clk);
+    end
+
+    // quiet tail so the event queue drains
+    quiet = 1'b1;
+    repeat (60) @(negedge clk);
+
+    foreach (expect_corrected[key]) begin
+      if (!seen_corrected.exists(key) || seen_corrected[key] != expect_corrected[key]) begin
+        errors++;
+        $error("corrected events at %s: %0d, expected %0d", key, seen_corrected.exists(key) ? seen_corrected[key] : 0,
+               expect_corrected[key]);
+      end
+    end
+    foreach (seen_corrected[key]) begin
+      if (!expect_corrected.exists(key)) begin
+        errors++;
+        $error("unexpected corrected events at %s", key);
+      end
+    end
+
+    // stored words equal the model, so builder writes were encoded right
+    for (int a = 0; a < GROUP_DEPTH; a++) begin
+      check(dut.u_group_ram.mem_q[a] == group_codeword(a), $sformatf("group word %0d", a));
+    end
+    for (int a = 0; a < NH_DEPTH; a++) begin
+      check(dut.u_nh_ram.mem_q[a] == nh_codeword(a), $sformatf("next-hop word %0d", a));
+    end
+
+    check(ecmp_hits > 1000, "too few ECMP hits");
+    check(uncorrectable_results > 100, "too few uncorrectable results");
+    check(corrected_events > 100, "too few corrected events");
+    check(group_reads > 50 && nh_reads > 50 && writes > 100, "too few builder accesses");
+    check(redirects > 100 && host_hits > 100, "too few redirects or host hits");
+    $display("results %0d, ECMP hits %0d, uncorrectable %0d, corrected events %0d", results, ecmp_hits,
+             uncorrectable_results, corrected_events);
+    $display("builder group reads %0d, next-hop reads %0d, writes %0d", group_reads, nh_reads, writes);
+    if (errors == 0) begin
+      $display("RESULT: PASS tb_nh");
+    end else begin
+      $display("RESULT: FAIL tb_nh (%0d errors)", errors);
+    end
+    $finish;
+  end
+
+endmodule
