@@ -406,7 +406,7 @@ module tb_csr;
     @(negedge clk);
     #1;
     awvalid = 0;
-    awaddr = $urandom;
+    awaddr = 16'($urandom);
   endtask
 
   task automatic drive_data_write(input logic [31:0] data, input logic [3:0] strb, input int delay);
@@ -460,7 +460,7 @@ module tb_csr;
     int b_delay;
     aw_delay = $urandom_range(0, 2);
     w_delay = $urandom_range(0, 2);
-    early = $urandom_range(0, 1);
+    early = 1'($urandom_range(0, 1));
     b_delay = $urandom_range(0, 2);
     pending_write_addr = addr;
     pending_write_data = data;
@@ -488,8 +488,8 @@ module tb_csr;
     @(negedge clk);
     #1;
     arvalid = 0;
-    araddr = $urandom;
-    early = $urandom_range(0, 1);
+    araddr = 16'($urandom);
+    early = 1'($urandom_range(0, 1));
     rready = early;
     waited = 0;
     while (!rvalid) begin
@@ -529,11 +529,11 @@ module tb_csr;
   endfunction
 
   task automatic randomize_status();
-    init_done = $urandom;
-    epoch = $urandom;
+    init_done = 1'($urandom);
+    epoch = 1'($urandom);
     batch_state = batch_state_e'($urandom_range(0, 5));
     fail_reason = fail_reason_e'($urandom_range(0, 7));
-    batch = $urandom;
+    batch = 16'($urandom);
     records = $urandom;
     cycles = $urandom;
     for (int level = 0; level < LEVELS; level++) free_count[level] = (PTR_W + 1)'($urandom);
@@ -646,6 +646,7 @@ module tb_csr;
   endtask
 
   task automatic test_interrupts();
+    int hits_before;
     event_rate = 0;
     error_rate = 0;
     wait_cycles(2);
@@ -688,7 +689,28 @@ module tb_csr;
       end
     end
     axi_write(16'h0080, 32'hFF, 4'hF, resp);
-    if (race_hits == 0) fail("no event met a clearing write in the same cycle");
+
+    // the write commits at the edge after both halves are taken, so aim the event there
+    for (int bit_index = 0; bit_index < IRQ_W; bit_index++) begin
+      hits_before = race_hits;
+      pending_write_addr = 16'h0080;
+      pending_write_data = 32'hFF;
+      pending_write_strb = 4'hF;
+      fork
+        drive_address_write(16'h0080, $urandom_range(0, 2));
+        drive_data_write(32'hFF, 4'hF, $urandom_range(0, 2));
+      join
+      #1;
+      if (bit_index == 6) mem_uncorrectable.valid = 1'b1;
+      else irq_event[bit_index] = 1'b1;
+      take_response(resp, 1'b1, 0);
+      wait_cycles(1);
+      if (race_hits != hits_before + 1) fail($sformatf("event on bit %0d missed the clearing write", bit_index));
+      axi_read(16'h0080, data, resp);
+      if (data[bit_index] !== 1'b1) fail($sformatf("clear in the event's cycle dropped bit %0d", bit_index));
+      axi_write(16'h0080, 32'hFF, 4'hF, resp);
+    end
+    $display("clear races %0d", race_hits);
   endtask
 
   task automatic test_full_queue();
@@ -812,6 +834,22 @@ module tb_csr;
     check_reset_values(16'h0008);
   endtask
 
+  // both channels at once, so reads and writes commit in the same cycle
+  task automatic test_concurrent();
+    logic [1:0] write_resp;
+    logic [1:0] read_resp;
+    logic [31:0] read_data;
+    fork
+      for (int index = 0; index < 120; index++) begin
+        int pick;
+        pick = $urandom_range(0, registers.size() - 1);
+        axi_write(registers[pick].addr, (registers[pick].access == W1C) ? 32'($urandom_range(0, 255)) : $urandom, 4'hF,
+                  write_resp);
+      end
+      for (int index = 0; index < 160; index++) axi_read(registers[$urandom_range(0, registers.size() - 1)].addr, read_data, read_resp);
+    join
+  endtask
+
   initial begin
     #1;
     rst_n = 0;
@@ -854,6 +892,7 @@ module tb_csr;
     error_rate = 5;
     for (int round = 0; round < 4; round++) read_every_register();
     test_slverr();
+    test_concurrent();
     test_coordinator_start();
     test_interrupts();
     event_rate = 3;
