@@ -1,0 +1,1098 @@
+`timescale 1ns / 1ps
+
+module tb_build;
+  import bf_pkg::*;
+
+  localparam int ROOT_N = 1 << (VRF_IDX_W + 1);
+  localparam int WATCHDOG = 600000;
+  localparam int LOG_DEPTH = REDUCED ? 32 : 1024;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int cycle = 0;
+
+  always #1 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $error("watchdog");
+      $finish;
+    end
+  end
+
+  // dut ports
+  logic csr_build_word_valid;
+  logic [31:0] csr_build_word;
+  logic build_csr_word_pop;
+  probe_t build_key_probe;
+  logic key_build_probe_taken;
+  probe_return_t [LEVELS-1:0] tree_build_probe_return;
+  node_write_t [LEVELS-1:0] build_mem_write;
+  logic [LEVELS-1:0] mem_build_write_done;
+  logic build_mem_batch_begin;
+  logic build_mem_retire;
+  logic build_mem_retire_commit;
+  logic build_mem_retire_epoch;
+  logic mem_build_retire_done;
+  logic mem_build_log_overflow;
+  nh_access_t build_nh_access;
+  logic nh_build_access_done;
+  nh_return_t nh_build_return;
+  range_write_t build_key_range_write;
+  logic tpc_build_epoch;
+  logic build_tpc_prepared;
+  logic build_tpc_failed;
+  logic [BATCH_W-1:0] build_tpc_batch;
+  logic tpc_build_decide;
+  logic tpc_build_commit;
+  logic build_tpc_idle;
+  batch_state_e build_csr_batch_state;
+  fail_reason_e build_csr_fail_reason;
+  logic [BATCH_W-1:0] build_csr_batch;
+  logic [31:0] build_csr_records;
+  logic [31:0] build_csr_cycles;
+  logic build_csr_prepared_event;
+  logic build_csr_failed_event;
+  logic build_engine_op_valid;
+  route_op_t build_engine_op;
+  logic engine_build_op_ready;
+  logic engine_build_op_done;
+  fail_reason_e engine_build_op_fail;
+  logic build_engine_batch_begin;
+  logic build_engine_shadow_epoch;
+  logic engine_build_idle;
+  probe_t engine_build_probe;
+  logic build_engine_probe_taken;
+  node_write_t [LEVELS-1:0] engine_build_write;
+  logic [LEVELS-1:0] build_engine_write_done;
+  logic engine_build_root_touched;
+  logic [VRF_W-1:0] engine_build_root_touched_vrf;
+  logic engine_build_root_touched_family;
+
+  bf_build u_dut (
+    .clk(clk),
+    .rst_n(rst_n),
+    .csr_build_word_valid(csr_build_word_valid),
+    .csr_build_word(csr_build_word),
+    .build_csr_word_pop(build_csr_word_pop),
+    .build_key_probe(build_key_probe),
+    .key_build_probe_taken(key_build_probe_taken),
+    .tree_build_probe_return(tree_build_probe_return),
+    .build_mem_write(build_mem_write),
+    .mem_build_write_done(mem_build_write_done),
+    .build_mem_batch_begin(build_mem_batch_begin),
+    .build_mem_retire(build_mem_retire),
+    .build_mem_retire_commit(build_mem_retire_commit),
+    .build_mem_retire_epoch(build_mem_retire_epoch),
+    .mem_build_retire_done(mem_build_retire_done),
+    .mem_build_log_overflow(mem_build_log_overflow),
+    .build_nh_access(build_nh_access),
+    .nh_build_access_done(nh_build_access_done),
+    .nh_build_return(nh_build_return),
+    .build_key_range_write(build_key_range_write),
+    .tpc_build_epoch(tpc_build_epoch),
+    .build_tpc_prepared(build_tpc_prepared),
+    .build_tpc_failed(build_tpc_failed),
+    .build_tpc_batch(build_tpc_batch),
+    .tpc_build_decide(tpc_build_decide),
+    .tpc_build_commit(tpc_build_commit),
+    .build_tpc_idle(build_tpc_idle),
+    .build_csr_batch_state(build_csr_batch_state),
+    .build_csr_fail_reason(build_csr_fail_reason),
+    .build_csr_batch(build_csr_batch),
+    .build_csr_records(build_csr_records),
+    .build_csr_cycles(build_csr_cycles),
+    .build_csr_prepared_event(build_csr_prepared_event),
+    .build_csr_failed_event(build_csr_failed_event),
+    .build_engine_op_valid(build_engine_op_valid),
+    .build_engine_op(build_engine_op),
+    .engine_build_op_ready(engine_build_op_ready),
+    .engine_build_op_done(engine_build_op_done),
+    .engine_build_op_fail(engine_build_op_fail),
+    .build_engine_batch_begin(build_engine_batch_begin),
+    .build_engine_shadow_epoch(build_engine_shadow_epoch),
+    .engine_build_idle(engine_build_idle),
+    .engine_build_probe(engine_build_probe),
+    .build_engine_probe_taken(build_engine_probe_taken),
+    .engine_build_write(engine_build_write),
+    .build_engine_write_done(build_engine_write_done),
+    .engine_build_root_touched(engine_build_root_touched),
+    .engine_build_root_touched_vrf(engine_build_root_touched_vrf),
+    .engine_build_root_touched_family(engine_build_root_touched_family)
+  );
+
+  int errors = 0;
+
+  task automatic fail_check(input string what);
+    errors++;
+    $error("%0d: %s", cycle, what);
+  endtask
+
+  function automatic node_t random_node();
+    logic [NODE_DATA_W-1:0] bits;
+    for (int i = 0; i < NODE_DATA_W / 32; i++) begin
+      bits[32*i+:32] = $urandom;
+    end
+    return node_t'(bits);
+  endfunction
+
+  // slot schedule
+  logic [3:0] frame_q;
+  logic slot_next;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_q <= '0;
+    end else begin
+      frame_q <= frame_q + 4'd1;
+    end
+  end
+
+  assign slot_next = frame_q == 4'd14;
+
+  // change queue, first-word fall-through
+  logic [31:0] queue_words[$];
+  bit queue_stall;
+  bit queue_steady = 1'b1;
+  int pops_total = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && build_csr_word_pop) begin
+      if (!csr_build_word_valid || queue_words.size() == 0) begin
+        fail_check("pop without a word");
+      end else begin
+        void'(queue_words.pop_front());
+        pops_total++;
+      end
+    end
+    csr_build_word_valid <= queue_words.size() > 0 && !queue_stall && (queue_steady || $urandom % 8 != 0);
+    csr_build_word <= (queue_words.size() > 0) ? queue_words[0] : $urandom;
+  end
+
+  // probe path and node banks
+  node_t root_mem[2][ROOT_N];
+  logic [2:0] return_valid_q;
+  logic [2:0] return_epoch_q;
+  int return_index_q[3];
+  int engine_writes_issued = 0;
+  int engine_writes_landed = 0;
+  int replay_probes = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_build_probe_taken <= 1'b0;
+      mem_build_write_done <= '0;
+      return_valid_q <= '0;
+    end else begin
+      // take and write in the slot, a probe blocks the root bank write
+      key_build_probe_taken <= slot_next && build_key_probe.valid && !key_build_probe_taken;
+      for (int l = 0; l < LEVELS; l++) begin
+        mem_build_write_done[l] <= slot_next && build_mem_write[l].valid && !mem_build_write_done[l] &&
+                                   !(l == 0 && build_key_probe.valid) && ($urandom % 4 != 0);
+      end
+
+      return_valid_q <= {return_valid_q[1:0], 1'b0};
+      return_epoch_q <= {return_epoch_q[1:0], 1'b0};
+      return_index_q[2] <= return_index_q[1];
+      return_index_q[1] <= return_index_q[0];
+      if (key_build_probe_taken && build_key_probe.valid) begin
+        return_valid_q[0] <= 1'b1;
+        return_epoch_q[0] <= build_key_probe.epoch;
+        return_index_q[0] <= {build_key_probe.vrf[VRF_IDX_W-1:0], build_key_probe.family};
+        if (!engine_build_probe.valid) begin
+          replay_probes++;
+          if (build_key_probe.epoch != tpc_build_epoch || build_key_probe.key != '0) begin
+            fail_check("replay probe not on the active epoch with key 0");
+          end
+        end
+      end
+
+      for (int l = 0; l < LEVELS; l++) begin
+        if (mem_build_write_done[l] && build_mem_write[l].valid) begin
+          if (l == 0) begin
+            root_mem[build_mem_write[l].addr[VRF_IDX_W+1]][build_mem_write[l].addr[VRF_IDX_W:0]] <=
+                build_mem_write[l].word;
+            if (build_mem_write[l].addr[VRF_IDX_W+1] == tpc_build_epoch) begin
+              fail_check("root write into the active epoch");
+            end
+          end
+          if (engine_build_write[l].valid) begin
+            engine_writes_landed++;
+            if (build_mem_write[l] != engine_build_write[l]) begin
+              fail_check("engine write changed on its way to the bank");
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    tree_build_probe_return = '0;
+    tree_build_probe_return[0].valid = return_valid_q[2];
+    tree_build_probe_return[0].addr = PTR_W'({return_epoch_q[2], return_index_q[2][VRF_IDX_W:0]});
+    tree_build_probe_return[0].word = root_mem[return_epoch_q[2]][return_index_q[2]];
+  end
+
+  // retirement
+  int retire_count = 0;
+  int retire_timer = 0;
+  bit retire_commit_seen;
+  bit retire_epoch_seen;
+  int batch_begin_mem = 0;
+  int batch_begin_engine = 0;
+  int mem_overflow_at = -1;
+  int engine_accepted = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_build_retire_done <= 1'b0;
+      mem_build_log_overflow <= 1'b0;
+      retire_timer <= 0;
+    end else begin
+      mem_build_retire_done <= 1'b0;
+      if (build_mem_retire) begin
+        retire_count++;
+        retire_commit_seen = build_mem_retire_commit;
+        retire_epoch_seen = build_mem_retire_epoch;
+        if (!engine_build_idle) begin
+          fail_check("retire while the engine is busy");
+        end
+        retire_timer <= 3 + $urandom % 30;
+      end else if (retire_timer == 1) begin
+        mem_build_retire_done <= 1'b1;
+        retire_timer <= 0;
+      end else if (retire_timer > 0) begin
+        retire_timer <= retire_timer - 1;
+      end
+      if (build_mem_batch_begin) begin
+        batch_begin_mem++;
+        mem_build_log_overflow <= 1'b0;
+      end else if (mem_overflow_at >= 0 && engine_accepted >= mem_overflow_at) begin
+        mem_build_log_overflow <= 1'b1;
+      end
+      if (build_engine_batch_begin) begin
+        batch_begin_engine++;
+      end
+    end
+  end
+
+  // expected op and table-write streams
+  route_op_t expected_ops[$];
+  nh_access_t expected_writes[$];
+  bit prefix_mode;
+  bit expect_preset = 1'b0;
+  int fail_at = -1;
+  fail_reason_e fail_reason_program = FAIL_NONE;
+
+  // route engine model
+  typedef enum int {
+    E_IDLE,
+    E_PROBE,
+    E_WRITE,
+    E_DONE
+  } engine_state_e;
+
+  route_op_t engine_queue[$];
+  int engine_index_queue[$];
+  engine_state_e engine_state;
+  route_op_t engine_op;
+  int engine_op_index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_state = E_IDLE;
+      engine_build_op_ready <= 1'b0;
+      engine_build_op_done <= 1'b0;
+      engine_build_op_fail <= FAIL_NONE;
+      engine_build_idle <= 1'b1;
+      engine_build_probe <= '0;
+      engine_build_write <= '0;
+      engine_build_root_touched <= 1'b0;
+      engine_queue.delete();
+      engine_index_queue.delete();
+    end else begin
+      engine_build_op_done <= 1'b0;
+      engine_build_op_fail <= FAIL_NONE;
+      engine_build_root_touched <= 1'b0;
+
+      if (build_engine_batch_begin) begin
+        engine_accepted = 0;
+      end
+
+      if (build_engine_op_valid && engine_build_op_ready) begin
+        if (expected_ops.size() == 0) begin
+          fail_check("route op not expected");
+        end else begin
+          route_op_t want;
+          want = expected_ops.pop_front();
+          if (build_engine_op != want) begin
+            fail_check($sformatf("route op %0d: got %h want %h", engine_accepted, build_engine_op, want));
+          end
+        end
+        engine_queue.push_back(build_engine_op);
+        engine_index_queue.push_back(engine_accepted);
+        engine_accepted++;
+      end
+
+      case (engine_state)
+        E_IDLE: begin
+          if (engine_queue.size() > 0) begin
+            engine_op = engine_queue.pop_front();
+            engine_op_index = engine_index_queue.pop_front();
+            engine_build_probe.valid <= 1'b1;
+            engine_build_probe.epoch <= !tpc_build_epoch;
+            engine_build_probe.vrf <= engine_op.vrf;
+            engine_build_probe.family <= engine_op.family;
+            engine_build_probe.key <= engine_op.low;
+            engine_state = E_PROBE;
+          end
+        end
+        E_PROBE: begin
+          if (build_engine_probe_taken) begin
+            int level;
+            level = 1 + $urandom % (LEVELS - 1);
+            engine_build_probe <= '0;
+            engine_build_write[0].valid <= 1'b1;
+            engine_build_write[0].addr <= PTR_W'({!tpc_build_epoch, engine_op.vrf[VRF_IDX_W-1:0], engine_op.family});
+            engine_build_write[0].word <= random_node();
+            engine_build_write[level].valid <= 1'b1;
+            engine_build_write[level].addr <= PTR_W'($urandom % level_nodes(level));
+            engine_build_write[level].word <= random_node();
+            engine_writes_issued += 2;
+            engine_state = E_WRITE;
+          end
+        end
+        E_WRITE: begin
+          logic any;
+          any = 1'b0;
+          for (int l = 0; l < LEVELS; l++) begin
+            if (build_engine_write_done[l]) begin
+              engine_build_write[l].valid <= 1'b0;
+            end else if (engine_build_write[l].valid) begin
+              any = 1'b1;
+            end
+          end
+          if (!any) begin
+            engine_build_root_touched <= 1'b1;
+            engine_build_root_touched_vrf <= engine_op.vrf;
+            engine_build_root_touched_family <= engine_op.family;
+            engine_state = E_DONE;
+          end
+        end
+        E_DONE: begin
+          engine_build_op_done <= 1'b1;
+          engine_build_op_fail <= (engine_op_index == fail_at) ? fail_reason_program : FAIL_NONE;
+          engine_state = E_IDLE;
+        end
+        default: engine_state = E_IDLE;
+      endcase
+
+      engine_build_op_ready <= engine_queue.size() < 2 && ($urandom % 3 != 0);
+      engine_build_idle <= engine_queue.size() == 0 && engine_state == E_IDLE &&
+                           !(build_engine_op_valid && engine_build_op_ready);
+    end
+  end
+
+  // next-hop and group tables
+  logic [NH_DATA_W-1:0] nh_mem[2][NH_ENTRIES];
+  logic [6:0] group_size_mem[2][GROUP_ENTRIES];
+  logic [MEMBERS*MEMBER_DATA_W-1:0] group_member_mem[2][GROUP_ENTRIES];
+  nh_access_t last_read;
+  bit last_was_read = 1'b0;
+  int replay_copies = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nh_build_access_done <= 1'b0;
+      nh_build_return <= '0;
+      last_was_read = 1'b0;
+    end else begin
+      nh_build_access_done <= slot_next && build_nh_access.valid && !nh_build_access_done && ($urandom % 4 != 0);
+      nh_build_return <= '0;
+      if (slot_next && build_nh_access.valid && !nh_build_access_done) begin
+        nh_build_return.valid <= build_nh_access.op == NH_OP_READ_NH || build_nh_access.op == NH_OP_READ_GROUP;
+        nh_build_return.data <= nh_mem[build_nh_access.epoch][build_nh_access.index[NH_IDX_W-1:0]];
+        nh_build_return.size <= group_size_mem[build_nh_access.epoch][build_nh_access.index[GROUP_IDX_W-1:0]];
+        nh_build_return.members <= group_member_mem[build_nh_access.epoch][build_nh_access.index[GROUP_IDX_W-1:0]];
+      end
+
+      if (nh_build_access_done && build_nh_access.valid) begin
+        case (build_nh_access.op)
+          NH_OP_READ_NH, NH_OP_READ_GROUP: begin
+            if (build_nh_access.epoch != tpc_build_epoch) begin
+              fail_check("table read not on the active epoch");
+            end
+            last_read = build_nh_access;
+            last_was_read = 1'b1;
+          end
+          default: begin
+            if (build_nh_access.epoch == tpc_build_epoch) begin
+              fail_check("table write into the active epoch");
+            end
+            if (last_was_read && last_read.index == build_nh_access.index &&
+                (last_read.op == NH_OP_READ_GROUP) == (build_nh_access.op == NH_OP_WRITE_GROUP)) begin
+              replay_copies++;
+            end else if (expected_writes.size() == 0) begin
+              fail_check("table write not expected");
+            end else begin
+              nh_access_t want;
+              want = expected_writes.pop_front();
+              if (build_nh_access != want) begin
+                fail_check($sformatf("table write: got %h want %h", build_nh_access, want));
+              end
+            end
+            if (build_nh_access.op == NH_OP_WRITE_NH) begin
+              nh_mem[build_nh_access.epoch][build_nh_access.index[NH_IDX_W-1:0]] <= build_nh_access.data;
+            end else begin
+              group_size_mem[build_nh_access.epoch][build_nh_access.index[GROUP_IDX_W-1:0]] <= build_nh_access.size;
+              group_member_mem[build_nh_access.epoch][build_nh_access.index[GROUP_IDX_W-1:0]] <=
+                  build_nh_access.members;
+            end
+            last_was_read = 1'b0;
+          end
+        endcase
+      end
+    end
+  end
+
+  // event counts and the update-rate figure
+  int prepared_events = 0;
+  int failed_events = 0;
+  int first_pop_cycle = 0;
+  int prepared_cycle = 0;
+  bit prepared_seen_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (build_csr_prepared_event) prepared_events++;
+      if (build_csr_failed_event) failed_events++;
+      if (build_csr_word_pop && build_tpc_idle) first_pop_cycle = cycle;
+      if (build_tpc_prepared && !prepared_seen_q) prepared_cycle = cycle;
+      prepared_seen_q <= build_tpc_prepared;
+      if (build_csr_word_pop && build_csr_batch_state inside {BATCH_PREPARED, BATCH_FAILED}) begin
+        fail_check("record taken while waiting for a decision");
+      end
+      if (build_csr_word_pop && build_csr_batch_state == BATCH_REPLAY) begin
+        fail_check("record taken during the replay");
+      end
+      if (build_key_range_write.valid) begin
+        fail_check("range write");
+      end
+      if (build_engine_shadow_epoch != !tpc_build_epoch) begin
+        fail_check("engine shadow epoch");
+      end
+    end
+  end
+
+  // batch staging
+  logic [31:0] stage_words[$];
+  route_op_t stage_ops[$];
+  nh_access_t stage_writes[$];
+  int stage_records;
+  bit stage_bad;
+
+  function automatic void stage_clear();
+    stage_words.delete();
+    stage_ops.delete();
+    stage_writes.delete();
+    stage_records = 0;
+    stage_bad = 1'b0;
+  endfunction
+
+  function automatic logic [31:0] head_word(input logic [3:0] kind, input int words, input logic [21:0] body);
+    return {kind, 6'(words), body};
+  endfunction
+
+  function automatic void stage_route(input bit remove, input bit family, input int length, input logic [127:0] address,
+                                      input logic [VRF_W-1:0] vrf, input logic [31:0] route_word);
+    route_op_t op;
+    logic [64:0] low;
+    int width;
+    stage_words.push_back(head_word(remove ? REC_ROUTE_DEL : REC_ROUTE_ADD, ROUTE_WORDS,
+                                    {family, 8'(length), 1'b0, vrf}));
+    for (int w = 0; w < 4; w++) begin
+      stage_words.push_back(address[32*w+:32]);
+    end
+    stage_words.push_back(route_word);
+    stage_records++;
+    if (stage_bad) return;
+    width = family ? 64 : 32;
+    low = family ? 65'(address[127:64]) : 65'(address[31:0]);
+    op = '0;
+    op.remove = remove;
+    op.vrf = vrf;
+    op.family = family;
+    op.low = low;
+    op.high = low + (65'd1 << (width - length));
+    op.result.length = 7'(length);
+    if (remove) begin
+      op.cover_result.valid = route_word[31];
+      op.cover_result.length = route_word[30:24];
+      op.cover_result.ecmp = route_word[16];
+      op.cover_result.index = route_word[15:0];
+    end else begin
+      op.result.valid = 1'b1;
+      op.result.ecmp = route_word[16];
+      op.result.index = route_word[15:0];
+    end
+    stage_ops.push_back(op);
+  endfunction
+
+  function automatic void stage_random_route(input bit remove);
+    bit family;
+    int length;
+    logic [127:0] address;
+    logic [VRF_W-1:0] vrf;
+    logic [31:0] route_word;
+    family = IPV6_EN ? 1'($urandom) : 1'b0;
+    length = family ? $urandom % 65 : $urandom % 33;
+    address = {$urandom, $urandom, $urandom, $urandom};
+    if (family) begin
+      for (int p = 0; p < 128; p++) if (p < 128 - length) address[p] = 1'b0;
+    end else begin
+      address[127:32] = '0;
+      for (int p = 0; p < 32; p++) if (p < 32 - length) address[p] = 1'b0;
+    end
+    vrf = VRF_W'($urandom % (1 << VRF_IDX_W));
+    if ($urandom % 4 == 0) vrf[VRF_W-1] = 1'b1;
+    route_word = $urandom;
+    if (!remove) route_word[31] = 1'b1;
+    stage_route(remove, family, length, address, vrf, route_word);
+  endfunction
+
+  function automatic void stage_nh(input int index, input logic [31:0] data);
+    nh_access_t want;
+    stage_words.push_back(head_word(REC_NH_SET, NH_SET_WORDS, 22'(index)));
+    stage_words.push_back(data);
+    stage_records++;
+    if (stage_bad) return;
+    want = '0;
+    want.valid = 1'b1;
+    want.op = NH_OP_WRITE_NH;
+    want.epoch = !tpc_build_epoch;
+    want.index = 16'(index);
+    want.data = data;
+    stage_writes.push_back(want);
+  endfunction
+
+  function automatic void stage_group(input int group, input int size);
+    nh_access_t want;
+    logic [MEMBERS*MEMBER_DATA_W-1:0] members;
+    for (int w = 0; w < 32; w++) members[32*w+:32] = $urandom;
+    stage_words.push_back(head_word(REC_GROUP_SET, GROUP_SET_WORDS, {3'b0, 7'(size), 12'(group)}));
+    for (int w = 0; w < 32; w++) stage_words.push_back(members[32*w+:32]);
+    stage_records++;
+    if (size == 0 || size > MEMBERS) stage_bad = 1'b1;
+    if (stage_bad) return;
+    want = '0;
+    want.valid = 1'b1;
+    want.op = NH_OP_WRITE_GROUP;
+    want.epoch = !tpc_build_epoch;
+    want.index = 16'(group);
+    want.size = 7'(size);
+    want.members = members;
+    stage_writes.push_back(want);
+  endfunction
+
+  // a record the parser must reject, framed by its own word count
+  function automatic void stage_raw(input logic [3:0] kind, input int words, input logic [21:0] body);
+    stage_words.push_back(head_word(kind, words, body));
+    for (int w = 1; w < words; w++) stage_words.push_back($urandom);
+    stage_records++;
+    stage_bad = 1'b1;
+  endfunction
+
+  function automatic void stage_bad_route(input bit family, input int length, input logic [127:0] address,
+                                          input logic [31:0] route_word);
+    stage_bad = 1'b1;
+    stage_route(1'b0, family, length, address, 12'd1, route_word);
+  endfunction
+
+  function automatic void stage_mixed(input int routes);
+    for (int i = 0; i < routes; i++) begin
+      stage_random_route($urandom % 3 == 0);
+      if ($urandom % 3 == 0) stage_nh($urandom % NH_ENTRIES, $urandom);
+      if ($urandom % 5 == 0) stage_group($urandom % GROUP_ENTRIES, 1 + $urandom % MEMBERS);
+    end
+  endfunction
+
+  function automatic void stage_end(input int number, input int count_delta);
+    stage_words.push_back(head_word(REC_BATCH_END, BATCH_END_WORDS, 22'(number)));
+    stage_words.push_back(32'(stage_records + count_delta));
+  endfunction
+
+  // a staged batch waits here until its turn
+  typedef struct {
+    logic [31:0] words[$];
+    route_op_t ops[$];
+    nh_access_t writes[$];
+    int records;
+    int number;
+  } batch_t;
+
+  function automatic batch_t stage_take(input int number);
+    batch_t b;
+    b.words = stage_words;
+    b.ops = stage_ops;
+    b.writes = stage_writes;
+    b.records = stage_records;
+    b.number = number;
+    return b;
+  endfunction
+
+  function automatic void queue_push(input batch_t b);
+    foreach (b.words[i]) queue_words.push_back(b.words[i]);
+  endfunction
+
+  // table snapshots
+  node_t snap_root[ROOT_N];
+  logic [NH_DATA_W-1:0] snap_nh[NH_ENTRIES];
+  logic [6:0] snap_group_size[GROUP_ENTRIES];
+  logic [MEMBERS*MEMBER_DATA_W-1:0] snap_group_members[GROUP_ENTRIES];
+
+  task automatic snapshot(input logic epoch);
+    for (int i = 0; i < ROOT_N; i++) snap_root[i] = root_mem[epoch][i];
+    for (int i = 0; i < NH_ENTRIES; i++) snap_nh[i] = nh_mem[epoch][i];
+    for (int i = 0; i < GROUP_ENTRIES; i++) begin
+      snap_group_size[i] = group_size_mem[epoch][i];
+      snap_group_members[i] = group_member_mem[epoch][i];
+    end
+  endtask
+
+  task automatic check_tables(input string name);
+    int bad;
+    bad = 0;
+    for (int e = 0; e < 2; e++) begin
+      for (int i = 0; i < ROOT_N; i++) if (root_mem[e][i] !== snap_root[i]) bad++;
+      for (int i = 0; i < NH_ENTRIES; i++) if (nh_mem[e][i] !== snap_nh[i]) bad++;
+      for (int i = 0; i < GROUP_ENTRIES; i++) begin
+        if (group_size_mem[e][i] !== snap_group_size[i]) bad++;
+        if (group_member_mem[e][i] !== snap_group_members[i]) bad++;
+      end
+    end
+    if (bad != 0) fail_check($sformatf("%s: %0d table entries differ from the expected copy", name, bad));
+  endtask
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic decide(input bit commit);
+    @(posedge clk);
+    if (commit) begin
+      tpc_build_epoch <= !tpc_build_epoch;
+      @(posedge clk);
+    end
+    tpc_build_decide <= 1'b1;
+    tpc_build_commit <= commit;
+    @(posedge clk);
+    tpc_build_decide <= 1'b0;
+    tpc_build_commit <= 1'b0;
+  endtask
+
+  int begins_mem;
+  int begins_engine;
+  int retires;
+  int prepared_before;
+  int failed_before;
+
+  task automatic mark_batch(input batch_t b);
+    expected_ops = b.ops;
+    expected_writes = b.writes;
+    begins_mem = batch_begin_mem;
+    begins_engine = batch_begin_engine;
+    retires = retire_count;
+    prepared_before = prepared_events;
+    failed_before = failed_events;
+    snapshot(tpc_build_epoch);
+  endtask
+
+  // runs one batch whose words are queued, or are queued by the caller later
+  task automatic run_batch(input string name, input batch_t b, input bit commit, input fail_reason_e want_reason,
+                           input bit prefix, input batch_t next, input bit push_next_while_waiting);
+    int queued;
+
+    if (!expect_preset) begin
+      mark_batch(b);
+    end
+    expect_preset = 1'b0;
+    prefix_mode = prefix;
+
+    while (!build_tpc_prepared && !build_tpc_failed) @(posedge clk);
+    wait_cycles(2);
+
+    if (want_reason == FAIL_NONE) begin
+      if (!build_tpc_prepared) fail_check($sformatf("%s: failed with reason %0d", name, build_csr_fail_reason));
+      if (build_csr_batch_state != BATCH_PREPARED) fail_check($sformatf("%s: state %0d", name, build_csr_batch_state));
+      if (build_csr_records != 32'(b.records)) fail_check($sformatf("%s: records %0d want %0d", name,
+                                                                     build_csr_records, b.records));
+      if (build_csr_cycles != 32'(prepared_cycle - first_pop_cycle)) begin
+        fail_check($sformatf("%s: cycles %0d want %0d", name, build_csr_cycles, prepared_cycle - first_pop_cycle));
+      end
+      if (expected_ops.size() != 0) fail_check($sformatf("%s: %0d route ops missing", name, expected_ops.size()));
+      if (expected_writes.size() != 0) fail_check($sformatf("%s: %0d table writes missing", name,
+                                                            expected_writes.size()));
+      if (prepared_events != prepared_before + 1) fail_check($sformatf("%s: prepared event count", name));
+      if (commit) snapshot(!tpc_build_epoch);
+    end else begin
+      if (!build_tpc_failed) fail_check($sformatf("%s: prepared, want a failure", name));
+      if (build_csr_fail_reason != want_reason) begin
+        fail_check($sformatf("%s: reason %0d want %0d", name, build_csr_fail_reason, want_reason));
+      end
+      if (!(build_csr_batch_state inside {BATCH_FAILED, BATCH_REPLAY})) begin
+        fail_check($sformatf("%s: state %0d after failure", name, build_csr_batch_state));
+      end
+      if (!prefix && expected_ops.size() != 0) fail_check($sformatf("%s: %0d route ops missing", name,
+                                                                    expected_ops.size()));
+      if (!prefix && expected_writes.size() != 0) fail_check($sformatf("%s: %0d table writes missing", name,
+                                                                       expected_writes.size()));
+      if (failed_events != failed_before + 1) fail_check($sformatf("%s: failed event count", name));
+      commit = 1'b0;
+      fail_at = -1;
+      fail_reason_program = FAIL_NONE;
+      mem_overflow_at = -1;
+    end
+    if (build_tpc_batch != BATCH_W'(b.number) || build_csr_batch != BATCH_W'(b.number)) begin
+      fail_check($sformatf("%s: batch number %0d want %0d", name, build_tpc_batch, b.number));
+    end
+
+    // records written while the batch waits stay queued
+    if (push_next_while_waiting) begin
+      queue_push(next);
+      queued = queue_words.size();
+      wait_cycles(40 + $urandom % 40);
+      if (queue_words.size() != queued) fail_check($sformatf("%s: records taken before the decision", name));
+    end
+
+    decide(commit);
+    while (!build_tpc_idle) @(posedge clk);
+    expected_ops.delete();
+    expected_writes.delete();
+
+    if (retire_count != retires + 1) fail_check($sformatf("%s: %0d retirements", name, retire_count - retires));
+    if (retire_commit_seen != commit) fail_check($sformatf("%s: retire commit flag", name));
+    if (retire_epoch_seen != !tpc_build_epoch) fail_check($sformatf("%s: retire epoch", name));
+    if (batch_begin_mem != begins_mem + 1 || batch_begin_engine != begins_engine + 1) begin
+      fail_check($sformatf("%s: batch begin pulses", name));
+    end
+    if (engine_writes_landed != engine_writes_issued) fail_check($sformatf("%s: engine writes lost", name));
+    check_tables(name);
+    $display("%0d: %s done (%s, %0d route ops)", cycle, name,
+             want_reason == FAIL_NONE ? (commit ? "commit" : "abort") : "failed", b.ops.size());
+  endtask
+
+  batch_t none;
+
+  // a failing batch, its discard and the retry that follows it in the queue
+  task automatic run_fail_retry(input string name, input fail_reason_e want, input bit prefix, input int number);
+    batch_t bad;
+    batch_t retry;
+    bad = stage_take(number);
+    stage_clear();
+    stage_mixed(2 + $urandom % 3);
+    stage_end(number, 0);
+    retry = stage_take(number);
+    stage_clear();
+    queue_push(bad);
+    queue_push(retry);
+    run_batch(name, bad, 1'b0, want, prefix, none, 1'b0);
+    if (queue_words.size() > retry.words.size()) fail_check($sformatf("%s: discard stopped short", name));
+    run_batch({name, " retry"}, retry, $urandom % 2, FAIL_NONE, 1'b0, none, 1'b0);
+  endtask
+
+  int number = 1;
+
+  initial begin
+    batch_t first;
+    batch_t second;
+    batch_t third;
+    logic [127:0] address;
+
+    tpc_build_epoch = 1'b0;
+    tpc_build_decide = 1'b0;
+    tpc_build_commit = 1'b0;
+    queue_stall = 1'b0;
+    for (int e = 0; e < 2; e++) begin
+      for (int i = 0; i < ROOT_N; i++) root_mem[e][i] = '0;
+    end
+    for (int i = 0; i < NH_ENTRIES; i++) begin
+      nh_mem[0][i] = $urandom;
+      nh_mem[1][i] = nh_mem[0][i];
+    end
+    for (int i = 0; i < GROUP_ENTRIES; i++) begin
+      group_size_mem[0][i] = 7'($urandom);
+      group_size_mem[1][i] = group_size_mem[0][i];
+      for (int w = 0; w < 32; w++) group_member_mem[0][i][32*w+:32] = $urandom;
+      group_member_mem[1][i] = group_member_mem[0][i];
+    end
+
+    // records waiting at reset release are taken in the first cycle
+    stage_clear();
+    stage_route(1'b0, 1'b0, 8, 128'h0a00_0000, 12'd3, 32'h8000_0007);
+    stage_route(1'b0, 1'b0, 32, 128'hc0a8_0101, 12'd3, 32'h8001_0002);
+    stage_route(1'b1, 1'b0, 0, 128'h0, 12'd5, 32'h0);
+    stage_nh(7, 32'hdead_beef);
+    stage_group(2, 64);
+    stage_group(3, 1);
+    if (IPV6_EN) begin
+      stage_route(1'b0, 1'b1, 64, 128'h2001_0db8_0000_0001_0000_0000_0000_0000, 12'd2, 32'h8000_0011);
+      stage_route(1'b0, 1'b1, 0, 128'h0, 12'd2, 32'h8000_0012);
+      stage_route(1'b1, 1'b1, 48, 128'h2001_0db8_0001_0000_0000_0000_0000_0000, 12'd2, 32'h9001_0003);
+    end
+    stage_mixed(6);
+    stage_end(number, 0);
+    first = stage_take(number);
+    queue_push(first);
+    wait_cycles(4);
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    if (!build_csr_word_pop) fail_check("no record taken in the first cycle after reset");
+    queue_steady = 1'b0;
+    run_batch("first after reset", first, 1'b1, FAIL_NONE, 1'b0, none, 1'b0);
+    number++;
+
+    // abort, with the next batch written while the first waits and replays
+    stage_clear();
+    stage_mixed(10);
+    stage_end(number, 0);
+    second = stage_take(number);
+    stage_clear();
+    stage_mixed(8);
+    stage_end(number + 1, 0);
+    third = stage_take(number + 1);
+    queue_push(second);
+    run_batch("abort", second, 1'b0, FAIL_NONE, 1'b0, third, 1'b1);
+    number++;
+    run_batch("queued during replay", third, 1'b1, FAIL_NONE, 1'b0, none, 1'b0);
+    number++;
+
+    // empty batch
+    stage_clear();
+    stage_end(number, 0);
+    first = stage_take(number);
+    queue_push(first);
+    run_batch("empty", first, 1'b1, FAIL_NONE, 1'b0, none, 1'b0);
+    number++;
+
+    // malformed records
+    for (int kind = 0; kind < 16; kind++) begin
+      if (kind inside {REC_ROUTE_ADD, REC_ROUTE_DEL, REC_NH_SET, REC_GROUP_SET, REC_BATCH_END}) continue;
+      stage_clear();
+      stage_mixed(1 + $urandom % 3);
+      stage_raw(4'(kind), 1 + $urandom % 4, 22'($urandom));
+      stage_mixed(2);
+      stage_end(number, 0);
+      run_fail_retry($sformatf("kind %0d", kind), FAIL_MALFORMED, 1'b0, number);
+      number++;
+    end
+
+    stage_clear();
+    stage_mixed(2);
+    stage_raw(REC_ROUTE_ADD, 5, 22'h1);
+    stage_mixed(2);
+    stage_end(number, 0);
+    run_fail_retry("route word count", FAIL_MALFORMED, 1'b0, number);
+    number++;
+
+    stage_clear();
+    stage_mixed(1);
+    stage_raw(REC_NH_SET, 3, 22'h4);
+    stage_mixed(1);
+    stage_end(number, 0);
+    run_fail_retry("next-hop word count", FAIL_MALFORMED, 1'b0, number);
+    number++;
+
+    stage_clear();
+    stage_mixed(1);
+    stage_raw(REC_GROUP_SET, 2, {3'b0, 7'd4, 12'd1});
+    stage_mixed(1);
+    stage_end(number, 0);
+    run_fail_retry("group word count", FAIL_MALFORMED, 1'b0, number);
+    number++;
+
+    stage_clear();
+    stage_mixed(2);
+    stage_bad_route(1'b0, 33, 128'h0a00_0000, 32'h8000_0001);
+    stage_mixed(1);
+    stage_end(number, 0);
+    run_fail_retry("ipv4 length 33", FAIL_MALFORMED, 1'b0, number);
+    number++;
+
+    stage_clear();
+    stage_mixed(2);
+    stage_bad_route(1'b1, 65, 128'h2001_0000_0000_0000_8000_0000_0000_0000, 32'h8000_0001);
+    stage_mixed(1);
+    stage_end(number, 0);
+    run_fail_retry("ipv6 length 65", FAIL_MALFORMED, 1'b0, number);
+    number++;
+
+    stage_clear();
+    stage_mixed(1);
+    stage_bad_route(1'b0, 24, 128'h0a01_0201, 32'h8000_0001);
+    stage_mixed(1);
+    stage_end(number, 0);
+    run_fail_retry("ipv4 host bits", FAIL_MALFORMED, 1'b0, number);
+    number++;
+
+    stage_clear();
+    stage_mixed(1);
+    stage_bad_route(1'b0, 32, 128'h1_0a01_0201, 32'h8000_0001);
+    stage_mixed(1);
+    stage_end(number, 0);
+    run_fail_retry("ipv4 upper words", FAIL_MALFORMED, 1'b0, number);
+    number++;
+
+    stage_clear();
+    stage_mixed(1);
+    stage_bad_route(1'b1, 40, 128'h2001_0db8_0180_0000_0000_0000_0000_0000, 32'h8000_0001);
+    stage_mixed(1);
+    stage_end(number, 0);
+    run_fail_retry("ipv6 host bits", FAIL_MALFORMED, 1'b0, number);
+    number++;
+
+    stage_clear();
+    stage_mixed(1);
+    stage_bad_route(1'b1, 64, 128'h2001_0db8_0000_0000_0000_0000_0000_0001, 32'h8000_0001);
+    stage_mixed(1);
+    stage_end(number, 0);
+    run_fail_retry("ipv6 bits below 64", FAIL_MALFORMED, 1'b0, number);
+    number++;
+
+    stage_clear();
+    stage_mixed(2);
+    stage_bad_route(1'b0, 16, 128'h0a01_0000, 32'h0000_0001);
+    stage_mixed(1);
+    stage_end(number, 0);
+    run_fail_retry("add without valid", FAIL_MALFORMED, 1'b0, number);
+    number++;
+
+    if (!IPV6_EN) begin
+      stage_clear();
+      stage_mixed(2);
+      stage_bad_route(1'b1, 32, 128'h2001_0db8_0000_0000_0000_0000_0000_0000, 32'h8000_0001);
+      stage_mixed(1);
+      stage_end(number, 0);
+      run_fail_retry("ipv6 without ipv6", FAIL_MALFORMED, 1'b0, number);
+      number++;
+    end
+
+    stage_clear();
+    stage_mixed(2);
+    stage_group(4, 0);
+    stage_mixed(1);
+    stage_end(number, 0);
+    run_fail_retry("group size 0", FAIL_MALFORMED, 1'b0, number);
+    number++;
+
+    stage_clear();
+    stage_mixed(1);
+    stage_group(5, 65);
+    stage_mixed(1);
+    stage_end(number, 0);
+    run_fail_retry("group size 65", FAIL_MALFORMED, 1'b0, number);
+    number++;
+
+    stage_clear();
+    stage_mixed(3);
+    stage_words.push_back(head_word(REC_BATCH_END, 3, 22'(number)));
+    stage_words.push_back(32'(stage_records));
+    stage_words.push_back(32'h0);
+    run_fail_retry("batch end word count", FAIL_MALFORMED, 1'b0, number);
+    number++;
+
+    // count mismatch
+    stage_clear();
+    stage_mixed(4);
+    stage_end(number, 1);
+    run_fail_retry("count high", FAIL_COUNT, 1'b0, number);
+    number++;
+
+    stage_clear();
+    stage_mixed(3);
+    stage_end(number, -1);
+    run_fail_retry("count low", FAIL_COUNT, 1'b0, number);
+    number++;
+
+    // engine failures, later records may or may not have been applied
+    stage_clear();
+    stage_mixed(8);
+    stage_end(number, 0);
+    fail_at = 2;
+    fail_reason_program = FAIL_POOL;
+    run_fail_retry("engine pool", FAIL_POOL, 1'b1, number);
+    number++;
+
+    stage_clear();
+    stage_mixed(5);
+    stage_end(number, 0);
+    fail_at = 0;
+    fail_reason_program = FAIL_HEIGHT;
+    run_fail_retry("engine height", FAIL_HEIGHT, 1'b1, number);
+    number++;
+
+    // node log overflow in bf_mem
+    stage_clear();
+    stage_mixed(8);
+    stage_end(number, 0);
+    mem_overflow_at = 3;
+    run_fail_retry("node log overflow", FAIL_LOG, 1'b1, number);
+    number++;
+
+    // touched log overflow, replayed by a full sweep
+    stage_clear();
+    for (int i = 0; i < LOG_DEPTH + 8; i++) stage_nh(i % NH_ENTRIES, $urandom);
+    stage_mixed(2);
+    stage_end(number, 0);
+    run_fail_retry("touched log overflow", FAIL_LOG, 1'b1, number);
+    number++;
+
+    // the failed batch's tail arrives late, the builder keeps discarding
+    stage_clear();
+    stage_mixed(2);
+    stage_raw(4'h7, 3, 22'h0);
+    stage_mixed(3);
+    stage_end(number, 0);
+    first = stage_take(number);
+    stage_clear();
+    stage_mixed(3);
+    stage_end(number + 1, 0);
+    second = stage_take(number + 1);
+    mark_batch(first);
+    expect_preset = 1'b1;
+    for (int i = 0; i < first.words.size() - 4; i++) queue_words.push_back(first.words[i]);
+    wait_cycles(600);
+    if (build_csr_batch_state != BATCH_DISCARDING || build_tpc_failed) begin
+      fail_check($sformatf("late tail: state %0d failed %0d while discarding", build_csr_batch_state, build_tpc_failed));
+    end
+    for (int i = first.words.size() - 4; i < first.words.size(); i++) queue_words.push_back(first.words[i]);
+    queue_push(second);
+    run_batch("late tail", first, 1'b0, FAIL_MALFORMED, 1'b0, none, 1'b0);
+    number++;
+    run_batch("after late tail", second, 1'b1, FAIL_NONE, 1'b0, none, 1'b0);
+    number++;
+
+    // random batches
+    for (int i = 0; i < 6; i++) begin
+      stage_clear();
+      stage_mixed(5 + $urandom % 12);
+      stage_end(number, 0);
+      first = stage_take(number);
+      queue_push(first);
+      run_batch($sformatf("random %0d", i), first, $urandom % 2, FAIL_NONE, 1'b0, none, 1'b0);
+      number++;
+    end
+
+    wait_cycles(20);
+    if (replay_probes == 0 || replay_copies == 0) fail_check("replay never ran");
+    if (errors == 0) begin
+      $display("RESULT: PASS tb_build");
+    end else begin
+      $display("RESULT: FAIL tb_build (%0d errors)", errors);
+    end
+    $finish;
+  end
+
+endmodule
