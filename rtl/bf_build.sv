@@ -10,7 +10,9 @@ module bf_build import bf_pkg::*; (
   // probes
   output probe_t build_key_probe,
   input  logic key_build_probe_taken,
+  /* verilator lint_off UNUSEDSIGNAL */
   input  probe_return_t [LEVELS-1:0] tree_build_probe_return,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // node banks
   output node_write_t [LEVELS-1:0] build_mem_write,

@@ -1,3 +1,5 @@
+// a checker samples the reset for disable iff
+/* verilator lint_off SYNCASYNCNET */
 module bf_build_chk import bf_pkg::*; (
   input  logic clk,
   input  logic rst_n,
@@ -22,8 +24,8 @@ module bf_build_chk import bf_pkg::*; (
   input  route_op_t build_engine_op,
   input  logic engine_build_op_ready,
   input  logic engine_build_op_done,
-  input  probe_t engine_build_probe,
-  input  node_write_t [LEVELS-1:0] engine_build_write,
+  input  logic engine_build_probe_valid,
+  input  logic engine_build_root_write_valid,
   input  logic engine_build_root_touched,
   input  logic [2:0] state_q,
   input  logic failed_q,
@@ -40,6 +42,7 @@ module bf_build_chk import bf_pkg::*; (
   localparam logic [2:0] S_IDLE = 3'd0;
   localparam logic [2:0] S_BUILD = 3'd1;
   localparam logic [2:0] S_PREPARED = 3'd3;
+  localparam logic [2:0] S_RETIRE = 3'd5;
   localparam logic [2:0] S_REPLAY = 3'd6;
   localparam logic [2:0] S_DECISION = 3'd7;
 
@@ -67,17 +70,19 @@ module bf_build_chk import bf_pkg::*; (
   a_take_when_open: assert property (parse_head_taken |-> state_q == S_IDLE || state_q == S_BUILD);
   a_no_take_prepared: assert property (state_q == S_PREPARED |-> !build_csr_word_pop);
   a_no_take_replay: assert property (replay_busy && !parse_discard |-> !build_csr_word_pop);
+  a_replay_state: assert property (replay_busy |-> state_q == S_REPLAY);
   a_no_take_decision: assert property (state_q == S_DECISION && !parse_discard |-> !build_csr_word_pop);
 
   // op order
-  a_op_new_open: assert property ($rose(build_engine_op_valid) |-> state_q == S_BUILD && !failed_q);
+  a_op_new_open: assert property ($rose(build_engine_op_valid) |-> $past(state_q == S_BUILD && !failed_q));
   a_done_outstanding: assert property (engine_build_op_done |-> outstanding_q != '0);
   a_batch_begin_idle: assert property (build_mem_batch_begin |-> $past(state_q) == S_IDLE);
-  a_retire_pending: assert property (build_mem_retire |=> !build_mem_retire);
+  a_retire_pulse: assert property (build_mem_retire |=> !build_mem_retire);
+  a_retire_done: assert property (mem_build_retire_done |-> state_q == S_RETIRE);
 
   // replay owns the ports only while the engine is quiet
-  a_replay_engine_probe: assert property (replay_busy |-> !engine_build_probe.valid);
-  a_replay_engine_write: assert property (replay_busy |-> !engine_build_write[0].valid);
+  a_replay_engine_probe: assert property (replay_busy |-> !engine_build_probe_valid);
+  a_replay_engine_write: assert property (replay_busy |-> !engine_build_root_write_valid);
   a_replay_no_op: assert property (replay_busy |-> !build_engine_op_valid);
   a_replay_no_touch: assert property (replay_busy |-> !engine_build_root_touched && !parse_touch_valid);
 
@@ -120,8 +125,8 @@ bind bf_build bf_build_chk u_chk (
   .build_engine_op(build_engine_op),
   .engine_build_op_ready(engine_build_op_ready),
   .engine_build_op_done(engine_build_op_done),
-  .engine_build_probe(engine_build_probe),
-  .engine_build_write(engine_build_write),
+  .engine_build_probe_valid(engine_build_probe.valid),
+  .engine_build_root_write_valid(engine_build_write[0].valid),
   .engine_build_root_touched(engine_build_root_touched),
   .state_q(state_q),
   .failed_q(failed_q),

@@ -55,7 +55,9 @@ module bf_build_parse import bf_pkg::*; (
   parse_state_e state_q;
   parse_state_e state_d;
 
+  /* verilator lint_off UNUSEDSIGNAL */
   record_head_t head_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [5:0] remain_q;
   logic [4:0] slot_q;
   logic drop_q;
@@ -75,8 +77,12 @@ module bf_build_parse import bf_pkg::*; (
   logic discard_head;
   logic body_last;
 
+  /* verilator lint_off UNUSEDSIGNAL */
   route_head_t route_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
   route_word_t route_word;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [127:0] address;
   logic [KEY_W-1:0] low_key;
   logic route_bad;

@@ -6,7 +6,9 @@ module bf_build_replay import bf_pkg::*; #(
 
   // touched entries
   input  logic root_touched,
+  /* verilator lint_off UNUSEDSIGNAL */
   input  logic [VRF_W-1:0] root_vrf,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic root_family,
   input  logic table_valid,
   input  logic [1:0] table_kind,
@@ -24,7 +26,9 @@ module bf_build_replay import bf_pkg::*; #(
   // root slot copy
   output probe_t probe,
   input  logic probe_taken,
+  /* verilator lint_off UNUSEDSIGNAL */
   input  probe_return_t probe_return,
+  /* verilator lint_on UNUSEDSIGNAL */
   output node_write_t write,
   input  logic write_done,
 
@@ -152,7 +156,9 @@ module bf_build_replay import bf_pkg::*; #(
   logic done_seen_q;
   logic return_seen_q;
   node_t word_q;
+  /* verilator lint_off UNUSEDSIGNAL */
   nh_return_t table_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // the log's count also covers entries still on their way to its output
   assign fetch_log = state_q == R_FETCH && !log_empty;

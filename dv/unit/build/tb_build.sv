@@ -1003,6 +1003,19 @@ module tb_build;
     run_fail_retry("batch end word count", FAIL_MALFORMED, 1'b0, number);
     number++;
 
+    // malformed first record, the batch begins and fails in one cycle
+    stage_clear();
+    stage_raw(4'h0, 2, 22'h5);
+    stage_mixed(2);
+    stage_end(number, 0);
+    run_fail_retry("malformed first record", FAIL_MALFORMED, 1'b0, number);
+    number++;
+
+    stage_clear();
+    stage_words.push_back(head_word(REC_BATCH_END, 1, 22'(number)));
+    run_fail_retry("lone batch end head", FAIL_MALFORMED, 1'b0, number);
+    number++;
+
     // count mismatch
     stage_clear();
     stage_mixed(4);
@@ -1031,6 +1044,14 @@ module tb_build;
     fail_at = 0;
     fail_reason_program = FAIL_HEIGHT;
     run_fail_retry("engine height", FAIL_HEIGHT, 1'b1, number);
+    number++;
+
+    stage_clear();
+    stage_mixed(4);
+    stage_end(number, 0);
+    fail_at = stage_ops.size() - 1;
+    fail_reason_program = FAIL_UNCORRECTABLE;
+    run_fail_retry("engine fails the last op", FAIL_UNCORRECTABLE, 1'b1, number);
     number++;
 
     // node log overflow in bf_mem
