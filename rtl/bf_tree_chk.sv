@@ -173,6 +173,10 @@ module bf_tree_chk
         tree_mem_read[level] && tree_mem_slot[level], 2
     ));
 
+    a_probe_return_probe :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tree_build_probe_return[level].valid |-> history_q[S2-1].probe);
+
     a_probe_return_word :
     assert property (@(posedge clk) disable iff (!rst_n)
       tree_build_probe_return[level].valid |-> tree_build_probe_return[level].word == mem_tree_word[level]
