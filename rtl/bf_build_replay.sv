@@ -1,5 +1,5 @@
 module bf_build_replay import bf_pkg::*; #(
-  parameter int LOG_DEPTH = REDUCED ? 32 : 1024
+  parameter int LOG_DEPTH = REDUCED ? 32 : 2048
 ) (
   input  logic clk,
   input  logic rst_n,
@@ -44,6 +44,16 @@ module bf_build_replay import bf_pkg::*; #(
   localparam int ENTRY_W = 18;
   localparam int RECENT = 4;
   localparam int ROOT_INDEX_W = VRF_IDX_W + 1;
+  localparam int ROOT_INDICES = 1 << ROOT_INDEX_W;
+
+  function automatic logic [1:0] first_kind(input logic [2:0] kinds);
+    if (kinds[KIND_ROOT]) begin
+      return KIND_ROOT;
+    end else if (kinds[KIND_NH]) begin
+      return KIND_NH;
+    end
+    return KIND_GROUP;
+  endfunction
 
   typedef enum logic [2:0] {
     R_IDLE,
@@ -62,7 +72,10 @@ module bf_build_replay import bf_pkg::*; #(
   logic [ENTRY_W-1:0] candidate_q;
   logic [RECENT-1:0] recent_valid_q;
   logic [RECENT-1:0][ENTRY_W-1:0] recent_q;
-  logic overflow_q;
+  logic [2:0] lost_q;
+  logic [ROOT_INDICES-1:0] root_seen_q;
+  logic root_seen_hit_q;
+  logic [ROOT_INDEX_W-1:0] root_index;
   logic duplicate;
   logic log_push;
   logic log_full;
@@ -71,8 +84,11 @@ module bf_build_replay import bf_pkg::*; #(
   logic [ENTRY_W-1:0] log_data;
   logic [$clog2(LOG_DEPTH):0] log_count;
 
+  // root slots are deduplicated exactly, other entries against the last few pushed
+  assign root_index = {root_vrf[VRF_IDX_W-1:0], root_family};
+
   always_comb begin
-    duplicate = 1'b0;
+    duplicate = candidate_q[ENTRY_W-1-:2] == KIND_ROOT && root_seen_hit_q;
     for (int i = 0; i < RECENT; i++) begin
       if (recent_valid_q[i] && recent_q[i] == candidate_q) begin
         duplicate = 1'b1;
@@ -87,27 +103,34 @@ module bf_build_replay import bf_pkg::*; #(
     if (!rst_n) begin
       candidate_valid_q <= 1'b0;
       recent_valid_q <= '0;
-      overflow_q <= 1'b0;
+      lost_q <= '0;
+      root_seen_q <= '0;
+      root_seen_hit_q <= 1'b0;
     end else begin
       candidate_valid_q <= root_touched || table_valid;
+      root_seen_hit_q <= root_seen_q[root_index];
       if (candidate_valid_q && !duplicate) begin
         recent_valid_q <= {recent_valid_q[RECENT-2:0], 1'b1};
       end
+      if (candidate_valid_q && candidate_q[ENTRY_W-1-:2] == KIND_ROOT) begin
+        root_seen_q[candidate_q[ROOT_INDEX_W-1:0]] <= 1'b1;
+      end
       if (candidate_valid_q && !duplicate && log_full) begin
-        overflow_q <= 1'b1;
+        lost_q[candidate_q[ENTRY_W-1-:2]] <= 1'b1;
       end
       if (start) begin
         recent_valid_q <= '0;
+        root_seen_q <= '0;
       end
       if (done) begin
-        overflow_q <= 1'b0;
+        lost_q <= '0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (root_touched) begin
-      candidate_q <= {KIND_ROOT, 16'({root_vrf[VRF_IDX_W-1:0], root_family})};
+      candidate_q <= {KIND_ROOT, 16'(root_index)};
     end else begin
       candidate_q <= {table_kind, table_index};
     end
@@ -132,9 +155,11 @@ module bf_build_replay import bf_pkg::*; #(
   );
 
   assign pending = candidate_valid_q;
-  assign overflow = overflow_q;
+  assign overflow = |lost_q;
 
-  // full sweep after an overflow
+  // every entry of a kind whose log entries were lost is copied
+  logic [2:0] sweep_kinds_q;
+  logic [2:0] sweep_rest;
   logic sweep_q;
   logic [1:0] sweep_kind_q;
   logic [15:0] sweep_index_q;
@@ -147,6 +172,9 @@ module bf_build_replay import bf_pkg::*; #(
       default: sweep_last = sweep_index_q == 16'(GROUP_ENTRIES - 1);
     endcase
   end
+
+  assign sweep_q = |sweep_kinds_q;
+  assign sweep_rest = sweep_kinds_q & ~(3'b001 << sweep_kind_q);
 
   // entry sequencing
   logic [ENTRY_W-1:0] entry_q;
@@ -169,7 +197,7 @@ module bf_build_replay import bf_pkg::*; #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= R_IDLE;
-      sweep_q <= 1'b0;
+      sweep_kinds_q <= '0;
       sweep_kind_q <= KIND_ROOT;
       sweep_index_q <= '0;
       done_seen_q <= 1'b0;
@@ -179,8 +207,8 @@ module bf_build_replay import bf_pkg::*; #(
         R_IDLE: begin
           if (start) begin
             state_q <= R_FETCH;
-            sweep_q <= overflow_q;
-            sweep_kind_q <= KIND_ROOT;
+            sweep_kinds_q <= lost_q;
+            sweep_kind_q <= first_kind(lost_q);
             sweep_index_q <= '0;
           end
         end
@@ -199,11 +227,8 @@ module bf_build_replay import bf_pkg::*; #(
           if (fetch_sweep) begin
             if (sweep_last) begin
               sweep_index_q <= '0;
-              if (sweep_kind_q == KIND_GROUP) begin
-                sweep_q <= 1'b0;
-              end else begin
-                sweep_kind_q <= sweep_kind_q + 2'd1;
-              end
+              sweep_kinds_q <= sweep_rest;
+              sweep_kind_q <= first_kind(sweep_rest);
             end else begin
               sweep_index_q <= sweep_index_q + 16'd1;
             end

@@ -5,7 +5,7 @@ module tb_build;
 
   localparam int ROOT_N = 1 << (VRF_IDX_W + 1);
   localparam int WATCHDOG = 600000;
-  localparam int LOG_DEPTH = REDUCED ? 32 : 1024;
+  localparam int LOG_DEPTH = REDUCED ? 32 : 2048;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -540,6 +540,20 @@ module tb_build;
     stage_ops.push_back(op);
   endfunction
 
+  function automatic void stage_slot_route(input logic [VRF_W-1:0] vrf, input bit family);
+    int length;
+    logic [127:0] address;
+    length = family ? 1 + $urandom % 64 : 1 + $urandom % 32;
+    address = {$urandom, $urandom, $urandom, $urandom};
+    if (family) begin
+      for (int p = 0; p < 128; p++) if (p < 128 - length) address[p] = 1'b0;
+    end else begin
+      address[127:32] = '0;
+      for (int p = 0; p < 32; p++) if (p < 32 - length) address[p] = 1'b0;
+    end
+    stage_route($urandom % 2, family, length, address, vrf, {1'b1, 15'($urandom), 16'($urandom)});
+  endfunction
+
   function automatic void stage_random_route(input bit remove);
     bit family;
     int length;
@@ -1068,6 +1082,22 @@ module tb_build;
     stage_mixed(2);
     stage_end(number, 0);
     run_fail_retry("touched log overflow", FAIL_LOG, 1'b1, number);
+    number++;
+
+    stage_clear();
+    for (int i = 0; i < LOG_DEPTH - 4; i++) stage_nh(i % NH_ENTRIES, $urandom);
+    for (int i = 0; i < 12; i++) stage_slot_route(VRF_W'(i % (1 << VRF_IDX_W)), IPV6_EN ? 1'(i / 4) : 1'b0);
+    stage_end(number, 0);
+    run_fail_retry("touched log overflow on roots", FAIL_LOG, 1'b1, number);
+    number++;
+
+    // many routes over a few root slots in turn fit the touched log
+    stage_clear();
+    for (int i = 0; i < 2 * LOG_DEPTH; i++) stage_slot_route(VRF_W'(i % 3), IPV6_EN ? 1'(i % 2) : 1'b0);
+    stage_end(number, 0);
+    first = stage_take(number);
+    queue_push(first);
+    run_batch("alternating root slots", first, 1'b1, FAIL_NONE, 1'b0, none, 1'b0);
     number++;
 
     // the failed batch's tail arrives late, the builder keeps discarding
