@@ -34,7 +34,7 @@ module bf_crc32
   localparam logic [31:0][INPUTS-1:0] MATRIX = update_matrix();
 
   always_comb begin
-    for (int row = 0; row < 32; row++) crc_next[row] = ^(MATRIX[row] & {data, crc});
+    for (int row = 0; row < 32; row++) crc_next[row] = ^(MATRIX[row] &{data, crc});
   end
 
 endmodule

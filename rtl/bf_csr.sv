@@ -161,7 +161,7 @@ module bf_csr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_held_q <= 1'b0;
-      w_held_q <= 1'b0;
+      w_held_q  <= 1'b0;
     end else begin
       if (aw_take) aw_held_q <= 1'b1;
       else if (write_fire) aw_held_q <= 1'b0;
@@ -182,16 +182,18 @@ module bf_csr
 
   // a full queue refuses the word at once, because a stall here would also hold the coordinator's
   // start register behind it
-  assign write_error = !addr_mapped(aw_addr_q) || w_strb_q != 4'hf || (aw_addr_q == ADDR_CQ_WINDOW && cq_full);
+  assign write_error = !addr_mapped(
+      aw_addr_q
+  ) || w_strb_q != 4'hf || (aw_addr_q == ADDR_CQ_WINDOW && cq_full);
   assign write_ok = write_fire && !write_error;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bvalid_q <= 1'b0;
-      bresp_q <= RESP_OKAY;
+      bresp_q  <= RESP_OKAY;
     end else if (write_fire) begin
       bvalid_q <= 1'b1;
-      bresp_q <= write_error ? RESP_SLVERR : RESP_OKAY;
+      bresp_q  <= write_error ? RESP_SLVERR : RESP_OKAY;
     end else if (s_axil_bready) begin
       bvalid_q <= 1'b0;
     end
@@ -301,14 +303,22 @@ module bf_csr
       retx_count_q <= '0;
     end else begin
       if (mem_csr_corrected.valid || nh_csr_corrected.valid)
-        corr_count_q <= add_saturate(corr_count_q, 2'(mem_csr_corrected.valid) + 2'(nh_csr_corrected.valid));
-      if (nh_csr_corrected.valid) corr_where_q <= {nh_csr_corrected.table_id, nh_csr_corrected.addr};
-      else if (mem_csr_corrected.valid) corr_where_q <= {mem_csr_corrected.table_id, mem_csr_corrected.addr};
+        corr_count_q <= add_saturate(
+            corr_count_q, 2'(mem_csr_corrected.valid) + 2'(nh_csr_corrected.valid)
+        );
+      if (nh_csr_corrected.valid)
+        corr_where_q <= {nh_csr_corrected.table_id, nh_csr_corrected.addr};
+      else if (mem_csr_corrected.valid)
+        corr_where_q <= {mem_csr_corrected.table_id, mem_csr_corrected.addr};
 
       if (mem_csr_uncorrectable.valid || nh_csr_uncorrectable.valid)
-        uncorr_count_q <= add_saturate(uncorr_count_q, 2'(mem_csr_uncorrectable.valid) + 2'(nh_csr_uncorrectable.valid));
-      if (nh_csr_uncorrectable.valid) uncorr_where_q <= {nh_csr_uncorrectable.table_id, nh_csr_uncorrectable.addr};
-      else if (mem_csr_uncorrectable.valid) uncorr_where_q <= {mem_csr_uncorrectable.table_id, mem_csr_uncorrectable.addr};
+        uncorr_count_q <= add_saturate(
+            uncorr_count_q, 2'(mem_csr_uncorrectable.valid) + 2'(nh_csr_uncorrectable.valid)
+        );
+      if (nh_csr_uncorrectable.valid)
+        uncorr_where_q <= {nh_csr_uncorrectable.table_id, nh_csr_uncorrectable.addr};
+      else if (mem_csr_uncorrectable.valid)
+        uncorr_where_q <= {mem_csr_uncorrectable.table_id, mem_csr_uncorrectable.addr};
 
       if (frame_csr_crc_error) crc_count_q <= add_saturate(crc_count_q, 2'd1);
       if (tpc_csr_retransmit) retx_count_q <= add_saturate(retx_count_q, 2'd1);
@@ -369,7 +379,8 @@ module bf_csr
       ADDR_CARD: read_value = 32'(card_q);
       ADDR_STATUS: read_value = {30'd0, tpc_csr_epoch, mem_key_init_done};
       ADDR_CQ_FREE: read_value = 32'(cq_free);
-      ADDR_BATCH_STATUS: read_value = {build_csr_batch, 8'd0, build_csr_fail_reason, 1'b0, build_csr_batch_state};
+      ADDR_BATCH_STATUS:
+      read_value = {build_csr_batch, 8'd0, build_csr_fail_reason, 1'b0, build_csr_batch_state};
       ADDR_BATCH_RECORDS: read_value = build_csr_records;
       ADDR_BATCH_CYCLES: read_value = build_csr_cycles;
       ADDR_POOL_FREE1: read_value = 32'(mem_csr_free_count[1]);
@@ -409,17 +420,17 @@ module bf_csr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_held_q <= 1'b0;
-      rvalid_q <= 1'b0;
-      rresp_q <= RESP_OKAY;
-      rdata_q <= '0;
+      rvalid_q  <= 1'b0;
+      rresp_q   <= RESP_OKAY;
+      rdata_q   <= '0;
     end else begin
       if (ar_take) ar_held_q <= 1'b1;
       else if (ar_held_q) ar_held_q <= 1'b0;
 
       if (ar_held_q) begin
         rvalid_q <= 1'b1;
-        rresp_q <= addr_mapped(ar_addr_q) ? RESP_OKAY : RESP_SLVERR;
-        rdata_q <= read_value;
+        rresp_q  <= addr_mapped(ar_addr_q) ? RESP_OKAY : RESP_SLVERR;
+        rdata_q  <= read_value;
       end else if (s_axil_rready) begin
         rvalid_q <= 1'b0;
       end

@@ -51,24 +51,39 @@ module bf_csr_chk
   // master side
   a_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(s_axil_awaddr));
+    s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
+      s_axil_awaddr
+  ));
   a_w_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(s_axil_wdata) && $stable(s_axil_wstrb));
+    s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
+      s_axil_wdata
+  ) && $stable(
+      s_axil_wstrb
+  ));
   a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(s_axil_araddr));
+    s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
+      s_axil_araddr
+  ));
 
   // responses
   a_b_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
+    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ));
   a_r_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata) && $stable(s_axil_rresp));
+    s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ));
   a_b_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !s_axil_bvalid ##1 s_axil_bvalid |-> $past(write_fire));
+  assert property (@(posedge clk) disable iff (!rst_n) !s_axil_bvalid ##1 s_axil_bvalid |-> $past(
+      write_fire
+  ));
   a_resp_code :
   assert property (@(posedge clk) disable iff (!rst_n)
     (!s_axil_bvalid || s_axil_bresp[0] == 1'b0) && (!s_axil_rvalid || s_axil_rresp[0] == 1'b0));
@@ -79,26 +94,45 @@ module bf_csr_chk
   a_no_pop_empty :
   assert property (@(posedge clk) disable iff (!rst_n) build_csr_word_pop |-> csr_build_word_valid);
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) cq_count <= ($clog2(CQ_DEPTH) + 1)'(CQ_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) cq_count <= ($clog2(
+      CQ_DEPTH
+  ) + 1)'(CQ_DEPTH));
   a_empty_flag :
   assert property (@(posedge clk) disable iff (!rst_n) (cq_empty || cq_count != '0) && csr_build_word_valid == !cq_empty);
   a_full_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) cq_full == (cq_count == ($clog2(CQ_DEPTH) + 1)'(CQ_DEPTH)));
+  assert property (@(posedge clk) disable iff (!rst_n) cq_full == (cq_count == ($clog2(
+      CQ_DEPTH
+  ) + 1)'(CQ_DEPTH)));
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ##1 cq_count == $past(cq_count) + ($clog2(CQ_DEPTH) + 1)'($past(cq_push)) - ($clog2(CQ_DEPTH) + 1)'($past(build_csr_word_pop)));
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 cq_count == $past(
+      cq_count
+  ) + ($clog2(
+      CQ_DEPTH
+  ) + 1)'($past(
+      cq_push
+  )) - ($clog2(
+      CQ_DEPTH
+  ) + 1)'($past(
+      build_csr_word_pop
+  )));
   a_full_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
     write_fire && aw_addr_q == ADDR_CQ_WINDOW && cq_full |-> !cq_push ##1 s_axil_bvalid && s_axil_bresp == RESP_SLVERR);
   a_word_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    csr_build_word_valid && !build_csr_word_pop |=> csr_build_word_valid && $stable(csr_build_word));
+    csr_build_word_valid && !build_csr_word_pop |=> csr_build_word_valid && $stable(
+      csr_build_word
+  ));
 
   // interrupts
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_q & irq_enable_q));
   a_event_sets :
-  assert property (@(posedge clk) disable iff (!rst_n) |irq_event |=> (irq_status_q & $past(irq_event)) == $past(irq_event));
+  assert property (@(posedge clk) disable iff (!rst_n) |irq_event |=> (irq_status_q & $past(
+      irq_event
+  )) == $past(
+      irq_event
+  ));
 
 endmodule
 

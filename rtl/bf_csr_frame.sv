@@ -58,21 +58,21 @@ module bf_csr_frame
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_active_q <= 1'b0;
-      tx_valid_q <= 1'b0;
-      tx_last_q <= 1'b0;
-      tx_index_q <= '0;
+      tx_valid_q  <= 1'b0;
+      tx_last_q   <= 1'b0;
+      tx_index_q  <= '0;
     end else if (tx_accept) begin
       tx_active_q <= 1'b1;
-      tx_valid_q <= 1'b1;
-      tx_last_q <= 1'b0;
-      tx_index_q <= '0;
+      tx_valid_q  <= 1'b1;
+      tx_last_q   <= 1'b0;
+      tx_index_q  <= '0;
     end else if (tx_advance) begin
       if (tx_index_q == CRC_BEAT) begin
         tx_active_q <= 1'b0;
-        tx_valid_q <= 1'b0;
-        tx_last_q <= 1'b0;
+        tx_valid_q  <= 1'b0;
+        tx_last_q   <= 1'b0;
       end else begin
-        tx_last_q <= tx_index_q == LAST_DATA;
+        tx_last_q  <= tx_index_q == LAST_DATA;
         tx_index_q <= tx_index_q + 1'b1;
       end
     end
@@ -82,19 +82,19 @@ module bf_csr_frame
     if (tx_accept) begin
       tx_data_q <= tpc_frame_tx[FRAME_W-1:0];
       tx_rest_q <= tpc_frame_tx[FRAME_BEATS*FRAME_W-1:FRAME_W];
-      tx_crc_q <= tx_crc_next;
+      tx_crc_q  <= tx_crc_next;
     end else if (tx_advance && tx_index_q == LAST_DATA) begin
       tx_data_q <= {32'd0, ~tx_crc_q};
     end else if (tx_advance && tx_index_q != CRC_BEAT) begin
       tx_data_q <= tx_rest_q[0];
       tx_rest_q <= {FRAME_W'(0), tx_rest_q[FRAME_BEATS-2:1]};
-      tx_crc_q <= tx_crc_next;
+      tx_crc_q  <= tx_crc_next;
     end
   end
 
   assign m_fab_tvalid = tx_valid_q;
-  assign m_fab_tdata = tx_data_q;
-  assign m_fab_tlast = tx_last_q;
+  assign m_fab_tdata  = tx_data_q;
+  assign m_fab_tlast  = tx_last_q;
 
   // receive, beats registered at the port first
   logic rx_valid_q;
@@ -139,7 +139,7 @@ module bf_csr_frame
       rx_good_q <= 1'b0;
       rx_error_q <= 1'b0;
     end else begin
-      rx_good_q <= 1'b0;
+      rx_good_q  <= 1'b0;
       rx_error_q <= 1'b0;
       if (rx_valid_q) begin
         if (rx_discard_q) begin
@@ -154,7 +154,7 @@ module bf_csr_frame
         end else begin
           rx_index_q <= '0;
           if (!rx_last_q) begin
-            rx_error_q <= 1'b1;
+            rx_error_q   <= 1'b1;
             rx_discard_q <= 1'b1;
           end else if (rx_data_q == {32'd0, ~rx_crc_q}) begin
             rx_good_q <= 1'b1;
@@ -168,7 +168,7 @@ module bf_csr_frame
 
   always_ff @(posedge clk) begin
     if (rx_data_beat) begin
-      rx_crc_q <= rx_crc_next;
+      rx_crc_q   <= rx_crc_next;
       rx_frame_q <= {rx_data_q, rx_frame_q[FRAME_BEATS-1:1]};
     end
   end

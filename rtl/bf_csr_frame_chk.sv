@@ -30,7 +30,8 @@ module bf_csr_frame_chk
   // reset
   always @(posedge clk) begin
     if (!rst_n) begin
-      a_reset_quiet : assert (!m_fab_tvalid && !s_fab_tready && !frame_tpc_tx_ready && !frame_tpc_rx_valid);
+      a_reset_quiet :
+      assert (!m_fab_tvalid && !s_fab_tready && !frame_tpc_tx_ready && !frame_tpc_rx_valid);
     end
   end
 
@@ -40,7 +41,11 @@ module bf_csr_frame_chk
   // transmit
   a_tx_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_fab_tvalid && !m_fab_tready |=> m_fab_tvalid && $stable(m_fab_tdata) && $stable(m_fab_tlast));
+    m_fab_tvalid && !m_fab_tready |=> m_fab_tvalid && $stable(
+      m_fab_tdata
+  ) && $stable(
+      m_fab_tlast
+  ));
   a_tx_last_sixth :
   assert property (@(posedge clk) disable iff (!rst_n)
     m_fab_tvalid |-> m_fab_tlast == (beat_q == 3'(FRAME_BEATS)));
@@ -48,12 +53,18 @@ module bf_csr_frame_chk
   assert property (@(posedge clk) disable iff (!rst_n) m_fab_tvalid && m_fab_tlast |-> m_fab_tdata[63:32] == '0);
   a_frame_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tpc_frame_tx_valid && !frame_tpc_tx_ready |=> tpc_frame_tx_valid && $stable(tpc_frame_tx));
+    tpc_frame_tx_valid && !frame_tpc_tx_ready |=> tpc_frame_tx_valid && $stable(
+      tpc_frame_tx
+  ));
 
   // receive
   a_rx_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_fab_tvalid && !s_fab_tready |=> s_fab_tvalid && $stable(s_fab_tdata) && $stable(s_fab_tlast));
+    s_fab_tvalid && !s_fab_tready |=> s_fab_tvalid && $stable(
+      s_fab_tdata
+  ) && $stable(
+      s_fab_tlast
+  ));
   a_rx_one_outcome :
   assert property (@(posedge clk) disable iff (!rst_n) !(frame_tpc_rx_valid && frame_csr_crc_error));
 

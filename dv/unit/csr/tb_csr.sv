@@ -39,7 +39,8 @@ module tb_csr;
 
   register_t registers[$];
 
-  function automatic void add_register(logic [15:0] addr, access_e access, logic [31:0] mask, bit coordinator);
+  function automatic void add_register(logic [15:0] addr, access_e access, logic [31:0] mask,
+                                       bit coordinator);
     register_t entry;
     entry.addr = addr;
     entry.access = access;
@@ -103,7 +104,17 @@ module tb_csr;
   logic rst_n = 1'b1;
   always #5 clk = ~clk;
 
-  logic awvalid = 0, awready, wvalid = 0, wready, bvalid, bready = 0, arvalid = 0, arready, rvalid, rready = 0;
+  logic
+      awvalid = 0,
+      awready,
+      wvalid = 0,
+      wready,
+      bvalid,
+      bready = 0,
+      arvalid = 0,
+      arready,
+      rvalid,
+      rready = 0;
   logic [15:0] awaddr = 0, araddr = 0;
   logic [31:0] wdata = 0, rdata;
   logic [3:0] wstrb = 0;
@@ -122,10 +133,10 @@ module tb_csr;
   logic [LEVELS-1:0][PTR_W:0] free_count = '0;
   mem_error_t mem_corrected = '0, mem_uncorrectable = '0, nh_corrected = '0, nh_uncorrectable = '0;
   logic crc_error = 0, retransmit = 0;
-  logic [IRQ_W-1:0] irq_event = '0;
-  logic [CARD_W-1:0] card;
+  logic [  IRQ_W-1:0] irq_event = '0;
+  logic [ CARD_W-1:0] card;
   logic [BATCH_W-1:0] coord_batch;
-  logic [CARDS-1:0] coord_mask;
+  logic [  CARDS-1:0] coord_mask;
   logic [31:0] coord_timeout, link_timeout;
   logic [TIME_W-1:0] coord_lead;
   logic coord_start;
@@ -209,13 +220,14 @@ module tb_csr;
   logic [63:0] m_coord_lead;
   logic m_coord_start;
   logic [7:0] m_irq_status, m_irq_enable;
-  logic [31:0] m_corr_count, m_corr_where, m_uncorr_count, m_uncorr_where, m_crc_count, m_retx_count;
+  logic [31:0]
+      m_corr_count, m_corr_where, m_uncorr_count, m_uncorr_where, m_crc_count, m_retx_count;
   logic [31:0] m_queue[$];
 
   // the transaction in flight on each channel
   logic [15:0] pending_write_addr, pending_read_addr;
   logic [31:0] pending_write_data;
-  logic [3:0] pending_write_strb;
+  logic [ 3:0] pending_write_strb;
   logic [1:0] expected_bresp, expected_rresp;
   logic [31:0] expected_rdata;
   logic bvalid_seen = 0, rvalid_seen = 0;
@@ -263,7 +275,7 @@ module tb_csr;
       16'h0140: return part_status;
       16'h0144: return part_time[31:0];
       16'h0148: return part_time[63:32];
-      default: return 32'd0;
+      default:  return 32'd0;
     endcase
   endfunction
 
@@ -296,7 +308,7 @@ module tb_csr;
     int uncorrectable;
 
     write_done = bvalid && !bvalid_seen;
-    read_done = rvalid && !rvalid_seen;
+    read_done  = rvalid && !rvalid_seen;
 
     // read data comes from the state before this edge
     if (read_done) begin
@@ -337,7 +349,7 @@ module tb_csr;
         16'h0110: m_coord_lead[63:32] = pending_write_data;
         16'h0114: m_coord_start = pending_write_data[0];
         16'h0120: m_link_timeout = pending_write_data;
-        default: ;
+        default:  ;
       endcase
     end
 
@@ -355,8 +367,9 @@ module tb_csr;
     if (nh_corrected.valid) m_corr_where = {nh_corrected.table_id, nh_corrected.addr};
     else if (mem_corrected.valid) m_corr_where = {mem_corrected.table_id, mem_corrected.addr};
     if (nh_uncorrectable.valid) m_uncorr_where = {nh_uncorrectable.table_id, nh_uncorrectable.addr};
-    else if (mem_uncorrectable.valid) m_uncorr_where = {mem_uncorrectable.table_id, mem_uncorrectable.addr};
-    m_crc_count = saturating_add(m_crc_count, int'(crc_error));
+    else if (mem_uncorrectable.valid)
+      m_uncorr_where = {mem_uncorrectable.table_id, mem_uncorrectable.addr};
+    m_crc_count  = saturating_add(m_crc_count, int'(crc_error));
     m_retx_count = saturating_add(m_retx_count, int'(retransmit));
   endtask
 
@@ -367,7 +380,8 @@ module tb_csr;
     if (coord_mask !== m_coord_mask) fail("coordinator mask output");
     if (coord_timeout !== m_coord_timeout) fail("coordinator timeout output");
     if (coord_lead !== m_coord_lead) fail("coordinator lead output");
-    if (coord_start !== m_coord_start) fail($sformatf("coordinator start %b, expected %b", coord_start, m_coord_start));
+    if (coord_start !== m_coord_start)
+      fail($sformatf("coordinator start %b, expected %b", coord_start, m_coord_start));
     if (irq !== |(m_irq_status & m_irq_enable))
       fail($sformatf("irq %b, status %h enable %h", irq, m_irq_status, m_irq_enable));
     // a word that passed through the queue's RAM may show a few cycles after its push
@@ -375,7 +389,8 @@ module tb_csr;
     if (word_valid && m_queue.size() != 0 && word !== m_queue[0])
       fail($sformatf("queue word %h, expected %h", word, m_queue[0]));
     hidden_cycles = (m_queue.size() != 0 && !word_valid) ? hidden_cycles + 1 : 0;
-    if (hidden_cycles > HIDDEN_LIMIT) fail($sformatf("queue holds %0d words but offers none", m_queue.size()));
+    if (hidden_cycles > HIDDEN_LIMIT)
+      fail($sformatf("queue holds %0d words but offers none", m_queue.size()));
   endtask
 
   // the model runs at the falling edge; drivers change inputs one step later
@@ -396,7 +411,7 @@ module tb_csr;
   task automatic drive_address_write(input logic [15:0] addr, input int delay);
     repeat (delay + 1) @(negedge clk);
     #1;
-    awaddr = addr;
+    awaddr  = addr;
     awvalid = 1;
     forever begin
       if (awready) break;
@@ -406,14 +421,14 @@ module tb_csr;
     @(negedge clk);
     #1;
     awvalid = 0;
-    awaddr = 16'($urandom);
+    awaddr  = 16'($urandom);
   endtask
 
   task automatic drive_data_write(input logic [31:0] data, input logic [3:0] strb, input int delay);
     repeat (delay + 1) @(negedge clk);
     #1;
-    wdata = data;
-    wstrb = strb;
+    wdata  = data;
+    wstrb  = strb;
     wvalid = 1;
     forever begin
       if (wready) break;
@@ -423,7 +438,7 @@ module tb_csr;
     @(negedge clk);
     #1;
     wvalid = 0;
-    wdata = $urandom;
+    wdata  = $urandom;
   endtask
 
   task automatic take_response(output logic [1:0] resp, input bit early, input int delay);
@@ -441,7 +456,8 @@ module tb_csr;
       end
     end
     resp = bresp;
-    if (bresp !== expected_bresp) fail($sformatf("bresp %0d, model %0d at %h", bresp, expected_bresp, pending_write_addr));
+    if (bresp !== expected_bresp)
+      fail($sformatf("bresp %0d, model %0d at %h", bresp, expected_bresp, pending_write_addr));
     if (!early) begin
       repeat (delay) @(negedge clk);
       #1;
@@ -472,7 +488,8 @@ module tb_csr;
     take_response(resp, early, b_delay);
   endtask
 
-  task automatic axi_read(input logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp);
+  task automatic axi_read(input logic [15:0] addr, output logic [31:0] data,
+                          output logic [1:0] resp);
     int waited;
     bit early;
     repeat ($urandom_range(1, 2)) @(negedge clk);
@@ -488,10 +505,10 @@ module tb_csr;
     @(negedge clk);
     #1;
     arvalid = 0;
-    araddr = 16'($urandom);
-    early = 1'($urandom_range(0, 1));
-    rready = early;
-    waited = 0;
+    araddr  = 16'($urandom);
+    early   = 1'($urandom_range(0, 1));
+    rready  = early;
+    waited  = 0;
     while (!rvalid) begin
       @(negedge clk);
       #1;
@@ -504,7 +521,9 @@ module tb_csr;
     data = rdata;
     resp = rresp;
     if (rresp !== expected_rresp || rdata !== expected_rdata)
-      fail($sformatf("read %h gave %h/%0d, model %h/%0d", addr, rdata, rresp, expected_rdata, expected_rresp));
+      fail($sformatf(
+           "read %h gave %h/%0d, model %h/%0d", addr, rdata, rresp, expected_rdata, expected_rresp
+           ));
     if (!early) begin
       repeat ($urandom_range(0, 2)) @(negedge clk);
       #1;
@@ -554,12 +573,12 @@ module tb_csr;
     retransmit = $urandom_range(0, 99) < error_rate;
     irq_event = '0;
     for (int bit_index = 0; bit_index < IRQ_W; bit_index++)
-      if (bit_index != 6 && $urandom_range(0, 99) < event_rate) irq_event[bit_index] = 1'b1;
+    if (bit_index != 6 && $urandom_range(0, 99) < event_rate) irq_event[bit_index] = 1'b1;
     if ($urandom_range(0, 15) == 0) randomize_status();
   end
 
   // test steps
-  logic [1:0] resp;
+  logic [ 1:0] resp;
   logic [31:0] data;
 
   task automatic wait_cycles(input int count);
@@ -573,8 +592,10 @@ module tb_csr;
   task automatic check_reset_values(input logic [15:0] written);
     foreach (registers[i]) begin
       axi_read(registers[i].addr, data, resp);
-      if (model_mapped(registers[i].addr) && registers[i].access != RO && registers[i].addr != 16'h0080 &&
-          registers[i].addr != written && data !== 0)
+      if (model_mapped(
+              registers[i].addr
+          ) && registers[i].access != RO && registers[i].addr != 16'h0080 &&
+              registers[i].addr != written && data !== 0)
         fail($sformatf("register %h not at its reset value", registers[i].addr));
     end
   endtask
@@ -586,29 +607,52 @@ module tb_csr;
         value = $urandom;
         if (registers[i].access == W1C) value = 0;
         axi_write(registers[i].addr, value, 4'hF, resp);
-        if (!model_mapped(registers[i].addr) && resp !== SLVERR) fail("coordinator register answered in the minimal build");
-        if (model_mapped(registers[i].addr) && resp !== OKAY) fail($sformatf("write to %h refused", registers[i].addr));
+        if (!model_mapped(registers[i].addr) && resp !== SLVERR)
+          fail("coordinator register answered in the minimal build");
+        if (model_mapped(registers[i].addr) && resp !== OKAY)
+          fail($sformatf("write to %h refused", registers[i].addr));
         axi_read(registers[i].addr, data, resp);
-        if (registers[i].access == RW && model_mapped(registers[i].addr) && data !== (value & registers[i].mask))
+        if (registers[i].access == RW && model_mapped(
+                registers[i].addr
+            ) && data !== (value & registers[i].mask))
           fail($sformatf("register %h read %h after writing %h", registers[i].addr, data, value));
         if ((registers[i].access == WO || !model_mapped(registers[i].addr)) && data !== 0)
           fail($sformatf("register %h read %h, expected 0", registers[i].addr, data));
-        if ((data & ~registers[i].mask) !== 0) fail($sformatf("reserved bits set in %h", registers[i].addr));
+        if ((data & ~registers[i].mask) !== 0)
+          fail($sformatf("reserved bits set in %h", registers[i].addr));
       end
     end
   endtask
 
   task automatic test_slverr();
-    logic [15:0] unmapped[18] = '{16'h0010, 16'h001C, 16'h0028, 16'h003C, 16'h0054, 16'h0078, 16'h0088,
-                                16'h0124, 16'h013C, 16'h014C, 16'h0200, 16'h8000, 16'hFFFC, 16'h0001,
-                                16'h0002, 16'h0023, 16'h0083, 16'h0109};
+    logic [15:0] unmapped[18] = '{
+        16'h0010,
+        16'h001C,
+        16'h0028,
+        16'h003C,
+        16'h0054,
+        16'h0078,
+        16'h0088,
+        16'h0124,
+        16'h013C,
+        16'h014C,
+        16'h0200,
+        16'h8000,
+        16'hFFFC,
+        16'h0001,
+        16'h0002,
+        16'h0023,
+        16'h0083,
+        16'h0109
+    };
     logic [3:0] partial[7] = '{4'h0, 4'h1, 4'h3, 4'h7, 4'hE, 4'h8, 4'h5};
     logic [15:0] addr;
     foreach (unmapped[i]) begin
       axi_write(unmapped[i], $urandom, 4'hF, resp);
       if (resp !== SLVERR) fail($sformatf("write to unmapped %h answered %0d", unmapped[i], resp));
       axi_read(unmapped[i], data, resp);
-      if (resp !== SLVERR || data !== 0) fail($sformatf("read of unmapped %h answered %0d/%h", unmapped[i], resp, data));
+      if (resp !== SLVERR || data !== 0)
+        fail($sformatf("read of unmapped %h answered %0d/%h", unmapped[i], resp, data));
     end
     for (int trial = 0; trial < 60; trial++) begin
       addr = 16'($urandom);
@@ -619,7 +663,8 @@ module tb_csr;
       foreach (partial[j]) begin
         addr = registers[i].addr;
         axi_write(addr, $urandom, partial[j], resp);
-        if (resp !== SLVERR) fail($sformatf("partial strobe %h on %h answered %0d", partial[j], addr, resp));
+        if (resp !== SLVERR)
+          fail($sformatf("partial strobe %h on %h answered %0d", partial[j], addr, resp));
       end
     end
   endtask
@@ -642,7 +687,8 @@ module tb_csr;
         end
       end
     join
-    if (pulses != (BUILD_FULL ? 1 : 0)) fail($sformatf("coordinator start pulsed %0d times", pulses));
+    if (pulses != (BUILD_FULL ? 1 : 0))
+      fail($sformatf("coordinator start pulsed %0d times", pulses));
   endtask
 
   task automatic test_interrupts();
@@ -663,7 +709,8 @@ module tb_csr;
       #2;
       if (!irq) fail($sformatf("irq not raised by bit %0d", bit_index));
       axi_read(16'h0080, data, resp);
-      if (data !== (32'(1) << bit_index)) fail($sformatf("status %h after event %0d", data, bit_index));
+      if (data !== (32'(1) << bit_index))
+        fail($sformatf("status %h after event %0d", data, bit_index));
       axi_write(16'h0080, ~(32'(1) << bit_index), 4'hF, resp);
       if (!irq) fail("clearing other bits dropped irq");
       axi_write(16'h0080, 32'(1) << bit_index, 4'hF, resp);
@@ -705,9 +752,11 @@ module tb_csr;
       else irq_event[bit_index] = 1'b1;
       take_response(resp, 1'b1, 0);
       wait_cycles(1);
-      if (race_hits != hits_before + 1) fail($sformatf("event on bit %0d missed the clearing write", bit_index));
+      if (race_hits != hits_before + 1)
+        fail($sformatf("event on bit %0d missed the clearing write", bit_index));
       axi_read(16'h0080, data, resp);
-      if (data[bit_index] !== 1'b1) fail($sformatf("clear in the event's cycle dropped bit %0d", bit_index));
+      if (data[bit_index] !== 1'b1)
+        fail($sformatf("clear in the event's cycle dropped bit %0d", bit_index));
       axi_write(16'h0080, 32'hFF, 4'hF, resp);
     end
     $display("clear races %0d", race_hits);
@@ -753,7 +802,8 @@ module tb_csr;
     if (resp !== OKAY) fail("retry after a pop refused");
     size_before = m_queue.size();
     axi_write(16'h0020, 32'hDEAD_0002, 4'hF, resp);
-    if ((resp === SLVERR) != (size_before == QUEUE_WORDS)) fail("second word after the retry answered wrongly");
+    if ((resp === SLVERR) != (size_before == QUEUE_WORDS))
+      fail("second word after the retry answered wrongly");
     pop_enable = 1;
     wait (m_queue.size() == 0);
     wait_cycles(2);
@@ -785,7 +835,9 @@ module tb_csr;
     wait_cycles(40);
     error_rate = 0;
     wait_cycles(2);
-    foreach (registers[i]) if (registers[i].addr >= 16'h0060 && registers[i].addr <= 16'h0074) axi_read(registers[i].addr, data, resp);
+    foreach (registers[i])
+      if (registers[i].addr >= 16'h0060 && registers[i].addr <= 16'h0074)
+        axi_read(registers[i].addr, data, resp);
     axi_read(16'h0060, data, resp);
     if (data !== 32'hFFFF_FFFF) fail("corrected count did not saturate");
   endtask
@@ -817,15 +869,17 @@ module tb_csr;
     #1;
     rst_n = 1;
     #1;
-    if (!awready || !wready || !arready) fail("a channel was not ready in the first cycle out of reset");
+    if (!awready || !wready || !arready)
+      fail("a channel was not ready in the first cycle out of reset");
     @(negedge clk);
-    if (awready || wready || arready) fail("transfer offered through reset not taken at the first edge");
+    if (awready || wready || arready)
+      fail("transfer offered through reset not taken at the first edge");
     #1;
     awvalid = 0;
-    wvalid = 0;
+    wvalid  = 0;
     arvalid = 0;
-    bready = 1;
-    rready = 1;
+    bready  = 1;
+    rready  = 1;
     wait_cycles(4);
     bready = 0;
     rready = 0;
@@ -836,17 +890,18 @@ module tb_csr;
 
   // both channels at once, so reads and writes commit in the same cycle
   task automatic test_concurrent();
-    logic [1:0] write_resp;
-    logic [1:0] read_resp;
+    logic [ 1:0] write_resp;
+    logic [ 1:0] read_resp;
     logic [31:0] read_data;
     fork
       for (int index = 0; index < 120; index++) begin
         int pick;
         pick = $urandom_range(0, registers.size() - 1);
-        axi_write(registers[pick].addr, (registers[pick].access == W1C) ? 32'($urandom_range(0, 255)) : $urandom, 4'hF,
-                  write_resp);
+        axi_write(registers[pick].addr, (registers[pick].access == W1C) ? 32'($urandom_range(0, 255
+                  )) : $urandom, 4'hF, write_resp);
       end
-      for (int index = 0; index < 160; index++) axi_read(registers[$urandom_range(0, registers.size() - 1)].addr, read_data, read_resp);
+      for (int index = 0; index < 160; index++)
+      axi_read(registers[$urandom_range(0, registers.size()-1)].addr, read_data, read_resp);
     join
   endtask
 
@@ -872,13 +927,14 @@ module tb_csr;
     #1;
     if (!awready || !wready || !arready) fail("not ready in the first cycle out of reset");
     @(negedge clk);
-    if (awready || wready || arready) fail("transfer offered through reset not taken at the first edge");
+    if (awready || wready || arready)
+      fail("transfer offered through reset not taken at the first edge");
     #1;
     awvalid = 0;
-    wvalid = 0;
+    wvalid  = 0;
     arvalid = 0;
-    bready = 1;
-    rready = 1;
+    bready  = 1;
+    rready  = 1;
     wait_cycles(4);
     #1;
     bready = 0;
@@ -908,9 +964,11 @@ module tb_csr;
     wait (m_queue.size() == 0);
     wait_cycles(4);
 
-    if (queue_pushes != queue_pops) fail($sformatf("%0d words written, %0d taken", queue_pushes, queue_pops));
+    if (queue_pushes != queue_pops)
+      fail($sformatf("%0d words written, %0d taken", queue_pushes, queue_pops));
     if (full_refusals == 0) fail("the full queue was never met");
-    $display("queue words %0d, full refusals %0d, clear races %0d, cycles %0d", queue_pushes, full_refusals, race_hits, cycle);
+    $display("queue words %0d, full refusals %0d, clear races %0d, cycles %0d", queue_pushes,
+             full_refusals, race_hits, cycle);
     if (errors == 0) $display("RESULT: PASS tb_csr");
     else $display("RESULT: FAIL tb_csr (%0d errors)", errors);
     $finish;

@@ -64,7 +64,8 @@ module tb_frame;
     foreach (beats[i]) begin
       for (int byte_index = 0; byte_index < 8; byte_index++) begin
         crc = crc ^ {24'd0, beats[i][8*byte_index+:8]};
-        for (int bit_index = 0; bit_index < 8; bit_index++) crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
+        for (int bit_index = 0; bit_index < 8; bit_index++)
+        crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
       end
     end
     return ~crc;
@@ -75,7 +76,8 @@ module tb_frame;
     crc = 32'hFFFF_FFFF;
     for (int index = 0; index < text.len(); index++) begin
       crc = crc ^ {24'd0, text[index]};
-      for (int bit_index = 0; bit_index < 8; bit_index++) crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
+      for (int bit_index = 0; bit_index < 8; bit_index++)
+      crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
     end
     return ~crc;
   endfunction
@@ -135,10 +137,13 @@ module tb_frame;
       tx_beats++;
       if (tx_expected.size() == 0) fail("transmit beat with no frame behind it");
       else begin
-        if (m_tdata !== tx_expected[0]) fail($sformatf("transmit beat %0d is %h, expected %h", tx_sink_beat, m_tdata, tx_expected[0]));
+        if (m_tdata !== tx_expected[0])
+          fail($sformatf(
+               "transmit beat %0d is %h, expected %h", tx_sink_beat, m_tdata, tx_expected[0]));
         void'(tx_expected.pop_front());
       end
-      if (m_tlast !== (tx_sink_beat == FRAME_BEATS)) fail($sformatf("tlast %b on beat %0d", m_tlast, tx_sink_beat));
+      if (m_tlast !== (tx_sink_beat == FRAME_BEATS))
+        fail($sformatf("tlast %b on beat %0d", m_tlast, tx_sink_beat));
       tx_sink_beat = (tx_sink_beat == FRAME_BEATS) ? 0 : tx_sink_beat + 1;
       if (m_tlast) tx_frames_seen++;
     end
@@ -153,8 +158,8 @@ module tb_frame;
     if (rst_n && held_valid && (!m_tvalid || m_tdata !== held_data || m_tlast !== held_last))
       fail("transmit beat changed before it was taken");
     held_valid = m_tvalid && !m_tready && rst_n;
-    held_data = m_tdata;
-    held_last = m_tlast;
+    held_data  = m_tdata;
+    held_last  = m_tlast;
   end
 
   // receive side: bursts of beats with tlast on their last beat
@@ -184,7 +189,7 @@ module tb_frame;
     logic [63:0] body[$];
     outcome_t outcome;
     rx_segment.push_back(data);
-    outcome.good = 0;
+    outcome.good  = 0;
     outcome.value = '0;
 
     // a segment already too long is known to be bad before its tlast
@@ -201,7 +206,8 @@ module tb_frame;
       for (int index = 0; index < FRAME_BEATS; index++) body.push_back(rx_segment[index]);
       if (rx_segment[FRAME_BEATS] == {32'd0, crc_of_beats(body)}) begin
         outcome.good = 1;
-        for (int index = 0; index < FRAME_BEATS; index++) outcome.value[64*index+:64] = rx_segment[index];
+        for (int index = 0; index < FRAME_BEATS; index++)
+        outcome.value[64*index+:64] = rx_segment[index];
       end
     end
     rx_outcomes.push_back(outcome);
@@ -221,7 +227,8 @@ module tb_frame;
         else begin
           if (rx_valid && !rx_outcomes[0].good) fail("bad frame delivered");
           if (crc_error && rx_outcomes[0].good) fail("good frame dropped");
-          if (rx_valid && rx_frame !== rx_outcomes[0].value) fail("delivered frame differs from the one sent");
+          if (rx_valid && rx_frame !== rx_outcomes[0].value)
+            fail("delivered frame differs from the one sent");
           if (rx_valid) rx_good++;
           if (crc_error) rx_bad++;
           void'(rx_outcomes.pop_front());
@@ -266,14 +273,16 @@ module tb_frame;
     make_burst(kind);
     burst_kind_count[kind]++;
     foreach (burst_beats[i]) begin
-      while ($urandom_range(0, 99) < 100 / (rx_gap + 2) * rx_gap) begin
+      while ($urandom_range(
+          0, 99
+      ) < 100 / (rx_gap + 2) * rx_gap) begin
         @(negedge clk);
         #1;
         s_tvalid = 0;
       end
       s_tvalid = 1;
-      s_tdata = burst_beats[i];
-      s_tlast = (i == burst_beats.size() - 1);
+      s_tdata  = burst_beats[i];
+      s_tlast  = (i == burst_beats.size() - 1);
       forever begin
         @(negedge clk);
         #1;
@@ -317,12 +326,15 @@ module tb_frame;
       @(negedge clk);
       waited++;
     end
-    if (tx_expected.size() != 0) fail($sformatf("%0d transmit beats never came", tx_expected.size()));
-    if (rx_outcomes.size() != 0) fail($sformatf("%0d receive outcomes never came", rx_outcomes.size()));
+    if (tx_expected.size() != 0)
+      fail($sformatf("%0d transmit beats never came", tx_expected.size()));
+    if (rx_outcomes.size() != 0)
+      fail($sformatf("%0d receive outcomes never came", rx_outcomes.size()));
   endtask
 
   initial begin
-    if (crc_of_text("123456789") !== 32'hCBF4_3926) fail("testbench crc differs from the standard check value");
+    if (crc_of_text("123456789") !== 32'hCBF4_3926)
+      fail("testbench crc differs from the standard check value");
 
     // a frame on each side offered through reset, taken at the first edge out of it
     #1;
@@ -332,8 +344,8 @@ module tb_frame;
     tx_valid = 1;
     make_burst(BURST_GOOD);
     s_tvalid = 1;
-    s_tdata = burst_beats[0];
-    s_tlast = 0;
+    s_tdata  = burst_beats[0];
+    s_tlast  = 0;
     repeat (4) begin
       @(negedge clk);
       if (tx_ready || s_tready || m_tvalid) fail("ready or valid in reset");
@@ -409,8 +421,8 @@ module tb_frame;
 
     if (rx_good == 0 || rx_bad == 0) fail("receive side saw only one kind of outcome");
     if (tx_stalls == 0) fail("transmit back-pressure never reached the frame port");
-    $display("transmit frames %0d, beats %0d, receive good %0d, dropped %0d, kinds %p", tx_frames_seen, tx_beats, rx_good,
-             rx_bad, burst_kind_count);
+    $display("transmit frames %0d, beats %0d, receive good %0d, dropped %0d, kinds %p",
+             tx_frames_seen, tx_beats, rx_good, rx_bad, burst_kind_count);
     if (errors == 0) $display("RESULT: PASS tb_frame");
     else $display("RESULT: FAIL tb_frame (%0d errors)", errors);
     $finish;
