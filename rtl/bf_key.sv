@@ -60,12 +60,12 @@ module bf_key
   assign s_req_tready = mem_key_init_done && !slot_cycle;
   assign accept = s_req_tvalid && s_req_tready;
 
-  // Probes wait for the root sweep, because the root slots hold no valid word before it ends.
+  // probes wait for the root sweep, because no root slot holds a valid word before it ends
   assign probe_take = slot_cycle && mem_key_init_done && build_key_probe.valid;
 
   // key build
-  // Without IPv6 a family 1 request keeps its family, so it reads its own root slot, which
-  // the builder never fills in that build, and it gets an IPv4-shaped key for the comparators.
+  // without IPv6 a family 1 request keeps its family, so it reads its own root slot, which the
+  // builder never fills in that build, and it takes an IPv4 key for the comparators
   always_comb begin
     if (IPV6_EN && request.family) begin
       request_key = {1'b0, request.dst_addr[127:64]};

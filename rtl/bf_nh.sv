@@ -281,8 +281,11 @@ module bf_nh
   logic size_uncorrectable_c28;
   logic word_corrected_c28;
   logic word_uncorrectable_c28;
+  // the top product bit only matters for sizes above 64
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [PRODUCT_W-1:0] product_sum_c28;
   logic [PRODUCT_W-1:0] product_carry_c28;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
     if (group_use_c27) begin
@@ -300,10 +303,13 @@ module bf_nh
   end
 
   // cycle 28: final add, member select, next-hop address
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [PRODUCT_W-1:0] product_c28;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [HASH_W:0] product_low_c28;
+  logic [MEMBER_IDX_W-1:0] member_base_c28;
+  logic [MEMBER_IDX_W-1:0] member_next_c28;
   logic [MEMBER_IDX_W-1:0] member_c28;
+  logic [MEMBER_DATA_W+1:0] pick_base_c28;
+  logic [MEMBER_DATA_W+1:0] pick_next_c28;
+  logic [MEMBER_DATA_W+1:0] pick_c28;
   choice_t choice_c28;
   choice_t choice_q;
   logic nh_read_c28;
@@ -312,19 +318,28 @@ module bf_nh
   logic [NH_CODE_W-1:0] nh_wdata_c28;
   logic [NH_CODE_W-1:0] nh_rdata_c29;
 
-  // Sizes above 64 are never written, so the member index keeps only its low six bits.
-  assign product_c28 = product_sum_c28 + product_carry_c28;
-  assign member_c28 = product_c28[HASH_W+:MEMBER_IDX_W];
+  // the member select runs beside the low add for both possible carries, and the carry out of
+  // bit 31 picks one at the end, so the 64:1 select does not wait for the whole add; sizes above
+  // 64 are never written, so the member index keeps only its low six bits
+  assign product_low_c28 = {1'b0, product_sum_c28[HASH_W-1:0]} + {1'b0, product_carry_c28[HASH_W-1:0]};
+  assign member_base_c28 = product_sum_c28[HASH_W+:MEMBER_IDX_W] + product_carry_c28[HASH_W+:MEMBER_IDX_W];
+  assign member_next_c28 = member_base_c28 + 1'b1;
+  assign pick_base_c28 = {member_corrected_c28[member_base_c28], member_uncorrectable_c28[member_base_c28],
+                          member_data_c28[member_base_c28]};
+  assign pick_next_c28 = {member_corrected_c28[member_next_c28], member_uncorrectable_c28[member_next_c28],
+                          member_data_c28[member_next_c28]};
+  assign member_c28 = product_low_c28[HASH_W] ? member_next_c28 : member_base_c28;
+  assign pick_c28 = product_low_c28[HASH_W] ? pick_next_c28 : pick_base_c28;
 
   always_comb begin
     choice_c28 = '0;
     choice_c28.word_corrected = word_corrected_c28;
     choice_c28.word_uncorrectable = word_uncorrectable_c28;
     if (lookup_q[28].ecmp) begin
-      choice_c28.nh_index = member_data_c28[member_c28];
+      choice_c28.nh_index = pick_c28[MEMBER_DATA_W-1:0];
       choice_c28.member = member_c28;
-      choice_c28.group_corrected = size_corrected_c28 || member_corrected_c28[member_c28];
-      choice_c28.group_uncorrectable = size_uncorrectable_c28 || member_uncorrectable_c28[member_c28];
+      choice_c28.group_corrected = size_corrected_c28 || pick_c28[MEMBER_DATA_W+1];
+      choice_c28.group_uncorrectable = size_uncorrectable_c28 || pick_c28[MEMBER_DATA_W];
     end else begin
       choice_c28.nh_index = lookup_q[28].index;
     end
@@ -442,8 +457,9 @@ module bf_nh
   assign nh_mem_exit_epoch = exit_epoch_q;
 
   // builder access return
-  // Group accesses finish in the slot's cycle 28, with the corrected word straight from the
-  // member registers. Next-hop accesses finish in its cycle 30.
+  // done and read data come 3 cycles after the slot token is on tree_nh_result_c25 for a group
+  // access (its cycle 28, read data straight from the member registers) and 5 cycles after for a
+  // next-hop access (its cycle 30); read data is valid in the done cycle only
   logic group_done_c28;
   logic nh_done_q;
   logic nh_read_done_q;
@@ -484,8 +500,8 @@ module bf_nh
   end
 
   // error events
-  // A lookup can correct both its member word and its next-hop word, so the member-word event
-  // waits in a short queue when both arrive together. A full queue drops it.
+  // a lookup can correct both its member word and its next-hop word, so the member-word event
+  // waits in a short queue when both arrive together; a full queue drops it
   logic group_read_op_c29;
   logic nh_read_op_c29;
   logic group_corrected_c29;
