@@ -193,6 +193,7 @@ module tb_nh;
   int writes = 0;
   int redirects = 0;
   int host_hits = 0;
+  int both_corrected = 0;
   logic access_seen_done;
   logic quiet = 1'b0;
 
@@ -384,6 +385,9 @@ module tb_nh;
           e.uncorrectable = '{valid: 1'b1, table_id: 4'd7, addr: 28'(nh_address)};
         end else if (nh_flips == 1) begin
           add_corrected(4'd7, nh_address);
+          if (s.hit && s.ecmp && s.group_corrected) begin
+            both_corrected++;
+          end
         end
       end
       e.result = '0;
@@ -658,9 +662,11 @@ module tb_nh;
     check(corrected_events > 100, "too few corrected events");
     check(group_reads > 50 && nh_reads > 50 && writes > 100, "too few builder accesses");
     check(redirects > 100 && host_hits > 100, "too few redirects or host hits");
+    check(both_corrected > 5, "too few lookups with two corrected words");
     $display("results %0d, ECMP hits %0d, uncorrectable %0d, corrected events %0d", results, ecmp_hits,
              uncorrectable_results, corrected_events);
     $display("builder group reads %0d, next-hop reads %0d, writes %0d", group_reads, nh_reads, writes);
+    $display("lookups with two corrected words %0d", both_corrected);
     if (errors == 0) begin
       $display("RESULT: PASS tb_nh");
     end else begin
