@@ -799,30 +799,252 @@ module tb_build;
 
   batch_t none;
 
-  // a failing batch, its discard and the retry that follows it in the queue
-  task automatic run_fail_retry(input string name, input fail_reason_e want, input bit prefix, input int number);
-    batch_t bad;
-    batch_t retry;
-    bad = stage_take(number);
-    stage_clear();
-    stage_mixed(2 + $urandom % 3);
-    stage_end(number, 0);
-    retry = stage_take(number);
-    stage_clear();
-    queue_push(bad);
-    queue_push(retry);
-    run_batch(name, bad, 1'b0, want, prefix, none, 1'b0);
-    if (queue_words.size() > retry.words.size()) fail_check($sformatf("%s: discard stopped short", name));
-    run_batch({name, " retry"}, retry, $urandom % 2, FAIL_NONE, 1'b0, none, 1'b0);
-  endtask
+  // test plan, one row a batch and an optional batch queued behind it
+  typedef enum int {
+    FOLLOW_NONE,
+    FOLLOW_RETRY,
+    FOLLOW_WHILE_WAITING,
+    FOLLOW_LATE_TAIL
+  } follow_e;
+
+  typedef struct {
+    string name;
+    fail_reason_e reason;
+    bit prefix;
+    bit commit;
+    follow_e follow;
+  } plan_t;
+
+  localparam int PLANS = 40;
 
   int number = 1;
+  batch_t main_batch;
+  batch_t follow_batch;
+
+  function automatic plan_t plan_default(input string name, input fail_reason_e reason, input bit prefix);
+    plan_t plan;
+    plan.name = name;
+    plan.reason = reason;
+    plan.prefix = prefix;
+    plan.commit = 1'($urandom);
+    plan.follow = (reason == FAIL_NONE) ? FOLLOW_NONE : FOLLOW_RETRY;
+    return plan;
+  endfunction
+
+  // stages the batch of one row into main_batch, and the batch behind it into follow_batch
+  function automatic plan_t make_plan(input int id);
+    plan_t plan;
+    int kinds[14] = '{0, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 0, 0, 0};
+    stage_clear();
+    plan = plan_default("", FAIL_MALFORMED, 1'b0);
+    case (id)
+      0: begin
+        stage_route(1'b0, 1'b0, 8, 128'h0a00_0000, 12'd3, 32'h8000_0007);
+        stage_route(1'b0, 1'b0, 32, 128'hc0a8_0101, 12'd3, 32'h8001_0002);
+        stage_route(1'b1, 1'b0, 0, 128'h0, 12'd5, 32'h0);
+        stage_nh(7, 32'hdead_beef);
+        stage_group(2, 64);
+        stage_group(3, 1);
+        if (IPV6_EN) begin
+          stage_route(1'b0, 1'b1, 64, 128'h2001_0db8_0000_0001_0000_0000_0000_0000, 12'd2, 32'h8000_0011);
+          stage_route(1'b0, 1'b1, 0, 128'h0, 12'd2, 32'h8000_0012);
+          stage_route(1'b1, 1'b1, 48, 128'h2001_0db8_0001_0000_0000_0000_0000_0000, 12'd2, 32'h9001_0003);
+        end
+        stage_mixed(6);
+        plan = plan_default("first after reset", FAIL_NONE, 1'b0);
+        plan.commit = 1'b1;
+      end
+      1: begin
+        stage_mixed(10);
+        plan = plan_default("abort", FAIL_NONE, 1'b0);
+        plan.commit = 1'b0;
+        plan.follow = FOLLOW_WHILE_WAITING;
+      end
+      2: plan = plan_default("empty", FAIL_NONE, 1'b0);
+      3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13: begin
+        stage_mixed(1 + $urandom % 3);
+        stage_raw(4'(kinds[id-3]), 1 + $urandom % 4, 22'($urandom));
+        stage_mixed(2);
+        plan.name = $sformatf("kind %0d", kinds[id-3]);
+      end
+      14: begin
+        stage_mixed(2);
+        stage_raw(REC_ROUTE_ADD, 5, 22'h1);
+        stage_mixed(2);
+        plan.name = "route word count";
+      end
+      15: begin
+        stage_mixed(1);
+        stage_raw(REC_NH_SET, 3, 22'h4);
+        stage_mixed(1);
+        plan.name = "next-hop word count";
+      end
+      16: begin
+        stage_mixed(1);
+        stage_raw(REC_GROUP_SET, 2, {3'b0, 7'd4, 12'd1});
+        stage_mixed(1);
+        plan.name = "group word count";
+      end
+      17: begin
+        stage_mixed(2);
+        stage_bad_route(1'b0, 33, 128'h0a00_0000, 32'h8000_0001);
+        stage_mixed(1);
+        plan.name = "ipv4 length 33";
+      end
+      18: begin
+        stage_mixed(2);
+        stage_bad_route(1'b1, 65, 128'h2001_0000_0000_0000_8000_0000_0000_0000, 32'h8000_0001);
+        stage_mixed(1);
+        plan.name = "ipv6 length 65";
+      end
+      19: begin
+        stage_mixed(1);
+        stage_bad_route(1'b0, 24, 128'h0a01_0201, 32'h8000_0001);
+        stage_mixed(1);
+        plan.name = "ipv4 host bits";
+      end
+      20: begin
+        stage_mixed(1);
+        stage_bad_route(1'b0, 32, 128'h1_0a01_0201, 32'h8000_0001);
+        stage_mixed(1);
+        plan.name = "ipv4 upper words";
+      end
+      21: begin
+        stage_mixed(1);
+        stage_bad_route(1'b1, 40, 128'h2001_0db8_0180_0000_0000_0000_0000_0000, 32'h8000_0001);
+        stage_mixed(1);
+        plan.name = "ipv6 host bits";
+      end
+      22: begin
+        stage_mixed(1);
+        stage_bad_route(1'b1, 64, 128'h2001_0db8_0000_0000_0000_0000_0000_0001, 32'h8000_0001);
+        stage_mixed(1);
+        plan.name = "ipv6 bits below 64";
+      end
+      23: begin
+        stage_mixed(2);
+        stage_bad_route(1'b0, 16, 128'h0a01_0000, 32'h0000_0001);
+        stage_mixed(1);
+        plan.name = "add without valid";
+      end
+      24: begin
+        stage_mixed(2);
+        stage_bad_route(1'b1, 32, 128'h2001_0db8_0000_0000_0000_0000_0000_0000, 32'h8000_0001);
+        stage_mixed(1);
+        plan.name = "ipv6 without ipv6";
+        if (IPV6_EN) begin
+          stage_clear();
+          stage_route(1'b0, 1'b1, 32, 128'h2001_0db8_0000_0000_0000_0000_0000_0000, 12'd1, 32'h8000_0001);
+          stage_mixed(2);
+          plan = plan_default("ipv6 /32", FAIL_NONE, 1'b0);
+        end
+      end
+      25: begin
+        stage_mixed(2);
+        stage_group(4, 0);
+        stage_mixed(1);
+        plan.name = "group size 0";
+      end
+      26: begin
+        stage_mixed(1);
+        stage_group(5, 65);
+        stage_mixed(1);
+        plan.name = "group size 65";
+      end
+      27: begin
+        stage_raw(4'h0, 2, 22'h5);
+        stage_mixed(2);
+        plan.name = "malformed first record";
+      end
+      28: begin
+        stage_mixed(4);
+        plan = plan_default("count high", FAIL_COUNT, 1'b0);
+      end
+      29: begin
+        stage_mixed(3);
+        plan = plan_default("count low", FAIL_COUNT, 1'b0);
+      end
+      30: begin
+        stage_mixed(8);
+        fail_at = 2;
+        fail_reason_program = FAIL_POOL;
+        plan = plan_default("engine pool", FAIL_POOL, 1'b1);
+      end
+      31: begin
+        stage_mixed(5);
+        fail_at = 0;
+        fail_reason_program = FAIL_HEIGHT;
+        plan = plan_default("engine height", FAIL_HEIGHT, 1'b1);
+      end
+      32: begin
+        stage_mixed(4);
+        fail_at = stage_ops.size() - 1;
+        fail_reason_program = FAIL_UNCORRECTABLE;
+        plan = plan_default("engine fails the last op", FAIL_UNCORRECTABLE, 1'b1);
+      end
+      33: begin
+        stage_mixed(8);
+        mem_overflow_at = 3;
+        plan = plan_default("node log overflow", FAIL_LOG, 1'b1);
+      end
+      34: begin
+        for (int i = 0; i < LOG_DEPTH + 8; i++) stage_nh(i % NH_ENTRIES, $urandom);
+        stage_mixed(2);
+        plan = plan_default("touched log overflow", FAIL_LOG, 1'b1);
+      end
+      35: begin
+        for (int i = 0; i < LOG_DEPTH - 4; i++) stage_nh(i % NH_ENTRIES, $urandom);
+        for (int i = 0; i < 12; i++) stage_slot_route(VRF_W'(i % (1 << VRF_IDX_W)), IPV6_EN ? 1'(i / 4) : 1'b0);
+        plan = plan_default("touched log overflow on roots", FAIL_LOG, 1'b1);
+      end
+      36: begin
+        for (int i = 0; i < 2 * LOG_DEPTH; i++) stage_slot_route(VRF_W'(i % 3), IPV6_EN ? 1'(i % 2) : 1'b0);
+        plan = plan_default("alternating root slots", FAIL_NONE, 1'b0);
+      end
+      37: begin
+        stage_mixed(2);
+        stage_raw(4'h7, 3, 22'h0);
+        stage_mixed(3);
+        plan.name = "late tail";
+        plan.follow = FOLLOW_LATE_TAIL;
+      end
+      default: begin
+        stage_mixed(5 + $urandom % 12);
+        plan = plan_default($sformatf("random %0d", id), FAIL_NONE, 1'b0);
+      end
+    endcase
+
+    // batch end, wrong on purpose where the row asks for it
+    if (id == 28) begin
+      stage_end(number, 1);
+    end else if (id == 29) begin
+      stage_end(number, -1);
+    end else if (id == 38) begin
+      stage_words.push_back(head_word(REC_BATCH_END, 3, 22'(number)));
+      stage_words.push_back(32'(stage_records));
+      stage_words.push_back(32'h0);
+      plan = plan_default("batch end word count", FAIL_MALFORMED, 1'b0);
+    end else if (id == 39) begin
+      stage_clear();
+      stage_words.push_back(head_word(REC_BATCH_END, 1, 22'(number)));
+      plan = plan_default("lone batch end head", FAIL_MALFORMED, 1'b0);
+    end else begin
+      stage_end(number, 0);
+    end
+    main_batch = stage_take(number);
+
+    stage_clear();
+    if (plan.follow != FOLLOW_NONE) begin
+      stage_mixed(2 + $urandom % 6);
+      stage_end(number + 1, 0);
+    end
+    follow_batch = stage_take(number + 1);
+    return plan;
+  endfunction
 
   initial begin
-    batch_t first;
-    batch_t second;
-    batch_t third;
-    logic [127:0] address;
+    plan_t plan;
+    int tail;
 
     tpc_build_epoch = 1'b0;
     tpc_build_decide = 1'b0;
@@ -842,298 +1064,46 @@ module tb_build;
       group_member_mem[1][i] = group_member_mem[0][i];
     end
 
-    // records waiting at reset release are taken in the first cycle
-    stage_clear();
-    stage_route(1'b0, 1'b0, 8, 128'h0a00_0000, 12'd3, 32'h8000_0007);
-    stage_route(1'b0, 1'b0, 32, 128'hc0a8_0101, 12'd3, 32'h8001_0002);
-    stage_route(1'b1, 1'b0, 0, 128'h0, 12'd5, 32'h0);
-    stage_nh(7, 32'hdead_beef);
-    stage_group(2, 64);
-    stage_group(3, 1);
-    if (IPV6_EN) begin
-      stage_route(1'b0, 1'b1, 64, 128'h2001_0db8_0000_0001_0000_0000_0000_0000, 12'd2, 32'h8000_0011);
-      stage_route(1'b0, 1'b1, 0, 128'h0, 12'd2, 32'h8000_0012);
-      stage_route(1'b1, 1'b1, 48, 128'h2001_0db8_0001_0000_0000_0000_0000_0000, 12'd2, 32'h9001_0003);
-    end
-    stage_mixed(6);
-    stage_end(number, 0);
-    first = stage_take(number);
-    queue_push(first);
-    wait_cycles(4);
-    @(negedge clk);
-    rst_n = 1'b1;
-    @(posedge clk);
-    if (!build_csr_word_pop) fail_check("no record taken in the first cycle after reset");
-    queue_steady = 1'b0;
-    run_batch("first after reset", first, 1'b1, FAIL_NONE, 1'b0, none, 1'b0);
-    number++;
+    for (int id = 0; id < PLANS + 6; id++) begin
+      plan = make_plan(id);
+      mark_batch(main_batch);
+      expect_preset = 1'b1;
 
-    // abort, with the next batch written while the first waits and replays
-    stage_clear();
-    stage_mixed(10);
-    stage_end(number, 0);
-    second = stage_take(number);
-    stage_clear();
-    stage_mixed(8);
-    stage_end(number + 1, 0);
-    third = stage_take(number + 1);
-    queue_push(second);
-    run_batch("abort", second, 1'b0, FAIL_NONE, 1'b0, third, 1'b1);
-    number++;
-    run_batch("queued during replay", third, 1'b1, FAIL_NONE, 1'b0, none, 1'b0);
-    number++;
+      // records waiting at reset release are taken in the first cycle
+      if (id == 0) begin
+        queue_push(main_batch);
+        wait_cycles(4);
+        @(negedge clk);
+        rst_n = 1'b1;
+        @(posedge clk);
+        if (!build_csr_word_pop) fail_check("no record taken in the first cycle after reset");
+        queue_steady = 1'b0;
+      end else if (plan.follow == FOLLOW_LATE_TAIL) begin
+        // the failed batch's tail arrives late and the builder keeps discarding
+        tail = main_batch.words.size() - 4;
+        for (int i = 0; i < tail; i++) queue_words.push_back(main_batch.words[i]);
+        wait_cycles(600);
+        if (build_csr_batch_state != BATCH_DISCARDING || build_tpc_failed) begin
+          fail_check($sformatf("late tail: state %0d failed %0d while discarding", build_csr_batch_state,
+                               build_tpc_failed));
+        end
+        for (int i = tail; i < main_batch.words.size(); i++) queue_words.push_back(main_batch.words[i]);
+      end else begin
+        queue_push(main_batch);
+      end
 
-    // empty batch
-    stage_clear();
-    stage_end(number, 0);
-    first = stage_take(number);
-    queue_push(first);
-    run_batch("empty", first, 1'b1, FAIL_NONE, 1'b0, none, 1'b0);
-    number++;
+      // a failed batch's tail is discarded up to its batch end, and the batch behind it is taken whole
+      if (plan.follow == FOLLOW_RETRY || plan.follow == FOLLOW_LATE_TAIL) queue_push(follow_batch);
 
-    // malformed records
-    for (int kind = 0; kind < 16; kind++) begin
-      if (kind inside {REC_ROUTE_ADD, REC_ROUTE_DEL, REC_NH_SET, REC_GROUP_SET, REC_BATCH_END}) continue;
-      stage_clear();
-      stage_mixed(1 + $urandom % 3);
-      stage_raw(4'(kind), 1 + $urandom % 4, 22'($urandom));
-      stage_mixed(2);
-      stage_end(number, 0);
-      run_fail_retry($sformatf("kind %0d", kind), FAIL_MALFORMED, 1'b0, number);
+      run_batch(plan.name, main_batch, plan.commit, plan.reason, plan.prefix, follow_batch,
+                plan.follow == FOLLOW_WHILE_WAITING);
       number++;
-    end
-
-    stage_clear();
-    stage_mixed(2);
-    stage_raw(REC_ROUTE_ADD, 5, 22'h1);
-    stage_mixed(2);
-    stage_end(number, 0);
-    run_fail_retry("route word count", FAIL_MALFORMED, 1'b0, number);
-    number++;
-
-    stage_clear();
-    stage_mixed(1);
-    stage_raw(REC_NH_SET, 3, 22'h4);
-    stage_mixed(1);
-    stage_end(number, 0);
-    run_fail_retry("next-hop word count", FAIL_MALFORMED, 1'b0, number);
-    number++;
-
-    stage_clear();
-    stage_mixed(1);
-    stage_raw(REC_GROUP_SET, 2, {3'b0, 7'd4, 12'd1});
-    stage_mixed(1);
-    stage_end(number, 0);
-    run_fail_retry("group word count", FAIL_MALFORMED, 1'b0, number);
-    number++;
-
-    stage_clear();
-    stage_mixed(2);
-    stage_bad_route(1'b0, 33, 128'h0a00_0000, 32'h8000_0001);
-    stage_mixed(1);
-    stage_end(number, 0);
-    run_fail_retry("ipv4 length 33", FAIL_MALFORMED, 1'b0, number);
-    number++;
-
-    stage_clear();
-    stage_mixed(2);
-    stage_bad_route(1'b1, 65, 128'h2001_0000_0000_0000_8000_0000_0000_0000, 32'h8000_0001);
-    stage_mixed(1);
-    stage_end(number, 0);
-    run_fail_retry("ipv6 length 65", FAIL_MALFORMED, 1'b0, number);
-    number++;
-
-    stage_clear();
-    stage_mixed(1);
-    stage_bad_route(1'b0, 24, 128'h0a01_0201, 32'h8000_0001);
-    stage_mixed(1);
-    stage_end(number, 0);
-    run_fail_retry("ipv4 host bits", FAIL_MALFORMED, 1'b0, number);
-    number++;
-
-    stage_clear();
-    stage_mixed(1);
-    stage_bad_route(1'b0, 32, 128'h1_0a01_0201, 32'h8000_0001);
-    stage_mixed(1);
-    stage_end(number, 0);
-    run_fail_retry("ipv4 upper words", FAIL_MALFORMED, 1'b0, number);
-    number++;
-
-    stage_clear();
-    stage_mixed(1);
-    stage_bad_route(1'b1, 40, 128'h2001_0db8_0180_0000_0000_0000_0000_0000, 32'h8000_0001);
-    stage_mixed(1);
-    stage_end(number, 0);
-    run_fail_retry("ipv6 host bits", FAIL_MALFORMED, 1'b0, number);
-    number++;
-
-    stage_clear();
-    stage_mixed(1);
-    stage_bad_route(1'b1, 64, 128'h2001_0db8_0000_0000_0000_0000_0000_0001, 32'h8000_0001);
-    stage_mixed(1);
-    stage_end(number, 0);
-    run_fail_retry("ipv6 bits below 64", FAIL_MALFORMED, 1'b0, number);
-    number++;
-
-    stage_clear();
-    stage_mixed(2);
-    stage_bad_route(1'b0, 16, 128'h0a01_0000, 32'h0000_0001);
-    stage_mixed(1);
-    stage_end(number, 0);
-    run_fail_retry("add without valid", FAIL_MALFORMED, 1'b0, number);
-    number++;
-
-    if (!IPV6_EN) begin
-      stage_clear();
-      stage_mixed(2);
-      stage_bad_route(1'b1, 32, 128'h2001_0db8_0000_0000_0000_0000_0000_0000, 32'h8000_0001);
-      stage_mixed(1);
-      stage_end(number, 0);
-      run_fail_retry("ipv6 without ipv6", FAIL_MALFORMED, 1'b0, number);
-      number++;
-    end
-
-    stage_clear();
-    stage_mixed(2);
-    stage_group(4, 0);
-    stage_mixed(1);
-    stage_end(number, 0);
-    run_fail_retry("group size 0", FAIL_MALFORMED, 1'b0, number);
-    number++;
-
-    stage_clear();
-    stage_mixed(1);
-    stage_group(5, 65);
-    stage_mixed(1);
-    stage_end(number, 0);
-    run_fail_retry("group size 65", FAIL_MALFORMED, 1'b0, number);
-    number++;
-
-    stage_clear();
-    stage_mixed(3);
-    stage_words.push_back(head_word(REC_BATCH_END, 3, 22'(number)));
-    stage_words.push_back(32'(stage_records));
-    stage_words.push_back(32'h0);
-    run_fail_retry("batch end word count", FAIL_MALFORMED, 1'b0, number);
-    number++;
-
-    // malformed first record, the batch begins and fails in one cycle
-    stage_clear();
-    stage_raw(4'h0, 2, 22'h5);
-    stage_mixed(2);
-    stage_end(number, 0);
-    run_fail_retry("malformed first record", FAIL_MALFORMED, 1'b0, number);
-    number++;
-
-    stage_clear();
-    stage_words.push_back(head_word(REC_BATCH_END, 1, 22'(number)));
-    run_fail_retry("lone batch end head", FAIL_MALFORMED, 1'b0, number);
-    number++;
-
-    // count mismatch
-    stage_clear();
-    stage_mixed(4);
-    stage_end(number, 1);
-    run_fail_retry("count high", FAIL_COUNT, 1'b0, number);
-    number++;
-
-    stage_clear();
-    stage_mixed(3);
-    stage_end(number, -1);
-    run_fail_retry("count low", FAIL_COUNT, 1'b0, number);
-    number++;
-
-    // engine failures, later records may or may not have been applied
-    stage_clear();
-    stage_mixed(8);
-    stage_end(number, 0);
-    fail_at = 2;
-    fail_reason_program = FAIL_POOL;
-    run_fail_retry("engine pool", FAIL_POOL, 1'b1, number);
-    number++;
-
-    stage_clear();
-    stage_mixed(5);
-    stage_end(number, 0);
-    fail_at = 0;
-    fail_reason_program = FAIL_HEIGHT;
-    run_fail_retry("engine height", FAIL_HEIGHT, 1'b1, number);
-    number++;
-
-    stage_clear();
-    stage_mixed(4);
-    stage_end(number, 0);
-    fail_at = stage_ops.size() - 1;
-    fail_reason_program = FAIL_UNCORRECTABLE;
-    run_fail_retry("engine fails the last op", FAIL_UNCORRECTABLE, 1'b1, number);
-    number++;
-
-    // node log overflow in bf_mem
-    stage_clear();
-    stage_mixed(8);
-    stage_end(number, 0);
-    mem_overflow_at = 3;
-    run_fail_retry("node log overflow", FAIL_LOG, 1'b1, number);
-    number++;
-
-    // touched log overflow, replayed by a full sweep
-    stage_clear();
-    for (int i = 0; i < LOG_DEPTH + 8; i++) stage_nh(i % NH_ENTRIES, $urandom);
-    stage_mixed(2);
-    stage_end(number, 0);
-    run_fail_retry("touched log overflow", FAIL_LOG, 1'b1, number);
-    number++;
-
-    stage_clear();
-    for (int i = 0; i < LOG_DEPTH - 4; i++) stage_nh(i % NH_ENTRIES, $urandom);
-    for (int i = 0; i < 12; i++) stage_slot_route(VRF_W'(i % (1 << VRF_IDX_W)), IPV6_EN ? 1'(i / 4) : 1'b0);
-    stage_end(number, 0);
-    run_fail_retry("touched log overflow on roots", FAIL_LOG, 1'b1, number);
-    number++;
-
-    // many routes over a few root slots in turn fit the touched log
-    stage_clear();
-    for (int i = 0; i < 2 * LOG_DEPTH; i++) stage_slot_route(VRF_W'(i % 3), IPV6_EN ? 1'(i % 2) : 1'b0);
-    stage_end(number, 0);
-    first = stage_take(number);
-    queue_push(first);
-    run_batch("alternating root slots", first, 1'b1, FAIL_NONE, 1'b0, none, 1'b0);
-    number++;
-
-    // the failed batch's tail arrives late, the builder keeps discarding
-    stage_clear();
-    stage_mixed(2);
-    stage_raw(4'h7, 3, 22'h0);
-    stage_mixed(3);
-    stage_end(number, 0);
-    first = stage_take(number);
-    stage_clear();
-    stage_mixed(3);
-    stage_end(number + 1, 0);
-    second = stage_take(number + 1);
-    mark_batch(first);
-    expect_preset = 1'b1;
-    for (int i = 0; i < first.words.size() - 4; i++) queue_words.push_back(first.words[i]);
-    wait_cycles(600);
-    if (build_csr_batch_state != BATCH_DISCARDING || build_tpc_failed) begin
-      fail_check($sformatf("late tail: state %0d failed %0d while discarding", build_csr_batch_state, build_tpc_failed));
-    end
-    for (int i = first.words.size() - 4; i < first.words.size(); i++) queue_words.push_back(first.words[i]);
-    queue_push(second);
-    run_batch("late tail", first, 1'b0, FAIL_MALFORMED, 1'b0, none, 1'b0);
-    number++;
-    run_batch("after late tail", second, 1'b1, FAIL_NONE, 1'b0, none, 1'b0);
-    number++;
-
-    // random batches
-    for (int i = 0; i < 6; i++) begin
-      stage_clear();
-      stage_mixed(5 + $urandom % 12);
-      stage_end(number, 0);
-      first = stage_take(number);
-      queue_push(first);
-      run_batch($sformatf("random %0d", i), first, $urandom % 2, FAIL_NONE, 1'b0, none, 1'b0);
-      number++;
+      if (plan.follow != FOLLOW_NONE) begin
+        if (queue_words.size() > follow_batch.words.size()) fail_check($sformatf("%s: discard stopped short",
+                                                                                 plan.name));
+        run_batch({plan.name, " then next"}, follow_batch, 1'($urandom), FAIL_NONE, 1'b0, none, 1'b0);
+        number++;
+      end
     end
 
     wait_cycles(20);
