@@ -192,7 +192,7 @@ After the flip, nodes replaced by the batch are freed only after every lookup an
 Registers
 ---------
 
-All registers are 32 bits. Writes with ``s_axil_wstrb`` other than ``4'hf`` are answered with SLVERR and change nothing. Unmapped addresses answer SLVERR, and a read of one returns 0. Reserved bits read 0.
+All registers are 32 bits. Each channel takes one transaction at a time. A write takes effect in the cycle its response is raised, and a read is answered two cycles after its address is taken. Writes with ``s_axil_wstrb`` other than ``4'hf`` are answered with SLVERR and change nothing. Unmapped addresses answer SLVERR, and a read of one returns 0. A write to a read-only register answers OKAY and changes nothing. Reserved bits read 0.
 
 ======= ================ ==== ===================================================
 Address Name             Type Meaning
@@ -237,7 +237,9 @@ Table codes in CORR_WHERE and UNCORR_WHERE: 0 to 5 node bank of that level (0 is
 
 Batch states: 0 idle, 1 building, 2 prepared, 3 failed, 4 discarding, 5 replaying. Failure reasons: 1 pool level exhausted, 2 height, 3 malformed record, 4 count mismatch, 5 log overflow, 6 uncorrectable error, 7 cuckoo bound.
 
-The coordinator registers answer SLVERR in the build without the coordinator.
+The coordinator registers (0x0100 to 0x011C) answer SLVERR in the build without the coordinator. LINK_TIMEOUT exists in every build. COORD_TIMEOUT, the activation lead and LINK_TIMEOUT reset to 0, so software must set them before the first commit.
+
+The error counters saturate at 2^32 − 1. When the node banks and the next-hop stage report a word in the same cycle, the counter rises by two and the WHERE register keeps the next-hop stage's word.
 
 Interrupts
 ----------
@@ -265,4 +267,33 @@ While reset is asserted and until the synchronizer releases it, ``s_req_tready``
 Commit protocol
 ---------------
 
-This section is completed with the commit unit. Frames are sequences of 64-bit beats with ``tlast`` on the final beat, the final beat carrying a CRC-32 over the earlier beats. The transmit port honours ``m_fab_tready``. The receive port is ready whenever the block is out of reset, and a frame with a bad CRC is dropped and counted in CRC_COUNT.
+Every frame is six 64-bit beats with ``tlast`` on the sixth: a header, the sender's incarnation, the receiver's incarnation as last known by the sender, an information beat, a time beat and a CRC beat. Bits 31:0 of the CRC beat hold the CRC-32 of IEEE 802.3 (reflected polynomial 0xEDB88320, initial value and final XOR 0xFFFFFFFF) over the 40 bytes of the first five beats, each beat taken least significant byte first, and bits 63:32 are 0. The transmit port honours ``m_fab_tready`` and leaves at least one idle cycle between frames. The receive port is ready whenever the block is out of reset. A frame whose CRC is wrong, whose CRC beat has a bit set in 63:32 or whose ``tlast`` is not on the sixth beat is dropped and counted in CRC_COUNT.
+
+Header beat:
+
+======= ============ ===========================================
+Bits    Field        Meaning
+======= ============ ===========================================
+3:0     kind         1 PREPARE, 2 VOTE, 3 COMMIT, 4 ABORT, 5 STATUS request, 6 STATUS, 7 ACK
+7:4     source       sender's card number
+11:8    destination  receiver's card number
+27:12   sequence     per-peer sequence number
+43:28   ack          sequence number acknowledged (ACK)
+63:44   reserved     0
+======= ============ ===========================================
+
+Information beat:
+
+======= ============== ===========================================
+Bits    Field          Meaning
+======= ============== ===========================================
+20:0    reserved       0
+22:21   last decision  0 none, 1 commit, 2 abort (STATUS)
+38:23   last batch     last decided batch number (STATUS)
+42:39   reason         failure reason of a NACK vote
+44:43   vote           1 YES, 2 NACK (VOTE)
+47:45   state          open batch state, as BATCH_STATUS (STATUS)
+63:48   batch          batch number of the frame
+======= ============== ===========================================
+
+The time beat holds the activation time of a COMMIT, and in a STATUS frame the activation time of the last decided batch. The rest of the protocol is described below.
