@@ -105,6 +105,7 @@ module bf_build_parse import bf_pkg::*; (
     endcase
   end
 
+  // a rejected record is skipped by its own word count
   assign head_ok = kind_ok && head_in.words == words_expected;
   assign head_remain = (head_in.words == 6'd0) ? 6'd0 : head_in.words - 6'd1;
   assign normal_head = state_q == P_HEAD && word_valid && take && !discard;
