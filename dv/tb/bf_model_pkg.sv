@@ -15,6 +15,14 @@ package bf_model_pkg;
     end
   endfunction
 
+  // per-cycle protocol checks, counted apart so they do not make up a test's minimum
+  int unsigned cycle_check_count;
+
+  function automatic void cycle_check(bit ok, string what);
+    cycle_check_count++;
+    if (!ok) check(1'b0, what);
+  endfunction
+
   function automatic void note(string what);
     $display("NOTE t=%0t %s", $time, what);
   endfunction

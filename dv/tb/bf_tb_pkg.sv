@@ -1,0 +1,821 @@
+package bf_tb_pkg;
+  import bf_pkg::*;
+  import bf_model_pkg::*;
+
+  // register map
+  localparam bit [15:0] REG_ID = 16'h0000;
+  localparam bit [15:0] REG_BUILD = 16'h0004;
+  localparam bit [15:0] REG_CARD = 16'h0008;
+  localparam bit [15:0] REG_STATUS = 16'h000C;
+  localparam bit [15:0] REG_CQ_WINDOW = 16'h0020;
+  localparam bit [15:0] REG_CQ_FREE = 16'h0024;
+  localparam bit [15:0] REG_BATCH_STATUS = 16'h0030;
+  localparam bit [15:0] REG_BATCH_RECORDS = 16'h0034;
+  localparam bit [15:0] REG_BATCH_CYCLES = 16'h0038;
+  localparam bit [15:0] REG_POOL_FREE1 = 16'h0040;
+  localparam bit [15:0] REG_CORR_COUNT = 16'h0060;
+  localparam bit [15:0] REG_CORR_WHERE = 16'h0064;
+  localparam bit [15:0] REG_UNCORR_COUNT = 16'h0068;
+  localparam bit [15:0] REG_UNCORR_WHERE = 16'h006C;
+  localparam bit [15:0] REG_CRC_COUNT = 16'h0070;
+  localparam bit [15:0] REG_RETX_COUNT = 16'h0074;
+  localparam bit [15:0] REG_IRQ_STATUS = 16'h0080;
+  localparam bit [15:0] REG_IRQ_ENABLE = 16'h0084;
+  localparam bit [15:0] REG_COORD_BATCH = 16'h0100;
+  localparam bit [15:0] REG_COORD_MASK = 16'h0104;
+  localparam bit [15:0] REG_COORD_TIMEOUT = 16'h0108;
+  localparam bit [15:0] REG_COORD_LEAD_LO = 16'h010C;
+  localparam bit [15:0] REG_COORD_LEAD_HI = 16'h0110;
+  localparam bit [15:0] REG_COORD_START = 16'h0114;
+  localparam bit [15:0] REG_COORD_STATUS = 16'h0118;
+  localparam bit [15:0] REG_COORD_VOTES = 16'h011C;
+  localparam bit [15:0] REG_LINK_TIMEOUT = 16'h0120;
+  localparam bit [15:0] REG_PART_STATUS = 16'h0140;
+  localparam bit [15:0] REG_PART_TIME_LO = 16'h0144;
+  localparam bit [15:0] REG_PART_TIME_HI = 16'h0148;
+
+  localparam bit [1:0] RESP_OKAY = 2'd0;
+  localparam bit [1:0] RESP_SLVERR = 2'd2;
+
+  // cycles a card may take to act on a delivered COMMIT
+  localparam int COMMIT_SETTLE = 256;
+  localparam int AXIL_TIMEOUT = 4000;
+
+  typedef struct {
+    request_t request;
+    longint due;
+    result_t expected;
+    result_t alternate;
+    bit ambiguous;
+  } expect_s;
+
+  class bf_card_agent;
+    int id;
+    virtual bf_card_if vif;
+    bf_card_model model;
+
+    // reset and timing
+    longint now;
+    int since_rise;
+    bit last_rst_n;
+    int resets;
+    int ready_rise;
+    bit ready_late_reported;
+    int first_accept_cycle;
+
+    // lookup traffic
+    request_t requests[$];
+    int gap_percent;
+    bit accepted;
+    expect_s expected[$];
+    longint accepts;
+    longint results;
+    longint result_checks;
+    longint last_accept_edge;
+
+    // activation
+    bit batch_open;
+    bit [BATCH_W-1:0] open_batch;
+    bit pending;
+    longint unsigned pending_time;
+    longint delivered_edge;
+    bit window;
+    bit window_seen_new;
+    bit strict_activation;
+    bit late_expected;
+    longint flip_edge;
+    int flips;
+    int windows;
+
+    semaphore axil_lock;
+
+    function new(int index, virtual bf_card_if card_if);
+      id = index;
+      vif = card_if;
+      model = new();
+      axil_lock = new(1);
+      now = 0;
+      since_rise = 0;
+      last_rst_n = 1'b1;
+      resets = 0;
+      ready_rise = -1;
+      first_accept_cycle = -1;
+      gap_percent = 0;
+      accepted = 1'b0;
+      accepts = 0;
+      results = 0;
+      result_checks = 0;
+      last_accept_edge = -10;
+      batch_open = 1'b0;
+      pending = 1'b0;
+      delivered_edge = -1;
+      window = 1'b0;
+      strict_activation = 1'b0;
+      late_expected = 1'b0;
+      flip_edge = -1;
+      flips = 0;
+      windows = 0;
+    endfunction
+
+    function bit in_reset();
+      return since_rise <= 2;
+    endfunction
+
+    function int cycle();
+      return since_rise - 3;
+    endfunction
+
+    function void drive_idle();
+      vif.s_req_tvalid = 1'b0;
+      vif.s_req_tdata = '0;
+      vif.m_fab_tready = 1'b0;
+      vif.s_fab_tvalid = 1'b0;
+      vif.s_fab_tdata = '0;
+      vif.s_fab_tlast = 1'b0;
+      vif.s_axil_awvalid = 1'b0;
+      vif.s_axil_awaddr = '0;
+      vif.s_axil_awprot = '0;
+      vif.s_axil_wvalid = 1'b0;
+      vif.s_axil_wdata = '0;
+      vif.s_axil_wstrb = '0;
+      vif.s_axil_bready = 1'b0;
+      vif.s_axil_arvalid = 1'b0;
+      vif.s_axil_araddr = '0;
+      vif.s_axil_arprot = '0;
+      vif.s_axil_rready = 1'b0;
+    endfunction
+
+    function void on_reset();
+      resets++;
+      expected.delete();
+      model.reset();
+      ready_rise = -1;
+      ready_late_reported = 1'b0;
+      first_accept_cycle = -1;
+      batch_open = 1'b0;
+      pending = 1'b0;
+      window = 1'b0;
+      delivered_edge = -1;
+    endfunction
+
+    function void flip(longint k);
+      model.activate();
+      pending = 1'b0;
+      batch_open = 1'b0;
+      window = 1'b0;
+      flips++;
+      flip_edge = k;
+      if (last_accept_edge == k - 1) cover_hit("accept_one_cycle_before_tick");
+    endfunction
+
+    // the cycle accepted at now k started at now k - 1
+    function void update_epoch(longint k);
+      bit settled;
+      if (!pending) return;
+      if (chassis_time_at(k - 1) < pending_time) return;
+      settled = (delivered_edge >= 0) && (delivered_edge + COMMIT_SETTLE <= k);
+      if (!window && settled) begin
+        flip(k);
+        cover_hit("exact_activation");
+        return;
+      end
+      if (!window) begin
+        window = 1'b1;
+        window_seen_new = 1'b0;
+        windows++;
+        cover_hit("activation_window");
+        if (strict_activation)
+          check(1'b0, $sformatf("card %0d: COMMIT not delivered %0d cycles before its activation time", id, COMMIT_SETTLE));
+      end
+      if (settled) flip(k);
+    endfunction
+
+    function void commit_delivered(bit [BATCH_W-1:0] batch, longint unsigned activation, longint k);
+      if (!batch_open || batch != open_batch) return;
+      if (!pending) begin
+        pending = 1'b1;
+        pending_time = activation;
+      end
+      if (delivered_edge < 0) begin
+        delivered_edge = k;
+        late_expected = chassis_time_at(k) >= activation;
+      end
+    endfunction
+
+    function void abort_delivered(bit [BATCH_W-1:0] batch);
+      if (!batch_open || batch != open_batch || pending) return;
+      model.discard();
+      batch_open = 1'b0;
+      cover_hit("abort_seen");
+    endfunction
+
+    function void check_result(expect_s e, result_t observed, longint k);
+      bit ok;
+      ok = (observed == e.expected);
+      if (e.ambiguous && e.alternate != e.expected) begin
+        if (observed == e.alternate) begin
+          window_seen_new = 1'b1;
+          ok = 1'b1;
+        end else if (ok && window_seen_new) begin
+          ok = 1'b0;
+        end
+      end
+      result_checks++;
+      check(ok, $sformatf("card %0d edge %0d: %s\n  expected %s\n  observed %s%s", id, k, request_text(e.request),
+                          result_text(e.expected), result_text(observed),
+                          e.ambiguous ? $sformatf("\n  or       %s", result_text(e.alternate)) : ""));
+    endfunction
+
+    function void sample();
+      longint k;
+      k = now;
+      if (!vif.rst_n && last_rst_n) on_reset();
+      last_rst_n = vif.rst_n;
+      if (!vif.rst_n) since_rise = 0;
+      else if (since_rise < 32'h7fff_ffff) since_rise++;
+
+      if (in_reset()) begin
+        bit busy;
+        busy = vif.s_req_tready || vif.s_fab_tready || vif.s_axil_awready || vif.s_axil_wready ||
+               vif.s_axil_arready || vif.m_res_tvalid || vif.m_fab_tvalid || vif.s_axil_bvalid ||
+               vif.s_axil_rvalid || vif.irq;
+        cycle_check(!busy, $sformatf("card %0d edge %0d: port active in reset (req_tready %b fab_tready %b aw %b w %b ar %b res %b fab %b b %b r %b irq %b)",
+                               id, k, vif.s_req_tready, vif.s_fab_tready, vif.s_axil_awready, vif.s_axil_wready,
+                               vif.s_axil_arready, vif.m_res_tvalid, vif.m_fab_tvalid, vif.s_axil_bvalid,
+                               vif.s_axil_rvalid, vif.irq));
+        accepted = 1'b0;
+      end else begin
+        int c;
+        c = cycle();
+
+        // request ready pattern
+        if (ready_rise < 0) begin
+          if (vif.s_req_tready) begin
+            ready_rise = c;
+            check(c % FRAME_CYCLES == 0, $sformatf("card %0d: TREADY rose in frame cycle %0d", id, c % FRAME_CYCLES));
+            check(c <= ROOT_SLOTS + FRAME_CYCLES, $sformatf("card %0d: TREADY rose %0d cycles after reset", id, c));
+          end else if (c > ROOT_SLOTS + FRAME_CYCLES && !ready_late_reported) begin
+            ready_late_reported = 1'b1;
+            check(1'b0, $sformatf("card %0d: TREADY still low %0d cycles after reset", id, c));
+          end
+        end else begin
+          cycle_check(vif.s_req_tready == (c % FRAME_CYCLES != SLOT_CYCLE),
+                $sformatf("card %0d edge %0d: TREADY %b in frame cycle %0d", id, k, vif.s_req_tready, c % FRAME_CYCLES));
+        end
+
+        update_epoch(k);
+
+        // acceptance
+        accepted = vif.s_req_tvalid && vif.s_req_tready;
+        if (accepted) begin
+          expect_s e;
+          e.request = request_t'(vif.s_req_tdata);
+          e.due = k + LATENCY;
+          e.expected = model.answer(e.request, model.active);
+          e.ambiguous = window;
+          e.alternate = window ? model.answer(e.request, !model.active) : e.expected;
+          expected.push_back(e);
+          accepts++;
+          if (first_accept_cycle < 0) first_accept_cycle = c;
+          if (k == flip_edge) cover_hit("accept_at_tick");
+          last_accept_edge = k;
+        end
+      end
+
+      // results
+      while (expected.size() > 0 && expected[0].due < k) begin
+        check(1'b0, $sformatf("card %0d edge %0d: no result for %s due at %0d", id, k, request_text(expected[0].request),
+                              expected[0].due));
+        void'(expected.pop_front());
+      end
+      if (vif.m_res_tvalid) begin
+        if (expected.size() > 0 && expected[0].due == k) begin
+          check_result(expected[0], result_t'(vif.m_res_tdata), k);
+          void'(expected.pop_front());
+          results++;
+        end else begin
+          check(1'b0, $sformatf("card %0d edge %0d: unexpected result %s", id, k, result_text(result_t'(vif.m_res_tdata))));
+        end
+      end else if (expected.size() > 0 && expected[0].due == k) begin
+        check(1'b0, $sformatf("card %0d edge %0d: result missing for %s", id, k, request_text(expected[0].request)));
+        void'(expected.pop_front());
+      end
+      now++;
+    endfunction
+
+    task run_sampler();
+      forever begin
+        @(posedge vif.clk);
+        sample();
+      end
+    endtask
+
+    task run_lookup_driver();
+      forever begin
+        @(negedge vif.clk);
+        if (vif.s_req_tvalid && !accepted) continue;
+        if (requests.size() > 0 && $urandom_range(99) >= gap_percent) begin
+          vif.s_req_tvalid = 1'b1;
+          vif.s_req_tdata = requests.pop_front();
+        end else begin
+          vif.s_req_tvalid = 1'b0;
+          vif.s_req_tdata = {12{$urandom}};
+        end
+      end
+    endtask
+
+    task wait_cycles(int n);
+      repeat (n) @(negedge vif.clk);
+    endtask
+
+    task wait_ready(int limit = ROOT_SLOTS + 200);
+      int n;
+      n = 0;
+      while (ready_rise < 0 && n < limit) begin
+        @(negedge vif.clk);
+        n++;
+      end
+      check(ready_rise >= 0, $sformatf("card %0d: initialization did not end", id));
+    endtask
+
+    task drain();
+      int n;
+      n = 0;
+      while ((requests.size() > 0 || expected.size() > 0 || vif.s_req_tvalid) && n < 200000) begin
+        @(negedge vif.clk);
+        n++;
+      end
+      check(expected.size() == 0, $sformatf("card %0d: lookups did not drain", id));
+    endtask
+
+    // register port
+    task axil_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb, output bit [1:0] resp);
+      int aw_delay;
+      int w_delay;
+      int n;
+      bit aw_done;
+      bit w_done;
+      axil_lock.get();
+      aw_delay = ($urandom_range(3) == 0) ? $urandom_range(2, 1) : 0;
+      w_delay = ($urandom_range(3) == 0) ? $urandom_range(2, 1) : 0;
+      aw_done = 1'b0;
+      w_done = 1'b0;
+      resp = 2'd3;
+      n = 0;
+      @(negedge vif.clk);
+      vif.s_axil_awaddr = addr;
+      vif.s_axil_awprot = 3'($urandom);
+      vif.s_axil_wdata = data;
+      vif.s_axil_wstrb = strb;
+      vif.s_axil_awvalid = (aw_delay == 0);
+      vif.s_axil_wvalid = (w_delay == 0);
+      vif.s_axil_bready = ($urandom_range(3) != 0);
+      forever begin
+        @(posedge vif.clk);
+        if (vif.s_axil_bvalid && vif.s_axil_bready) begin
+          check(aw_done && w_done, $sformatf("card %0d: write response before address and data", id));
+          resp = vif.s_axil_bresp;
+          break;
+        end
+        if (vif.s_axil_awvalid && vif.s_axil_awready) aw_done = 1'b1;
+        if (vif.s_axil_wvalid && vif.s_axil_wready) w_done = 1'b1;
+        n++;
+        if (n > AXIL_TIMEOUT) begin
+          check(1'b0, $sformatf("card %0d: write to %h timed out", id, addr));
+          break;
+        end
+        @(negedge vif.clk);
+        if (aw_delay > 0) aw_delay--;
+        if (w_delay > 0) w_delay--;
+        vif.s_axil_awvalid = !aw_done && aw_delay == 0;
+        vif.s_axil_wvalid = !w_done && w_delay == 0;
+        vif.s_axil_bready = ($urandom_range(3) != 0);
+      end
+      @(negedge vif.clk);
+      vif.s_axil_awvalid = 1'b0;
+      vif.s_axil_wvalid = 1'b0;
+      vif.s_axil_bready = 1'b0;
+      axil_lock.put();
+    endtask
+
+    task axil_read(bit [15:0] addr, output bit [31:0] data, output bit [1:0] resp);
+      int n;
+      bit ar_done;
+      axil_lock.get();
+      ar_done = 1'b0;
+      resp = 2'd3;
+      data = '0;
+      n = 0;
+      @(negedge vif.clk);
+      vif.s_axil_araddr = addr;
+      vif.s_axil_arprot = 3'($urandom);
+      vif.s_axil_arvalid = 1'b1;
+      vif.s_axil_rready = ($urandom_range(3) != 0);
+      forever begin
+        @(posedge vif.clk);
+        if (vif.s_axil_rvalid && vif.s_axil_rready) begin
+          check(ar_done, $sformatf("card %0d: read data before address", id));
+          data = vif.s_axil_rdata;
+          resp = vif.s_axil_rresp;
+          break;
+        end
+        if (vif.s_axil_arvalid && vif.s_axil_arready) ar_done = 1'b1;
+        n++;
+        if (n > AXIL_TIMEOUT) begin
+          check(1'b0, $sformatf("card %0d: read of %h timed out", id, addr));
+          break;
+        end
+        @(negedge vif.clk);
+        vif.s_axil_arvalid = !ar_done;
+        vif.s_axil_rready = ($urandom_range(3) != 0);
+      end
+      @(negedge vif.clk);
+      vif.s_axil_arvalid = 1'b0;
+      vif.s_axil_rready = 1'b0;
+      axil_lock.put();
+    endtask
+
+    task reg_write(bit [15:0] addr, bit [31:0] data);
+      bit [1:0] resp;
+      axil_write(addr, data, 4'hf, resp);
+      check(resp == RESP_OKAY, $sformatf("card %0d: write %h to %h answered %0d", id, data, addr, resp));
+    endtask
+
+    task reg_read(bit [15:0] addr, output bit [31:0] data);
+      bit [1:0] resp;
+      axil_read(addr, data, resp);
+      check(resp == RESP_OKAY, $sformatf("card %0d: read of %h answered %0d", id, addr, resp));
+    endtask
+
+    task reg_expect(bit [15:0] addr, bit [31:0] value, bit [31:0] mask = 32'hFFFF_FFFF, string name = "");
+      bit [31:0] data;
+      reg_read(addr, data);
+      check((data & mask) == (value & mask), $sformatf("card %0d: %s (%h) reads %h, expected %h under %h", id, name, addr,
+                                                       data, value, mask));
+    endtask
+
+    // change queue
+    int window_retries;
+
+    task write_words(bit [31:0] words[$]);
+      foreach (words[i]) begin
+        bit [1:0] resp;
+        int tries;
+        tries = 0;
+        forever begin
+          axil_write(REG_CQ_WINDOW, words[i], 4'hf, resp);
+          if (resp == RESP_OKAY) break;
+          check(resp == RESP_SLVERR, $sformatf("card %0d: change-queue write answered %0d", id, resp));
+          window_retries++;
+          tries++;
+          if (tries > 20000) begin
+            check(1'b0, $sformatf("card %0d: change queue never drained", id));
+            break;
+          end
+          wait_cycles(8);
+        end
+      end
+    endtask
+
+    task send_batch(bf_batch b);
+      bit [31:0] words[$];
+      model.apply_batch(b);
+      batch_open = 1'b1;
+      open_batch = b.number;
+      b.encode(words);
+      write_words(words);
+    endtask
+
+    // 2 prepared, 3 failed
+    task wait_batch_state(int state, int limit, output bit [31:0] status);
+      int n;
+      n = 0;
+      status = '0;
+      forever begin
+        reg_read(REG_BATCH_STATUS, status);
+        if (status[2:0] == 3'(state)) break;
+        if (status[2:0] == BATCH_FAILED && state != BATCH_FAILED) break;
+        n += 64;
+        if (n > limit) break;
+        wait_cycles(64);
+      end
+    endtask
+
+    task wait_irq(int mask, int limit, output bit [31:0] status);
+      int n;
+      n = 0;
+      forever begin
+        reg_read(REG_IRQ_STATUS, status);
+        if ((status & mask) != 0) break;
+        n += 64;
+        if (n > limit) break;
+        wait_cycles(64);
+      end
+    endtask
+  endclass
+
+  // control frames in flight
+  class bf_frame;
+    beats_t beats;
+    int source;
+    int target;
+    longint sent;
+    longint due;
+    bit corrupt;
+    bit duplicate;
+
+    function bf_frame clone();
+      bf_frame other;
+      other = new();
+      other.beats = beats;
+      other.source = source;
+      other.target = target;
+      other.sent = sent;
+      other.due = due;
+      other.corrupt = corrupt;
+      other.duplicate = duplicate;
+      return other;
+    endfunction
+
+    function frame_t body();
+      return frame_unpack(beats);
+    endfunction
+
+    function string text();
+      frame_t f;
+      f = body();
+      return $sformatf("%s %0d->%0d seq %0d ack %0d batch %0d time %0d", f.header.kind.name(), f.header.src,
+                       f.header.dst, f.header.seq, f.header.ack_seq, f.info.batch, f.time_ns);
+    endfunction
+  endclass
+
+  class bf_fabric;
+    bf_card_agent cards[$];
+    int target_of[CARDS];
+    bf_frame inbox[CARDS][$];
+    bf_frame log[$];
+
+    // faults
+    int drop_percent;
+    int duplicate_percent;
+    int corrupt_percent;
+    int min_delay;
+    int max_delay;
+    int tready_percent;
+    int hold_kind;
+    int hold_target;
+    int hold_cycles;
+    int echo_kind;
+    int echo_cycles;
+    int mute_source;
+    longint mute_until;
+
+    // counts
+    int sent;
+    int dropped;
+    int delivered;
+    int corrupted_to[CARDS];
+    int echoes;
+    bit manual[CARDS];
+
+    // observed decisions
+    bit commit_seen;
+    bit abort_seen;
+    bit [BATCH_W-1:0] commit_batch;
+    longint unsigned commit_time;
+    longint commit_edge;
+    int votes_yes[CARDS];
+    int votes_nack[CARDS];
+
+    function new();
+      for (int c = 0; c < CARDS; c++) target_of[c] = -1;
+      drop_percent = 0;
+      duplicate_percent = 0;
+      corrupt_percent = 0;
+      min_delay = 2;
+      max_delay = 40;
+      tready_percent = 80;
+      hold_kind = -1;
+      hold_target = -1;
+      hold_cycles = 0;
+      echo_kind = -1;
+      echo_cycles = 0;
+      mute_source = -1;
+      mute_until = 0;
+      sent = 0;
+      dropped = 0;
+      delivered = 0;
+      echoes = 0;
+      clear_decisions();
+    endfunction
+
+    function void clear_decisions();
+      commit_seen = 1'b0;
+      abort_seen = 1'b0;
+      for (int c = 0; c < CARDS; c++) begin
+        votes_yes[c] = 0;
+        votes_nack[c] = 0;
+      end
+    endfunction
+
+    function void enqueue(bf_frame f);
+      int at;
+      at = inbox[f.target].size();
+      for (int i = 0; i < inbox[f.target].size(); i++)
+        if (inbox[f.target][i].due > f.due) begin
+          at = i;
+          break;
+        end
+      inbox[f.target].insert(at, f);
+    endfunction
+
+    function void inject(int target, beats_t beats, bit corrupt, longint now);
+      bf_frame f;
+      f = new();
+      f.beats = beats;
+      f.source = -1;
+      f.target = target;
+      f.sent = now;
+      f.due = now;
+      f.corrupt = corrupt;
+      if (corrupt) f.beats[5][$urandom_range(31)] ^= 1'b1;
+      enqueue(f);
+    endfunction
+
+    function void observe(bf_frame f, longint now);
+      frame_t body;
+      body = f.body();
+      case (body.header.kind)
+        FRM_COMMIT: begin
+          if (!commit_seen) begin
+            commit_seen = 1'b1;
+            commit_batch = body.info.batch;
+            commit_time = body.time_ns;
+            commit_edge = now;
+            // the coordinator's own participant takes the decision internally
+            if (f.source >= 0) cards[f.source].commit_delivered(body.info.batch, body.time_ns, now);
+          end else if (body.info.batch == commit_batch) begin
+            check(body.time_ns == commit_time, $sformatf("COMMIT times differ: %0d and %0d", commit_time, body.time_ns));
+          end
+        end
+        FRM_ABORT: begin
+          if (!abort_seen && f.source >= 0) cards[f.source].abort_delivered(body.info.batch);
+          abort_seen = 1'b1;
+        end
+        FRM_VOTE: begin
+          if (body.info.vote == VOTE_YES) votes_yes[body.header.src]++;
+          if (body.info.vote == VOTE_NACK) votes_nack[body.header.src]++;
+        end
+        default: ;
+      endcase
+    endfunction
+
+    function void route(bf_frame f, longint now);
+      frame_t body;
+      int copies;
+      body = f.body();
+      log.push_back(f);
+      sent++;
+      observe(f, now);
+      f.target = target_of[body.header.dst];
+      if (f.target < 0 || f.target >= cards.size()) begin
+        note($sformatf("fabric: no card numbered %0d for %s", body.header.dst, f.text()));
+        return;
+      end
+      if (f.source == mute_source && now < mute_until) begin
+        dropped++;
+        cover_hit("frame_muted");
+        return;
+      end
+      if ($urandom_range(99) < drop_percent) begin
+        dropped++;
+        cover_hit("frame_dropped");
+        return;
+      end
+      f.due = now + $urandom_range(max_delay, min_delay);
+      if (int'(body.header.kind) == hold_kind && f.target == hold_target) begin
+        f.due += hold_cycles;
+        cover_hit("frame_held");
+      end
+      if ($urandom_range(99) < corrupt_percent) begin
+        f.beats[$urandom_range(5)][$urandom_range(63)] ^= 1'b1;
+        f.corrupt = 1'b1;
+        cover_hit("frame_corrupted");
+      end
+      enqueue(f);
+      copies = ($urandom_range(99) < duplicate_percent) ? 1 : 0;
+      if (int'(body.header.kind) == echo_kind) begin
+        bf_frame again;
+        again = f.clone();
+        again.corrupt = 1'b0;
+        again.beats = f.beats;
+        again.due = now + echo_cycles;
+        again.duplicate = 1'b1;
+        enqueue(again);
+        echoes++;
+        cover_hit("frame_echoed");
+      end
+      for (int i = 0; i < copies; i++) begin
+        bf_frame again;
+        again = f.clone();
+        again.due = f.due + $urandom_range(max_delay, min_delay);
+        again.duplicate = 1'b1;
+        enqueue(again);
+        cover_hit("frame_duplicated");
+      end
+    endfunction
+
+    function void arrived(bf_frame f, longint now);
+      frame_t body;
+      delivered++;
+      if (f.corrupt) begin
+        corrupted_to[f.target]++;
+        return;
+      end
+      body = f.body();
+      if (body.header.kind == FRM_COMMIT) cards[f.target].commit_delivered(body.info.batch, body.time_ns, now);
+      if (body.header.kind == FRM_ABORT) cards[f.target].abort_delivered(body.info.batch);
+    endfunction
+
+    task run_transmit(int c);
+      bf_card_agent a;
+      bit [63:0] beats[$];
+      bit stalled;
+      bit [63:0] stall_data;
+      bit stall_last;
+      a = cards[c];
+      stalled = 1'b0;
+      forever begin
+        @(posedge a.vif.clk);
+        if (!a.vif.rst_n) begin
+          beats.delete();
+          stalled = 1'b0;
+        end else begin
+          if (stalled)
+            cycle_check(a.vif.m_fab_tvalid && a.vif.m_fab_tdata == stall_data && a.vif.m_fab_tlast == stall_last,
+                  $sformatf("card %0d: fabric beat changed before it was taken", c));
+          stalled = a.vif.m_fab_tvalid && !a.vif.m_fab_tready;
+          stall_data = a.vif.m_fab_tdata;
+          stall_last = a.vif.m_fab_tlast;
+          if (a.vif.m_fab_tvalid && a.vif.m_fab_tready) begin
+            beats.push_back(a.vif.m_fab_tdata);
+            if (a.vif.m_fab_tlast) begin
+              bf_frame f;
+              beats_t flat;
+              check(beats.size() == FRAME_BEATS + 1, $sformatf("card %0d: frame of %0d beats", c, beats.size()));
+              if (beats.size() == FRAME_BEATS + 1) begin
+                foreach (flat[i]) flat[i] = beats[i];
+                check(flat[5][31:0] == frame_crc(flat) && flat[5][63:32] == 32'b0,
+                      $sformatf("card %0d: frame CRC %h, expected %h", c, flat[5], frame_crc(flat)));
+                f = new();
+                f.beats = flat;
+                f.source = c;
+                f.sent = a.now;
+                route(f, a.now);
+              end
+              beats.delete();
+            end
+          end
+        end
+        @(negedge a.vif.clk);
+        a.vif.m_fab_tready = ($urandom_range(99) < tready_percent);
+      end
+    endtask
+
+    task run_receive(int c);
+      bf_card_agent a;
+      bf_frame current;
+      int beat;
+      a = cards[c];
+      current = null;
+      beat = 0;
+      forever begin
+        @(negedge a.vif.clk);
+        if (manual[c]) continue;
+        if (current == null && inbox[c].size() > 0 && inbox[c][0].due <= a.now) begin
+          current = inbox[c].pop_front();
+          beat = 0;
+        end
+        if (current != null) begin
+          a.vif.s_fab_tvalid = 1'b1;
+          a.vif.s_fab_tdata = current.beats[beat];
+          a.vif.s_fab_tlast = (beat == FRAME_BEATS);
+        end else begin
+          a.vif.s_fab_tvalid = 1'b0;
+          a.vif.s_fab_tdata = {$urandom, $urandom};
+          a.vif.s_fab_tlast = 1'($urandom);
+        end
+        @(posedge a.vif.clk);
+        if (!a.vif.rst_n) current = null;
+        else if (current != null && a.vif.s_fab_tvalid && a.vif.s_fab_tready) begin
+          beat++;
+          if (beat > FRAME_BEATS) begin
+            arrived(current, a.now);
+            current = null;
+          end
+        end
+      end
+    endtask
+  endclass
+
+endpackage

@@ -1,0 +1,4 @@
+dv/tb/bf_model_pkg.sv
+dv/tb/bf_card_if.sv
+dv/tb/bf_tb_pkg.sv
+dv/tb/tb_top.sv
