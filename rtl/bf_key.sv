@@ -1,22 +1,22 @@
 module bf_key
   import bf_pkg::*;
 (
-  input  logic                clk,
-  input  logic                rst_n,
-  input  logic                mem_key_init_done,
-  input  logic                tpc_key_epoch,
-  input  logic                s_req_tvalid,
-  output logic                s_req_tready,
-  input  logic [   REQ_W-1:0] s_req_tdata,
-  input  probe_t              build_key_probe,
-  output logic                key_build_probe_taken,
-  input  range_write_t        build_key_range_write,
-  output token_t              key_tree_token_c1,
-  output request_t            key_req_c1,
-  output logic [        31:0] key_acl_src_match_c2,
-  output logic [        31:0] key_acl_dst_match_c2,
-  output logic                key_mem_enter,
-  output logic                key_mem_enter_epoch
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     mem_key_init_done,
+    input  logic                     tpc_key_epoch,
+    input  logic                     s_req_tvalid,
+    output logic                     s_req_tready,
+    input  logic         [REQ_W-1:0] s_req_tdata,
+    input  probe_t                   build_key_probe,
+    output logic                     key_build_probe_taken,
+    input  range_write_t             build_key_range_write,
+    output token_t                   key_tree_token_c1,
+    output request_t                 key_req_c1,
+    output logic         [     31:0] key_acl_src_match_c2,
+    output logic         [     31:0] key_acl_dst_match_c2,
+    output logic                     key_mem_enter,
+    output logic                     key_mem_enter_epoch
 );
 
   localparam int RANGES = 32;

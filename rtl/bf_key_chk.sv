@@ -4,18 +4,18 @@
 module bf_key_chk
   import bf_pkg::*;
 (
-  input logic             clk,
-  input logic             rst_n,
-  input logic             mem_key_init_done,
-  input logic             tpc_key_epoch,
-  input logic             s_req_tvalid,
-  input logic             s_req_tready,
-  input logic [REQ_W-1:0] s_req_tdata,
-  input probe_t           build_key_probe,
-  input logic             key_build_probe_taken,
-  input token_t           key_tree_token_c1,
-  input logic             key_mem_enter,
-  input logic             key_mem_enter_epoch
+    input logic               clk,
+    input logic               rst_n,
+    input logic               mem_key_init_done,
+    input logic               tpc_key_epoch,
+    input logic               s_req_tvalid,
+    input logic               s_req_tready,
+    input logic   [REQ_W-1:0] s_req_tdata,
+    input probe_t             build_key_probe,
+    input logic               key_build_probe_taken,
+    input token_t             key_tree_token_c1,
+    input logic               key_mem_enter,
+    input logic               key_mem_enter_epoch
 );
 
 `ifndef SYNTHESIS
@@ -47,8 +47,9 @@ module bf_key_chk
   a_req_valid_held :
   assert property (@(posedge clk) disable iff (!rst_n) s_req_tvalid && !s_req_tready |=> s_req_tvalid);
   a_req_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_req_tvalid && !s_req_tready |=> $stable(s_req_tdata));
+  assert property (@(posedge clk) disable iff (!rst_n) s_req_tvalid && !s_req_tready |=> $stable(
+      s_req_tdata
+  ));
 
   // token
   a_token_valid :
@@ -56,8 +57,9 @@ module bf_key_chk
   a_token_no_valid :
   assert property (@(posedge clk) disable iff (!rst_n) !accept |=> !key_tree_token_c1.valid);
   a_token_epoch :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      accept |=> key_tree_token_c1.epoch == $past(tpc_key_epoch));
+  assert property (@(posedge clk) disable iff (!rst_n) accept |=> key_tree_token_c1.epoch == $past(
+      tpc_key_epoch
+  ));
   a_token_slot :
   assert property (@(posedge clk) disable iff (!rst_n) slot_cycle |=> key_tree_token_c1.slot);
   a_token_no_slot :
@@ -78,7 +80,9 @@ module bf_key_chk
   assert property (@(posedge clk) disable iff (!rst_n) key_build_probe_taken == key_tree_token_c1.probe);
   a_probe_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      build_key_probe.valid && !key_build_probe_taken |=> build_key_probe.valid && $stable(build_key_probe));
+      build_key_probe.valid && !key_build_probe_taken |=> build_key_probe.valid && $stable(
+      build_key_probe
+  ));
 
   // in-flight accounting
   a_enter :
@@ -94,16 +98,16 @@ endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
 bind bf_key bf_key_chk u_chk (
-  .clk(clk),
-  .rst_n(rst_n),
-  .mem_key_init_done(mem_key_init_done),
-  .tpc_key_epoch(tpc_key_epoch),
-  .s_req_tvalid(s_req_tvalid),
-  .s_req_tready(s_req_tready),
-  .s_req_tdata(s_req_tdata),
-  .build_key_probe(build_key_probe),
-  .key_build_probe_taken(key_build_probe_taken),
-  .key_tree_token_c1(key_tree_token_c1),
-  .key_mem_enter(key_mem_enter),
-  .key_mem_enter_epoch(key_mem_enter_epoch)
+    .clk(clk),
+    .rst_n(rst_n),
+    .mem_key_init_done(mem_key_init_done),
+    .tpc_key_epoch(tpc_key_epoch),
+    .s_req_tvalid(s_req_tvalid),
+    .s_req_tready(s_req_tready),
+    .s_req_tdata(s_req_tdata),
+    .build_key_probe(build_key_probe),
+    .key_build_probe_taken(key_build_probe_taken),
+    .key_tree_token_c1(key_tree_token_c1),
+    .key_mem_enter(key_mem_enter),
+    .key_mem_enter_epoch(key_mem_enter_epoch)
 );

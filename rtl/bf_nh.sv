@@ -1,20 +1,20 @@
 module bf_nh
   import bf_pkg::*;
 (
-  input  logic                 clk,
-  input  logic                 rst_n,
-  input  tree_result_t         tree_nh_result_c25,
-  input  host_result_t         host_nh_result_c25,
-  input  acl_result_t          acl_nh_result_c25,
-  input  nh_access_t           build_nh_access,
-  output logic                 nh_build_access_done,
-  output nh_return_t           nh_build_return,
-  output logic                 m_res_tvalid,
-  output logic     [RES_W-1:0] m_res_tdata,
-  output logic                 nh_mem_exit,
-  output logic                 nh_mem_exit_epoch,
-  output mem_error_t           nh_csr_corrected,
-  output mem_error_t           nh_csr_uncorrectable
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  tree_result_t             tree_nh_result_c25,
+    input  host_result_t             host_nh_result_c25,
+    input  acl_result_t              acl_nh_result_c25,
+    input  nh_access_t               build_nh_access,
+    output logic                     nh_build_access_done,
+    output nh_return_t               nh_build_return,
+    output logic                     m_res_tvalid,
+    output logic         [RES_W-1:0] m_res_tdata,
+    output logic                     nh_mem_exit,
+    output logic                     nh_mem_exit_epoch,
+    output mem_error_t               nh_csr_corrected,
+    output mem_error_t               nh_csr_uncorrectable
 );
 
   localparam int GROUP_ADDR_W = GROUP_IDX_W + 1;
@@ -63,12 +63,11 @@ module bf_nh
   } event_t;
 
   // 3:2 compressor on whole rows
-  function automatic logic [2*PRODUCT_W-1:0] compress(input logic [PRODUCT_W-1:0] a,
-                                                      input logic [PRODUCT_W-1:0] b,
-                                                      input logic [PRODUCT_W-1:0] c);
+  function automatic logic [2*PRODUCT_W-1:0] compress(
+      input logic [PRODUCT_W-1:0] a, input logic [PRODUCT_W-1:0] b, input logic [PRODUCT_W-1:0] c);
     logic [PRODUCT_W-1:0] sum;
     logic [PRODUCT_W-1:0] carry;
-    sum = a ^ b ^ c;
+    sum   = a ^ b ^ c;
     carry = ((a & b) | (a & c) | (b & c)) << 1;
     return {carry, sum};
   endfunction
@@ -114,8 +113,8 @@ module bf_nh
 
     // a redirect is a hit even without a route, and keeps the route's source and length
     if (acl_nh_result_c25.hit && acl_nh_result_c25.action == ACL_REDIRECT) begin
-      lookup_c25.hit = 1'b1;
-      lookup_c25.ecmp = acl_nh_result_c25.redirect_ecmp;
+      lookup_c25.hit   = 1'b1;
+      lookup_c25.ecmp  = acl_nh_result_c25.redirect_ecmp;
       lookup_c25.index = acl_nh_result_c25.redirect_index;
     end
 
@@ -144,31 +143,31 @@ module bf_nh
 
   // group word encode
   bf_secded_enc #(
-    .DATA_W(SIZE_DATA_W)
+      .DATA_W(SIZE_DATA_W)
   ) u_size_enc (
-    .data({1'b0, build_nh_access.size}),
-    .code(group_wdata_c25[SIZE_CODE_W-1:0])
+      .data({1'b0, build_nh_access.size}),
+      .code(group_wdata_c25[SIZE_CODE_W-1:0])
   );
 
   for (genvar m = 0; m < MEMBERS; m++) begin : g_member_enc
     bf_secded_enc #(
-      .DATA_W(MEMBER_DATA_W)
+        .DATA_W(MEMBER_DATA_W)
     ) u_enc (
-      .data(build_nh_access.members[m]),
-      .code(group_wdata_c25[SIZE_CODE_W+MEMBER_CODE_W*m+:MEMBER_CODE_W])
+        .data(build_nh_access.members[m]),
+        .code(group_wdata_c25[SIZE_CODE_W+MEMBER_CODE_W*m+:MEMBER_CODE_W])
     );
   end
 
   bf_ram_sp #(
-    .WIDTH(GROUP_WORD_W),
-    .DEPTH(2 * GROUP_ENTRIES)
+      .WIDTH(GROUP_WORD_W),
+      .DEPTH(2 * GROUP_ENTRIES)
   ) u_group_ram (
-    .clk(clk),
-    .enable(group_read_c25 || slot_group_op_c25),
-    .write(slot_group_op_c25 && build_nh_access.op == NH_OP_WRITE_GROUP),
-    .addr(group_addr_c25),
-    .wdata(group_wdata_c25),
-    .rdata(group_rdata_c26)
+      .clk(clk),
+      .enable(group_read_c25 || slot_group_op_c25),
+      .write(slot_group_op_c25 && build_nh_access.op == NH_OP_WRITE_GROUP),
+      .addr(group_addr_c25),
+      .wdata(group_wdata_c25),
+      .rdata(group_rdata_c26)
   );
 
   // stage registers
@@ -234,22 +233,22 @@ module bf_nh
   logic [PRODUCT_W-1:0] product_carry_c27;
 
   bf_secded_dec #(
-    .DATA_W(SIZE_DATA_W)
+      .DATA_W(SIZE_DATA_W)
   ) u_size_dec (
-    .code(group_word_c27[SIZE_CODE_W-1:0]),
-    .data(size_data_c27),
-    .corrected(size_corrected_c27),
-    .uncorrectable(size_uncorrectable_c27)
+      .code(group_word_c27[SIZE_CODE_W-1:0]),
+      .data(size_data_c27),
+      .corrected(size_corrected_c27),
+      .uncorrectable(size_uncorrectable_c27)
   );
 
   for (genvar m = 0; m < MEMBERS; m++) begin : g_member_dec
     bf_secded_dec #(
-      .DATA_W(MEMBER_DATA_W)
+        .DATA_W(MEMBER_DATA_W)
     ) u_dec (
-      .code(group_word_c27[SIZE_CODE_W+MEMBER_CODE_W*m+:MEMBER_CODE_W]),
-      .data(member_data_c27[m]),
-      .corrected(member_corrected_c27[m]),
-      .uncorrectable(member_uncorrectable_c27[m])
+        .code(group_word_c27[SIZE_CODE_W+MEMBER_CODE_W*m+:MEMBER_CODE_W]),
+        .data(member_data_c27[m]),
+        .corrected(member_corrected_c27[m]),
+        .uncorrectable(member_uncorrectable_c27[m])
     );
   end
 
@@ -265,7 +264,8 @@ module bf_nh
     end
     level_a = compress(partial[0], partial[1], partial[2]);
     level_b = compress(partial[3], partial[4], partial[5]);
-    level_c = compress(level_a[PRODUCT_W-1:0], level_a[2*PRODUCT_W-1:PRODUCT_W], level_b[PRODUCT_W-1:0]);
+    level_c =
+        compress(level_a[PRODUCT_W-1:0], level_a[2*PRODUCT_W-1:PRODUCT_W], level_b[PRODUCT_W-1:0]);
     level_d = compress(level_c[PRODUCT_W-1:0], level_c[2*PRODUCT_W-1:PRODUCT_W],
                        level_b[2*PRODUCT_W-1:PRODUCT_W]);
     level_e = compress(level_d[PRODUCT_W-1:0], level_d[2*PRODUCT_W-1:PRODUCT_W], partial[6]);
@@ -324,10 +324,16 @@ module bf_nh
   assign product_low_c28 = {1'b0, product_sum_c28[HASH_W-1:0]} + {1'b0, product_carry_c28[HASH_W-1:0]};
   assign member_base_c28 = product_sum_c28[HASH_W+:MEMBER_IDX_W] + product_carry_c28[HASH_W+:MEMBER_IDX_W];
   assign member_next_c28 = member_base_c28 + 1'b1;
-  assign pick_base_c28 = {member_corrected_c28[member_base_c28], member_uncorrectable_c28[member_base_c28],
-                          member_data_c28[member_base_c28]};
-  assign pick_next_c28 = {member_corrected_c28[member_next_c28], member_uncorrectable_c28[member_next_c28],
-                          member_data_c28[member_next_c28]};
+  assign pick_base_c28 = {
+    member_corrected_c28[member_base_c28],
+    member_uncorrectable_c28[member_base_c28],
+    member_data_c28[member_base_c28]
+  };
+  assign pick_next_c28 = {
+    member_corrected_c28[member_next_c28],
+    member_uncorrectable_c28[member_next_c28],
+    member_data_c28[member_next_c28]
+  };
   assign member_c28 = product_low_c28[HASH_W] ? member_next_c28 : member_base_c28;
   assign pick_c28 = product_low_c28[HASH_W] ? pick_next_c28 : pick_base_c28;
 
@@ -358,22 +364,22 @@ module bf_nh
   end
 
   bf_secded_enc #(
-    .DATA_W(NH_DATA_W)
+      .DATA_W(NH_DATA_W)
   ) u_nh_enc (
-    .data(access_q[28].data),
-    .code(nh_wdata_c28)
+      .data(access_q[28].data),
+      .code(nh_wdata_c28)
   );
 
   bf_ram_sp #(
-    .WIDTH(NH_CODE_W),
-    .DEPTH(2 * NH_ENTRIES)
+      .WIDTH(NH_CODE_W),
+      .DEPTH(2 * NH_ENTRIES)
   ) u_nh_ram (
-    .clk(clk),
-    .enable(nh_read_c28 || slot_nh_op_c28),
-    .write(slot_nh_op_c28 && access_q[28].op == NH_OP_WRITE_NH),
-    .addr(nh_addr_c28),
-    .wdata(nh_wdata_c28),
-    .rdata(nh_rdata_c29)
+      .clk(clk),
+      .enable(nh_read_c28 || slot_nh_op_c28),
+      .write(slot_nh_op_c28 && access_q[28].op == NH_OP_WRITE_NH),
+      .addr(nh_addr_c28),
+      .wdata(nh_wdata_c28),
+      .rdata(nh_rdata_c29)
   );
 
   always_ff @(posedge clk) begin
@@ -397,12 +403,12 @@ module bf_nh
   logic exit_epoch_q;
 
   bf_secded_dec #(
-    .DATA_W(NH_DATA_W)
+      .DATA_W(NH_DATA_W)
   ) u_nh_dec (
-    .code(nh_rdata_c29),
-    .data(nh_data_c29),
-    .corrected(nh_corrected_c29),
-    .uncorrectable(nh_uncorrectable_c29)
+      .code(nh_rdata_c29),
+      .data(nh_data_c29),
+      .corrected(nh_corrected_c29),
+      .uncorrectable(nh_uncorrectable_c29)
   );
 
   assign group_used_c29 = valid_q[29] && lookup_q[29].hit && lookup_q[29].ecmp;
@@ -537,30 +543,34 @@ module bf_nh
     group_event_c29.table_id = TABLE_GROUP;
     nh_event_c29.table_id = TABLE_NH;
     if (access_valid_q[29]) begin
-      group_event_c29.addr = ERROR_ADDR_W'({access_q[29].epoch, access_q[29].index[GROUP_IDX_W-1:0]});
+      group_event_c29.addr = ERROR_ADDR_W'({
+        access_q[29].epoch, access_q[29].index[GROUP_IDX_W-1:0]
+      });
       nh_event_c29.addr = ERROR_ADDR_W'({access_q[29].epoch, access_q[29].index[NH_IDX_W-1:0]});
     end else begin
-      group_event_c29.addr = ERROR_ADDR_W'({lookup_q[29].epoch, lookup_q[29].index[GROUP_IDX_W-1:0]});
+      group_event_c29.addr = ERROR_ADDR_W'({
+        lookup_q[29].epoch, lookup_q[29].index[GROUP_IDX_W-1:0]
+      });
       nh_event_c29.addr = ERROR_ADDR_W'({lookup_q[29].epoch, choice_q.nh_index[NH_IDX_W-1:0]});
     end
   end
 
   assign event_push = nh_event_corrected_c29 && group_corrected_c29 && !event_full;
-  assign event_pop = !nh_event_corrected_c29 && !group_corrected_c29 && !event_empty;
+  assign event_pop  = !nh_event_corrected_c29 && !group_corrected_c29 && !event_empty;
 
   bf_fifo #(
-    .WIDTH($bits(event_t)),
-    .DEPTH(EVENT_DEPTH)
+      .WIDTH($bits(event_t)),
+      .DEPTH(EVENT_DEPTH)
   ) u_event_fifo (
-    .clk(clk),
-    .rst_n(rst_n),
-    .push(event_push),
-    .push_data(group_event_c29),
-    .full(event_full),
-    .pop(event_pop),
-    .pop_data(event_head),
-    .empty(event_empty),
-    .count(event_count)
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(event_push),
+      .push_data(group_event_c29),
+      .full(event_full),
+      .pop(event_pop),
+      .pop_data(event_head),
+      .empty(event_empty),
+      .count(event_count)
   );
 
   always_comb begin

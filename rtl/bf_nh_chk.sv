@@ -4,18 +4,18 @@
 module bf_nh_chk
   import bf_pkg::*;
 (
-  input logic               clk,
-  input logic               rst_n,
-  input tree_result_t       tree_nh_result_c25,
-  input nh_access_t         build_nh_access,
-  input logic               nh_build_access_done,
-  input nh_return_t         nh_build_return,
-  input logic               m_res_tvalid,
-  input logic [RES_W-1:0]   m_res_tdata,
-  input logic               nh_mem_exit,
-  input logic               nh_mem_exit_epoch,
-  input mem_error_t         nh_csr_corrected,
-  input mem_error_t         nh_csr_uncorrectable
+    input logic                     clk,
+    input logic                     rst_n,
+    input tree_result_t             tree_nh_result_c25,
+    input nh_access_t               build_nh_access,
+    input logic                     nh_build_access_done,
+    input nh_return_t               nh_build_return,
+    input logic                     m_res_tvalid,
+    input logic         [RES_W-1:0] m_res_tdata,
+    input logic                     nh_mem_exit,
+    input logic                     nh_mem_exit_epoch,
+    input mem_error_t               nh_csr_corrected,
+    input mem_error_t               nh_csr_uncorrectable
 );
 
 `ifndef SYNTHESIS
@@ -45,9 +45,12 @@ module bf_nh_chk
       valid_pipe_q <= {valid_pipe_q[DELAY-2:0], tree_nh_result_c25.valid};
       exit_pipe_q <= {exit_pipe_q[DELAY-2:0], tree_nh_result_c25.valid || tree_nh_result_c25.probe};
       epoch_pipe_q <= {epoch_pipe_q[DELAY-2:0], tree_nh_result_c25.epoch};
-      group_done_pipe_q <= {group_done_pipe_q[DELAY-2:0],
-                            tree_nh_result_c25.slot && build_nh_access.valid && group_op};
-      nh_done_pipe_q <= {nh_done_pipe_q[DELAY-2:0], tree_nh_result_c25.slot && build_nh_access.valid && !group_op};
+      group_done_pipe_q <= {
+        group_done_pipe_q[DELAY-2:0], tree_nh_result_c25.slot && build_nh_access.valid && group_op
+      };
+      nh_done_pipe_q <= {
+        nh_done_pipe_q[DELAY-2:0], tree_nh_result_c25.slot && build_nh_access.valid && !group_op
+      };
       read_pipe_q <= {read_pipe_q[DELAY-2:0], !build_nh_access.op[0]};
     end
   end
@@ -74,7 +77,9 @@ module bf_nh_chk
       nh_build_access_done == (group_done_pipe_q[2] || nh_done_pipe_q[DELAY-1]));
   a_access_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      build_nh_access.valid && !nh_build_access_done |=> build_nh_access.valid && $stable(build_nh_access));
+      build_nh_access.valid && !nh_build_access_done |=> build_nh_access.valid && $stable(
+      build_nh_access
+  ));
   a_return_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
       nh_build_return.valid |-> nh_build_access_done);
@@ -109,16 +114,16 @@ endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
 bind bf_nh bf_nh_chk u_chk (
-  .clk(clk),
-  .rst_n(rst_n),
-  .tree_nh_result_c25(tree_nh_result_c25),
-  .build_nh_access(build_nh_access),
-  .nh_build_access_done(nh_build_access_done),
-  .nh_build_return(nh_build_return),
-  .m_res_tvalid(m_res_tvalid),
-  .m_res_tdata(m_res_tdata),
-  .nh_mem_exit(nh_mem_exit),
-  .nh_mem_exit_epoch(nh_mem_exit_epoch),
-  .nh_csr_corrected(nh_csr_corrected),
-  .nh_csr_uncorrectable(nh_csr_uncorrectable)
+    .clk(clk),
+    .rst_n(rst_n),
+    .tree_nh_result_c25(tree_nh_result_c25),
+    .build_nh_access(build_nh_access),
+    .nh_build_access_done(nh_build_access_done),
+    .nh_build_return(nh_build_return),
+    .m_res_tvalid(m_res_tvalid),
+    .m_res_tdata(m_res_tdata),
+    .nh_mem_exit(nh_mem_exit),
+    .nh_mem_exit_epoch(nh_mem_exit_epoch),
+    .nh_csr_corrected(nh_csr_corrected),
+    .nh_csr_uncorrectable(nh_csr_uncorrectable)
 );

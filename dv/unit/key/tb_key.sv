@@ -23,22 +23,22 @@ module tb_key;
   logic key_mem_enter_epoch;
 
   bf_key dut (
-    .clk(clk),
-    .rst_n(rst_n),
-    .mem_key_init_done(mem_key_init_done),
-    .tpc_key_epoch(tpc_key_epoch),
-    .s_req_tvalid(s_req_tvalid),
-    .s_req_tready(s_req_tready),
-    .s_req_tdata(s_req_tdata),
-    .build_key_probe(build_key_probe),
-    .key_build_probe_taken(key_build_probe_taken),
-    .build_key_range_write(build_key_range_write),
-    .key_tree_token_c1(key_tree_token_c1),
-    .key_req_c1(key_req_c1),
-    .key_acl_src_match_c2(key_acl_src_match_c2),
-    .key_acl_dst_match_c2(key_acl_dst_match_c2),
-    .key_mem_enter(key_mem_enter),
-    .key_mem_enter_epoch(key_mem_enter_epoch)
+      .clk(clk),
+      .rst_n(rst_n),
+      .mem_key_init_done(mem_key_init_done),
+      .tpc_key_epoch(tpc_key_epoch),
+      .s_req_tvalid(s_req_tvalid),
+      .s_req_tready(s_req_tready),
+      .s_req_tdata(s_req_tdata),
+      .build_key_probe(build_key_probe),
+      .key_build_probe_taken(key_build_probe_taken),
+      .build_key_range_write(build_key_range_write),
+      .key_tree_token_c1(key_tree_token_c1),
+      .key_req_c1(key_req_c1),
+      .key_acl_src_match_c2(key_acl_src_match_c2),
+      .key_acl_dst_match_c2(key_acl_dst_match_c2),
+      .key_mem_enter(key_mem_enter),
+      .key_mem_enter_epoch(key_mem_enter_epoch)
   );
 
   initial clk = 1'b0;
@@ -160,7 +160,7 @@ module tb_key;
 
       // token for the next cycle
       expect_token.valid = accept;
-      expect_token.slot = frame_count == SLOT_CYCLE;
+      expect_token.slot  = frame_count == SLOT_CYCLE;
       expect_token.probe = probe_take;
       if (accept) begin
         accepts++;
@@ -202,7 +202,7 @@ module tb_key;
       // the request is held until accepted
       if (!s_req_tvalid || request_taken) begin
         s_req_tvalid <= $urandom_range(0, 9) < 8;
-        s_req_tdata <= random_request();
+        s_req_tdata  <= random_request();
       end
       tpc_key_epoch <= 1'($urandom());
       if (cycle >= INIT_CYCLE) begin
@@ -221,10 +221,10 @@ module tb_key;
         range_write_t write;
         write.valid = 1'b1;
         write.epoch = 1'($urandom());
-        write.dst = 1'($urandom());
+        write.dst   = 1'($urandom());
         write.index = 5'($urandom());
-        write.low = ($urandom_range(0, 7) == 0) ? 16'($urandom()) : 16'($urandom_range(0, 256));
-        write.high = ($urandom_range(0, 7) == 0) ? 16'hffff : 16'($urandom_range(0, 300));
+        write.low   = ($urandom_range(0, 7) == 0) ? 16'($urandom()) : 16'($urandom_range(0, 256));
+        write.high  = ($urandom_range(0, 7) == 0) ? 16'hffff : 16'($urandom_range(0, 300));
         build_key_range_write <= write;
       end
     end
@@ -246,7 +246,7 @@ module tb_key;
     for (int e = 0; e < 2; e++) begin
       for (int d = 0; d < 2; d++) begin
         for (int i = 0; i < RANGES; i++) begin
-          low_model[e][d][i] = 16'd1;
+          low_model[e][d][i]  = 16'd1;
           high_model[e][d][i] = 16'd0;
         end
       end
@@ -261,7 +261,8 @@ module tb_key;
     check(probes_taken > CYCLES / 64, "too few probes taken");
     check(src_hits > 1000 && dst_hits > 1000, "too few range matches");
     check(slot_tokens == CYCLES / FRAME_CYCLES, "slot token count");
-    $display("accepted %0d, probes %0d, range matches %0d and %0d", accepts, probes_taken, src_hits, dst_hits);
+    $display("accepted %0d, probes %0d, range matches %0d and %0d", accepts, probes_taken,
+             src_hits, dst_hits);
     if (errors == 0) begin
       $display("RESULT: PASS tb_key");
     end else begin

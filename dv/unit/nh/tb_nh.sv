@@ -23,20 +23,20 @@ module tb_nh;
   mem_error_t nh_csr_uncorrectable;
 
   bf_nh dut (
-    .clk(clk),
-    .rst_n(rst_n),
-    .tree_nh_result_c25(tree_nh_result_c25),
-    .host_nh_result_c25(host_nh_result_c25),
-    .acl_nh_result_c25(acl_nh_result_c25),
-    .build_nh_access(build_nh_access),
-    .nh_build_access_done(nh_build_access_done),
-    .nh_build_return(nh_build_return),
-    .m_res_tvalid(m_res_tvalid),
-    .m_res_tdata(m_res_tdata),
-    .nh_mem_exit(nh_mem_exit),
-    .nh_mem_exit_epoch(nh_mem_exit_epoch),
-    .nh_csr_corrected(nh_csr_corrected),
-    .nh_csr_uncorrectable(nh_csr_uncorrectable)
+      .clk(clk),
+      .rst_n(rst_n),
+      .tree_nh_result_c25(tree_nh_result_c25),
+      .host_nh_result_c25(host_nh_result_c25),
+      .acl_nh_result_c25(acl_nh_result_c25),
+      .build_nh_access(build_nh_access),
+      .nh_build_access_done(nh_build_access_done),
+      .nh_build_return(nh_build_return),
+      .m_res_tvalid(m_res_tvalid),
+      .m_res_tdata(m_res_tdata),
+      .nh_mem_exit(nh_mem_exit),
+      .nh_mem_exit_epoch(nh_mem_exit_epoch),
+      .nh_csr_corrected(nh_csr_corrected),
+      .nh_csr_uncorrectable(nh_csr_uncorrectable)
   );
 
   initial clk = 1'b0;
@@ -286,8 +286,8 @@ module tb_nh;
         s.index = tree_nh_result_c25.route.index;
       end
       if (acl_nh_result_c25.hit && acl_nh_result_c25.action == ACL_REDIRECT) begin
-        s.hit = 1'b1;
-        s.ecmp = acl_nh_result_c25.redirect_ecmp;
+        s.hit   = 1'b1;
+        s.ecmp  = acl_nh_result_c25.redirect_ecmp;
         s.index = acl_nh_result_c25.redirect_index;
       end
     end
@@ -306,7 +306,11 @@ module tb_nh;
       s.group_corrected = !s.group_uncorrectable && (size_flips == 1 || member_flips == 1);
       if (s.group_uncorrectable) begin
         ensure(cycle + 5);
-        expect_at[cycle+5].uncorrectable = '{valid: 1'b1, table_id: 4'd6, addr: 28'(group_address)};
+        expect_at[cycle+5].uncorrectable = '{
+            valid: 1'b1,
+            table_id: 4'd6,
+            addr: 28'(group_address)
+        };
       end else if (s.group_corrected) begin
         add_corrected(4'd6, group_address);
       end
@@ -323,7 +327,8 @@ module tb_nh;
         logic any_corrected;
         logic any_uncorrectable;
         group_reads++;
-        any_corrected = size_mask[group_address] != '0 && popcount(72'(size_mask[group_address])) == 1;
+        any_corrected = size_mask[group_address] != '0 &&
+            popcount(72'(size_mask[group_address])) == 1;
         any_uncorrectable = popcount(72'(size_mask[group_address])) == 2;
         for (int m = 0; m < MEMBERS; m++) begin
           any_corrected |= popcount(72'(member_mask[group_address][m])) == 1;
@@ -338,17 +343,21 @@ module tb_nh;
         end
         if (any_uncorrectable) begin
           ensure(cycle + 5);
-          expect_at[cycle+5].uncorrectable = '{valid: 1'b1, table_id: 4'd6, addr: 28'(group_address)};
+          expect_at[cycle+5].uncorrectable = '{
+              valid: 1'b1,
+              table_id: 4'd6,
+              addr: 28'(group_address)
+          };
         end else if (any_corrected) begin
           add_corrected(4'd6, group_address);
         end
       end else begin
         writes++;
         size_model[group_address] = s.op.size;
-        size_mask[group_address] = '0;
+        size_mask[group_address]  = '0;
         for (int m = 0; m < MEMBERS; m++) begin
           member_model[group_address][m] = s.op.members[m];
-          member_mask[group_address][m] = '0;
+          member_mask[group_address][m]  = '0;
         end
       end
     end
@@ -381,7 +390,7 @@ module tb_nh;
       uncorrectable = s.uncorrectable || (s.hit && s.ecmp && s.group_uncorrectable);
       if (s.hit && !(s.ecmp && s.group_uncorrectable)) begin
         if (nh_flips == 2) begin
-          uncorrectable = 1'b1;
+          uncorrectable   = 1'b1;
           e.uncorrectable = '{valid: 1'b1, table_id: 4'd7, addr: 28'(nh_address)};
         end else if (nh_flips == 1) begin
           add_corrected(4'd7, nh_address);
@@ -432,7 +441,7 @@ module tb_nh;
       end else begin
         writes++;
         nh_model[nh_address] = s.op.data;
-        nh_mask[nh_address] = '0;
+        nh_mask[nh_address]  = '0;
       end
     end
     expect_at[cycle+2] = e;
@@ -465,15 +474,16 @@ module tb_nh;
       if (e.return_group && !e.return_uncorrectable) begin
         check(nh_build_return.size == e.return_size, "return size");
         for (int m = 0; m < MEMBERS; m++) begin
-          check(nh_build_return.members[m] == e.return_members[m], $sformatf("return member %0d", m));
+          check(nh_build_return.members[m] == e.return_members[m], $sformatf("return member %0d", m
+                ));
         end
       end
       if (!e.return_group && !e.return_uncorrectable) begin
         check(nh_build_return.data == e.return_data, "return data");
       end
     end
-    check(nh_csr_uncorrectable == e.uncorrectable, $sformatf("uncorrectable event %h, expected %h",
-                                                             nh_csr_uncorrectable, e.uncorrectable));
+    check(nh_csr_uncorrectable == e.uncorrectable, $sformatf(
+          "uncorrectable event %h, expected %h", nh_csr_uncorrectable, e.uncorrectable));
     if (nh_csr_corrected.valid) begin
       string key;
       corrected_events++;
@@ -553,11 +563,11 @@ module tb_nh;
       if (quiet) begin
         tree = '0;
         host = '0;
-        acl = '0;
+        acl  = '0;
       end
       tree_nh_result_c25 <= tree;
       host_nh_result_c25 <= host;
-      acl_nh_result_c25 <= acl;
+      acl_nh_result_c25  <= acl;
 
       // builder access, held until done
       if (build_nh_access.valid && access_seen_done) begin
@@ -580,7 +590,7 @@ module tb_nh;
         end else begin
           int member;
           address = $urandom_range(0, GROUP_DEPTH - 1);
-          member = int'($urandom_range(0, MEMBERS)) - 1;
+          member  = int'($urandom_range(0, MEMBERS)) - 1;
           if (member < 0 && size_mask[address] == '0) begin
             size_mask[address] = SIZE_CODE_W'(random_mask(SIZE_CODE_W, flips));
             dut.u_group_ram.mem_q[address][SIZE_CODE_W-1:0] =
@@ -638,8 +648,8 @@ module tb_nh;
     foreach (expect_corrected[key]) begin
       if (!seen_corrected.exists(key) || seen_corrected[key] != expect_corrected[key]) begin
         errors++;
-        $error("corrected events at %s: %0d, expected %0d", key, seen_corrected.exists(key) ? seen_corrected[key] : 0,
-               expect_corrected[key]);
+        $error("corrected events at %s: %0d, expected %0d", key, seen_corrected.exists(key
+               ) ? seen_corrected[key] : 0, expect_corrected[key]);
       end
     end
     foreach (seen_corrected[key]) begin
@@ -657,9 +667,10 @@ module tb_nh;
       check(dut.u_nh_ram.mem_q[a] == nh_codeword(a), $sformatf("next-hop word %0d", a));
     end
 
-    $display("results %0d, ECMP hits %0d, uncorrectable %0d, corrected events %0d", results, ecmp_hits,
-             uncorrectable_results, corrected_events);
-    $display("builder group reads %0d, next-hop reads %0d, writes %0d", group_reads, nh_reads, writes);
+    $display("results %0d, ECMP hits %0d, uncorrectable %0d, corrected events %0d", results,
+             ecmp_hits, uncorrectable_results, corrected_events);
+    $display("builder group reads %0d, next-hop reads %0d, writes %0d", group_reads, nh_reads,
+             writes);
     $display("lookups with two corrected words %0d", both_corrected);
     check(ecmp_hits > 1000, "too few ECMP hits");
     check(uncorrectable_results > 100, "too few uncorrectable results");
