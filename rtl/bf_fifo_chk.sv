@@ -1,5 +1,7 @@
 module bf_fifo_chk #(
+  /* verilator lint_off UNUSEDPARAM */
   parameter int WIDTH = 32,
+  /* verilator lint_on UNUSEDPARAM */
   parameter int DEPTH = 16
 ) (
   input logic                   clk,

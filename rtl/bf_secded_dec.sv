@@ -9,18 +9,13 @@ module bf_secded_dec #(
   output logic              uncorrectable
 );
 
-  // hamming position of data bit i, skipping the powers of two
+  // hamming position of data bit i: step over every power of two at or below it
   function automatic int data_position(input int index);
     int position;
-    int seen;
-    position = 0;
-    seen = 0;
-    for (int p = 3; p < 2 * CODE_W; p++) begin
-      if ((p & (p - 1)) != 0) begin
-        if (seen == index) begin
-          position = p;
-        end
-        seen++;
+    position = index + 1;
+    for (int j = 0; j < 8; j++) begin
+      if ((1 << j) <= position) begin
+        position++;
       end
     end
     return position;

@@ -1,0 +1,685 @@
+module tb_mem;
+  import bf_pkg::*;
+
+  localparam int WATCHDOG = 200000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int cycle = 0;
+  int errors = 0;
+
+  logic mem_key_init_done;
+  logic [LEVELS-1:0] tree_mem_read;
+  logic [LEVELS-1:0][PTR_W-1:0] tree_mem_addr;
+  logic [LEVELS-1:0] tree_mem_slot;
+  node_t [LEVELS-1:0] mem_tree_word;
+  logic [LEVELS-1:0] mem_tree_uncorrectable;
+  node_write_t [LEVELS-1:0] build_mem_write;
+  logic [LEVELS-1:0] mem_build_write_done;
+  logic [LEVELS-1:0] build_mem_alloc;
+  logic [LEVELS-1:0] mem_build_alloc_valid;
+  logic [LEVELS-1:0] mem_build_alloc_ok;
+  logic [LEVELS-1:0][PTR_W-1:0] mem_build_alloc_index;
+  logic [LEVELS-1:0] build_mem_replace;
+  logic [LEVELS-1:0][PTR_W-1:0] build_mem_replace_index;
+  logic build_mem_batch_begin;
+  logic build_mem_retire;
+  logic build_mem_retire_commit;
+  logic build_mem_retire_epoch;
+  logic mem_build_retire_done;
+  logic mem_build_log_overflow;
+  logic key_mem_enter;
+  logic key_mem_enter_epoch;
+  logic nh_mem_exit;
+  logic nh_mem_exit_epoch;
+  logic [LEVELS-1:0][PTR_W:0] mem_csr_free_count;
+  mem_error_t mem_csr_corrected;
+  mem_error_t mem_csr_uncorrectable;
+
+  bf_mem dut (
+    .clk(clk),
+    .rst_n(rst_n),
+    .mem_key_init_done(mem_key_init_done),
+    .tree_mem_read(tree_mem_read),
+    .tree_mem_addr(tree_mem_addr),
+    .tree_mem_slot(tree_mem_slot),
+    .mem_tree_word(mem_tree_word),
+    .mem_tree_uncorrectable(mem_tree_uncorrectable),
+    .build_mem_write(build_mem_write),
+    .mem_build_write_done(mem_build_write_done),
+    .build_mem_alloc(build_mem_alloc),
+    .mem_build_alloc_valid(mem_build_alloc_valid),
+    .mem_build_alloc_ok(mem_build_alloc_ok),
+    .mem_build_alloc_index(mem_build_alloc_index),
+    .build_mem_replace(build_mem_replace),
+    .build_mem_replace_index(build_mem_replace_index),
+    .build_mem_batch_begin(build_mem_batch_begin),
+    .build_mem_retire(build_mem_retire),
+    .build_mem_retire_commit(build_mem_retire_commit),
+    .build_mem_retire_epoch(build_mem_retire_epoch),
+    .mem_build_retire_done(mem_build_retire_done),
+    .mem_build_log_overflow(mem_build_log_overflow),
+    .key_mem_enter(key_mem_enter),
+    .key_mem_enter_epoch(key_mem_enter_epoch),
+    .nh_mem_exit(nh_mem_exit),
+    .nh_mem_exit_epoch(nh_mem_exit_epoch),
+    .mem_csr_free_count(mem_csr_free_count),
+    .mem_csr_corrected(mem_csr_corrected),
+    .mem_csr_uncorrectable(mem_csr_uncorrectable)
+  );
+
+  always #5 clk = !clk;
+
+  // watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $error("watchdog");
+      $finish;
+    end
+  end
+
+  // reference code for one granule, written independently of the design
+  function automatic logic [GRANULE_CODE_W-1:0] model_encode(input logic [GRANULE_DATA_W-1:0] data);
+    logic [GRANULE_CODE_W-1:0] word;
+    int next;
+    int syndrome;
+    word = '0;
+    next = 0;
+    for (int p = 1; p < GRANULE_CODE_W; p++) begin
+      if ((p & (p - 1)) != 0) begin
+        word[p] = data[next];
+        next++;
+      end
+    end
+    syndrome = 0;
+    for (int p = 1; p < GRANULE_CODE_W; p++) begin
+      if (word[p]) syndrome ^= p;
+    end
+    for (int j = 0; j < 7; j++) word[1<<j] = syndrome[j];
+    word[0] = ^word;
+    return word;
+  endfunction
+
+  function automatic logic [NODE_CODE_W-1:0] model_encode_node(input logic [NODE_DATA_W-1:0] data);
+    logic [NODE_CODE_W-1:0] code;
+    for (int g = 0; g < GRANULES; g++) begin
+      code[g*GRANULE_CODE_W+:GRANULE_CODE_W] = model_encode(data[g*GRANULE_DATA_W+:GRANULE_DATA_W]);
+    end
+    return code;
+  endfunction
+
+  function automatic logic [NODE_DATA_W-1:0] random_node();
+    logic [NODE_DATA_W-1:0] data;
+    for (int i = 0; i < NODE_DATA_W; i += 32) data[i+:32] = $urandom;
+    return data;
+  endfunction
+
+  // backdoor on the node banks
+  task automatic backdoor_write(input int level, input int addr, input logic [NODE_CODE_W-1:0] code);
+    case (level)
+      0: dut.g_bank[0].u_ram.mem_q[addr] = code;
+      1: dut.g_bank[1].u_ram.mem_q[addr] = code;
+      2: dut.g_bank[2].u_ram.mem_q[addr] = code;
+      3: dut.g_bank[3].u_ram.mem_q[addr] = code;
+      4: dut.g_bank[4].u_ram.mem_q[addr] = code;
+      default: dut.g_bank[5].u_ram.mem_q[addr] = code;
+    endcase
+  endtask
+
+  function automatic logic [NODE_CODE_W-1:0] backdoor_read(input int level, input int addr);
+    case (level)
+      0: return dut.g_bank[0].u_ram.mem_q[addr];
+      1: return dut.g_bank[1].u_ram.mem_q[addr];
+      2: return dut.g_bank[2].u_ram.mem_q[addr];
+      3: return dut.g_bank[3].u_ram.mem_q[addr];
+      4: return dut.g_bank[4].u_ram.mem_q[addr];
+      default: return dut.g_bank[5].u_ram.mem_q[addr];
+    endcase
+  endfunction
+
+  // bank contents as the testbench expects them
+  logic [NODE_DATA_W-1:0] model [LEVELS][L5_NODES];
+
+  // ---------------------------------------------------------------- traffic
+  bit traffic_on = 1'b0;
+  int read_rate = 50;
+  int write_rate = 50;
+  int reads_checked = 0;
+  int writes_done = 0;
+  int slots_lost = 0;
+  bit pending_read [2][LEVELS];
+  int pending_addr [2][LEVELS];
+  logic [NODE_DATA_W-1:0] pending_data [2][LEVELS];
+
+  // one negedge process drives the tree and builder sides and checks the read pipe
+  always @(negedge clk) begin
+    if (traffic_on) begin
+      for (int level = 0; level < LEVELS; level++) begin
+        // s2 check of the read driven two cycles ago
+        if (pending_read[1][level]) begin
+          if (mem_tree_word[level] !== node_t'(pending_data[1][level])) begin
+            $error("level %0d addr %0d: read word differs", level, pending_addr[1][level]);
+            errors++;
+          end
+          if (mem_tree_uncorrectable[level] !== 1'b0) begin
+            $error("level %0d addr %0d: uncorrectable on a clean word", level, pending_addr[1][level]);
+            errors++;
+          end
+          reads_checked++;
+        end
+        pending_read[1][level] = pending_read[0][level];
+        pending_addr[1][level] = pending_addr[0][level];
+        pending_data[1][level] = pending_data[0][level];
+
+        // builder write held until done
+        if (build_mem_write[level].valid && mem_build_write_done[level]) begin
+          model[level][build_mem_write[level].addr] = build_mem_write[level].word;
+          build_mem_write[level].valid = 1'b0;
+          writes_done++;
+        end
+        if (!build_mem_write[level].valid && $urandom_range(99) < write_rate) begin
+          build_mem_write[level].valid = 1'b1;
+          build_mem_write[level].addr = PTR_W'($urandom_range(level_nodes(level) - 1));
+          build_mem_write[level].word = random_node();
+        end
+
+        // lookup read and slot
+        tree_mem_read[level] = $urandom_range(99) < read_rate;
+        tree_mem_addr[level] = PTR_W'($urandom_range(level_nodes(level) - 1));
+        tree_mem_slot[level] = $urandom_range(3) == 0;
+        pending_read[0][level] = tree_mem_read[level];
+        pending_addr[0][level] = int'(tree_mem_addr[level]);
+        pending_data[0][level] = model[level][tree_mem_addr[level]];
+      end
+      #1;
+      for (int level = 0; level < LEVELS; level++) begin
+        if (mem_build_write_done[level] !== (tree_mem_slot[level] && !tree_mem_read[level] &&
+                                             build_mem_write[level].valid)) begin
+          $error("level %0d: write_done %b with slot %b read %b write %b", level, mem_build_write_done[level],
+                 tree_mem_slot[level], tree_mem_read[level], build_mem_write[level].valid);
+          errors++;
+        end
+        if (tree_mem_slot[level] && tree_mem_read[level] && build_mem_write[level].valid) slots_lost++;
+      end
+    end
+  end
+
+  task automatic idle_inputs();
+    tree_mem_read = '0;
+    tree_mem_addr = '0;
+    tree_mem_slot = '0;
+    for (int level = 0; level < LEVELS; level++) build_mem_write[level] = '0;
+    build_mem_alloc = '0;
+    build_mem_replace = '0;
+    build_mem_replace_index = '0;
+    build_mem_batch_begin = 1'b0;
+    build_mem_retire = 1'b0;
+    build_mem_retire_commit = 1'b0;
+    build_mem_retire_epoch = 1'b0;
+    key_mem_enter = 1'b0;
+    key_mem_enter_epoch = 1'b0;
+    nh_mem_exit = 1'b0;
+    nh_mem_exit_epoch = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------- error reports
+  mem_error_t corrected_seen [$];
+  mem_error_t uncorrectable_seen [$];
+
+  always @(negedge clk) begin
+    if (rst_n && mem_csr_corrected.valid) corrected_seen.push_back(mem_csr_corrected);
+    if (rst_n && mem_csr_uncorrectable.valid) uncorrectable_seen.push_back(mem_csr_uncorrectable);
+  end
+
+  // read one word through the lookup port and return what came back at s2
+  task automatic lookup_read(input int level, input int addr, output node_t word, output logic uncorrectable);
+    @(negedge clk);
+    tree_mem_read[level] = 1'b1;
+    tree_mem_addr[level] = PTR_W'(addr);
+    @(negedge clk);
+    tree_mem_read[level] = 1'b0;
+    @(negedge clk);
+    word = mem_tree_word[level];
+    uncorrectable = mem_tree_uncorrectable[level];
+  endtask
+
+  task automatic check_errors(input int level, input int addr);
+    node_t word;
+    logic uncorrectable;
+    logic [NODE_CODE_W-1:0] clean;
+    logic [NODE_CODE_W-1:0] dirty;
+    int granule;
+    int bit_a;
+    int bit_b;
+
+    clean = backdoor_read(level, addr);
+
+    // single-bit errors in one and in several granules are corrected
+    for (int trial = 0; trial < 4; trial++) begin
+      dirty = clean;
+      for (int g = 0; g < (trial == 3 ? GRANULES : 1); g++) begin
+        granule = (trial == 3) ? g : $urandom_range(GRANULES - 1);
+        dirty[granule*GRANULE_CODE_W+$urandom_range(GRANULE_CODE_W - 1)] ^= 1'b1;
+      end
+      backdoor_write(level, addr, dirty);
+      corrected_seen.delete();
+      uncorrectable_seen.delete();
+      lookup_read(level, addr, word, uncorrectable);
+      if (word !== node_t'(model[level][addr]) || uncorrectable !== 1'b0) begin
+        $error("level %0d addr %0d: single-bit error not corrected (trial %0d)", level, addr, trial);
+        errors++;
+      end
+      repeat (8) @(negedge clk);
+      if (corrected_seen.size() != 1 || uncorrectable_seen.size() != 0) begin
+        $error("level %0d addr %0d: %0d corrected and %0d uncorrectable reports for one corrected word", level, addr,
+               corrected_seen.size(), uncorrectable_seen.size());
+        errors++;
+      end else if (corrected_seen[0].table_id != 4'(level) || corrected_seen[0].addr != 28'(addr)) begin
+        $error("level %0d addr %0d: corrected report names table %0d addr %0d", level, addr,
+               corrected_seen[0].table_id, corrected_seen[0].addr);
+        errors++;
+      end
+    end
+
+    // a double-bit error in one granule is uncorrectable
+    for (int trial = 0; trial < 3; trial++) begin
+      dirty = clean;
+      granule = $urandom_range(GRANULES - 1);
+      bit_a = $urandom_range(GRANULE_CODE_W - 1);
+      bit_b = $urandom_range(GRANULE_CODE_W - 2);
+      if (bit_b >= bit_a) bit_b++;
+      dirty[granule*GRANULE_CODE_W+bit_a] ^= 1'b1;
+      dirty[granule*GRANULE_CODE_W+bit_b] ^= 1'b1;
+      // a single-bit error elsewhere does not hide it
+      if (trial == 2 && GRANULES > 1) dirty[((granule + 1) % GRANULES)*GRANULE_CODE_W] ^= 1'b1;
+      backdoor_write(level, addr, dirty);
+      corrected_seen.delete();
+      uncorrectable_seen.delete();
+      lookup_read(level, addr, word, uncorrectable);
+      if (uncorrectable !== 1'b1) begin
+        $error("level %0d addr %0d: double-bit error not flagged", level, addr);
+        errors++;
+      end
+      repeat (8) @(negedge clk);
+      if (uncorrectable_seen.size() != 1 || corrected_seen.size() != 0) begin
+        $error("level %0d addr %0d: %0d uncorrectable and %0d corrected reports for one bad word", level, addr,
+               uncorrectable_seen.size(), corrected_seen.size());
+        errors++;
+      end else if (uncorrectable_seen[0].table_id != 4'(level) || uncorrectable_seen[0].addr != 28'(addr)) begin
+        $error("level %0d addr %0d: uncorrectable report names table %0d addr %0d", level, addr,
+               uncorrectable_seen[0].table_id, uncorrectable_seen[0].addr);
+        errors++;
+      end
+    end
+
+    backdoor_write(level, addr, clean);
+  endtask
+
+  // ---------------------------------------------------------------- free lists
+  int fresh_next [LEVELS];
+  int returned_model [LEVELS][$];
+  int free_model [LEVELS];
+  int batch_allocs [LEVELS];
+  int batch_replaced [LEVELS];
+  int begin_margin [LEVELS];
+  int new_log [LEVELS][$];
+  int old_log [LEVELS][$];
+  int live [LEVELS][$];
+  bit retire_commit_model;
+
+  function automatic int reserve(input int level);
+    return (level_nodes(level) / 64 > 2) ? level_nodes(level) / 64 : 2;
+  endfunction
+
+  task automatic batch_begin();
+    @(negedge clk);
+    build_mem_batch_begin = 1'b1;
+    for (int level = 1; level < LEVELS; level++) begin
+      batch_allocs[level] = 0;
+      batch_replaced[level] = 0;
+      begin_margin[level] = (free_model[level] > reserve(level)) ? free_model[level] - reserve(level) : 0;
+      new_log[level].delete();
+      old_log[level].delete();
+    end
+    @(negedge clk);
+    build_mem_batch_begin = 1'b0;
+  endtask
+
+  // one request, answer checked against the rule one cycle later
+  task automatic allocate(input int level, output bit ok, output int index);
+    bit expect_ok;
+    int expect_index;
+    expect_ok = free_model[level] > 0 && batch_allocs[level] + 1 <= batch_replaced[level] + begin_margin[level];
+    expect_index = -1;
+    if (expect_ok) begin
+      if (fresh_next[level] < level_nodes(level)) begin
+        expect_index = fresh_next[level];
+        fresh_next[level]++;
+      end else begin
+        expect_index = returned_model[level].pop_front();
+      end
+      free_model[level]--;
+      batch_allocs[level]++;
+      new_log[level].push_back(expect_index);
+      live[level].push_back(expect_index);
+    end
+    @(negedge clk);
+    build_mem_alloc[level] = 1'b1;
+    @(negedge clk);
+    build_mem_alloc[level] = 1'b0;
+    ok = mem_build_alloc_ok[level];
+    index = int'(mem_build_alloc_index[level]);
+    if (mem_build_alloc_valid[level] !== 1'b1 || ok !== expect_ok || (expect_ok && index != expect_index)) begin
+      $error("level %0d alloc: valid %b ok %b index %0d, expected ok %b index %0d (free %0d, allocs %0d, replaced %0d, margin %0d)",
+             level, mem_build_alloc_valid[level], ok, index, expect_ok, expect_index, free_model[level],
+             batch_allocs[level], batch_replaced[level], begin_margin[level]);
+      errors++;
+    end
+    if (mem_csr_free_count[level] != (PTR_W + 1)'(free_model[level])) begin
+      $error("level %0d: free count %0d, expected %0d", level, mem_csr_free_count[level], free_model[level]);
+      errors++;
+    end
+  endtask
+
+  // replace a live node of the active tree
+  task automatic replace(input int level, input int index);
+    @(negedge clk);
+    build_mem_replace[level] = 1'b1;
+    build_mem_replace_index[level] = PTR_W'(index);
+    @(negedge clk);
+    build_mem_replace[level] = 1'b0;
+    batch_replaced[level]++;
+    old_log[level].push_back(index);
+  endtask
+
+  task automatic retire(input bit commit, input bit epoch);
+    @(negedge clk);
+    build_mem_retire = 1'b1;
+    build_mem_retire_commit = commit;
+    build_mem_retire_epoch = epoch;
+    @(negedge clk);
+    build_mem_retire = 1'b0;
+    for (int level = 1; level < LEVELS; level++) begin
+      int freed [$];
+      if (commit) freed = old_log[level];
+      else freed = new_log[level];
+      foreach (freed[i]) begin
+        returned_model[level].push_back(freed[i]);
+        free_model[level]++;
+        for (int j = 0; j < live[level].size(); j++) begin
+          if (live[level][j] == freed[i]) begin
+            live[level].delete(j);
+            break;
+          end
+        end
+      end
+      new_log[level].delete();
+      old_log[level].delete();
+    end
+  endtask
+
+  task automatic wait_retire_done(input int limit);
+    int waited;
+    waited = 0;
+    while (mem_build_retire_done !== 1'b1 && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (mem_build_retire_done !== 1'b1) begin
+      $error("retire done missing after %0d cycles", limit);
+      errors++;
+    end
+  endtask
+
+  task automatic check_free_counts();
+    for (int level = 1; level < LEVELS; level++) begin
+      if (mem_csr_free_count[level] != (PTR_W + 1)'(free_model[level])) begin
+        $error("level %0d: free count %0d, expected %0d", level, mem_csr_free_count[level], free_model[level]);
+        errors++;
+      end
+      // the checker's free map against the testbench's own list of live nodes
+      for (int i = 0; i < live[level].size(); i++) begin
+        if (dut.u_chk.free_map[level][live[level][i]] !== 1'b0) begin
+          $error("level %0d: live node %0d is marked free", level, live[level][i]);
+          errors++;
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------- sequence
+  initial begin
+    int init_cycles;
+    node_t word;
+    logic uncorrectable;
+    bit ok;
+    int index;
+    int granted;
+
+    idle_inputs();
+    for (int level = 0; level < LEVELS; level++) begin
+      fresh_next[level] = 0;
+      free_model[level] = level_nodes(level);
+      batch_allocs[level] = 0;
+      batch_replaced[level] = 0;
+      begin_margin[level] = level_nodes(level) - reserve(level);
+    end
+
+    // garbage in the root slots, valid codewords of random data in the node banks
+    #1;
+    for (int level = 0; level < LEVELS; level++) begin
+      for (int addr = 0; addr < level_nodes(level); addr++) begin
+        model[level][addr] = random_node();
+        backdoor_write(level, addr, level == 0 ? ~model_encode_node(model[level][addr]) : model_encode_node(model[level][addr]));
+      end
+    end
+    for (int addr = 0; addr < ROOT_SLOTS; addr++) model[0][addr] = '0;
+
+    // reset and root sweep
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    init_cycles = 0;
+    while (!mem_key_init_done && init_cycles < 4 * ROOT_SLOTS + 100) begin
+      @(negedge clk);
+      init_cycles++;
+    end
+    if (init_cycles < ROOT_SLOTS || !mem_key_init_done) begin
+      $error("init_done after %0d cycles for %0d root slots", init_cycles, ROOT_SLOTS);
+      errors++;
+    end
+    for (int addr = 0; addr < ROOT_SLOTS; addr++) begin
+      if (backdoor_read(0, addr) !== '0) begin
+        $error("root slot %0d not cleared", addr);
+        errors++;
+      end
+    end
+    check_free_counts();
+
+    // slot schedule with random reads and writes on every bank
+    traffic_on = 1'b1;
+    repeat (3000) @(negedge clk);
+    read_rate = 90;
+    write_rate = 100;
+    repeat (1000) @(negedge clk);
+    read_rate = 10;
+    repeat (1000) @(negedge clk);
+    traffic_on = 1'b0;
+    @(negedge clk);
+    for (int level = 0; level < LEVELS; level++) begin
+      if (build_mem_write[level].valid && mem_build_write_done[level]) begin
+        model[level][build_mem_write[level].addr] = build_mem_write[level].word;
+      end
+    end
+    idle_inputs();
+    repeat (3) @(negedge clk);
+    if (reads_checked < 10000 || writes_done < 1000 || slots_lost == 0) begin
+      $error("traffic too thin: %0d reads, %0d writes, %0d slots taken by reads", reads_checked, writes_done, slots_lost);
+      errors++;
+    end
+
+    // written words land in the bank as codewords
+    for (int level = 0; level < LEVELS; level++) begin
+      for (int addr = 0; addr < level_nodes(level); addr++) begin
+        if (backdoor_read(level, addr) !== model_encode_node(model[level][addr])) begin
+          $error("level %0d addr %0d: stored codeword differs", level, addr);
+          errors++;
+        end
+      end
+    end
+
+    // injected errors on every bank
+    for (int level = 0; level < LEVELS; level++) begin
+      check_errors(level, $urandom_range(level_nodes(level) - 1));
+    end
+
+    // simultaneous corrected errors on all banks are all reported
+    corrected_seen.delete();
+    for (int level = 0; level < LEVELS; level++) begin
+      logic [NODE_CODE_W-1:0] dirty;
+      dirty = backdoor_read(level, 1);
+      dirty[5] ^= 1'b1;
+      backdoor_write(level, 1, dirty);
+    end
+    @(negedge clk);
+    tree_mem_read = '1;
+    for (int level = 0; level < LEVELS; level++) tree_mem_addr[level] = PTR_W'(1);
+    @(negedge clk);
+    tree_mem_read = '0;
+    repeat (12) @(negedge clk);
+    if (corrected_seen.size() != LEVELS) begin
+      $error("%0d corrected reports for %0d banks in one cycle", corrected_seen.size(), LEVELS);
+      errors++;
+    end
+    for (int level = 0; level < LEVELS; level++) backdoor_write(level, 1, model_encode_node(model[level][1]));
+
+    // allocation up to the reserve at every level, in one batch
+    batch_begin();
+    for (int level = 1; level < LEVELS; level++) begin
+      granted = 0;
+      do begin
+        allocate(level, ok, index);
+        if (ok) granted++;
+      end while (ok && granted <= level_nodes(level));
+      if (granted != level_nodes(level) - reserve(level)) begin
+        $error("level %0d: %0d nodes granted before the reserve, expected %0d", level, granted,
+               level_nodes(level) - reserve(level));
+        errors++;
+      end
+    end
+    check_free_counts();
+    retire(1'b1, 1'b0);
+    wait_retire_done(2000);
+    check_free_counts();
+
+    // a batch that does not grow may use the reserve
+    batch_begin();
+    for (int level = 1; level < LEVELS; level++) begin
+      allocate(level, ok, index);
+      if (ok) begin
+        $error("level %0d: allocation into the reserve without a replaced node", level);
+        errors++;
+      end
+      for (int k = 0; k < 2; k++) replace(level, live[level][k]);
+      for (int k = 0; k < 3; k++) allocate(level, ok, index);
+    end
+    check_free_counts();
+
+    // retirement waits for the retired epoch's lookups to leave
+    @(negedge clk);
+    for (int k = 0; k < 5; k++) begin
+      key_mem_enter = 1'b1;
+      key_mem_enter_epoch = k[0];
+      @(negedge clk);
+    end
+    key_mem_enter = 1'b0;
+    retire(1'b1, 1'b0);
+    for (int k = 0; k < 40; k++) begin
+      @(negedge clk);
+      if (mem_build_retire_done) begin
+        $error("retire done while lookups of its epoch are in flight");
+        errors++;
+      end
+      // the other epoch's lookups leave first and do not release it
+      nh_mem_exit = (k < 2);
+      nh_mem_exit_epoch = 1'b1;
+    end
+    nh_mem_exit = 1'b0;
+    for (int k = 0; k < 3; k++) begin
+      @(negedge clk);
+      nh_mem_exit = 1'b1;
+      nh_mem_exit_epoch = 1'b0;
+    end
+    @(negedge clk);
+    nh_mem_exit = 1'b0;
+    wait_retire_done(2000);
+    check_free_counts();
+
+    // returned nodes come back in the order they were freed, and abort frees the new nodes
+    batch_begin();
+    for (int level = 1; level < LEVELS; level++) begin
+      replace(level, live[level][0]);
+      allocate(level, ok, index);
+      allocate(level, ok, index);
+    end
+    retire(1'b0, 1'b1);
+    wait_retire_done(2000);
+    check_free_counts();
+
+    // exhaustion: enough replaced nodes to cover the whole reserve still stops at zero free
+    batch_begin();
+    for (int level = 1; level < LEVELS; level++) begin
+      for (int k = 0; k <= reserve(level); k++) replace(level, live[level][k]);
+      for (int k = 0; k <= reserve(level) + 1; k++) allocate(level, ok, index);
+      if (mem_csr_free_count[level] != '0) begin
+        $error("level %0d: %0d nodes free after exhaustion", level, mem_csr_free_count[level]);
+        errors++;
+      end
+    end
+    if (mem_build_log_overflow) begin
+      $error("log overflow without a full log");
+      errors++;
+    end
+    retire(1'b1, 1'b0);
+    wait_retire_done(2000);
+    check_free_counts();
+
+    // replaced-node log overflow at level 1, then abort
+    batch_begin();
+    for (int k = 0; k < level_nodes(1) + 1; k++) replace(1, live[1][k % live[1].size()]);
+    @(negedge clk);
+    if (!mem_build_log_overflow) begin
+      $error("replaced-node log overflow not flagged");
+      errors++;
+    end
+    retire(1'b0, 1'b0);
+    wait_retire_done(2000);
+    check_free_counts();
+    batch_begin();
+    @(negedge clk);
+    if (mem_build_log_overflow) begin
+      $error("log overflow not cleared by batch begin");
+      errors++;
+    end
+    retire(1'b0, 1'b0);
+    wait_retire_done(2000);
+    check_free_counts();
+
+    // reads still return the model after all of the above
+    for (int level = 0; level < LEVELS; level++) begin
+      int addr;
+      addr = $urandom_range(level_nodes(level) - 1);
+      lookup_read(level, addr, word, uncorrectable);
+      if (word !== node_t'(model[level][addr]) || uncorrectable !== 1'b0) begin
+        $error("level %0d addr %0d: final read differs", level, addr);
+        errors++;
+      end
+    end
+
+    repeat (5) @(negedge clk);
+    if (errors == 0) $display("RESULT: PASS tb_mem");
+    else $display("RESULT: FAIL tb_mem (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule

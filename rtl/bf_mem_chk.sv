@@ -1,0 +1,153 @@
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off BLKSEQ */
+module bf_mem_chk import bf_pkg::*; (
+  input logic                         clk,
+  input logic                         rst_n,
+  input logic                         init_done,
+  input logic                         sweep_write,
+  input logic [LEVELS-1:0]            tree_mem_read,
+  input logic [LEVELS-1:0]            tree_mem_slot,
+  input node_write_t [LEVELS-1:0]     build_mem_write,
+  input logic [LEVELS-1:0]            write_done,
+  input logic [LEVELS-1:0]            alloc,
+  input logic [LEVELS-1:0]            alloc_valid,
+  input logic [LEVELS-1:0]            alloc_ok,
+  input logic [LEVELS-1:0][PTR_W-1:0] alloc_index,
+  input logic [LEVELS-1:0]            replace,
+  input logic [LEVELS-1:0]            free_push,
+  input logic [LEVELS-1:0][PTR_W-1:0] free_index,
+  input logic [LEVELS-1:0][PTR_W:0]   free_count,
+  input logic                         batch_begin,
+  input logic                         retire,
+  input logic                         retire_done,
+  input logic                         retire_idle,
+  input logic                         retire_drain,
+  input logic                         retire_epoch,
+  input logic [1:0][7:0]              flight,
+  input logic                         enter,
+  input logic                         enter_epoch,
+  input logic                         exit_valid,
+  input logic                         exit_epoch
+);
+
+`ifndef SYNTHESIS
+  // 1 = the node is free or was never allocated, read by top-level tests
+  bit free_map [LEVELS][L5_NODES];
+  int free_model [LEVELS];
+  int sweep_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int level = 0; level < LEVELS; level++) begin
+        for (int i = 0; i < L5_NODES; i++) free_map[level][i] = 1'b1;
+        free_model[level] = (level == 0) ? 0 : level_nodes(level);
+      end
+      sweep_count = 0;
+    end else begin
+      for (int level = 1; level < LEVELS; level++) begin
+        if (alloc_valid[level] && alloc_ok[level]) begin
+          if (alloc_index[level] >= PTR_W'(level_nodes(level))) begin
+            $error("level %0d allocated index %0d beyond the level", level, alloc_index[level]);
+          end else if (!free_map[level][int'(alloc_index[level])]) begin
+            $error("level %0d allocated node %0d that is not free", level, alloc_index[level]);
+          end
+          free_map[level][int'(alloc_index[level])] = 1'b0;
+          free_model[level]--;
+        end
+        // the count register already holds last cycle's allocation but not this cycle's free
+        if (free_count[level] != (PTR_W + 1)'(free_model[level])) begin
+          $error("level %0d free count %0d, checker counts %0d", level, free_count[level], free_model[level]);
+        end
+        if (free_push[level]) begin
+          if (free_index[level] >= PTR_W'(level_nodes(level))) begin
+            $error("level %0d freed index %0d beyond the level", level, free_index[level]);
+          end else if (free_map[level][int'(free_index[level])]) begin
+            $error("level %0d freed node %0d that is already free", level, free_index[level]);
+          end
+          free_map[level][int'(free_index[level])] = 1'b1;
+          free_model[level]++;
+        end
+      end
+      if (sweep_write) sweep_count++;
+    end
+  end
+
+  // reset sweep
+  a_sweep_done: assert property (@(posedge clk) disable iff (!rst_n)
+    $rose(init_done) |-> sweep_count == ROOT_SLOTS)
+    else $error("init_done after %0d root slot writes", sweep_count);
+  a_init_stays: assert property (@(posedge clk) disable iff (!rst_n) init_done |=> init_done);
+
+  for (genvar level = 0; level < LEVELS; level++) begin : g_level
+    // slot writes
+    a_write_slot: assert property (@(posedge clk) disable iff (!rst_n)
+      write_done[level] |-> tree_mem_slot[level] && !tree_mem_read[level] && build_mem_write[level].valid);
+    a_write_pending: assert property (@(posedge clk) disable iff (!rst_n)
+      tree_mem_slot[level] && !tree_mem_read[level] && build_mem_write[level].valid && (level != 0 || init_done)
+      |-> write_done[level]);
+
+    if (level > 0) begin : g_pool
+      // allocation answers exactly one cycle after the request
+      a_alloc_answer: assert property (@(posedge clk) disable iff (!rst_n) alloc[level] |=> alloc_valid[level]);
+      a_alloc_request: assert property (@(posedge clk) disable iff (!rst_n)
+        ##1 alloc_valid[level] |-> $past(alloc[level]));
+      a_ok_valid: assert property (@(posedge clk) disable iff (!rst_n) alloc_ok[level] |-> alloc_valid[level]);
+      a_free_range: assert property (@(posedge clk) disable iff (!rst_n)
+        free_count[level] <= (PTR_W + 1)'(level_nodes(level)));
+      // no allocation or replacement while retiring
+      a_alloc_retire: assert property (@(posedge clk) disable iff (!rst_n) alloc[level] |-> retire_idle);
+      a_replace_retire: assert property (@(posedge clk) disable iff (!rst_n) replace[level] |-> retire_idle);
+      a_free_drain: assert property (@(posedge clk) disable iff (!rst_n) free_push[level] |-> retire_drain);
+    end
+  end
+
+  // batches and retirement
+  a_begin_idle: assert property (@(posedge clk) disable iff (!rst_n) batch_begin |-> retire_idle);
+  a_retire_idle: assert property (@(posedge clk) disable iff (!rst_n) retire |-> retire_idle);
+  logic epoch_empty;
+  assign epoch_empty = retire_epoch ? flight[1] == '0 : flight[0] == '0;
+  a_drain_epoch: assert property (@(posedge clk) disable iff (!rst_n) $rose(retire_drain) |-> $past(epoch_empty));
+  a_done_pulse: assert property (@(posedge clk) disable iff (!rst_n) retire_done |=> !retire_done);
+
+  // in-flight accounting
+  for (genvar epoch = 0; epoch < 2; epoch++) begin : g_epoch
+    a_exit_underflow: assert property (@(posedge clk) disable iff (!rst_n)
+      exit_valid && exit_epoch == 1'(epoch) && !(enter && enter_epoch == 1'(epoch)) |-> flight[epoch] != '0)
+      else $error("exit with no lookup of epoch %0d in flight", epoch);
+    a_enter_overflow: assert property (@(posedge clk) disable iff (!rst_n) flight[epoch] != 8'hff);
+  end
+`endif
+
+endmodule
+/* verilator lint_on BLKSEQ */
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind bf_mem bf_mem_chk u_chk (
+  .clk(clk),
+  .rst_n(rst_n),
+  .init_done(mem_key_init_done),
+  .sweep_write(sweep_write),
+  .tree_mem_read(tree_mem_read),
+  .tree_mem_slot(tree_mem_slot),
+  .build_mem_write(build_mem_write),
+  .write_done(mem_build_write_done),
+  .alloc(build_mem_alloc),
+  .alloc_valid(mem_build_alloc_valid),
+  .alloc_ok(mem_build_alloc_ok),
+  .alloc_index(mem_build_alloc_index),
+  .replace(build_mem_replace),
+  .free_push(free_push),
+  .free_index(free_index),
+  .free_count(mem_csr_free_count),
+  .batch_begin(build_mem_batch_begin),
+  .retire(build_mem_retire),
+  .retire_done(mem_build_retire_done),
+  .retire_idle(retire_q == RETIRE_IDLE),
+  .retire_drain(drain),
+  .retire_epoch(retire_epoch_q),
+  .flight(flight_q),
+  .enter(key_mem_enter),
+  .enter_epoch(key_mem_enter_epoch),
+  .exit_valid(nh_mem_exit),
+  .exit_epoch(nh_mem_exit_epoch)
+);
