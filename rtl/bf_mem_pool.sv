@@ -174,9 +174,27 @@ module bf_mem_pool import bf_pkg::*; #(
   // retirement: one node a cycle from the chosen log back to the free list, the other log discarded
   assign new_pop = drain && !new_empty;
   assign old_pop = drain && !old_empty;
-  assign returned_push = drain_commit ? old_pop : new_pop;
-  assign returned_push_index = drain_commit ? old_index : new_index;
-  assign drained = new_count == '0 && old_count == '0 && (returned_count == '0 || !returned_empty);
+  // the node popped from a log is pushed to the free list one cycle later, to keep the two
+  // FIFOs' control paths apart
+  logic drain_push_q;
+  logic [INDEX_W-1:0] drain_index_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_push_q <= 1'b0;
+    end else begin
+      drain_push_q <= drain_commit ? old_pop : new_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    drain_index_q <= drain_commit ? old_index : new_index;
+  end
+
+  assign returned_push = drain_push_q;
+  assign returned_push_index = drain_index_q;
+  assign drained = new_count == '0 && old_count == '0 && !drain_push_q &&
+                   (returned_count == '0 || !returned_empty);
 
   bf_fifo #(
     .WIDTH(INDEX_W),
