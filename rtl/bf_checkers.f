@@ -1,0 +1,9 @@
+rtl/bf_build_chk.sv
+rtl/bf_build_tree_chk.sv
+rtl/bf_csr_chk.sv
+rtl/bf_csr_frame_chk.sv
+rtl/bf_fifo_chk.sv
+rtl/bf_key_chk.sv
+rtl/bf_mem_chk.sv
+rtl/bf_nh_chk.sv
+rtl/bf_tree_chk.sv

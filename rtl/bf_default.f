@@ -1,0 +1,23 @@
+rtl/bf_pkg.sv
+rtl/bf_build_tree_pkg.sv
+rtl/bf_rst_sync.sv
+rtl/bf_secded_enc.sv
+rtl/bf_secded_dec.sv
+rtl/bf_ram_sp.sv
+rtl/bf_fifo.sv
+rtl/bf_key.sv
+rtl/bf_tree_level.sv
+rtl/bf_tree.sv
+rtl/bf_mem_pool.sv
+rtl/bf_mem.sv
+rtl/bf_nh.sv
+rtl/bf_build_parse.sv
+rtl/bf_build_replay.sv
+rtl/bf_build.sv
+rtl/bf_build_wq.sv
+rtl/bf_build_tree.sv
+rtl/bf_tpc.sv
+rtl/bf_crc32.sv
+rtl/bf_csr_frame.sv
+rtl/bf_csr.sv
+rtl/bf_top.sv

@@ -1,0 +1,2 @@
++define+BF_MINIMAL
+-f rtl/bf_default.f
