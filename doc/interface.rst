@@ -176,6 +176,8 @@ Batches
 
 Records of a batch are taken by the builder from the change queue and applied to the shadow copy. When the batch end is consumed with a matching count, the batch is prepared and the card votes YES when asked. A batch fails when a pool level is exhausted beyond its reserve, a tree would pass height 5, a record is malformed, the count does not match, a log overflows or a probe meets an uncorrectable error. The failure reason is kept in the batch status register and the batch-failed interrupt is raised. The builder then discards every queued record up to and including that batch's batch end, and the shadow copy is restored from the active copy.
 
+Records that are rejected or discarded are skipped by the word count of their own head word (a count of 0 is taken as 1), and a batch-end head always ends the batch. While a failed batch is being discarded its state is discarding, until its batch end is consumed. The shadow copy is then restored (state replaying), and the state stays failed until the decision for that batch. BATCH_CYCLES counts from the cycle the batch's first record is taken to the first cycle it is prepared.
+
 The builder takes no record of the next batch until the current batch has been committed or aborted and the shadow copy has been brought back to equal the active copy. The queue holds what software writes meanwhile.
 
 The change-queue window never stalls. A write to the window while the queue is full is answered with SLVERR and takes nothing, so software retries the same word. Software can read the free word count first to avoid this.
