@@ -7,6 +7,13 @@ SIM := tools/sim.sh
 synth_elab = gatesyn lint --top bf_top --rules chip --no-latches --check-all \
   $(foreach d,$(2),-D $(d)) -f $(1)
 
+# synthesis of one unit or the top at the slow corner, netlist and reports in $(3)
+# $(1) top module, $(2) file list, $(3) output folder, $(4) defines
+synth_unit = rm -rf $(3) && mkdir -p $(3) && \
+  gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) > $(3)/synth.log 2>&1 \
+  || { tail -20 $(3)/synth.log; echo "synthesis of $(1) failed, log in $(3)/synth.log"; exit 1; }; \
+  cat $(3)/summary.txt
+
 tool_versions = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
 
 .PHONY: tools-check

@@ -1,0 +1,97 @@
+# gatesyn tools/synth.tcl TOP LIST OUT [DEFINE..]
+lassign $argv top list out
+set defines [lrange $argv 3 end]
+file mkdir $out
+
+# file list
+# Files of the list that are not there yet are left out, and modules that the list lacks come
+# from rtl/ by name, so a unit can be built before the whole design has landed.
+proc read_list {name} {
+  global defines
+  set files {}
+  set handle [open $name]
+  set words [regsub -all -line {//.*$|#.*$} [read $handle] ""]
+  close $handle
+  for {set i 0} {$i < [llength $words]} {incr i} {
+    set word [lindex $words $i]
+    if {$word eq "-f"} {
+      incr i
+      lappend files {*}[read_list [lindex $words $i]]
+    } elseif {[string match +define+* $word]} {
+      lappend defines {*}[lrange [split $word +] 2 end]
+    } elseif {[file exists $word]} {
+      lappend files $word
+    } else {
+      puts "synth: $word is not there, left out"
+    }
+  }
+  return $files
+}
+set files [read_list $list]
+
+# slow corner, RVT, then the RAM macros as black boxes with their timing
+set lib_dir $env(FLOW_HOME)/platforms/asap7/lib/NLDM
+foreach group {AO INVBUF OA SEQ SIMPLE} {
+  read_liberty [glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_2*.lib*]
+}
+read_liberty [lsort [glob $lib_dir/fakeram7_*.lib]]
+
+set options [list -top $top -library_dir rtl]
+foreach name [lsort -unique $defines] {
+  lappend options -define $name
+}
+read_rtl {*}$options {*}$files
+set_design_rules -same_polarity
+read_sdc syn/bf.sdc
+
+synthesize
+
+# reports
+report_results > $out/results.txt
+report_estimate -path_count 4 > $out/estimate.txt
+report_checks -path_count 20 > $out/paths.txt
+report_checks -path_count 100000 -slack_max 0 -format end > $out/failing.txt
+report_cell_usage > $out/cells.txt
+report_memories > $out/memories.txt
+write_netlist $out/$top.v
+
+# summary
+# The estimate of the layout decides. Netlist timing has ideal clocks and unbuffered nets.
+proc slurp {name} {
+  set handle [open $name]
+  set text [read $handle]
+  close $handle
+  return $text
+}
+regexp -line {^cells (\d+)} [slurp $out/results.txt] -> cells
+regexp -line {^registers (\d+)} [slurp $out/results.txt] -> registers
+regexp -line {^area (\S+)} [slurp $out/results.txt] -> area
+set estimate_slack 1e30
+set estimate_path none
+set netlist_start none
+set netlist_end none
+foreach {-> from to slack} [regexp -all -inline -line {^Path from (\S+) to (\S+): .* slack (\S+)$} [slurp $out/estimate.txt]] {
+  if {$slack < $estimate_slack} {
+    set estimate_slack $slack
+    set estimate_path "$from -> $to"
+  }
+}
+regexp -line {^Endpoint (\S+), slack} [slurp $out/paths.txt] -> netlist_end
+regexp -line {^Startpoint (\S+),} [slurp $out/paths.txt] -> netlist_start
+
+set handle [open $out/summary.txt w]
+puts $handle "top                 $top"
+puts $handle "defines             [lsort -unique $defines]"
+puts $handle "period              [get_property [get_clocks clk] period] ps"
+puts $handle "estimate slack      [format %.1f $estimate_slack] ps"
+puts $handle "estimate path       $estimate_path"
+puts $handle "netlist slack       [format %.1f [worst_slack -max]] ps"
+puts $handle "netlist tns         [format %.1f [total_negative_slack -max]] ps"
+puts $handle "netlist path        $netlist_start -> $netlist_end"
+puts $handle "failing endpoints   [llength [regexp -all -inline -line {^Endpoint } [slurp $out/failing.txt]]]"
+puts $handle "cells               $cells"
+puts $handle "registers           $registers"
+puts $handle "macros              [llength [get_cells -filter is_macro==true *]]"
+puts $handle "area                $area um2"
+close $handle
+puts [slurp $out/summary.txt]
