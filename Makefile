@@ -22,10 +22,12 @@ test:
 	dv/run_tests.sh dv/tests.list $(BUILD)/test
 
 # the synthesis reader on the whole design
-elab:
+elab: | $(BUILD)
 	@set -e; for b in $(BUILDS); do \
-	  echo "elab $$b"; \
-	  $(call synth_elab,rtl/bf_$$b.f,); \
+	  echo "elab $$b, full size"; \
+	  $(call synth_elab,rtl/bf_$$b.f,) > $(BUILD)/elab_$$b.txt 2>&1 || { cat $(BUILD)/elab_$$b.txt; exit 1; }; \
+	  echo "elab $$b, reduced size"; \
+	  $(call synth_elab,rtl/bf_$$b.f,BF_REDUCED) > $(BUILD)/elab_$${b}_reduced.txt 2>&1 || { cat $(BUILD)/elab_$${b}_reduced.txt; exit 1; }; \
 	done
 
 # protocol models, outside CI
@@ -35,6 +37,9 @@ model:
 # deliberate test bugs, each applied to a copy
 mutants:
 	mutants/run.sh mutants/table.tsv $(BUILD)/mutants
+
+$(BUILD):
+	mkdir -p $@
 
 clean:
 	rm -rf $(BUILD)
