@@ -1,0 +1,1225 @@
+module tb_build_tree;
+
+  import bf_pkg::*;
+
+  localparam longint WATCHDOG_CYCLES = 64'd4000000;
+  localparam int RESERVE = 2;
+
+  typedef struct packed {
+    logic [VRF_W-1:0] vrf;
+    logic family;
+    logic [KEY_W-1:0] low;
+    logic [KEY_W-1:0] high;
+    logic [PLEN_W-1:0] length;
+    route_t result;
+  } prefix_t;
+
+  logic clk;
+  logic rst_n;
+
+  logic op_valid;
+  route_op_t op;
+  logic op_ready;
+  logic op_done;
+  fail_reason_e op_fail;
+  logic shadow_epoch;
+  logic batch_begin;
+  logic engine_idle;
+  probe_t probe;
+  logic probe_taken;
+  probe_return_t [LEVELS-1:0] probe_return;
+  node_write_t [LEVELS-1:0] write;
+  logic [LEVELS-1:0] write_done;
+  logic [LEVELS-1:0] alloc;
+  logic [LEVELS-1:0] alloc_valid;
+  logic [LEVELS-1:0] alloc_ok;
+  logic [LEVELS-1:0][PTR_W-1:0] alloc_index;
+  logic [LEVELS-1:0] replace;
+  logic [LEVELS-1:0][PTR_W-1:0] replace_index;
+  logic root_touched;
+  logic [VRF_W-1:0] root_touched_vrf;
+  logic root_touched_family;
+
+  bf_build_tree u_dut (
+    .clk(clk),
+    .rst_n(rst_n),
+    .op_valid(op_valid),
+    .op(op),
+    .op_ready(op_ready),
+    .op_done(op_done),
+    .op_fail(op_fail),
+    .shadow_epoch(shadow_epoch),
+    .batch_begin(batch_begin),
+    .engine_idle(engine_idle),
+    .probe(probe),
+    .probe_taken(probe_taken),
+    .probe_return(probe_return),
+    .write(write),
+    .write_done(write_done),
+    .alloc(alloc),
+    .alloc_valid(alloc_valid),
+    .alloc_ok(alloc_ok),
+    .alloc_index(alloc_index),
+    .replace(replace),
+    .replace_index(replace_index),
+    .root_touched(root_touched),
+    .root_touched_vrf(root_touched_vrf),
+    .root_touched_family(root_touched_family)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // node banks and pool state
+  node_t bank [LEVELS][int];
+  bit used [LEVELS][int];
+  bit fresh [LEVELS][int];
+  bit active_reach [LEVELS][int];
+  node_t active_image [LEVELS][int];
+  int high_water [LEVELS];
+  int free_list [LEVELS][$];
+  int used_count [LEVELS];
+  int limit [LEVELS];
+  int free_at_begin [LEVELS];
+  int batch_allocs [LEVELS];
+  int batch_replaced [LEVELS];
+  int replaced_list [LEVELS][$];
+  int alloc_list [LEVELS][$];
+  bit active_epoch;
+  bit touched_vrf [int];
+
+  // reference route tables
+  prefix_t table_q[$];
+  prefix_t saved_q[$];
+
+  longint cycle;
+  int ops_failed;
+  bit batch_failed;
+  int errors;
+  int checks;
+  int unc_level;
+  int unc_addr;
+
+  function automatic int root_address(input bit epoch, input int vrf, input bit family);
+    return (int'(epoch) << (VRF_IDX_W + 1)) | ((vrf & ((1 << VRF_IDX_W) - 1)) << 1) | int'(family);
+  endfunction
+
+  function automatic node_t read_node(input int level, input int addr);
+    if (bank[level].exists(addr)) return bank[level][addr];
+    return '0;
+  endfunction
+
+  function automatic bit fam6(input bit family);
+    return IPV6_EN && family;
+  endfunction
+
+  function automatic int width_of(input bit family);
+    return fam6(family) ? 64 : 32;
+  endfunction
+
+  function automatic logic [KEY_W-1:0] node_key(input node_t n, input int i, input bit family);
+    logic [KEY_FIELD_W-1:0] shifted;
+    if (fam6(family)) begin
+      shifted = n.keys >> (KEY6_W * i);
+      return shifted[KEY6_W-1:0];
+    end
+    shifted = n.keys >> (KEY4_W * i);
+    return {{(KEY_W - KEY4_W) {1'b0}}, shifted[KEY4_W-1:0]};
+  endfunction
+
+  function automatic node_t set_node_key(input node_t n, input int i, input bit family, input logic [KEY_W-1:0] k);
+    node_t r;
+    logic [KEY_FIELD_W-1:0] mask;
+    logic [KEY_FIELD_W-1:0] value;
+    r = n;
+    if (fam6(family)) begin
+      mask = {{(KEY_FIELD_W - KEY6_W) {1'b0}}, {KEY6_W{1'b1}}} << (KEY6_W * i);
+      value = {{(KEY_FIELD_W - KEY6_W) {1'b0}}, k} << (KEY6_W * i);
+    end else begin
+      mask = {{(KEY_FIELD_W - KEY4_W) {1'b0}}, {KEY4_W{1'b1}}} << (KEY4_W * i);
+      value = {{(KEY_FIELD_W - KEY4_W) {1'b0}}, k[KEY4_W-1:0]} << (KEY4_W * i);
+    end
+    r.keys = (r.keys & ~mask) | value;
+    return r;
+  endfunction
+
+  function automatic int child_index(input node_t n, input logic [KEY_W-1:0] k, input bit family);
+    int c;
+    c = 0;
+    for (int i = 0; i < int'(n.header.count); i++) if (node_key(n, i, family) <= k) c++;
+    return c;
+  endfunction
+
+  function automatic route_t longer(input route_t a, input route_t b);
+    if (!a.valid) return b;
+    if (!b.valid) return a;
+    return (b.length > a.length) ? b : a;
+  endfunction
+
+  // longest result along the path in the bank image
+  function automatic route_t tree_lookup(input bit epoch, input int vrf, input bit family, input logic [KEY_W-1:0] k);
+    node_t n;
+    route_t best;
+    int level;
+    int height;
+    int idx;
+    best = '0;
+    n = read_node(0, root_address(epoch, vrf, family));
+    height = int'(n.header.height);
+    level = 0;
+    for (int step = 0; step < LEVELS; step++) begin
+      idx = child_index(n, k, family);
+      best = longer(best, n.result[idx]);
+      if (n.header.leaf || (level == 0 && height == 0)) break;
+      level = (level == 0) ? LEVELS - height : level + 1;
+      n = read_node(level, int'(n.child[idx]));
+    end
+    return best;
+  endfunction
+
+  function automatic route_t ref_lookup(input int vrf, input bit family, input logic [KEY_W-1:0] k);
+    route_t best;
+    best = '0;
+    foreach (table_q[i]) begin
+      if (int'(table_q[i].vrf) == vrf && table_q[i].family == family && table_q[i].low <= k && k < table_q[i].high)
+        best = longer(best, table_q[i].result);
+    end
+    return best;
+  endfunction
+
+  function automatic bit same_route(input route_t a, input route_t b);
+    if (!a.valid && !b.valid) return 1'b1;
+    return a == b;
+  endfunction
+
+  task automatic check_key(input int vrf, input bit family, input logic [KEY_W-1:0] k, input string where);
+    route_t got;
+    route_t want;
+    logic [KEY_W-1:0] top;
+    top = fam6(family) ? {1'b1, 64'h0} : {32'h0, 1'b1, 32'h0};
+    if (k >= top) return;
+    got = tree_lookup(!active_epoch, vrf, family, k);
+    want = ref_lookup(vrf, family, k);
+    checks++;
+    if (!same_route(got, want)) begin
+      errors++;
+      $error("%s: vrf %0d family %0d key %h: tree %0d/%h/%0d want %0d/%h/%0d", where, vrf, family, k, got.valid,
+             got.index, got.length, want.valid, want.index, want.length);
+    end
+  endtask
+
+  // span common prefix length, -1 when no prefix covers the span
+  function automatic int span_cpl(input logic [KEY_W:0] lo, input logic [KEY_W:0] hi, input bit family);
+    logic [KEY_W:0] last;
+    int w;
+    if (hi[KEY_W]) return -1;
+    last = hi - 1;
+    w = width_of(family);
+    if (lo[KEY_W-1:0] > last[KEY_W-1:0]) return -1;
+    for (int i = 0; i < w; i++) begin
+      if (lo[w-1-i] != last[w-1-i]) return i;
+    end
+    return w;
+  endfunction
+
+  // structure, placement rule and reachability of one tree
+  task automatic check_tree(input bit epoch, input int vrf, input bit family, input bit shadow, input string where);
+    int stack_level[$];
+    int stack_addr[$];
+    logic [KEY_W:0] stack_lo[$];
+    logic [KEY_W:0] stack_hi[$];
+    node_t root;
+    int height;
+    int maxk;
+    maxk = fam6(family) ? KEYS6 : KEYS4;
+    root = read_node(0, root_address(epoch, vrf, family));
+    height = int'(root.header.height);
+    if (height > MAX_HEIGHT || (height != 0 && root.header.leaf)) begin
+      errors++;
+      $error("%s: root header leaf %0d height %0d", where, root.header.leaf, height);
+      return;
+    end
+    stack_level.push_back(0);
+    stack_addr.push_back(root_address(epoch, vrf, family));
+    stack_lo.push_back('0);
+    stack_hi.push_back({1'b1, {KEY_W{1'b0}}});
+    while (stack_level.size() > 0) begin
+      int level;
+      int addr;
+      logic [KEY_W:0] lo;
+      logic [KEY_W:0] hi;
+      node_t n;
+      int count;
+      int node_cpl;
+      level = stack_level.pop_back();
+      addr = stack_addr.pop_back();
+      lo = stack_lo.pop_back();
+      hi = stack_hi.pop_back();
+      if (level >= LEVELS) begin
+        errors++;
+        $error("%s: path deeper than level 5", where);
+        continue;
+      end
+      n = read_node(level, addr);
+      count = int'(n.header.count);
+      if (level > 0) begin
+        if (!used[level].exists(addr)) begin
+          errors++;
+          $error("%s: level %0d node %0d reachable but free", where, level, addr);
+        end
+        if (shadow && !active_reach[level].exists(addr) && !fresh[level].exists(addr)) begin
+          errors++;
+          $error("%s: level %0d node %0d neither active nor new", where, level, addr);
+        end
+        if (int'(n.header.height) != LEVELS - 1 - level || n.header.leaf != (level == LEVELS - 1)) begin
+          errors++;
+          $error("%s: level %0d node %0d header leaf %0d height %0d", where, level, addr, n.header.leaf,
+                 n.header.height);
+        end
+      end
+      if (count > maxk) begin
+        errors++;
+        $error("%s: level %0d node %0d count %0d", where, level, addr, count);
+        continue;
+      end
+      node_cpl = span_cpl(lo, hi, family);
+      for (int i = 0; i <= count; i++) begin
+        logic [KEY_W:0] slo;
+        logic [KEY_W:0] shi;
+        route_t r;
+        slo = (i == 0) ? lo : {1'b0, node_key(n, i - 1, family)};
+        shi = (i == count) ? hi : {1'b0, node_key(n, i, family)};
+        if (slo >= shi) begin
+          errors++;
+          $error("%s: level %0d node %0d slot %0d span %h..%h out of order", where, level, addr, i, slo, shi);
+        end
+        r = n.result[i];
+        if (r.valid) begin
+          if (span_cpl(slo, shi, family) < int'(r.length) || node_cpl >= int'(r.length)) begin
+            errors++;
+            $error("%s: level %0d node %0d slot %0d holds /%0d against the rule (slot %0d node %0d)", where, level,
+                   addr, i, r.length, span_cpl(slo, shi, family), node_cpl);
+          end
+        end
+        if ((level == 0) ? (height != 0) : !n.header.leaf) begin
+          stack_level.push_back((level == 0) ? LEVELS - height : level + 1);
+          stack_addr.push_back(int'(n.child[i]));
+          stack_lo.push_back(slo);
+          stack_hi.push_back(shi);
+        end
+      end
+    end
+  endtask
+
+  // nodes reachable from every active root, with their words
+  task automatic snapshot_active();
+    node_t roots [int];
+    for (int l = 0; l < LEVELS; l++) begin
+      active_reach[l].delete();
+      active_image[l].delete();
+    end
+    roots = bank[0];
+    foreach (roots[addr]) begin
+      if (((addr >> (VRF_IDX_W + 1)) & 1) == int'(active_epoch)) begin
+        int stack_level[$];
+        int stack_addr[$];
+        node_t root;
+        int height;
+        root = roots[addr];
+        active_image[0][addr] = root;
+        height = int'(root.header.height);
+        if (height == 0) continue;
+        for (int i = 0; i <= int'(root.header.count); i++) begin
+          stack_level.push_back(LEVELS - height);
+          stack_addr.push_back(int'(root.child[i]));
+        end
+        while (stack_level.size() > 0) begin
+          int level;
+          int a;
+          node_t n;
+          level = stack_level.pop_back();
+          a = stack_addr.pop_back();
+          if (active_reach[level].exists(a)) continue;
+          n = read_node(level, a);
+          active_reach[level][a] = 1'b1;
+          active_image[level][a] = n;
+          if (!n.header.leaf) begin
+            for (int i = 0; i <= int'(n.header.count); i++) begin
+              stack_level.push_back(level + 1);
+              stack_addr.push_back(int'(n.child[i]));
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic check_active_unchanged(input string where);
+    for (int l = 0; l < LEVELS; l++) begin
+      node_t image [int];
+      image = active_image[l];
+      foreach (image[a]) begin
+        if (read_node(l, a) != image[a]) begin
+          errors++;
+          $error("%s: active level %0d node %0d changed", where, l, a);
+        end
+      end
+    end
+  endtask
+
+  // memory, probe path and allocation model
+  int probe_stage;
+  longint probe_t0;
+  probe_t probe_hold;
+  int probe_addr;
+  int probe_height;
+  logic [LEVELS-1:0] probe_reads;
+  node_t ret_word [LEVELS];
+  int ret_addr [LEVELS];
+  longint ret_time [LEVELS];
+  bit ret_pending [LEVELS];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      probe_taken <= 1'b0;
+      probe_return <= '0;
+      write_done <= '0;
+      alloc_valid <= '0;
+      alloc_ok <= '0;
+      alloc_index <= '0;
+      probe_stage = 0;
+      probe_reads = '0;
+      for (int l = 0; l < LEVELS; l++) ret_pending[l] = 1'b0;
+    end else begin
+      int pos;
+      cycle <= cycle + 1;
+      pos = int'(cycle % 16);
+      probe_taken <= 1'b0;
+      write_done <= '0;
+      alloc_valid <= '0;
+      for (int l = 0; l < LEVELS; l++) probe_return[l] <= '0;
+
+      // probe reads and bank writes in each bank's slot cycle
+      for (int l = 0; l < LEVELS; l++) begin
+        if (pos == (4 * l) % 16) begin
+          if (probe_stage != 0 && cycle == probe_t0 + 1 + 4 * l && (l == 0 || probe_reads[l])) begin
+            node_t w;
+            int a;
+            a = (l == 0) ? root_address(probe_hold.epoch, int'(probe_hold.vrf), probe_hold.family) : probe_addr;
+            w = read_node(l, a);
+            ret_word[l] = w;
+            ret_addr[l] = a;
+            ret_time[l] = cycle + 2;
+            ret_pending[l] = 1'b1;
+            if (l == 0) begin
+              probe_height = int'(w.header.height);
+              probe_reads = '0;
+              for (int m = 1; m < LEVELS; m++) probe_reads[m] = (probe_height != 0) && (m >= LEVELS - probe_height);
+            end
+            if (!w.header.leaf && !(l == 0 && probe_height == 0)) probe_addr = int'(w.child[child_index(w, probe_hold.key, probe_hold.family)]);
+            if (l == LEVELS - 1 || (l == 0 && probe_height == 0)) probe_stage = 0;
+          end else if (write[l].valid) begin
+            int a;
+            a = int'(write[l].addr);
+            if (l == 0) begin
+              if (((a >> (VRF_IDX_W + 1)) & 1) == int'(active_epoch)) begin
+                errors++;
+                $error("write to active root slot %0d", a);
+              end
+              touched_vrf[a] = 1'b1;
+            end else begin
+              if (active_reach[l].exists(a)) begin
+                errors++;
+                $error("write to active level %0d node %0d", l, a);
+              end
+              if (!fresh[l].exists(a)) begin
+                errors++;
+                $error("write to level %0d node %0d not allocated in this batch", l, a);
+              end
+            end
+            bank[l][a] = write[l].word;
+            write_done[l] <= 1'b1;
+          end
+        end
+      end
+
+      for (int l = 0; l < LEVELS; l++) begin
+        if (ret_pending[l] && cycle == ret_time[l]) begin
+          probe_return_t r;
+          r.valid = 1'b1;
+          r.addr = PTR_W'(ret_addr[l]);
+          r.word = ret_word[l];
+          r.uncorrectable = (unc_level == l) && (unc_addr == ret_addr[l]);
+          probe_return[l] <= r;
+          ret_pending[l] = 1'b0;
+        end
+      end
+
+      // the slot token takes a waiting probe in frame cycle 15
+      if (pos == 15 && probe.valid && probe_stage == 0) begin
+        probe_taken <= 1'b1;
+        probe_stage = 1;
+        probe_t0 = cycle;
+        probe_hold = probe;
+        if (probe.epoch != !active_epoch) begin
+          errors++;
+          $error("probe of the active epoch");
+        end
+      end
+
+      // allocation with a reserve per level
+      for (int l = 1; l < LEVELS; l++) begin
+        if (alloc[l]) begin
+          int free_now;
+          int above;
+          bit ok;
+          int idx;
+          free_now = limit[l] - used_count[l];
+          above = free_at_begin[l] - RESERVE;
+          if (above < 0) above = 0;
+          ok = (free_now > 0) && ((free_now - 1 >= RESERVE) || (batch_replaced[l] + above >= batch_allocs[l] + 1));
+          idx = 0;
+          if (ok) begin
+            if (free_list[l].size() > 0) idx = free_list[l].pop_front();
+            else begin
+              idx = high_water[l];
+              high_water[l]++;
+            end
+            used[l][idx] = 1'b1;
+            fresh[l][idx] = 1'b1;
+            used_count[l]++;
+            batch_allocs[l]++;
+            alloc_list[l].push_back(idx);
+          end
+          alloc_valid[l] <= 1'b1;
+          alloc_ok[l] <= ok;
+          alloc_index[l] <= PTR_W'(idx);
+        end
+        if (replace[l]) begin
+          int a;
+          a = int'(replace_index[l]);
+          if (!active_reach[l].exists(a)) begin
+            errors++;
+            $error("replace of level %0d node %0d that the active tree does not hold", l, a);
+          end
+          batch_replaced[l]++;
+          replaced_list[l].push_back(a);
+        end
+      end
+
+      if (cycle > WATCHDOG_CYCLES) begin
+        $error("watchdog");
+        $finish;
+      end
+    end
+  end
+
+  // batches
+  task automatic begin_batch();
+    while (!engine_idle) @(posedge clk);
+    snapshot_active();
+    for (int l = 0; l < LEVELS; l++) begin
+      fresh[l].delete();
+      alloc_list[l].delete();
+      replaced_list[l].delete();
+      free_at_begin[l] = limit[l] - used_count[l];
+      batch_allocs[l] = 0;
+      batch_replaced[l] = 0;
+    end
+    saved_q = table_q;
+    batch_failed = 1'b0;
+    shadow_epoch <= !active_epoch;
+    batch_begin <= 1'b1;
+    @(posedge clk);
+    batch_begin <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // replay copies every active root slot into the shadow copy
+  task automatic replay_roots();
+    node_t roots [int];
+    roots = bank[0];
+    foreach (roots[addr]) begin
+      int twin;
+      twin = addr ^ (1 << (VRF_IDX_W + 1));
+      if (((addr >> (VRF_IDX_W + 1)) & 1) == int'(active_epoch)) bank[0][twin] = roots[addr];
+      else if (!roots.exists(twin)) bank[0][addr] = '0;
+    end
+  endtask
+
+  task automatic end_batch(input bit commit, input string where);
+    while (!engine_idle) @(posedge clk);
+    repeat (2) @(posedge clk);
+    check_active_unchanged(where);
+    if (commit && !batch_failed) begin
+      active_epoch = !active_epoch;
+      for (int l = 1; l < LEVELS; l++) begin
+        int list[$];
+        list = replaced_list[l];
+        foreach (list[i]) begin
+          int a;
+          a = list[i];
+          if (used[l].exists(a)) begin
+            used[l].delete(a);
+            used_count[l]--;
+            free_list[l].push_back(a);
+          end
+        end
+      end
+    end else begin
+      for (int l = 1; l < LEVELS; l++) begin
+        int list[$];
+        list = alloc_list[l];
+        foreach (list[i]) begin
+          int a;
+          a = list[i];
+          if (used[l].exists(a)) begin
+            used[l].delete(a);
+            used_count[l]--;
+            free_list[l].push_back(a);
+          end
+        end
+      end
+      table_q = saved_q;
+    end
+    replay_roots();
+    snapshot_active();
+    for (int l = 0; l < LEVELS; l++) fresh[l].delete();
+  endtask
+
+  function automatic prefix_t make_prefix(input int vrf, input bit family, input logic [63:0] addr, input int length,
+                                          input logic [NH_W-1:0] index);
+    prefix_t p;
+    int w;
+    logic [KEY_W-1:0] size;
+    w = width_of(family);
+    p = '0;
+    p.vrf = VRF_W'(vrf);
+    p.family = family;
+    p.length = PLEN_W'(length);
+    size = KEY_W'(1) << (w - length);
+    if (w == 32) addr = addr & 64'h0000_0000_ffff_ffff;
+    p.low = {1'b0, addr} & ~(size - 1);
+    p.high = p.low + size;
+    p.result.valid = 1'b1;
+    p.result.ecmp = index[0];
+    p.result.index = index;
+    p.result.length = PLEN_W'(length);
+    return p;
+  endfunction
+
+  function automatic bit contains(input prefix_t outer, input prefix_t inner);
+    return outer.vrf == inner.vrf && outer.family == inner.family && outer.low <= inner.low
+        && inner.high <= outer.high;
+  endfunction
+
+  function automatic route_t cover_of(input prefix_t p);
+    route_t best;
+    best = '0;
+    foreach (table_q[i]) begin
+      if (contains(table_q[i], p) && table_q[i].length < p.length) best = longer(best, table_q[i].result);
+    end
+    return best;
+  endfunction
+
+  function automatic int find_prefix(input prefix_t p);
+    foreach (table_q[i]) begin
+      if (table_q[i].vrf == p.vrf && table_q[i].family == p.family && table_q[i].low == p.low
+          && table_q[i].length == p.length)
+        return i;
+    end
+    return -1;
+  endfunction
+
+  task automatic check_around(input prefix_t p, input string where);
+    check_key(int'(p.vrf), p.family, p.low, where);
+    if (p.low != 0) check_key(int'(p.vrf), p.family, p.low - 1, where);
+    check_key(int'(p.vrf), p.family, p.low + 1, where);
+    check_key(int'(p.vrf), p.family, p.high, where);
+    check_key(int'(p.vrf), p.family, p.high - 1, where);
+    check_key(int'(p.vrf), p.family, p.high + 1, where);
+    check_key(int'(p.vrf), p.family, p.low + ((p.high - p.low) >> 1), where);
+  endtask
+
+  function automatic logic [KEY_W-1:0] random_key(input bit family);
+    logic [63:0] r;
+    r = {$urandom(), $urandom()};
+    if (fam6(family)) return {1'b0, r};
+    return {33'h0, r[31:0]};
+  endfunction
+
+  // every endpoint neighbourhood and random keys of one tree
+  task automatic check_all(input int vrf, input bit family, input int random_keys, input string where);
+    foreach (table_q[i]) begin
+      if (int'(table_q[i].vrf) == vrf && table_q[i].family == family) check_around(table_q[i], where);
+    end
+    for (int i = 0; i < random_keys; i++) check_key(vrf, family, random_key(family), where);
+    check_tree(!active_epoch, vrf, family, 1'b1, where);
+  endtask
+
+  // one op through the engine; returns its fail reason
+  task automatic apply(input prefix_t p, input bit remove, input route_t cover_route, output fail_reason_e fail);
+    route_op_t o;
+    o = '0;
+    o.remove = remove;
+    o.vrf = p.vrf;
+    o.family = p.family;
+    o.low = p.low;
+    o.high = p.high;
+    o.result = p.result;
+    o.cover_result = cover_route;
+    if (remove) begin
+      o.result.valid = 1'b1;
+      o.result.length = p.length;
+    end
+    op <= o;
+    op_valid <= 1'b1;
+    forever begin
+      @(negedge clk);
+      if (op_ready) break;
+    end
+    @(posedge clk);
+    op_valid <= 1'b0;
+    forever begin
+      @(negedge clk);
+      if (op_done) break;
+    end
+    fail = op_fail;
+    if (fail != FAIL_NONE) batch_failed = 1'b1;
+  endtask
+
+
+  // add or replace a route, with the reference updated on success
+  task automatic add_route(input prefix_t p, input fail_reason_e expect_fail, input bit check);
+    fail_reason_e fail;
+    int at;
+    apply(p, 1'b0, '0, fail);
+    if (fail != expect_fail) begin
+      errors++;
+      $error("add %h/%0d vrf %0d: fail %s, expected %s", p.low, p.length, p.vrf, fail.name(), expect_fail.name());
+    end
+    if (fail != FAIL_NONE) begin
+      ops_failed++;
+      return;
+    end
+    at = find_prefix(p);
+    if (at >= 0) table_q[at] = p;
+    else table_q.push_back(p);
+    if (check) begin
+      while (!engine_idle) @(posedge clk);
+      check_around(p, "add");
+      for (int i = 0; i < 8; i++) check_key(int'(p.vrf), p.family, random_key(p.family), "add");
+      check_tree(!active_epoch, int'(p.vrf), p.family, 1'b1, "add");
+    end
+  endtask
+
+  task automatic delete_route(input prefix_t p, input fail_reason_e expect_fail, input bit check);
+    fail_reason_e fail;
+    int at;
+    route_t cover_route;
+    at = find_prefix(p);
+    if (at >= 0) table_q.delete(at);
+    cover_route = cover_of(p);
+    apply(p, 1'b1, cover_route, fail);
+    if (fail != expect_fail) begin
+      errors++;
+      $error("delete %h/%0d vrf %0d: fail %s, expected %s", p.low, p.length, p.vrf, fail.name(),
+             expect_fail.name());
+    end
+    if (fail != FAIL_NONE) begin
+      ops_failed++;
+      if (at >= 0) table_q.push_back(p);
+      return;
+    end
+    if (check) begin
+      while (!engine_idle) @(posedge clk);
+      check_around(p, "delete");
+      for (int i = 0; i < 8; i++) check_key(int'(p.vrf), p.family, random_key(p.family), "delete");
+      check_tree(!active_epoch, int'(p.vrf), p.family, 1'b1, "delete");
+    end
+  endtask
+
+  function automatic prefix_t v4(input int vrf, input logic [31:0] addr, input int length, input int nh);
+    return make_prefix(vrf, 1'b0, {32'h0, addr}, length, NH_W'(nh));
+  endfunction
+
+  // world reset between test groups
+  task automatic clear_world();
+    while (!engine_idle) @(posedge clk);
+    for (int l = 0; l < LEVELS; l++) begin
+      bank[l].delete();
+      used[l].delete();
+      fresh[l].delete();
+      free_list[l].delete();
+      high_water[l] = 0;
+      used_count[l] = 0;
+      limit[l] = level_nodes(l);
+    end
+    table_q.delete();
+    saved_q.delete();
+    snapshot_active();
+  endtask
+
+  // review case: a /8 held nowhere until its /9 halves go
+  task automatic test_review();
+    prefix_t a;
+    prefix_t b;
+    prefix_t c;
+    node_t root;
+    bit split_at_64;
+    bit split_at_192;
+    clear_world();
+    a = v4(1, 32'h0a00_0000, 8, 100);
+    b = v4(1, 32'h0a00_0000, 9, 101);
+    c = v4(1, 32'h0a80_0000, 9, 102);
+    begin_batch();
+    // 15 keys in the root leaf, then 10.192.0.0 splits it
+    add_route(v4(1, 32'h0910_0000, 16, 200), FAIL_NONE, 1'b1);
+    add_route(v4(1, 32'h0920_0000, 16, 201), FAIL_NONE, 1'b1);
+    add_route(v4(1, 32'h0930_0000, 16, 202), FAIL_NONE, 1'b1);
+    add_route(v4(1, 32'h09ff_0000, 16, 203), FAIL_NONE, 1'b1);
+    add_route(v4(1, 32'h0c00_0000, 16, 204), FAIL_NONE, 1'b1);
+    add_route(v4(1, 32'h0c10_0000, 16, 205), FAIL_NONE, 1'b1);
+    add_route(v4(1, 32'h0c20_0000, 16, 206), FAIL_NONE, 1'b1);
+    add_route(a, FAIL_NONE, 1'b1);
+    add_route(v4(1, 32'h0ac0_0000, 10, 207), FAIL_NONE, 1'b1);
+    end_batch(1'b1, "review");
+    begin_batch();
+    // b and c take every interval of a in the leaf up to 10.192.0.0
+    add_route(b, FAIL_NONE, 1'b1);
+    add_route(c, FAIL_NONE, 1'b1);
+    add_route(v4(1, 32'h0a46_0000, 16, 208), FAIL_NONE, 1'b1);
+    add_route(v4(1, 32'h0a5a_0000, 16, 209), FAIL_NONE, 1'b1);
+    add_route(v4(1, 32'h0a96_0000, 16, 210), FAIL_NONE, 1'b1);
+    end_batch(1'b1, "review");
+    begin_batch();
+    // the leaf splits at 10.64.0.0 and nothing lifts a
+    add_route(v4(1, 32'h0a40_0000, 16, 211), FAIL_NONE, 1'b1);
+    root = read_node(0, root_address(!active_epoch, 1, 1'b0));
+    split_at_64 = 1'b0;
+    split_at_192 = 1'b0;
+    for (int i = 0; i < int'(root.header.count); i++) begin
+      if (node_key(root, i, 1'b0) == {33'h0, 32'h0a40_0000}) split_at_64 = 1'b1;
+      if (node_key(root, i, 1'b0) == {33'h0, 32'h0ac0_0000}) split_at_192 = 1'b1;
+    end
+    if (root.header.height != 1 || !split_at_64 || !split_at_192) begin
+      errors++;
+      $error("review: the tree did not take the planned shape (height %0d, count %0d)", root.header.height,
+             root.header.count);
+    end
+    end_batch(1'b1, "review");
+    begin_batch();
+    delete_route(b, FAIL_NONE, 1'b1);
+    check_key(1, 1'b0, {33'h0, 32'h0a41_0001}, "review");
+    check_key(1, 1'b0, {33'h0, 32'h0a50_0001}, "review");
+    end_batch(1'b1, "review");
+    check_all(1, 1'b0, 256, "review");
+    begin_batch();
+    delete_route(c, FAIL_NONE, 1'b1);
+    delete_route(a, FAIL_NONE, 1'b1);
+    end_batch(1'b1, "review");
+    check_all(1, 1'b0, 256, "review");
+  endtask
+
+  // equal results on adjacent equal-length routes
+  task automatic test_adjacent();
+    prefix_t p1;
+    prefix_t p2;
+    prefix_t inner;
+    clear_world();
+    begin_batch();
+    p1 = v4(2, 32'h0a00_0100, 24, 5);
+    p2 = v4(2, 32'h0a00_0200, 24, 5);
+    add_route(p1, FAIL_NONE, 1'b1);
+    add_route(p2, FAIL_NONE, 1'b1);
+    end_batch(1'b1, "adjacent");
+    begin_batch();
+    delete_route(p2, FAIL_NONE, 1'b1);
+    check_key(2, 1'b0, {33'h0, 32'h0a00_0209}, "adjacent");
+    end_batch(1'b1, "adjacent");
+    begin_batch();
+    add_route(p2, FAIL_NONE, 1'b1);
+    delete_route(p1, FAIL_NONE, 1'b1);
+    check_key(2, 1'b0, {33'h0, 32'h0a00_0109}, "adjacent");
+    end_batch(1'b1, "adjacent");
+    // a delete that ends at the shared endpoint must keep it
+    begin_batch();
+    add_route(p1, FAIL_NONE, 1'b1);
+    inner = v4(2, 32'h0a00_0200, 25, 7);
+    add_route(inner, FAIL_NONE, 1'b1);
+    end_batch(1'b1, "adjacent");
+    begin_batch();
+    delete_route(inner, FAIL_NONE, 1'b1);
+    end_batch(1'b1, "adjacent");
+    begin_batch();
+    delete_route(p2, FAIL_NONE, 1'b1);
+    check_key(2, 1'b0, {33'h0, 32'h0a00_0209}, "adjacent");
+    end_batch(1'b1, "adjacent");
+    check_all(2, 1'b0, 64, "adjacent");
+  endtask
+
+  // default route and the top address
+  task automatic test_edges();
+    prefix_t d;
+    prefix_t top;
+    clear_world();
+    begin_batch();
+    d = v4(3, 32'h0, 0, 7);
+    top = v4(3, 32'hffff_ffff, 32, 8);
+    add_route(d, FAIL_NONE, 1'b1);
+    add_route(top, FAIL_NONE, 1'b1);
+    add_route(v4(3, 32'h0, 32, 9), FAIL_NONE, 1'b1);
+    add_route(v4(3, 32'h8000_0000, 1, 10), FAIL_NONE, 1'b1);
+    end_batch(1'b1, "edges");
+    check_all(3, 1'b0, 64, "edges");
+    begin_batch();
+    delete_route(d, FAIL_NONE, 1'b1);
+    delete_route(top, FAIL_NONE, 1'b1);
+    end_batch(1'b1, "edges");
+    check_all(3, 1'b0, 64, "edges");
+    begin_batch();
+    add_route(d, FAIL_NONE, 1'b1);
+    end_batch(1'b1, "edges");
+    check_all(3, 1'b0, 64, "edges");
+  endtask
+
+  // nested adds and deletes across splits
+  task automatic test_nested();
+    prefix_t outer;
+    prefix_t inner [$];
+    clear_world();
+    outer = v4(4, 32'h0a00_0000, 8, 50);
+    begin_batch();
+    add_route(outer, FAIL_NONE, 1'b1);
+    for (int i = 0; i < 40; i++) begin
+      prefix_t p;
+      p = v4(4, 32'h0a00_0000 + ($urandom() & 32'h00ff_ff00), 16 + ($urandom() % 9), 1000 + i);
+      if (find_prefix(p) < 0) begin
+        inner.push_back(p);
+        add_route(p, FAIL_NONE, 1'b1);
+      end
+    end
+    end_batch(1'b1, "nested");
+    check_all(4, 1'b0, 128, "nested");
+    begin_batch();
+    for (int i = 0; i < inner.size(); i += 3) delete_route(inner[i], FAIL_NONE, 1'b1);
+    end_batch(1'b1, "nested");
+    check_all(4, 1'b0, 128, "nested");
+    begin_batch();
+    delete_route(outer, FAIL_NONE, 1'b1);
+    end_batch(1'b1, "nested");
+    check_all(4, 1'b0, 128, "nested");
+    begin_batch();
+    add_route(outer, FAIL_NONE, 1'b1);
+    for (int i = 1; i < inner.size(); i += 3) delete_route(inner[i], FAIL_NONE, 1'b1);
+    end_batch(1'b1, "nested");
+    check_all(4, 1'b0, 128, "nested");
+  endtask
+
+  // adjacent routes back to back in one batch, checked only at the end
+  task automatic test_back_to_back();
+    clear_world();
+    begin_batch();
+    for (int i = 0; i < 64; i++) begin
+      add_route(v4(5, 32'h0a01_0000 + (i << 16), 16, 400 + i), FAIL_NONE, 1'b0);
+      add_route(v4(5, 32'h1e01_0000 + (i << 16), 16, 500 + i), FAIL_NONE, 1'b0);
+    end
+    end_batch(1'b1, "back to back");
+    check_all(5, 1'b0, 256, "back to back");
+    begin_batch();
+    for (int i = 0; i < 64; i += 2) begin
+      delete_route(v4(5, 32'h0a01_0000 + (i << 16), 16, 400 + i), FAIL_NONE, 1'b0);
+      delete_route(v4(5, 32'h1e01_0000 + (i << 16), 16, 500 + i), FAIL_NONE, 1'b0);
+    end
+    end_batch(1'b1, "back to back");
+    check_all(5, 1'b0, 256, "back to back");
+  endtask
+
+  // random batches; a batch never touches a prefix twice nor one that holds a prefix it deleted
+  task automatic test_random(input int batches, input int ops_per_batch, input int vrfs, input bit check_each,
+                            input bit dense);
+    clear_world();
+    for (int b = 0; b < batches; b++) begin
+      prefix_t deleted[$];
+      prefix_t touched[$];
+      begin_batch();
+      for (int i = 0; i < ops_per_batch; i++) begin
+        prefix_t p;
+        bit family;
+        bit remove;
+        bit ok;
+        int vrf;
+        int length;
+        logic [63:0] addr;
+        vrf = $urandom() % vrfs;
+        family = IPV6_EN ? ($urandom() % 4 == 0) : 1'b0;
+        remove = (table_q.size() > 8) && ($urandom() % 3 == 0);
+        if (remove) begin
+          p = table_q[$urandom() % table_q.size()];
+        end else begin
+          length = family ? ($urandom() % 65) : ($urandom() % 33);
+          if ($urandom() % 16 == 0) length = $urandom() % 9;
+          if (family) addr = {16'h2001, 8'($urandom() % 4), 8'h0, $urandom()};
+          else if (dense) addr = {32'h0, 12'h0a0, 4'($urandom() % 2), 16'($urandom())};
+          else addr = {32'h0, 8'(10 + $urandom() % 3), 24'($urandom())};
+          if (dense && length < 12) length = 12 + $urandom() % 21;
+          p = make_prefix(vrf, family, addr, length, NH_W'(dense ? $urandom() % 3 : $urandom()));
+        end
+        ok = 1'b1;
+        foreach (touched[j]) if (touched[j].low == p.low && touched[j].length == p.length && touched[j].vrf == p.vrf
+                                 && touched[j].family == p.family) ok = 1'b0;
+        foreach (deleted[j]) if (contains(p, deleted[j])) ok = 1'b0;
+        if (!ok) continue;
+        touched.push_back(p);
+        if (remove) begin
+          deleted.push_back(p);
+          delete_route(p, FAIL_NONE, check_each);
+        end else begin
+          add_route(p, FAIL_NONE, check_each);
+        end
+      end
+      end_batch(1'b1, "random");
+      for (int v = 0; v < vrfs; v++) begin
+        check_all(v, 1'b0, 64, "random");
+        if (IPV6_EN) check_all(v, 1'b1, 64, "random");
+      end
+    end
+  endtask
+
+  // exhaust the leaf level one committed add at a time, then deletes must pass through the reserve
+  task automatic test_pool();
+    prefix_t added[$];
+    int k;
+    bit full;
+    clear_world();
+    limit[LEVELS-1] = 12;
+    full = 1'b0;
+    k = 0;
+    while (!full && k < 400) begin
+      prefix_t p;
+      fail_reason_e fail;
+      p = v4(6, 32'h0a00_0000 + (k << 12), 20, 600 + k);
+      begin_batch();
+      apply(p, 1'b0, '0, fail);
+      if (fail == FAIL_POOL) begin
+        full = 1'b1;
+        end_batch(1'b0, "pool abort");
+      end else begin
+        if (fail != FAIL_NONE) begin
+          errors++;
+          $error("pool: fail %s", fail.name());
+        end
+        table_q.push_back(p);
+        added.push_back(p);
+        end_batch(1'b1, "pool");
+      end
+      k++;
+    end
+    if (!full) begin
+      errors++;
+      $error("pool: the leaf level never ran out");
+    end
+    $display("pool: %0d routes, level 5 holds %0d of %0d nodes", added.size(), used_count[LEVELS-1],
+             limit[LEVELS-1]);
+    check_all(6, 1'b0, 128, "pool full");
+    // a batch may copy as many nodes as the reserve holds, so each delete commits on its own
+    for (int i = 0; i < added.size(); i += 2) begin
+      begin_batch();
+      delete_route(added[i], FAIL_NONE, 1'b1);
+      end_batch(1'b1, "pool deletes");
+    end
+    check_all(6, 1'b0, 128, "pool deletes");
+  endtask
+
+  // probe that meets an uncorrectable word
+  task automatic test_uncorrectable();
+    fail_reason_e fail;
+    prefix_t p;
+    clear_world();
+    begin_batch();
+    for (int i = 0; i < 40; i++) add_route(v4(7, 32'h0a00_0000 + (i << 16), 16, 800 + i), FAIL_NONE, 1'b0);
+    end_batch(1'b1, "uncorrectable");
+    begin_batch();
+    unc_level = 0;
+    unc_addr = root_address(!active_epoch, 7, 1'b0);
+    p = v4(7, 32'h0c00_0000, 16, 900);
+    apply(p, 1'b0, '0, fail);
+    if (fail != FAIL_UNCORRECTABLE) begin
+      errors++;
+      $error("uncorrectable: fail %s", fail.name());
+    end
+    unc_level = -1;
+    end_batch(1'b0, "uncorrectable");
+    check_all(7, 1'b0, 64, "uncorrectable");
+  endtask
+
+  // a hand-built tree with one full path from the root to a leaf
+  int preload_count;
+  task automatic preload_path(input int vrf, input int height, input logic [31:0] base);
+    int addr [LEVELS];
+    int maxk;
+    logic [KEY_W-1:0] step;
+    node_t root;
+    maxk = KEYS4;
+    step = KEY_W'(1) << 24;
+    for (int level = 0; level < LEVELS; level++) addr[level] = -1;
+    for (int level = LEVELS - height; level < LEVELS; level++) begin
+      addr[level] = high_water[level];
+      high_water[level]++;
+      used[level][addr[level]] = 1'b1;
+      used_count[level]++;
+    end
+    // every node on the path is full, with keys spread further apart going up
+    for (int level = LEVELS - 1; level >= LEVELS - height - 1; level--) begin
+      node_t n;
+      int l;
+      logic [KEY_W-1:0] gap;
+      l = (level < LEVELS - height) ? 0 : level;
+      n = '0;
+      n.header.leaf = (l == LEVELS - 1) || (height == 0);
+      n.header.height = (l == 0) ? HEIGHT_W'(height) : HEIGHT_W'(LEVELS - 1 - l);
+      n.header.count = COUNT_W'(maxk);
+      gap = KEY_W'(1) << (4 + 4 * (LEVELS - 1 - (l == 0 ? LEVELS - height - 1 : l)));
+      for (int i = 0; i < maxk; i++) begin
+        logic [KEY_W-1:0] k;
+        if (i < maxk / 2) k = {33'h0, base} - gap * KEY_W'(maxk / 2 - i);
+        else k = {33'h0, base} + gap * KEY_W'(i - maxk / 2 + 1);
+        n = set_node_key(n, i, 1'b0, k);
+      end
+      if (!n.header.leaf) begin
+        for (int i = 0; i <= maxk; i++) begin
+          int child_level;
+          child_level = (l == 0) ? LEVELS - height : l + 1;
+          if (i == maxk / 2) n.child[i] = PTR_W'(addr[child_level]);
+          else begin
+            // an empty chain down to a leaf
+            int prev;
+            prev = -1;
+            for (int m = LEVELS - 1; m >= child_level; m--) begin
+              node_t e;
+              int a;
+              e = '0;
+              e.header.leaf = (m == LEVELS - 1);
+              e.header.height = HEIGHT_W'(LEVELS - 1 - m);
+              if (prev >= 0) e.child[0] = PTR_W'(prev);
+              a = high_water[m];
+              high_water[m]++;
+              used[m][a] = 1'b1;
+              used_count[m]++;
+              bank[m][a] = e;
+              prev = a;
+            end
+            n.child[i] = PTR_W'(prev);
+          end
+        end
+      end
+      if (l == 0) begin
+        bank[0][root_address(active_epoch, vrf, 1'b0)] = n;
+        bank[0][root_address(!active_epoch, vrf, 1'b0)] = n;
+        break;
+      end
+      bank[level][addr[level]] = n;
+    end
+    preload_count++;
+  endtask
+
+  // growth to height 5, then past it
+  task automatic test_height();
+    clear_world();
+    preload_path(8, 4, 32'h4000_0000);
+    snapshot_active();
+    begin_batch();
+    check_tree(!active_epoch, 8, 1'b0, 1'b1, "height preload");
+    add_route(v4(8, 32'h4000_0000 + 32'h4, 30, 1), FAIL_NONE, 1'b1);
+    if (int'(read_node(0, root_address(!active_epoch, 8, 1'b0)).header.height) != 5) begin
+      errors++;
+      $error("height: the tree did not grow to 5");
+    end
+    end_batch(1'b1, "height");
+    check_all(8, 1'b0, 128, "height");
+    clear_world();
+    preload_path(9, 5, 32'h4000_0000);
+    snapshot_active();
+    begin_batch();
+    add_route(v4(9, 32'h4000_0000 + 32'h4, 30, 2), FAIL_HEIGHT, 1'b0);
+    end_batch(1'b0, "height past 5");
+    check_all(9, 1'b0, 64, "height past 5");
+  endtask
+
+  // update rate: random routes into one VRF while the slot schedule runs
+  task automatic test_rate(input int routes);
+    longint start;
+    longint stop;
+    clear_world();
+    begin_batch();
+    start = cycle;
+    for (int i = 0; i < routes; i++) begin
+      prefix_t p;
+      p = make_prefix(10, 1'b0, {32'h0, $urandom()}, 16 + ($urandom() % 17), NH_W'(i));
+      if (find_prefix(p) >= 0) continue;
+      add_route(p, FAIL_NONE, 1'b0);
+    end
+    while (!engine_idle) @(posedge clk);
+    stop = cycle;
+    $display("rate: %0d routes in %0d cycles, %0d cycles a route", table_q.size(), stop - start,
+             (stop - start) / table_q.size());
+    end_batch(1'b1, "rate");
+    check_all(10, 1'b0, 1024, "rate");
+  endtask
+
+  initial begin
+    errors = 0;
+    checks = 0;
+    unc_level = -1;
+    unc_addr = -1;
+    active_epoch = 1'b0;
+    preload_count = 0;
+    ops_failed = 0;
+    rst_n = 1'b0;
+    op_valid = 1'b0;
+    op = '0;
+    batch_begin = 1'b0;
+    shadow_epoch = 1'b1;
+    for (int l = 0; l < LEVELS; l++) begin
+      limit[l] = level_nodes(l);
+      high_water[l] = 0;
+      used_count[l] = 0;
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    test_adjacent();
+    $display("adjacent done, %0d errors", errors);
+    test_edges();
+    $display("edges done, %0d errors", errors);
+    test_review();
+    $display("review done, %0d errors", errors);
+    test_nested();
+    $display("nested done, %0d errors", errors);
+    test_back_to_back();
+    $display("back to back done, %0d errors", errors);
+    test_random(12, 40, 3, 1'b1, 1'b0);
+    $display("random done, %0d errors", errors);
+    test_random(10, 60, 1, 1'b1, 1'b1);
+    $display("dense random done, %0d errors", errors);
+    test_pool();
+    $display("pool done, %0d errors", errors);
+    test_uncorrectable();
+    $display("uncorrectable done, %0d errors", errors);
+    if (!REDUCED) begin
+      test_height();
+      $display("height done, %0d errors", errors);
+    end else begin
+      $display("height: not run in the reduced build, whose levels 1 and 2 hold 8 nodes");
+    end
+    test_rate(1024);
+
+    $display("%0d keys checked, %0d errors", checks, errors);
+    if (errors == 0) $display("RESULT: PASS tb_build_tree");
+    else $display("RESULT: FAIL tb_build_tree");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,241 @@
+package bf_build_tree_pkg;
+
+  import bf_pkg::*;
+
+  // a node held unpacked, with room for one key more than a node takes
+  localparam int WIDE_KEYS = 16;
+  localparam int WIDE_SLOTS = 17;
+  localparam int WIDE_COUNT_W = 5;
+  localparam int SPAN_W = KEY_W + 1;
+  localparam int SLOT_IDX_W = 5;
+
+  typedef struct packed {
+    logic leaf;
+    logic [HEIGHT_W-1:0] height;
+    logic [WIDE_COUNT_W-1:0] count;
+    logic [WIDE_KEYS-1:0][KEY_W-1:0] key;
+    logic [WIDE_SLOTS-1:0][PTR_W-1:0] child;
+    route_t [WIDE_SLOTS-1:0] result;
+  } wide_node_t;
+
+  // common prefix length of a span, none when no prefix can cover it
+  typedef struct packed {
+    logic none;
+    logic [PLEN_W-1:0] length;
+  } span_cpl_t;
+
+  typedef enum logic [1:0] {
+    PASS_INSERT = 2'd0,
+    PASS_SLOT = 2'd1,
+    PASS_REMOVE = 2'd2
+  } pass_kind_e;
+
+  function automatic int max_keys(input logic family);
+    return (IPV6_EN && family) ? KEYS6 : KEYS4;
+  endfunction
+
+  function automatic int split_half(input logic family);
+    return (IPV6_EN && family) ? (KEYS6 + 1) / 2 : (KEYS4 + 1) / 2;
+  endfunction
+
+  function automatic wide_node_t unpack_node(input node_t word, input logic family);
+    wide_node_t n;
+    n = '0;
+    n.leaf = word.header.leaf;
+    n.height = word.header.height;
+    n.count = {1'b0, word.header.count};
+    for (int i = 0; i < WIDE_KEYS - 1; i++) begin
+      if (IPV6_EN && family) begin
+        if (i < KEYS6) n.key[i] = word.keys[KEY6_W*i+:KEY6_W];
+      end else begin
+        n.key[i] = {{(KEY_W - KEY4_W) {1'b0}}, word.keys[KEY4_W*i+:KEY4_W]};
+      end
+    end
+    for (int i = 0; i < FANOUT; i++) begin
+      n.child[i] = word.child[i];
+      n.result[i] = word.result[i];
+    end
+    return n;
+  endfunction
+
+  // entries past the count are written as zero
+  function automatic node_t pack_node(input wide_node_t n, input logic family);
+    node_t word;
+    word = '0;
+    word.header.leaf = n.leaf;
+    word.header.height = n.height;
+    word.header.count = n.count[COUNT_W-1:0];
+    for (int i = 0; i < WIDE_KEYS - 1; i++) begin
+      if (i < n.count) begin
+        if (IPV6_EN && family) begin
+          if (i < KEYS6) word.keys[KEY6_W*i+:KEY6_W] = n.key[i];
+        end else begin
+          word.keys[KEY4_W*i+:KEY4_W] = n.key[i][KEY4_W-1:0];
+        end
+      end
+    end
+    for (int i = 0; i < FANOUT; i++) begin
+      if (i <= n.count) begin
+        word.child[i] = n.leaf ? '0 : n.child[i];
+        word.result[i] = n.result[i];
+      end
+    end
+    return word;
+  endfunction
+
+  // bit i: key i is stored and at or below k
+  function automatic logic [WIDE_KEYS-1:0] keys_le(input wide_node_t n, input logic [KEY_W-1:0] k);
+    logic [WIDE_KEYS-1:0] le;
+    for (int i = 0; i < WIDE_KEYS; i++) le[i] = (i < n.count) && (n.key[i] <= k);
+    return le;
+  endfunction
+
+  function automatic logic [WIDE_KEYS-1:0] keys_eq(input wide_node_t n, input logic [KEY_W-1:0] k);
+    logic [WIDE_KEYS-1:0] eq;
+    for (int i = 0; i < WIDE_KEYS; i++) eq[i] = (i < n.count) && (n.key[i] == k);
+    return eq;
+  endfunction
+
+  function automatic logic [SLOT_IDX_W-1:0] ones_count(input logic [WIDE_KEYS-1:0] bits);
+    logic [SLOT_IDX_W-1:0] c;
+    c = '0;
+    for (int i = 0; i < WIDE_KEYS; i++) c = c + SLOT_IDX_W'(bits[i]);
+    return c;
+  endfunction
+
+  function automatic span_cpl_t span_cpl(input logic [SPAN_W-1:0] lo, input logic [SPAN_W-1:0] hi,
+                                         input logic family);
+    span_cpl_t c;
+    logic [SPAN_W-1:0] last;
+    logic [63:0] diff;
+    int width;
+    logic found;
+    width = (IPV6_EN && family) ? 64 : 32;
+    c.none = hi[SPAN_W-1];
+    c.length = PLEN_W'(width);
+    last = hi - 1'b1;
+    diff = lo[63:0] ^ last[63:0];
+    if (width == 32) diff = {diff[31:0], 32'hffff_ffff};
+    found = 1'b0;
+    for (int i = 63; i >= 0; i--) begin
+      if (!found && diff[i]) begin
+        c.length = PLEN_W'(63 - i);
+        found = 1'b1;
+      end
+    end
+    return c;
+  endfunction
+
+  // a result of this length, stored inside the span, covers all of it
+  function automatic logic covers_span(input logic [PLEN_W-1:0] length, input span_cpl_t c);
+    return !c.none && (length <= c.length);
+  endfunction
+
+  function automatic route_t longer(input route_t a, input route_t b);
+    if (!a.valid) return b;
+    if (!b.valid) return a;
+    return (b.length > a.length) ? b : a;
+  endfunction
+
+  // e is the first address of a block of 2^(W - length)
+  function automatic logic block_start(input logic [KEY_W-1:0] e, input logic [PLEN_W-1:0] length,
+                                       input logic family);
+    logic [63:0] low_bits;
+    int width;
+    logic hit;
+    width = (IPV6_EN && family) ? 64 : 32;
+    low_bits = e[63:0];
+    hit = 1'b1;
+    for (int i = 0; i < 64; i++) begin
+      if ((i + int'(length) < width) && low_bits[i]) hit = 1'b0;
+    end
+    return hit;
+  endfunction
+
+  // key k goes in at position pos; slot pos is duplicated into pos and pos + 1
+  function automatic wide_node_t insert_key(input wide_node_t n, input logic [SLOT_IDX_W-1:0] pos,
+                                            input logic [KEY_W-1:0] k);
+    wide_node_t r;
+    r = n;
+    for (int i = 0; i < WIDE_KEYS; i++) begin
+      if (i == int'(pos)) r.key[i] = k;
+      else if (i > int'(pos)) r.key[i] = n.key[i-1];
+    end
+    for (int i = 1; i < WIDE_SLOTS; i++) begin
+      if (i > pos) begin
+        r.child[i] = n.child[i-1];
+        r.result[i] = n.result[i-1];
+      end
+    end
+    r.count = n.count + 1'b1;
+    return r;
+  endfunction
+
+  // key j goes out and slot j + 1 merges into slot j
+  function automatic wide_node_t remove_key(input wide_node_t n, input logic [SLOT_IDX_W-1:0] j);
+    wide_node_t r;
+    r = n;
+    for (int i = 0; i < WIDE_KEYS - 1; i++) begin
+      if (i >= j) r.key[i] = n.key[i+1];
+    end
+    for (int i = 0; i < WIDE_SLOTS - 1; i++) begin
+      if (i > j) begin
+        r.child[i] = n.child[i+1];
+        r.result[i] = n.result[i+1];
+      end
+    end
+    r.count = n.count - 1'b1;
+    return r;
+  endfunction
+
+  function automatic wide_node_t split_left(input wide_node_t n, input logic family);
+    wide_node_t r;
+    int half;
+    half = split_half(family);
+    r = n;
+    r.count = WIDE_COUNT_W'(half);
+    for (int i = 0; i < WIDE_KEYS; i++) if (i >= half) r.key[i] = '0;
+    for (int i = 0; i < WIDE_SLOTS; i++) begin
+      if (i > half) begin
+        r.child[i] = '0;
+        r.result[i] = '0;
+      end
+    end
+    return r;
+  endfunction
+
+  function automatic wide_node_t split_right(input wide_node_t n, input logic family);
+    wide_node_t r;
+    int half;
+    half = split_half(family);
+    r = '0;
+    r.leaf = n.leaf;
+    r.height = n.height;
+    r.count = n.count - WIDE_COUNT_W'(half + 1);
+    for (int i = 0; i < WIDE_KEYS; i++) begin
+      if (i + half + 1 < WIDE_KEYS) r.key[i] = n.key[i+half+1];
+    end
+    for (int i = 0; i < WIDE_SLOTS; i++) begin
+      if (i + half + 1 < WIDE_SLOTS) begin
+        r.child[i] = n.child[i+half+1];
+        r.result[i] = n.result[i+half+1];
+      end
+    end
+    return r;
+  endfunction
+
+  // slots whose result covers the new span move up; the longest of them is returned in lifted
+  function automatic wide_node_t lift_clear(input wide_node_t n, input span_cpl_t c, output route_t lifted);
+    wide_node_t r;
+    r = n;
+    lifted = '0;
+    for (int i = 0; i < WIDE_SLOTS; i++) begin
+      if (i <= n.count && n.result[i].valid && covers_span(n.result[i].length, c)) begin
+        lifted = longer(lifted, n.result[i]);
+        r.result[i] = '0;
+      end
+    end
+    return r;
+  endfunction
+
+endpackage

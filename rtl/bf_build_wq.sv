@@ -1,0 +1,77 @@
+module bf_build_wq
+  import bf_pkg::*;
+#(
+  parameter int DEPTH = 4
+) (
+  input  logic clk,
+  input  logic rst_n,
+  input  logic push,
+  input  logic [PTR_W-1:0] push_addr,
+  input  node_t push_word,
+  output logic full,
+  output logic empty,
+  output node_write_t write,
+  input  logic write_done,
+  input  logic [PTR_W-1:0] find_addr,
+  output logic find_hit,
+  output node_t find_word
+);
+
+  localparam int IDX_W = $clog2(DEPTH);
+
+  logic [DEPTH-1:0] used_q;
+  logic [DEPTH-1:0][PTR_W-1:0] addr_q;
+  node_t word_q [DEPTH];
+  logic [IDX_W-1:0] head_q;
+  logic [IDX_W-1:0] tail_q;
+  logic [IDX_W:0] count_q;
+
+  assign full = count_q == (IDX_W + 1)'(DEPTH);
+  assign empty = count_q == '0;
+
+  assign write.valid = !empty;
+  assign write.addr = addr_q[head_q];
+  assign write.word = word_q[head_q];
+
+  // count bookkeeping
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used_q <= '0;
+      head_q <= '0;
+      tail_q <= '0;
+      count_q <= '0;
+    end else begin
+      if (push && !full) begin
+        used_q[tail_q] <= 1'b1;
+        tail_q <= tail_q + 1'b1;
+      end
+      if (write_done && !empty) begin
+        used_q[head_q] <= 1'b0;
+        head_q <= head_q + 1'b1;
+      end
+      count_q <= count_q + (IDX_W + 1)'(push && !full) - (IDX_W + 1)'(write_done && !empty);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push && !full) begin
+      addr_q[tail_q] <= push_addr;
+      word_q[tail_q] <= push_word;
+    end
+  end
+
+  // newest pending word for an address, scanned from the oldest entry so the last match wins
+  always_comb begin
+    logic [IDX_W-1:0] slot;
+    find_hit = 1'b0;
+    find_word = word_q[0];
+    for (int i = 0; i < DEPTH; i++) begin
+      slot = head_q + IDX_W'(i);
+      if (used_q[slot] && addr_q[slot] == find_addr) begin
+        find_hit = 1'b1;
+        find_word = word_q[slot];
+      end
+    end
+  end
+
+endmodule
