@@ -8,10 +8,8 @@ work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
 # logic lines of the units, no declarations, checkers or models
-for f in rtl/bf_*.sv; do
-  case "$f" in
-    *_chk.sv | rtl/bf_pkg.sv | rtl/bf_top.sv) continue ;;
-  esac
+for unit in $(awk '{print $1}' mutants/tests.map); do
+  f="rtl/$unit.sv"
   grep -n -v -E '^\s*(//|$|logic|input|output|localparam|parameter|typedef|import|module|endmodule|end|begin|function|endfunction|`)' "$f" \
     | sed "s|^|$f:|" || true
 done > "$work/lines"

@@ -49,8 +49,12 @@ if __name__ == "__main__":
     elif command == "apply":
         path, line, name, old = sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[5]
         lines = open(path).read().split("\n")
-        if lines[line - 1].strip() != old.strip():
-            raise SystemExit(f"{path}:{line} no longer holds the drawn text")
+        # the drawn line may have moved; it is gone only if its text is no longer unique in the file
+        if line > len(lines) or lines[line - 1].strip() != old.strip():
+            places = [i + 1 for i, text in enumerate(lines) if text.strip() == old.strip()]
+            if len(places) != 1:
+                raise SystemExit(f"{path}:{line} the drawn line is gone")
+            line = places[0]
         lines[line - 1] = apply(lines[line - 1], name)
         open(path, "w").write("\n".join(lines))
     else:
