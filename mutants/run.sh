@@ -24,7 +24,7 @@ while IFS=$'\t' read -r id file line op old new test; do
   copy="$out/m$id"
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r rtl dv tools doc "$copy/"
+  git archive HEAD rtl dv tools doc | tar -x -C "$copy"
   if ! (cd "$copy" && python3 "$OLDPWD/mutants/mutate.py" apply "$file" "$line" "$op" "$old"); then
     echo "mutant $id FAIL: line no longer matches the table"
     survived=$((survived + 1))
@@ -36,28 +36,26 @@ while IFS=$'\t' read -r id file line op old new test; do
     survived=$((survived + 1))
     continue
   fi
-  if ! (cd "$copy" && slang -q -DBF_REDUCED -f rtl/bf_default.f > build.txt 2>&1); then
-    echo "mutant $id does not build, so it leaves the table"
-    survived=$((survived + 1))
-    continue
-  fi
   echo "$row" > "$copy/row.list"
-  (cd "$copy" && SIM="$sim" JOBS=1 KNOWN=/dev/null dv/run_tests.sh row.list "run" > result.txt 2>&1)
+  (cd "$copy" && SIM="$sim" JOBS=1 KNOWN=/dev/null dv/run_tests.sh row.list run > result.txt 2>&1)
   log="$copy/run/$test.log"
-  if grep -q "(exit 124" "$copy/result.txt"; then
+
+  # a compile error or a wall-clock time-out is no kill
+  if grep -q -E "^[^ ]+:[0-9]+: error:" "$log"; then
+    echo "mutant $id FAIL: does not build, so the row must leave the table"
+    survived=$((survived + 1))
+  elif grep -q "(exit 124" "$copy/result.txt"; then
     echo "mutant $id FAIL: $test ran out of wall-clock time, which is no kill"
     survived=$((survived + 1))
   elif grep -q "^FAIL $test" "$copy/result.txt"; then
     echo "mutant $id killed by $test"
     killed=$((killed + 1))
+  elif grep -q "^- mutant \`\`$id\`\`" doc/known_issues.rst; then
+    echo "mutant $id survived $test, on the known-issues list"
+    listed=$((listed + 1))
   else
-    if grep -q "^- mutant \`\`$id\`\`" doc/known_issues.rst; then
-      echo "mutant $id survived $test, on the known-issues list"
-      listed=$((listed + 1))
-    else
-      echo "mutant $id SURVIVED $test ($file:$line $op)"
-      survived=$((survived + 1))
-    fi
+    echo "mutant $id SURVIVED $test ($file:$line $op)"
+    survived=$((survived + 1))
   fi
 done < "$table"
 
