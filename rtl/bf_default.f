@@ -15,6 +15,7 @@ rtl/bf_build_parse.sv
 rtl/bf_build_replay.sv
 rtl/bf_build.sv
 rtl/bf_build_wq.sv
+rtl/bf_build_shift.sv
 rtl/bf_build_tree.sv
 rtl/bf_tpc.sv
 rtl/bf_crc32.sv
