@@ -743,8 +743,10 @@ package bf_tb_pkg;
       bit stalled;
       bit [63:0] stall_data;
       bit stall_last;
+      bit frame_ended;
       a = cards[c];
       stalled = 1'b0;
+      frame_ended = 1'b0;
       forever begin
         @(posedge a.vif.clk);
         if (!a.vif.rst_n) begin
@@ -754,6 +756,8 @@ package bf_tb_pkg;
           if (stalled)
             cycle_check(a.vif.m_fab_tvalid && a.vif.m_fab_tdata == stall_data && a.vif.m_fab_tlast == stall_last,
                   $sformatf("card %0d: fabric beat changed before it was taken", c));
+          if (frame_ended) cycle_check(!a.vif.m_fab_tvalid, $sformatf("card %0d: no idle cycle after a frame", c));
+          frame_ended = a.vif.m_fab_tvalid && a.vif.m_fab_tready && a.vif.m_fab_tlast;
           stalled = a.vif.m_fab_tvalid && !a.vif.m_fab_tready;
           stall_data = a.vif.m_fab_tdata;
           stall_last = a.vif.m_fab_tlast;
