@@ -4,8 +4,9 @@ SIM := tools/sim.sh
 
 # structural check of the whole design: latches, loops, undriven and multiply driven nets
 # $(1) file list, $(2) defines
+# the macro models are read as trusted library views, not judged as design
 synth_elab = gatesyn lint --top bf_top --rules chip --no-latches --check-all \
-  $(foreach d,$(2),-D $(d)) -f $(1)
+  $(foreach d,$(2),-D $(d)) $(foreach m,$(wildcard rtl/macro/*.sv),--ours $(m)) -f $(1)
 
 # synthesis of one unit or the top at the slow corner, netlist and reports in $(3)
 # $(1) top module, $(2) file list, $(3) output folder, $(4) defines
