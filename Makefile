@@ -4,7 +4,9 @@ BUILD ?= build
 BUILDS := default minimal
 LINT_DEFINES := BF_REDUCED
 
-.PHONY: ci lint test elab model mutants clean
+UNIT ?= bf_top
+
+.PHONY: ci lint test elab synth model mutants clean
 
 ci: lint elab mutants test
 
@@ -29,6 +31,10 @@ elab: | $(BUILD)
 	  echo "elab $$b, reduced size"; \
 	  $(call synth_elab,rtl/bf_$$b.f,BF_REDUCED) > $(BUILD)/elab_$${b}_reduced.txt 2>&1 || { cat $(BUILD)/elab_$${b}_reduced.txt; exit 1; }; \
 	done
+
+# synthesis at the reduced size, one unit or the top (make synth UNIT=bf_nh), outside CI
+synth:
+	$(call synth_unit,$(UNIT),rtl/bf_default.f,$(BUILD)/synth/$(UNIT),BF_REDUCED)
 
 # protocol models, outside CI
 model:
