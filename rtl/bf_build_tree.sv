@@ -31,7 +31,7 @@ module bf_build_tree
   localparam int LEVEL_W = 3;
   localparam logic [LEVEL_W-1:0] LEAF_LEVEL = LEVEL_W'(LEVELS - 1);
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     ST_IDLE,
     ST_PASS,
     ST_EVICT,
@@ -47,12 +47,24 @@ module bf_build_tree
     ST_COW_ANSWER,
     ST_INS_LEAF,
     ST_INS_FIT,
-    ST_SPLIT_ALLOC,
+    ST_SPLIT_GO,
     ST_SPLIT_ANSWER,
     ST_SPLIT_FORM,
     ST_SPLIT_CPL,
     ST_SPLIT_LIFT,
     ST_SPLIT_LINK,
+    ST_SIB_START,
+    ST_SIB_DRAIN,
+    ST_SIB_PROBE,
+    ST_SIB_WAIT,
+    ST_SIB_CHECK,
+    ST_SIB_REPLACE,
+    ST_SIB_ALLOC,
+    ST_SIB_ANSWER,
+    ST_SIB_ROTATE,
+    ST_SIB_CPL,
+    ST_SIB_LIFT,
+    ST_SIB_LINK,
     ST_SLOT_CMP,
     ST_SLOT_APPLY,
     ST_COVER_FIX,
@@ -122,6 +134,29 @@ module bf_build_tree
   route_t lift_right_q;
   logic go_right_q;
   logic [SLOT_IDX_W-1:0] half_idx_q;
+
+  // shift into a sibling
+  logic sib_right_q;
+  logic sib_drained_q;
+  logic [SLOT_IDX_W-1:0] sib_amount_q;
+  logic [SLOT_IDX_W-1:0] sib_idx_q;
+  logic [PTR_W-1:0] sib_expect_q;
+  logic [PTR_W-1:0] sib_addr_q;
+  logic [KEY_W-1:0] sib_key_q;
+  logic [SPAN_W-1:0] sib_lo_q;
+  logic [SPAN_W-1:0] sib_hi_q;
+  wide_node_t sib_q;
+  wide_node_t donor_q;
+  wide_node_t receiver_q;
+  logic [KEY_W-1:0] moved_key_q;
+  logic [SPAN_W-1:0] donor_lo_q;
+  logic [SPAN_W-1:0] donor_hi_q;
+  logic [SPAN_W-1:0] receiver_lo_q;
+  logic [SPAN_W-1:0] receiver_hi_q;
+  span_cpl_t donor_cpl_q;
+  span_cpl_t receiver_cpl_q;
+  route_t lift_donor_q;
+  route_t lift_receiver_q;
 
   // slot pass
   logic [WIDE_KEYS-1:0] ge_low_q;
@@ -253,7 +288,7 @@ module bf_build_tree
     case (state_q)
       ST_EVICT: push_mask = evict_mask & c_valid_q & c_dirty_q;
       ST_FLUSH: push_mask = c_valid_q & c_dirty_q;
-      ST_DRAIN: push_mask = drain_phase_q ? '0 : (c_valid_q & c_dirty_q);
+      ST_DRAIN, ST_SIB_DRAIN: push_mask = drain_phase_q ? '0 : (c_valid_q & c_dirty_q);
       default: push_mask = '0;
     endcase
     push_ready = (push_mask & wq_full) == '0;
@@ -262,8 +297,12 @@ module bf_build_tree
   // queue pushes: cached nodes, or the half of a split that leaves the path
   logic [LEVEL_W-1:0] half_level;
   logic link_push;
+  logic sib_push;
+  logic sib_moved;
   assign half_level = (split_level_q == '0) ? top_pool_level - 1'b1 : split_level_q;
   assign link_push = (state_q == ST_SPLIT_LINK) && !wq_full[half_level];
+  assign sib_push = (state_q == ST_SIB_LINK) && !wq_full[split_level_q];
+  assign sib_moved = sib_right_q ? (over_idx_q > over_q.count - sib_amount_q) : (over_idx_q < sib_amount_q);
 
   always_comb begin
     for (int j = 0; j < LEVELS; j++) begin
@@ -274,6 +313,11 @@ module bf_build_tree
         wq_push[j] = 1'b1;
         wq_push_addr[j] = go_right_q ? left_addr_q : right_addr_q;
         wq_push_word[j] = pack_node(go_right_q ? left_q : right_q, family);
+      end
+      if (sib_push && (int'(split_level_q) == j)) begin
+        wq_push[j] = 1'b1;
+        wq_push_addr[j] = sib_moved ? c_addr_q[j] : sib_addr_q;
+        wq_push_word[j] = pack_node(sib_moved ? donor_q : receiver_q, family);
       end
     end
   end
@@ -457,6 +501,23 @@ module bf_build_tree
     link_parent.result[idx] = longer(old, lift_left_q);
     link_parent.result[idx+1] = longer(old, lift_right_q);
   end
+
+  // rotation through the parent separator
+  wide_node_t shift_donor;
+  wide_node_t shift_receiver;
+  logic [KEY_W-1:0] shift_moved_key;
+  bf_build_shift u_shift (
+    .over(over_q),
+    .sibling(sib_q),
+    .to_right(sib_right_q),
+    .amount(sib_amount_q),
+    .separator(sep_q),
+    .donor_span_result(c_node_q[link_parent_level].result[c_idx_q[link_parent_level]]),
+    .sibling_span_result(c_node_q[link_parent_level].result[sib_idx_q]),
+    .donor(shift_donor),
+    .receiver(shift_receiver),
+    .moved_key(shift_moved_key)
+  );
 
   // sequencer
   always_ff @(posedge clk or negedge rst_n) begin
@@ -697,10 +758,206 @@ module bf_build_tree
           end else if ((split_level_q == '0) && (int'(height) == MAX_HEIGHT)) begin
             fail_q <= FAIL_HEIGHT;
             state_q <= ST_FAIL;
+          end else if (split_level_q == '0) begin
+            state_q <= ST_SPLIT_GO;
           end else begin
-            split_first_q <= (split_level_q == '0);
-            alloc_q[half_level] <= 1'b1;
-            state_q <= ST_SPLIT_ANSWER;
+            state_q <= ST_SIB_START;
+          end
+        end
+
+        ST_SPLIT_GO: begin
+          split_first_q <= (split_level_q == '0);
+          alloc_q[half_level] <= 1'b1;
+          state_q <= ST_SPLIT_ANSWER;
+        end
+
+        // a full node first tries to give one entry to a sibling
+        ST_SIB_START: begin
+          wide_node_t parent;
+          logic [SLOT_IDX_W-1:0] c;
+          parent = c_node_q[link_parent_level];
+          c = c_idx_q[link_parent_level];
+          drain_phase_q <= 1'b0;
+          sib_drained_q <= 1'b0;
+          ret_valid_q <= '0;
+          ret_bad_q <= 1'b0;
+          probe_q.epoch <= shadow_epoch;
+          probe_q.vrf <= op_q.vrf;
+          probe_q.family <= op_q.family;
+          if (c < parent.count) begin
+            sib_right_q <= 1'b1;
+            sib_idx_q <= c + 1'b1;
+            sib_expect_q <= parent.child[c+1'b1];
+            sib_key_q <= parent.key[c];
+            probe_q.key <= parent.key[c];
+            probe_q.valid <= 1'b1;
+            sep_q <= parent.key[c];
+            sib_lo_q <= {1'b0, parent.key[c]};
+            sib_hi_q <= (c + 1'b1 < parent.count) ? {1'b0, parent.key[c+1'b1]} : c_hi_q[link_parent_level];
+            state_q <= ST_SIB_PROBE;
+          end else if (c != '0) begin
+            sib_right_q <= 1'b0;
+            sib_idx_q <= c - 1'b1;
+            sib_expect_q <= parent.child[c-1'b1];
+            sib_key_q <= parent.key[c-1'b1] - 1'b1;
+            probe_q.key <= parent.key[c-1'b1] - 1'b1;
+            probe_q.valid <= 1'b1;
+            sep_q <= parent.key[c-1'b1];
+            sib_lo_q <= (c > 5'd1) ? {1'b0, parent.key[c-2'd2]} : c_lo_q[link_parent_level];
+            sib_hi_q <= {1'b0, parent.key[c-1'b1]};
+            state_q <= ST_SIB_PROBE;
+          end else begin
+            state_q <= ST_SPLIT_GO;
+          end
+        end
+
+        // a sibling probe that met a stale path is repeated once every write has landed
+        ST_SIB_DRAIN: begin
+          if (!drain_phase_q) begin
+            if (push_ready) begin
+              c_dirty_q <= '0;
+              drain_phase_q <= 1'b1;
+            end
+          end else if (&wq_empty) begin
+            probe_q.valid <= 1'b1;
+            probe_q.epoch <= shadow_epoch;
+            probe_q.vrf <= op_q.vrf;
+            probe_q.family <= op_q.family;
+            probe_q.key <= sib_key_q;
+            ret_valid_q <= '0;
+            ret_bad_q <= 1'b0;
+            sib_drained_q <= 1'b1;
+            state_q <= ST_SIB_PROBE;
+          end
+        end
+
+        ST_SIB_PROBE: begin
+          if (probe_taken) begin
+            probe_q.valid <= 1'b0;
+            state_q <= ST_SIB_WAIT;
+          end
+        end
+
+        ST_SIB_WAIT: begin
+          if (probe_bad) ret_bad_q <= 1'b1;
+          for (int j = 0; j < LEVELS; j++) begin
+            if (probe_return[j].valid) ret_valid_q[j] <= 1'b1;
+          end
+          if (probe_complete) begin
+            if (ret_bad_q || probe_bad) begin
+              fail_q <= FAIL_UNCORRECTABLE;
+              state_q <= ST_FAIL;
+            end else begin
+              state_q <= ST_SIB_CHECK;
+            end
+          end
+        end
+
+        ST_SIB_CHECK: begin
+          wide_node_t sibling;
+          sibling = unpack_node(ret_word_q[split_level_q], family);
+          sib_q <= sibling;
+          sib_addr_q <= ret_addr_q[split_level_q];
+          // half the difference moves, at least one entry
+          sib_amount_q <= (over_q.count - sibling.count) >> 1;
+          if (!ret_valid_q[split_level_q] || (ret_addr_q[split_level_q] != sib_expect_q)) begin
+            drain_phase_q <= 1'b0;
+            state_q <= sib_drained_q ? ST_SPLIT_GO : ST_SIB_DRAIN;
+          end else if (int'(sibling.count) >= max_keys(family)) begin
+            state_q <= ST_SPLIT_GO;
+          end else if (ret_fresh[split_level_q]) begin
+            state_q <= ST_SIB_ROTATE;
+          end else begin
+            state_q <= ST_SIB_REPLACE;
+          end
+        end
+
+        ST_SIB_REPLACE: begin
+          replace_q[split_level_q] <= 1'b1;
+          replace_index_q[split_level_q] <= sib_addr_q;
+          state_q <= ST_SIB_ALLOC;
+        end
+
+        ST_SIB_ALLOC: begin
+          alloc_q[split_level_q] <= 1'b1;
+          state_q <= ST_SIB_ANSWER;
+        end
+
+        ST_SIB_ANSWER: begin
+          if (alloc_valid[split_level_q]) begin
+            if (!alloc_ok[split_level_q]) begin
+              fail_q <= FAIL_POOL;
+              state_q <= ST_FAIL;
+            end else begin
+              sib_addr_q <= alloc_index[split_level_q];
+              state_q <= ST_SIB_ROTATE;
+            end
+          end
+        end
+
+        ST_SIB_ROTATE: begin
+          donor_q <= shift_donor;
+          receiver_q <= shift_receiver;
+          moved_key_q <= shift_moved_key;
+          if (sib_right_q) begin
+            donor_lo_q <= c_lo_q[split_level_q];
+            donor_hi_q <= {1'b0, shift_moved_key};
+            receiver_lo_q <= {1'b0, shift_moved_key};
+            receiver_hi_q <= sib_hi_q;
+          end else begin
+            donor_lo_q <= {1'b0, shift_moved_key};
+            donor_hi_q <= c_hi_q[split_level_q];
+            receiver_lo_q <= sib_lo_q;
+            receiver_hi_q <= {1'b0, shift_moved_key};
+          end
+          state_q <= ST_SIB_CPL;
+        end
+
+        ST_SIB_CPL: begin
+          donor_cpl_q <= span_cpl(donor_lo_q, donor_hi_q, family);
+          receiver_cpl_q <= span_cpl(receiver_lo_q, receiver_hi_q, family);
+          state_q <= ST_SIB_LIFT;
+        end
+
+        ST_SIB_LIFT: begin
+          route_t lifted_donor;
+          route_t lifted_receiver;
+          donor_q <= lift_clear(donor_q, donor_cpl_q, lifted_donor);
+          receiver_q <= lift_clear(receiver_q, receiver_cpl_q, lifted_receiver);
+          lift_donor_q <= lifted_donor;
+          lift_receiver_q <= lifted_receiver;
+          state_q <= ST_SIB_LINK;
+        end
+
+        ST_SIB_LINK: begin
+          if (!wq_full[split_level_q]) begin
+            logic [SLOT_IDX_W-1:0] c;
+            c = c_idx_q[link_parent_level];
+            c_node_q[link_parent_level].key[sib_right_q ? c : c - 1'b1] <= moved_key_q;
+            c_node_q[link_parent_level].result[c] <= longer(c_node_q[link_parent_level].result[c], lift_donor_q);
+            c_node_q[link_parent_level].result[sib_idx_q] <= lift_receiver_q;
+            c_node_q[link_parent_level].child[sib_idx_q] <= sib_addr_q;
+            c_dirty_q[link_parent_level] <= 1'b1;
+            c_valid_q[split_level_q] <= 1'b1;
+            c_dirty_q[split_level_q] <= 1'b1;
+            c_fresh_q[split_level_q] <= 1'b1;
+            if (sib_moved) begin
+              c_node_q[split_level_q] <= receiver_q;
+              c_addr_q[split_level_q] <= sib_addr_q;
+              c_lo_q[split_level_q] <= receiver_lo_q;
+              c_hi_q[split_level_q] <= receiver_hi_q;
+              c_cpl_q[split_level_q] <= receiver_cpl_q;
+              c_idx_q[split_level_q] <= sib_right_q ? over_idx_q - (over_q.count - sib_amount_q + 1'b1)
+                  : sib_q.count + 1'b1 + over_idx_q;
+              c_idx_q[link_parent_level] <= sib_idx_q;
+            end else begin
+              c_node_q[split_level_q] <= donor_q;
+              c_lo_q[split_level_q] <= donor_lo_q;
+              c_hi_q[split_level_q] <= donor_hi_q;
+              c_cpl_q[split_level_q] <= donor_cpl_q;
+              c_idx_q[split_level_q] <= sib_right_q ? over_idx_q : over_idx_q - sib_amount_q;
+            end
+            state_q <= ST_NEXT_PASS;
           end
         end
 
@@ -898,7 +1155,7 @@ module bf_build_tree
   // probe returns, newest pending write first
   always_ff @(posedge clk) begin
     for (int j = 0; j < LEVELS; j++) begin
-      if ((state_q == ST_PROBE_WAIT) && probe_return[j].valid) begin
+      if (((state_q == ST_PROBE_WAIT) || (state_q == ST_SIB_WAIT)) && probe_return[j].valid) begin
         ret_addr_q[j] <= probe_return[j].addr;
         ret_word_q[j] <= wq_hit[j] ? wq_word[j] : probe_return[j].word;
       end

@@ -792,6 +792,8 @@ module tb_build_tree;
     add_route(v4(1, 32'h0a46_0000, 16, 208), FAIL_NONE, 1'b1);
     add_route(v4(1, 32'h0a5a_0000, 16, 209), FAIL_NONE, 1'b1);
     add_route(v4(1, 32'h0a96_0000, 16, 210), FAIL_NONE, 1'b1);
+    // a full right sibling, so the next insert splits instead of shifting
+    for (int i = 0; i < 4; i++) add_route(v4(1, 32'h0d00_0000 + (i << 20), 16, 230 + i), FAIL_NONE, 1'b1);
     end_batch(1'b1, "review");
     begin_batch();
     // the leaf splits at 10.64.0.0 and nothing lifts a
@@ -1147,6 +1149,47 @@ module tb_build_tree;
     check_all(9, 1'b0, 64, "height past 5");
   endtask
 
+  // leaf count and fill of one tree
+  task automatic report_fill(input int vrf, input bit family, input string where);
+    int stack_level[$];
+    int stack_addr[$];
+    node_t root;
+    int height;
+    int leaves;
+    int keys;
+    int nodes;
+    root = read_node(0, root_address(!active_epoch, vrf, family));
+    height = int'(root.header.height);
+    leaves = 0;
+    keys = 0;
+    nodes = 0;
+    if (height != 0) begin
+      for (int i = 0; i <= int'(root.header.count); i++) begin
+        stack_level.push_back(LEVELS - height);
+        stack_addr.push_back(int'(root.child[i]));
+      end
+    end
+    while (stack_level.size() > 0) begin
+      int level;
+      node_t n;
+      level = stack_level.pop_back();
+      n = read_node(level, stack_addr.pop_back());
+      nodes++;
+      if (level == LEVELS - 1) begin
+        leaves++;
+        keys += int'(n.header.count);
+      end else begin
+        for (int i = 0; i <= int'(n.header.count); i++) begin
+          stack_level.push_back(level + 1);
+          stack_addr.push_back(int'(n.child[i]));
+        end
+      end
+    end
+    if (leaves > 0)
+      $display("%s: height %0d, %0d pool nodes, %0d leaves, %0d keys in leaves, leaf fill %0d%%", where, height, nodes,
+               leaves, keys, (100 * keys) / (leaves * (fam6(family) ? KEYS6 : KEYS4)));
+  endtask
+
   // update rate: random routes into one VRF while the slot schedule runs
   task automatic test_rate(input int routes);
     longint start;
@@ -1165,6 +1208,7 @@ module tb_build_tree;
     $display("rate: %0d routes in %0d cycles, %0d cycles a route", table_q.size(), stop - start,
              (stop - start) / table_q.size());
     end_batch(1'b1, "rate");
+    report_fill(10, 1'b0, "rate");
     check_all(10, 1'b0, 1024, "rate");
   endtask
 
