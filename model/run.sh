@@ -1,0 +1,66 @@
+#!/bin/sh
+# Build and check both commit models. Exits non-zero when a model finds an
+# error, does not finish within its limit, or a deliberately broken variant
+# is not caught.
+set -u
+here=$(cd "$(dirname "$0")" && pwd)
+out=${MODEL_BUILD:-${TMPDIR:-/tmp}/bf_model}
+limit=${MODEL_LIMIT:-300}
+threads=${MODEL_THREADS:-0}
+mkdir -p "$out"
+command -v rumur >/dev/null 2>&1 || { echo "FAIL rumur not found"; exit 1; }
+status=0
+
+# build NAME SOURCE [sed expressions...]
+build() {
+  name=$1
+  src=$2
+  shift 2
+  cp "$src" "$out/$name.m"
+  for expr in "$@"; do
+    sed -i "$expr" "$out/$name.m"
+  done
+  rumur --quiet --threads "$threads" --deadlock-detection off "$out/$name.m" -o "$out/$name.c" &&
+    cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread
+}
+
+# check NAME SOURCE EXPECT [sed expressions...], EXPECT is pass or fail
+check() {
+  name=$1
+  src=$2
+  expect=$3
+  shift 3
+  if ! build "$name" "$src" "$@"; then
+    echo "FAIL $name: does not build"
+    status=1
+    return
+  fi
+  timeout "$limit" "$out/$name" > "$out/$name.log" 2>&1
+  rc=$?
+  states=$(grep -o '[0-9]* states, [0-9]* rules fired in [0-9]*s' "$out/$name.log" | tail -1)
+  reason=$(grep -A2 'error trace for the error' "$out/$name.log" | sed -n 3p | sed 's/^[[:space:]]*//')
+  if [ $rc -eq 124 ]; then
+    echo "FAIL $name: not finished in ${limit}s"
+    status=1
+  elif [ $rc -eq 0 ] && [ "$expect" = pass ]; then
+    echo "PASS $name: $states"
+  elif [ $rc -eq 1 ] && [ -n "$reason" ] && [ "$expect" = fail ]; then
+    echo "PASS $name: caught as expected ($reason)"
+  elif [ $rc -eq 0 ]; then
+    echo "FAIL $name: expected an error, none found ($states)"
+    status=1
+  else
+    echo "FAIL $name: ${reason:-exit $rc} (log $out/$name.log)"
+    status=1
+  fi
+}
+
+messages=$here/commit_messages.m
+pipeline=$here/commit_pipeline.m
+check commit_messages "$messages" pass
+check commit_messages_single_status "$messages" fail 's/^  SPLIT_STATUS: true;/  SPLIT_STATUS: false;/'
+check commit_messages_no_peer_incarnation "$messages" fail 's/^  PEER_INC_CHECK: true;/  PEER_INC_CHECK: false;/'
+check commit_pipeline "$pipeline" pass
+check commit_pipeline_earliest_retire "$pipeline" pass 's/^  RETIRE_FROM: 2;/  RETIRE_FROM: 0;/'
+check commit_pipeline_no_drain "$pipeline" fail 's/^  WAIT_FOR_DRAIN: true;/  WAIT_FOR_DRAIN: false;/'
+exit $status

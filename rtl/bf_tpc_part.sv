@@ -1,0 +1,225 @@
+module bf_tpc_part
+  import bf_pkg::*;
+(
+  input  logic clk,
+  input  logic rst_n,
+  input  logic [TIME_W-1:0] chassis_time,
+  input  logic [TIME_W-1:0] time_q,
+
+  // decoded message from the coordinator (fabric or internal path)
+  input  logic msg_valid,
+  input  frame_kind_e msg_kind,
+  input  logic [BATCH_W-1:0] msg_batch,
+  input  logic [TIME_W-1:0] msg_time,
+  input  logic [CARD_W-1:0] msg_peer,
+  input  logic msg_internal,
+
+  // reply to the coordinator
+  output logic reply_valid,
+  output frame_kind_e reply_kind,
+  output frame_info_t reply_info,
+  output logic [TIME_W-1:0] reply_time,
+  output logic [CARD_W-1:0] reply_peer,
+  output logic reply_internal,
+  output frame_info_t status_info,
+
+  output logic key_epoch,
+  output logic epoch_q,
+  input  logic build_prepared,
+  input  logic build_failed,
+  input  logic [BATCH_W-1:0] build_batch,
+  input  logic build_idle,
+  output logic build_decide,
+  output logic build_commit,
+
+  output logic [31:0] part_status,
+  output logic [TIME_W-1:0] part_time,
+  output logic event_commit,
+  output logic event_abort,
+  output logic event_late,
+  output logic event_protocol
+);
+
+  logic ask_q;
+  logic [BATCH_W-1:0] ask_batch_q;
+  logic voted_q;
+  vote_e vote_q;
+  logic [CARD_W-1:0] peer_q;
+  logic peer_internal_q;
+
+  logic act_q;
+  logic [1:0] arm_q;
+  logic [TIME_W-1:0] act_time_q;
+  logic [BATCH_W-1:0] last_batch_q;
+  decision_e last_decision_q;
+  logic [TIME_W-1:0] last_time_q;
+  logic defer_q;
+
+  wire open_known = build_prepared || build_failed;
+  wire [BATCH_W-1:0] open_batch = open_known ? build_batch : '0;
+
+  // activation compare, split in halves, against the raw time (next cycle's
+  // registered time) and the registered time (this cycle's)
+  logic next_hi_gt_q, next_hi_eq_q, next_lo_ge_q;
+  logic cur_hi_gt_q, cur_hi_eq_q, cur_lo_ge_q;
+
+  always_ff @(posedge clk) begin
+    next_hi_gt_q <= chassis_time[63:32] > act_time_q[63:32];
+    next_hi_eq_q <= chassis_time[63:32] == act_time_q[63:32];
+    next_lo_ge_q <= chassis_time[31:0] >= act_time_q[31:0];
+    cur_hi_gt_q <= time_q[63:32] > act_time_q[63:32];
+    cur_hi_eq_q <= time_q[63:32] == act_time_q[63:32];
+    cur_lo_ge_q <= time_q[31:0] >= act_time_q[31:0];
+  end
+
+  wire time_reached = next_hi_gt_q || (next_hi_eq_q && next_lo_ge_q);
+  wire time_passed_before = cur_hi_gt_q || (cur_hi_eq_q && cur_lo_ge_q);
+  wire flip = act_q && arm_q == 2'd2 && time_reached;
+
+  assign key_epoch = epoch_q ^ flip;
+
+  // decisions
+  wire is_commit = msg_valid && msg_kind == FRM_COMMIT;
+  wire is_abort = msg_valid && msg_kind == FRM_ABORT;
+  wire same_last = last_batch_q == msg_batch;
+  wire commit_dup = is_commit && same_last && last_decision_q == DECISION_COMMIT;
+  wire commit_new = is_commit && !commit_dup && !(same_last && last_decision_q == DECISION_ABORT)
+                    && build_prepared && build_batch == msg_batch && !act_q;
+  wire abort_dup = is_abort && same_last && last_decision_q == DECISION_ABORT;
+  wire abort_bad = is_abort && same_last && last_decision_q == DECISION_COMMIT;
+  wire abort_now = is_abort && !abort_dup && !abort_bad && open_known && build_batch == msg_batch;
+  wire abort_defer = is_abort && !abort_dup && !abort_bad && !open_known && !act_q;
+  wire deferred_hit = defer_q && open_known && build_batch == last_batch_q;
+  wire protocol = (is_commit && !commit_dup && !commit_new) || (is_abort && !abort_dup && !abort_now && !abort_defer)
+                  || (msg_valid && (msg_kind == FRM_VOTE || msg_kind == FRM_STATUS || msg_kind == FRM_ACK));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q <= 1'b0;
+      act_q <= 1'b0;
+      arm_q <= '0;
+      last_batch_q <= '0;
+      last_decision_q <= DECISION_NONE;
+      last_time_q <= '0;
+      defer_q <= 1'b0;
+      build_decide <= 1'b0;
+      build_commit <= 1'b0;
+      event_commit <= 1'b0;
+      event_abort <= 1'b0;
+      event_late <= 1'b0;
+      event_protocol <= 1'b0;
+    end else begin
+      build_decide <= 1'b0;
+      event_commit <= 1'b0;
+      event_abort <= 1'b0;
+      event_late <= 1'b0;
+      event_protocol <= protocol;
+      if (act_q && arm_q != 2'd2) arm_q <= arm_q + 2'd1;
+
+      if (commit_new) begin
+        act_q <= 1'b1;
+        arm_q <= '0;
+        last_batch_q <= msg_batch;
+        last_decision_q <= DECISION_COMMIT;
+        last_time_q <= msg_time;
+        defer_q <= 1'b0;
+      end
+
+      if (flip) begin
+        epoch_q <= !epoch_q;
+        act_q <= 1'b0;
+        build_decide <= 1'b1;
+        build_commit <= 1'b1;
+        event_commit <= 1'b1;
+        event_late <= time_passed_before;
+      end
+
+      if (abort_now || deferred_hit) begin
+        build_decide <= 1'b1;
+        build_commit <= 1'b0;
+        event_abort <= 1'b1;
+        defer_q <= 1'b0;
+      end
+      if (abort_now || abort_defer) begin
+        last_batch_q <= msg_batch;
+        last_decision_q <= DECISION_ABORT;
+        last_time_q <= '0;
+      end
+      if (abort_defer) defer_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit_new) act_time_q <= msg_time;
+  end
+
+  // votes and status replies
+  wire is_prepare = msg_valid && msg_kind == FRM_PREPARE;
+  wire is_request = msg_valid && msg_kind == FRM_STATUS_REQ;
+  wire vote_ready = ask_q && !voted_q && open_known && !is_prepare;
+  wire vote_yes = build_prepared && build_batch == ask_batch_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ask_q <= 1'b0;
+      ask_batch_q <= '0;
+      voted_q <= 1'b0;
+      vote_q <= VOTE_NONE;
+      peer_q <= '0;
+      peer_internal_q <= 1'b0;
+      reply_valid <= 1'b0;
+      reply_kind <= FRM_VOTE;
+    end else begin
+      reply_valid <= 1'b0;
+      if (is_prepare || is_request) begin
+        peer_q <= msg_peer;
+        peer_internal_q <= msg_internal;
+      end
+      if (is_prepare) begin
+        ask_q <= 1'b1;
+        ask_batch_q <= msg_batch;
+        voted_q <= 1'b0;
+        vote_q <= VOTE_NONE;
+      end else if (vote_ready) begin
+        voted_q <= 1'b1;
+        vote_q <= vote_yes ? VOTE_YES : VOTE_NACK;
+        reply_valid <= 1'b1;
+        reply_kind <= FRM_VOTE;
+      end else if (is_request) begin
+        reply_valid <= 1'b1;
+        reply_kind <= FRM_STATUS;
+      end
+      if (commit_new || abort_now || flip || deferred_hit) begin
+        ask_q <= 1'b0;
+        voted_q <= 1'b0;
+        vote_q <= VOTE_NONE;
+      end
+    end
+  end
+
+  always_comb begin
+    status_info = '0;
+    status_info.batch = ask_q ? ask_batch_q : open_batch;
+    if (build_prepared) status_info.state = BATCH_PREPARED;
+    else if (build_failed) status_info.state = BATCH_FAILED;
+    else if (build_idle) status_info.state = BATCH_IDLE;
+    else status_info.state = BATCH_BUILDING;
+    status_info.vote = ask_q ? vote_q : VOTE_NONE;
+    status_info.reason = FAIL_NONE;
+    status_info.last_batch = last_batch_q;
+    status_info.last_decision = last_decision_q;
+  end
+
+  // the vote decided this cycle is in vote_q from the next one, which is when
+  // the reply is taken
+  always_comb begin
+    reply_info = status_info;
+    reply_time = last_time_q;
+    reply_peer = peer_q;
+    reply_internal = peer_internal_q;
+  end
+
+  assign part_status = {last_batch_q, 8'd0, 1'b0, defer_q, vote_q, ask_q, act_q, last_decision_q};
+  assign part_time = last_time_q;
+
+endmodule
