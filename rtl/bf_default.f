@@ -17,6 +17,9 @@ rtl/bf_build.sv
 rtl/bf_build_wq.sv
 rtl/bf_build_shift.sv
 rtl/bf_build_tree.sv
+rtl/bf_tpc_link.sv
+rtl/bf_tpc_part.sv
+rtl/bf_tpc_coord.sv
 rtl/bf_tpc.sv
 rtl/bf_crc32.sv
 rtl/bf_csr_frame.sv
