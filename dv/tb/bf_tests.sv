@@ -438,9 +438,13 @@ package bf_test_pkg;
       stim = new();
       vrfs = '{0, 1};
       for (int round = 0; round < 3; round++) begin
-        a.requests.push_back(stim.random_request(a.model.tables[0], vrfs, IPV6_EN));
-        if (round == 2) repeat ($urandom_range(40, 5)) @(negedge clock_if.clk);
-        reset_cards(1, 1'b0);
+        // the request is offered only once reset is asserted, so it cannot be taken before
+        @(negedge clock_if.clk);
+        g_reset(0, 1'b0);
+        if (round == 2) repeat ($urandom_range(4, 1)) @(negedge clock_if.clk);
+        a.requests.push_back(stim.random_request(a.model.tables[0], vrfs, 1'b1));
+        repeat ($urandom_range(6, 2)) @(negedge clock_if.clk);
+        g_reset(0, 1'b1);
         a.wait_ready();
         repeat (4) @(negedge clock_if.clk);
         check(a.first_accept_cycle == a.ready_rise,
@@ -685,6 +689,8 @@ package bf_test_pkg;
         bit [63:0] frame_beats[6];
         bit aw_taken;
         bit w_taken;
+        bit b_seen;
+        bit r_seen;
         bit ar_taken;
         bit fab_taken;
         bit [31:0] card_number;
@@ -733,13 +739,15 @@ package bf_test_pkg;
                   $sformatf("first cycle after reset: awready %b wready %b arready %b fab_tready %b", aw_taken, w_taken,
                             ar_taken, fab_taken));
             beat = fab_taken ? 1 : 0;
+            b_seen = 1'b0;
+            r_seen = 1'b0;
             for (int n = 0; n < 64; n++) begin
-              bit b_done;
-              bit r_done;
               @(negedge clock_if.clk);
               a.vif.s_axil_awvalid = a.vif.s_axil_awvalid && !aw_taken;
               a.vif.s_axil_wvalid = a.vif.s_axil_wvalid && !w_taken;
               a.vif.s_axil_arvalid = a.vif.s_axil_arvalid && !ar_taken;
+              a.vif.s_axil_bready = !b_seen;
+              a.vif.s_axil_rready = !r_seen;
               a.vif.s_fab_tvalid = (beat <= FRAME_BEATS);
               a.vif.s_fab_tdata = frame_beats[beat > FRAME_BEATS ? FRAME_BEATS : beat];
               a.vif.s_fab_tlast = (beat == FRAME_BEATS);
@@ -748,18 +756,18 @@ package bf_test_pkg;
               if (a.vif.s_axil_wvalid && a.vif.s_axil_wready) w_taken = 1'b1;
               if (a.vif.s_axil_arvalid && a.vif.s_axil_arready) ar_taken = 1'b1;
               if (a.vif.s_fab_tvalid && a.vif.s_fab_tready) beat++;
-              b_done = a.vif.s_axil_bvalid;
-              r_done = a.vif.s_axil_rvalid;
-              if (b_done) begin
+              if (!b_seen && a.vif.s_axil_bvalid && a.vif.s_axil_bready) begin
+                b_seen = 1'b1;
                 check(a.vif.s_axil_bresp == RESP_OKAY, "CARD write after reset not OKAY");
-                a.vif.s_axil_bready = 1'b0;
               end
-              if (r_done) begin
+              if (!r_seen && a.vif.s_axil_rvalid && a.vif.s_axil_rready) begin
+                r_seen = 1'b1;
                 check(a.vif.s_axil_rdata == 32'h4246_4942 && a.vif.s_axil_rresp == RESP_OKAY,
                       $sformatf("ID read after reset gives %h resp %0d", a.vif.s_axil_rdata, a.vif.s_axil_rresp));
-                a.vif.s_axil_rready = 1'b0;
               end
             end
+            check(b_seen && r_seen && beat > FRAME_BEATS,
+                  $sformatf("first-cycle accesses unfinished: write %b read %b frame beats %0d", b_seen, r_seen, beat));
             @(negedge clock_if.clk);
             a.vif.s_axil_awvalid = 1'b0;
             a.vif.s_axil_wvalid = 1'b0;
