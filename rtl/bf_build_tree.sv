@@ -65,6 +65,11 @@ module bf_build_tree
     ST_SIB_CPL,
     ST_SIB_LIFT,
     ST_SIB_LINK,
+    ST_UF_CHECK,
+    ST_UF_JOIN,
+    ST_UF_JOIN_CPL,
+    ST_UF_JOIN_LINK,
+    ST_UF_FLUSH,
     ST_SLOT_CMP,
     ST_SLOT_APPLY,
     ST_COVER_FIX,
@@ -138,6 +143,10 @@ module bf_build_tree
   // shift into a sibling
   logic sib_right_q;
   logic sib_drained_q;
+  logic sib_underflow_q;
+  logic uf_touched_q;
+  logic removed_q;
+  logic replace_abandon_q;
   logic [SLOT_IDX_W-1:0] sib_amount_q;
   logic [SLOT_IDX_W-1:0] sib_idx_q;
   logic [PTR_W-1:0] sib_expect_q;
@@ -289,6 +298,7 @@ module bf_build_tree
       ST_EVICT: push_mask = evict_mask & c_valid_q & c_dirty_q;
       ST_FLUSH: push_mask = c_valid_q & c_dirty_q;
       ST_DRAIN, ST_SIB_DRAIN: push_mask = drain_phase_q ? '0 : (c_valid_q & c_dirty_q);
+      ST_UF_FLUSH: push_mask = uf_touched_q ? (c_valid_q & c_dirty_q) : '0;
       default: push_mask = '0;
     endcase
     push_ready = (push_mask & wq_full) == '0;
@@ -316,8 +326,13 @@ module bf_build_tree
       end
       if (sib_push && (int'(split_level_q) == j)) begin
         wq_push[j] = 1'b1;
-        wq_push_addr[j] = sib_moved ? c_addr_q[j] : sib_addr_q;
-        wq_push_word[j] = pack_node(sib_moved ? donor_q : receiver_q, family);
+        if (sib_underflow_q) begin
+          wq_push_addr[j] = sib_addr_q;
+          wq_push_word[j] = pack_node(donor_q, family);
+        end else begin
+          wq_push_addr[j] = sib_moved ? c_addr_q[j] : sib_addr_q;
+          wq_push_word[j] = pack_node(sib_moved ? donor_q : receiver_q, family);
+        end
       end
     end
   end
@@ -506,18 +521,41 @@ module bf_build_tree
   wide_node_t shift_donor;
   wide_node_t shift_receiver;
   logic [KEY_W-1:0] shift_moved_key;
+  route_t path_span_result;
+  route_t sib_span_result;
+  assign path_span_result = c_node_q[link_parent_level].result[c_idx_q[link_parent_level]];
+  assign sib_span_result = c_node_q[link_parent_level].result[sib_idx_q];
+
+  // an underfull node takes entries from its sibling, so the sibling is the donor
   bf_build_shift u_shift (
-    .over(over_q),
-    .sibling(sib_q),
-    .to_right(sib_right_q),
+    .over(sib_underflow_q ? sib_q : over_q),
+    .sibling(sib_underflow_q ? c_node_q[split_level_q] : sib_q),
+    .to_right(sib_underflow_q ? !sib_right_q : sib_right_q),
     .amount(sib_amount_q),
     .separator(sep_q),
-    .donor_span_result(c_node_q[link_parent_level].result[c_idx_q[link_parent_level]]),
-    .sibling_span_result(c_node_q[link_parent_level].result[sib_idx_q]),
+    .donor_span_result(sib_underflow_q ? sib_span_result : path_span_result),
+    .sibling_span_result(sib_underflow_q ? path_span_result : sib_span_result),
     .donor(shift_donor),
     .receiver(shift_receiver),
     .moved_key(shift_moved_key)
   );
+
+  // join of an underfull node with its sibling
+  wide_node_t join_merged;
+  route_t join_span_result;
+  bf_build_join u_join (
+    .left(sib_right_q ? c_node_q[split_level_q] : sib_q),
+    .right(sib_right_q ? sib_q : c_node_q[split_level_q]),
+    .separator(sep_q),
+    .left_span_result(sib_right_q ? path_span_result : sib_span_result),
+    .right_span_result(sib_right_q ? sib_span_result : path_span_result),
+    .merged_cpl(donor_cpl_q),
+    .merged(join_merged),
+    .merged_span_result(join_span_result)
+  );
+
+  logic [SLOT_IDX_W-1:0] join_slot;
+  assign join_slot = sib_right_q ? c_idx_q[link_parent_level] : sib_idx_q;
 
   // sequencer
   always_ff @(posedge clk or negedge rst_n) begin
@@ -537,6 +575,10 @@ module bf_build_tree
       drain_phase_q <= 1'b0;
       cow_need_q <= '0;
       split_first_q <= 1'b0;
+      sib_underflow_q <= 1'b0;
+      uf_touched_q <= 1'b0;
+      removed_q <= 1'b0;
+      replace_abandon_q <= 1'b0;
       need_up_q <= 1'b0;
       allow_cover_q <= '0;
       fail_q <= FAIL_NONE;
@@ -551,6 +593,7 @@ module bf_build_tree
     end else begin
       alloc_q <= '0;
       replace_q <= '0;
+      replace_abandon_q <= 1'b0;
       op_done_q <= 1'b0;
       root_touched_q <= 1'b0;
 
@@ -761,7 +804,67 @@ module bf_build_tree
           end else if (split_level_q == '0) begin
             state_q <= ST_SPLIT_GO;
           end else begin
+            sib_underflow_q <= 1'b0;
             state_q <= ST_SIB_START;
+          end
+        end
+
+        // an underfull node joins its sibling or takes entries from it
+        ST_UF_CHECK: begin
+          if ((split_level_q == '0) || (int'(c_node_q[split_level_q].count) >= max_keys(family) / 2)) begin
+            state_q <= ST_UF_FLUSH;
+          end else begin
+            sib_underflow_q <= 1'b1;
+            state_q <= ST_SIB_START;
+          end
+        end
+
+        ST_UF_JOIN: begin
+          if (sib_right_q) begin
+            donor_lo_q <= c_lo_q[split_level_q];
+            donor_hi_q <= sib_hi_q;
+          end else begin
+            donor_lo_q <= sib_lo_q;
+            donor_hi_q <= c_hi_q[split_level_q];
+          end
+          state_q <= ST_UF_JOIN_CPL;
+        end
+
+        ST_UF_JOIN_CPL: begin
+          donor_cpl_q <= span_cpl(donor_lo_q, donor_hi_q, family);
+          state_q <= ST_UF_JOIN_LINK;
+        end
+
+        // the sibling leaves the tree and is reported for freeing
+        ST_UF_JOIN_LINK: begin
+          wide_node_t parent;
+          parent = remove_key(c_node_q[link_parent_level], join_slot);
+          parent.child[join_slot] = c_addr_q[split_level_q];
+          parent.result[join_slot] = join_span_result;
+          c_node_q[link_parent_level] <= parent;
+          c_idx_q[link_parent_level] <= join_slot;
+          c_dirty_q[link_parent_level] <= 1'b1;
+          c_node_q[split_level_q] <= join_merged;
+          c_lo_q[split_level_q] <= donor_lo_q;
+          c_hi_q[split_level_q] <= donor_hi_q;
+          c_cpl_q[split_level_q] <= donor_cpl_q;
+          c_dirty_q[split_level_q] <= 1'b1;
+          replace_q[split_level_q] <= 1'b1;
+          replace_index_q[split_level_q] <= sib_addr_q;
+          replace_abandon_q <= 1'b1;
+          uf_touched_q <= 1'b1;
+          split_level_q <= link_parent_level;
+          state_q <= ST_UF_CHECK;
+        end
+
+        // spans below a rebalanced node may have moved, so the path is read again
+        ST_UF_FLUSH: begin
+          if (push_ready) begin
+            if (uf_touched_q) begin
+              c_dirty_q <= '0;
+              c_valid_q <= {{(LEVELS - 1) {1'b0}}, c_valid_q[0]};
+            end
+            state_q <= ST_NEXT_PASS;
           end
         end
 
@@ -771,7 +874,7 @@ module bf_build_tree
           state_q <= ST_SPLIT_ANSWER;
         end
 
-        // a full node first tries to give one entry to a sibling
+        // a full node first gives entries to a sibling with room
         ST_SIB_START: begin
           wide_node_t parent;
           logic [SLOT_IDX_W-1:0] c;
@@ -807,7 +910,7 @@ module bf_build_tree
             sib_hi_q <= {1'b0, parent.key[c-1'b1]};
             state_q <= ST_SIB_PROBE;
           end else begin
-            state_q <= ST_SPLIT_GO;
+            state_q <= sib_underflow_q ? ST_UF_FLUSH : ST_SPLIT_GO;
           end
         end
 
@@ -862,7 +965,16 @@ module bf_build_tree
           sib_amount_q <= (over_q.count - sibling.count) >> 1;
           if (!ret_valid_q[split_level_q] || (ret_addr_q[split_level_q] != sib_expect_q)) begin
             drain_phase_q <= 1'b0;
-            state_q <= sib_drained_q ? ST_SPLIT_GO : ST_SIB_DRAIN;
+            state_q <= !sib_drained_q ? ST_SIB_DRAIN : (sib_underflow_q ? ST_UF_FLUSH : ST_SPLIT_GO);
+          end else if (sib_underflow_q) begin
+            sib_amount_q <= (sibling.count - c_node_q[split_level_q].count) >> 1;
+            if (int'(sibling.count) + int'(c_node_q[split_level_q].count) + 1 <= max_keys(family)) begin
+              state_q <= ST_UF_JOIN;
+            end else if (ret_fresh[split_level_q]) begin
+              state_q <= ST_SIB_ROTATE;
+            end else begin
+              state_q <= ST_SIB_REPLACE;
+            end
           end else if (int'(sibling.count) >= max_keys(family)) begin
             state_q <= ST_SPLIT_GO;
           end else if (ret_fresh[split_level_q]) begin
@@ -899,7 +1011,17 @@ module bf_build_tree
           donor_q <= shift_donor;
           receiver_q <= shift_receiver;
           moved_key_q <= shift_moved_key;
-          if (sib_right_q) begin
+          if (sib_underflow_q && sib_right_q) begin
+            donor_lo_q <= {1'b0, shift_moved_key};
+            donor_hi_q <= sib_hi_q;
+            receiver_lo_q <= c_lo_q[split_level_q];
+            receiver_hi_q <= {1'b0, shift_moved_key};
+          end else if (sib_underflow_q) begin
+            donor_lo_q <= sib_lo_q;
+            donor_hi_q <= {1'b0, shift_moved_key};
+            receiver_lo_q <= {1'b0, shift_moved_key};
+            receiver_hi_q <= c_hi_q[split_level_q];
+          end else if (sib_right_q) begin
             donor_lo_q <= c_lo_q[split_level_q];
             donor_hi_q <= {1'b0, shift_moved_key};
             receiver_lo_q <= {1'b0, shift_moved_key};
@@ -934,14 +1056,26 @@ module bf_build_tree
             logic [SLOT_IDX_W-1:0] c;
             c = c_idx_q[link_parent_level];
             c_node_q[link_parent_level].key[sib_right_q ? c : c - 1'b1] <= moved_key_q;
-            c_node_q[link_parent_level].result[c] <= longer(c_node_q[link_parent_level].result[c], lift_donor_q);
-            c_node_q[link_parent_level].result[sib_idx_q] <= lift_receiver_q;
             c_node_q[link_parent_level].child[sib_idx_q] <= sib_addr_q;
             c_dirty_q[link_parent_level] <= 1'b1;
             c_valid_q[split_level_q] <= 1'b1;
             c_dirty_q[split_level_q] <= 1'b1;
             c_fresh_q[split_level_q] <= 1'b1;
-            if (sib_moved) begin
+            if (sib_underflow_q) begin
+              c_node_q[link_parent_level].result[sib_idx_q] <= longer(sib_span_result, lift_donor_q);
+              c_node_q[link_parent_level].result[c] <= lift_receiver_q;
+              c_node_q[split_level_q] <= receiver_q;
+              c_lo_q[split_level_q] <= receiver_lo_q;
+              c_hi_q[split_level_q] <= receiver_hi_q;
+              c_cpl_q[split_level_q] <= receiver_cpl_q;
+              uf_touched_q <= 1'b1;
+            end else begin
+              c_node_q[link_parent_level].result[c] <= longer(path_span_result, lift_donor_q);
+              c_node_q[link_parent_level].result[sib_idx_q] <= lift_receiver_q;
+            end
+            if (sib_underflow_q) begin
+              state_q <= ST_UF_FLUSH;
+            end else if (sib_moved) begin
               c_node_q[split_level_q] <= receiver_q;
               c_addr_q[split_level_q] <= sib_addr_q;
               c_lo_q[split_level_q] <= receiver_lo_q;
@@ -950,14 +1084,15 @@ module bf_build_tree
               c_idx_q[split_level_q] <= sib_right_q ? over_idx_q - (over_q.count - sib_amount_q + 1'b1)
                   : sib_q.count + 1'b1 + over_idx_q;
               c_idx_q[link_parent_level] <= sib_idx_q;
+              state_q <= ST_NEXT_PASS;
             end else begin
               c_node_q[split_level_q] <= donor_q;
               c_lo_q[split_level_q] <= donor_lo_q;
               c_hi_q[split_level_q] <= donor_hi_q;
               c_cpl_q[split_level_q] <= donor_cpl_q;
               c_idx_q[split_level_q] <= sib_right_q ? over_idx_q : over_idx_q - sib_amount_q;
+              state_q <= ST_NEXT_PASS;
             end
-            state_q <= ST_NEXT_PASS;
           end
         end
 
@@ -1089,6 +1224,7 @@ module bf_build_tree
         end
 
         ST_REMOVE: begin
+          removed_q <= remove_ok;
           if (remove_ok) begin
             c_node_q[leaf_level] <= remove_key(c_node_q[leaf_level], remove_key_idx);
             c_idx_q[leaf_level] <= remove_key_idx;
@@ -1098,7 +1234,9 @@ module bf_build_tree
         end
 
         ST_PASS_END: begin
-          cow_return_q <= ST_NEXT_PASS;
+          cow_return_q <= ((pass_kind == PASS_REMOVE) && removed_q) ? ST_UF_CHECK : ST_NEXT_PASS;
+          split_level_q <= leaf_level;
+          uf_touched_q <= 1'b0;
           cow_need_q <= cow_need;
           state_q <= ST_COW_REPLACE;
         end

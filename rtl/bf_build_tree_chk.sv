@@ -17,7 +17,8 @@ module bf_build_tree_chk
   input logic [LEVELS-1:0] alloc,
   input logic [LEVELS-1:0] alloc_valid,
   input logic [LEVELS-1:0] replace,
-  input logic [LEVELS-1:0] replace_fresh
+  input logic [LEVELS-1:0] replace_fresh,
+  input logic replace_abandon
 );
 
 `ifndef SYNTHESIS
@@ -48,7 +49,7 @@ module bf_build_tree_chk
         write[j].valid |-> write[j].addr[ROOT_ADDR_W-1] == shadow_epoch);
     end else begin : g_pool
       a_write_new_node: assert property (@(posedge clk) disable iff (!rst_n) write[j].valid |-> write_fresh[j]);
-      a_replace_old_node: assert property (@(posedge clk) disable iff (!rst_n) replace[j] |-> !replace_fresh[j]);
+      a_replace_old_node: assert property (@(posedge clk) disable iff (!rst_n) replace[j] && !replace_abandon |-> !replace_fresh[j]);
       a_alloc_pulse: assert property (@(posedge clk) disable iff (!rst_n) alloc[j] |=> !alloc[j]);
       a_alloc_answered: assert property (@(posedge clk) disable iff (!rst_n) alloc[j] |=> alloc_valid[j]);
     end
@@ -75,5 +76,6 @@ bind bf_build_tree bf_build_tree_chk u_chk (
   .alloc(alloc),
   .alloc_valid(alloc_valid),
   .replace(replace),
-  .replace_fresh(replace_fresh)
+  .replace_fresh(replace_fresh),
+  .replace_abandon(replace_abandon_q)
 );

@@ -499,9 +499,15 @@ module tb_build_tree;
         if (replace[l]) begin
           int a;
           a = int'(replace_index[l]);
-          if (!active_reach[l].exists(a)) begin
+          if (!active_reach[l].exists(a) && !fresh[l].exists(a)) begin
             errors++;
-            $error("replace of level %0d node %0d that the active tree does not hold", l, a);
+            $error("replace of level %0d node %0d that is neither active nor new", l, a);
+          end
+          for (int i = 0; i < replaced_list[l].size(); i++) begin
+            if (replaced_list[l][i] == a) begin
+              errors++;
+              $error("level %0d node %0d replaced twice", l, a);
+            end
           end
           batch_replaced[l]++;
           replaced_list[l].push_back(a);
@@ -512,6 +518,20 @@ module tb_build_tree;
         $error("watchdog");
         $finish;
       end
+    end
+  end
+
+  // events seen in the engine, for the summary
+  int count_split;
+  int count_shift;
+  int count_rebalance;
+  int count_join;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.link_push) count_split++;
+      if (u_dut.sib_push && !u_dut.sib_underflow_q) count_shift++;
+      if (u_dut.sib_push && u_dut.sib_underflow_q) count_rebalance++;
+      if (u_dut.replace_abandon_q) count_join++;
     end
   end
 
@@ -1056,7 +1076,48 @@ module tb_build_tree;
     check_all(7, 1'b0, 64, "uncorrectable");
   endtask
 
-  // a hand-built tree with one full path from the root to a leaf
+  // a chain of empty nodes from a level down to a leaf
+  function automatic int empty_chain(input int top_level);
+    int prev;
+    prev = -1;
+    for (int m = LEVELS - 1; m >= top_level; m--) begin
+      node_t e;
+      int a;
+      e = '0;
+      e.header.leaf = (m == LEVELS - 1);
+      e.header.height = HEIGHT_W'(LEVELS - 1 - m);
+      if (prev >= 0) e.child[0] = PTR_W'(prev);
+      a = high_water[m];
+      high_water[m]++;
+      used[m][a] = 1'b1;
+      used_count[m]++;
+      bank[m][a] = e;
+      prev = a;
+    end
+    return prev;
+  endfunction
+
+  // a full node with keys lo + step, lo + 2 step, ... and empty subtrees
+  function automatic int full_node(input int level, input logic [KEY_W-1:0] lo, input logic [KEY_W-1:0] step);
+    node_t n;
+    int a;
+    n = '0;
+    n.header.leaf = (level == LEVELS - 1);
+    n.header.height = HEIGHT_W'(LEVELS - 1 - level);
+    n.header.count = COUNT_W'(KEYS4);
+    for (int i = 0; i < KEYS4; i++) n = set_node_key(n, i, 1'b0, lo + step * KEY_W'(i + 1));
+    if (!n.header.leaf) begin
+      for (int i = 0; i <= KEYS4; i++) n.child[i] = PTR_W'(empty_chain(level + 1));
+    end
+    a = high_water[level];
+    high_water[level]++;
+    used[level][a] = 1'b1;
+    used_count[level]++;
+    bank[level][a] = n;
+    return a;
+  endfunction
+
+  // a hand-built tree with one full path from the root to a leaf, and a full right neighbour at every level
   int preload_count;
   task automatic preload_path(input int vrf, input int height, input logic [31:0] base);
     int addr [LEVELS];
@@ -1094,6 +1155,7 @@ module tb_build_tree;
           int child_level;
           child_level = (l == 0) ? LEVELS - height : l + 1;
           if (i == maxk / 2) n.child[i] = PTR_W'(addr[child_level]);
+          else if (i == maxk / 2 + 1) n.child[i] = PTR_W'(full_node(child_level, {33'h0, base} + gap, gap >> 4));
           else begin
             // an empty chain down to a leaf
             int prev;
@@ -1190,6 +1252,38 @@ module tb_build_tree;
                leaves, keys, (100 * keys) / (leaves * (fam6(family) ? KEYS6 : KEYS4)));
   endtask
 
+  // many routes under one cover, removed in batches and added back
+  task automatic test_churn();
+    prefix_t outer;
+    prefix_t inner [$];
+    clear_world();
+    outer = v4(11, 32'h0a00_0000, 8, 70);
+    begin_batch();
+    add_route(outer, FAIL_NONE, 1'b0);
+    for (int i = 0; i < 160; i++) begin
+      prefix_t p;
+      p = v4(11, 32'h0a00_0000 + ($urandom() & 32'h00ff_fff0), 12 + ($urandom() % 17), 2000 + ($urandom() % 4));
+      if (find_prefix(p) < 0) begin
+        inner.push_back(p);
+        add_route(p, FAIL_NONE, 1'b0);
+      end
+    end
+    end_batch(1'b1, "churn");
+    check_all(11, 1'b0, 256, "churn");
+    for (int round = 0; round < 4; round++) begin
+      begin_batch();
+      for (int i = round; i < inner.size(); i += 4) delete_route(inner[i], FAIL_NONE, 1'b1);
+      end_batch(1'b1, "churn");
+      check_all(11, 1'b0, 128, "churn");
+      report_fill(11, 1'b0, "churn");
+    end
+    begin_batch();
+    delete_route(outer, FAIL_NONE, 1'b1);
+    for (int i = 0; i < inner.size(); i += 2) add_route(inner[i], FAIL_NONE, 1'b1);
+    end_batch(1'b1, "churn");
+    check_all(11, 1'b0, 256, "churn");
+  endtask
+
   // update rate: random routes into one VRF while the slot schedule runs
   task automatic test_rate(input int routes);
     longint start;
@@ -1219,6 +1313,10 @@ module tb_build_tree;
     unc_addr = -1;
     active_epoch = 1'b0;
     preload_count = 0;
+    count_split = 0;
+    count_shift = 0;
+    count_rebalance = 0;
+    count_join = 0;
     ops_failed = 0;
     rst_n = 1'b0;
     op_valid = 1'b0;
@@ -1248,6 +1346,8 @@ module tb_build_tree;
     $display("random done, %0d errors", errors);
     test_random(10, 60, 1, 1'b1, 1'b1);
     $display("dense random done, %0d errors", errors);
+    test_churn();
+    $display("churn done, %0d errors", errors);
     test_pool();
     $display("pool done, %0d errors", errors);
     test_uncorrectable();
@@ -1260,6 +1360,8 @@ module tb_build_tree;
     end
     test_rate(1024);
 
+    $display("engine events: %0d splits, %0d shifts on insert, %0d rebalances, %0d joins", count_split, count_shift,
+             count_rebalance, count_join);
     $display("%0d keys checked, %0d errors", checks, errors);
     if (errors == 0) $display("RESULT: PASS tb_build_tree");
     else $display("RESULT: FAIL tb_build_tree");
