@@ -42,12 +42,21 @@ module bf_mem import bf_pkg::*; #(
 
   localparam int ROOT_W = level_addr_w(0);
   localparam int FLIGHT_W = 8;
+  localparam int PENDING_W = 16;
+  localparam int LEVEL_W = 3;
 
   typedef enum logic [1:0] {
     RETIRE_IDLE,
     RETIRE_WAIT,
     RETIRE_DRAIN
   } retire_state_e;
+
+  typedef enum logic [1:0] {
+    SCRUB_READ,
+    SCRUB_CHECK,
+    SCRUB_COPY,
+    SCRUB_WRITE
+  } scrub_state_e;
 
   // root slot sweep after reset
   logic [ROOT_W-1:0] sweep_q;
@@ -71,20 +80,38 @@ module bf_mem import bf_pkg::*; #(
 
   assign mem_key_init_done = init_done_q;
 
+  // scrubber state, shared by the banks
+  scrub_state_e scrub_q;
+  logic [LEVEL_W-1:0] scrub_level_q;
+  logic [PTR_W-1:0] scrub_addr_q;
+  logic [NODE_DATA_W-1:0] scrub_word_q;
+  logic batch_open_q;
+  logic scrub_on;
+  logic [LEVELS-1:0] scrub_read;
+  logic [LEVELS-1:0] scrub_write;
+  logic [LEVELS-1:0] slot_write;
+
   // node banks
-  logic [LEVELS-1:0] corrected_s1;
-  logic [LEVELS-1:0] uncorrectable_s1;
   logic [LEVELS-1:0] read_s1;
+  logic [LEVELS-1:0] scrub_s1;
   logic [LEVELS-1:0][PTR_W-1:0] addr_s1;
+  logic [LEVELS-1:0][PTR_W-1:0] addr_s2;
+  logic [LEVELS-1:0][GRANULES-1:0] granule_corrected_s2;
+  logic [LEVELS-1:0][GRANULES-1:0] granule_uncorrectable_s2;
+  logic [LEVELS-1:0] corrected_s2;
+  logic [LEVELS-1:0] uncorrectable_s2;
 
   for (genvar level = 0; level < LEVELS; level++) begin : g_bank
     localparam int DEPTH = level_nodes(level);
     localparam int BANK_ADDR_W = level_addr_w(level);
 
-    logic slot_write;
+    logic slot_free;
+    logic scrub_here;
     logic write;
     logic enable;
+    logic [BANK_ADDR_W-1:0] slot_addr;
     logic [BANK_ADDR_W-1:0] addr;
+    logic [NODE_DATA_W-1:0] slot_data;
     logic [NODE_CODE_W-1:0] wdata;
     logic [NODE_CODE_W-1:0] write_code;
     logic [NODE_CODE_W-1:0] rdata;
@@ -92,29 +119,38 @@ module bf_mem import bf_pkg::*; #(
     logic [GRANULES-1:0] granule_corrected;
     logic [GRANULES-1:0] granule_uncorrectable;
 
-    // slot schedule: a read wins, else one pending builder write
+    // slot schedule: a probe read wins, then a pending builder write, then the scrubber
+    assign slot_free = tree_mem_slot[level] && !tree_mem_read[level] && !build_mem_write[level].valid;
+    assign scrub_here = scrub_on && slot_free && scrub_level_q == LEVEL_W'(level);
+    assign scrub_read[level] = scrub_here && scrub_q == SCRUB_READ;
+    assign scrub_write[level] = scrub_here && scrub_q == SCRUB_WRITE;
+    assign slot_data = build_mem_write[level].valid ? build_mem_write[level].word : scrub_word_q;
+    assign slot_addr = build_mem_write[level].valid ? BANK_ADDR_W'(build_mem_write[level].addr) :
+                       BANK_ADDR_W'(scrub_addr_q);
+
+    // The lookup address and the slot access meet in one mux in front of the RAM. Everything
+    // else on the way to the macro pins is settled before the read strobe arrives.
     if (level == 0) begin : g_root
-      assign slot_write = tree_mem_slot[0] && !tree_mem_read[0] && build_mem_write[0].valid && init_done_q;
-      assign write = slot_write || sweep_write;
-      assign addr = tree_mem_read[0] ? BANK_ADDR_W'(tree_mem_addr[0]) :
-                    !init_done_q ? sweep_q : BANK_ADDR_W'(build_mem_write[0].addr);
+      assign slot_write[0] = tree_mem_slot[0] && !tree_mem_read[0] && build_mem_write[0].valid && init_done_q;
+      assign write = slot_write[0] || scrub_write[0] || sweep_write;
+      assign addr = tree_mem_read[0] ? BANK_ADDR_W'(tree_mem_addr[0]) : !init_done_q ? sweep_q : slot_addr;
       assign wdata = init_done_q ? write_code : '0;
     end else begin : g_pool_bank
-      assign slot_write = tree_mem_slot[level] && !tree_mem_read[level] && build_mem_write[level].valid;
-      assign write = slot_write;
-      assign addr = tree_mem_read[level] ? BANK_ADDR_W'(tree_mem_addr[level]) : BANK_ADDR_W'(build_mem_write[level].addr);
+      assign slot_write[level] = tree_mem_slot[level] && !tree_mem_read[level] && build_mem_write[level].valid;
+      assign write = slot_write[level] || scrub_write[level];
+      assign addr = tree_mem_read[level] ? BANK_ADDR_W'(tree_mem_addr[level]) : slot_addr;
       assign wdata = write_code;
     end
 
-    assign enable = tree_mem_read[level] || write;
-    assign mem_build_write_done[level] = slot_write;
+    assign enable = tree_mem_read[level] || write || scrub_read[level];
+    assign mem_build_write_done[level] = slot_write[level];
 
     // encode on write
     for (genvar g = 0; g < GRANULES; g++) begin : g_enc
       bf_secded_enc #(
         .DATA_W(GRANULE_DATA_W)
       ) u_enc (
-        .data(build_mem_write[level].word[g*GRANULE_DATA_W+:GRANULE_DATA_W]),
+        .data(slot_data[g*GRANULE_DATA_W+:GRANULE_DATA_W]),
         .code(write_code[g*GRANULE_CODE_W+:GRANULE_CODE_W])
       );
     end
@@ -143,65 +179,193 @@ module bf_mem import bf_pkg::*; #(
       );
     end
 
-    assign uncorrectable_s1[level] = read_s1[level] && |granule_uncorrectable;
-    assign corrected_s1[level] = read_s1[level] && |granule_corrected && !(|granule_uncorrectable);
-
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         read_s1[level] <= 1'b0;
+        scrub_s1[level] <= 1'b0;
         mem_tree_uncorrectable[level] <= 1'b0;
+        granule_corrected_s2[level] <= '0;
+        granule_uncorrectable_s2[level] <= '0;
       end else begin
         read_s1[level] <= tree_mem_read[level];
+        scrub_s1[level] <= scrub_read[level];
         if (read_s1[level]) begin
           mem_tree_uncorrectable[level] <= |granule_uncorrectable;
         end
+        granule_corrected_s2[level] <= (read_s1[level] || scrub_s1[level]) ? granule_corrected : '0;
+        granule_uncorrectable_s2[level] <= (read_s1[level] || scrub_s1[level]) ? granule_uncorrectable : '0;
       end
     end
 
+    // A scrub read also loads the word register. The tree has no read of its own at s2 in
+    // that cycle, so it ignores the word, and the scrubber copies it from there.
     always_ff @(posedge clk) begin
-      if (tree_mem_read[level]) begin
-        addr_s1[level] <= tree_mem_addr[level];
+      if (tree_mem_read[level] || scrub_read[level]) begin
+        addr_s1[level] <= PTR_W'(addr);
       end
-      if (read_s1[level]) begin
+      if (read_s1[level] || scrub_s1[level]) begin
         mem_tree_word[level] <= node_t'(read_data);
+        addr_s2[level] <= addr_s1[level];
       end
     end
+
+    assign uncorrectable_s2[level] = |granule_uncorrectable_s2[level];
+    assign corrected_s2[level] = |granule_corrected_s2[level] && !uncorrectable_s2[level];
   end
 
-  // error reports
-  // Each level keeps one pending corrected and one pending uncorrectable report, and the lowest
-  // pending level is sent first. A second error at a level before its report leaves is not counted.
-  logic [LEVELS-1:0] corrected_pending_q;
-  logic [LEVELS-1:0] uncorrectable_pending_q;
-  logic [LEVELS-1:0][PTR_W-1:0] corrected_addr_q;
-  logic [LEVELS-1:0][PTR_W-1:0] uncorrectable_addr_q;
-  logic [LEVELS-1:0] corrected_send;
-  logic [LEVELS-1:0] uncorrectable_send;
+  // scrubber
+  // Between batches every word of every bank is read in a free slot of its bank, and a word
+  // with a corrected error is written back in a later free slot. A builder write to the word in
+  // between drops the write-back, and a batch begin stops the scrubber, which then reads the
+  // same word again once the batch has retired.
+  logic scrub_cancel;
+  logic scrub_last;
+  logic scrub_fix;
 
-  always_comb begin
-    corrected_send = '0;
-    uncorrectable_send = '0;
-    for (int level = LEVELS - 1; level >= 0; level--) begin
-      if (corrected_pending_q[level]) begin
-        corrected_send = '0;
-        corrected_send[level] = 1'b1;
-      end
-      if (uncorrectable_pending_q[level]) begin
-        uncorrectable_send = '0;
-        uncorrectable_send[level] = 1'b1;
-      end
+  assign scrub_on = init_done_q && !batch_open_q && !build_mem_batch_begin;
+  assign scrub_cancel = slot_write[scrub_level_q] && build_mem_write[scrub_level_q].addr == scrub_addr_q;
+  assign scrub_last = scrub_addr_q == PTR_W'(level_nodes(int'(scrub_level_q)) - 1);
+  assign scrub_fix = corrected_s2[scrub_level_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      batch_open_q <= 1'b0;
+    end else if (build_mem_batch_begin) begin
+      batch_open_q <= 1'b1;
+    end else if (mem_build_retire_done) begin
+      batch_open_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      scrub_q <= SCRUB_READ;
+      scrub_level_q <= '0;
+      scrub_addr_q <= '0;
+    end else if (!scrub_on) begin
+      scrub_q <= SCRUB_READ;
+    end else begin
+      logic next;
+      next = 1'b0;
+      case (scrub_q)
+        SCRUB_READ: begin
+          if (scrub_read[scrub_level_q]) begin
+            scrub_q <= SCRUB_CHECK;
+          end
+        end
+        SCRUB_CHECK: begin
+          if (scrub_cancel) begin
+            next = 1'b1;
+          end else begin
+            scrub_q <= SCRUB_COPY;
+          end
+        end
+        SCRUB_COPY: begin
+          if (scrub_cancel || !scrub_fix) begin
+            next = 1'b1;
+          end else begin
+            scrub_q <= SCRUB_WRITE;
+          end
+        end
+        default: begin
+          if (scrub_cancel || scrub_write[scrub_level_q]) begin
+            next = 1'b1;
+          end
+        end
+      endcase
+      if (next) begin
+        scrub_q <= SCRUB_READ;
+        scrub_addr_q <= scrub_last ? '0 : scrub_addr_q + 1'b1;
+        if (scrub_last) begin
+          scrub_level_q <= (scrub_level_q == LEVEL_W'(LEVELS - 1)) ? '0 : scrub_level_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scrub_q == SCRUB_COPY) begin
+      scrub_word_q <= mem_tree_word[scrub_level_q];
+    end
+  end
+
+  // error reports
+  // Every level counts its corrected and uncorrectable words and keeps the last address. One
+  // report leaves per cycle, taking the levels in turn, so each counted word becomes one report.
+  logic [LEVELS-1:0][PENDING_W-1:0] corrected_pending_q;
+  logic [LEVELS-1:0][PENDING_W-1:0] uncorrectable_pending_q;
+  logic [LEVELS-1:0] corrected_some_q;
+  logic [LEVELS-1:0] uncorrectable_some_q;
+  logic [LEVELS-1:0][PTR_W-1:0] corrected_addr_q;
+  logic [LEVELS-1:0][PTR_W-1:0] uncorrectable_addr_q;
+  logic [LEVELS-1:0] corrected_turn_q;
+  logic [LEVELS-1:0] uncorrectable_turn_q;
+  logic [LEVELS-1:0] corrected_send;
+  logic [LEVELS-1:0] uncorrectable_send;
+
+  // first level with a report at or after the turn mask, else the first level with one
+  function automatic logic [LEVELS-1:0] pick(input logic [LEVELS-1:0] some, input logic [LEVELS-1:0] turn);
+    logic [LEVELS-1:0] masked;
+    logic [LEVELS-1:0] from;
+    logic [LEVELS-1:0] chosen;
+    masked = some & turn;
+    from = (masked != '0) ? masked : some;
+    chosen = '0;
+    for (int level = LEVELS - 1; level >= 0; level--) begin
+      if (from[level]) begin
+        chosen = '0;
+        chosen[level] = 1'b1;
+      end
+    end
+    return chosen;
+  endfunction
+
+  // levels after the one just sent
+  function automatic logic [LEVELS-1:0] after(input logic [LEVELS-1:0] sent);
+    logic [LEVELS-1:0] mask;
+    mask = '0;
+    for (int level = 0; level < LEVELS - 1; level++) begin
+      mask[level+1] = mask[level] | sent[level];
+    end
+    return (mask == '0) ? '1 : mask;
+  endfunction
+
+  assign corrected_send = pick(corrected_some_q, corrected_turn_q);
+  assign uncorrectable_send = pick(uncorrectable_some_q, uncorrectable_turn_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       corrected_pending_q <= '0;
       uncorrectable_pending_q <= '0;
+      corrected_some_q <= '0;
+      uncorrectable_some_q <= '0;
+      corrected_turn_q <= '1;
+      uncorrectable_turn_q <= '1;
       mem_csr_corrected <= '0;
       mem_csr_uncorrectable <= '0;
     end else begin
-      corrected_pending_q <= (corrected_pending_q & ~corrected_send) | corrected_s1;
-      uncorrectable_pending_q <= (uncorrectable_pending_q & ~uncorrectable_send) | uncorrectable_s1;
+      for (int level = 0; level < LEVELS; level++) begin
+        if (corrected_s2[level] && !corrected_send[level] && corrected_pending_q[level] != '1) begin
+          corrected_pending_q[level] <= corrected_pending_q[level] + 1'b1;
+          corrected_some_q[level] <= 1'b1;
+        end else if (corrected_send[level] && !corrected_s2[level]) begin
+          corrected_pending_q[level] <= corrected_pending_q[level] - 1'b1;
+          corrected_some_q[level] <= corrected_pending_q[level] != PENDING_W'(1);
+        end
+        if (uncorrectable_s2[level] && !uncorrectable_send[level] && uncorrectable_pending_q[level] != '1) begin
+          uncorrectable_pending_q[level] <= uncorrectable_pending_q[level] + 1'b1;
+          uncorrectable_some_q[level] <= 1'b1;
+        end else if (uncorrectable_send[level] && !uncorrectable_s2[level]) begin
+          uncorrectable_pending_q[level] <= uncorrectable_pending_q[level] - 1'b1;
+          uncorrectable_some_q[level] <= uncorrectable_pending_q[level] != PENDING_W'(1);
+        end
+      end
+      if (corrected_send != '0) begin
+        corrected_turn_q <= after(corrected_send);
+      end
+      if (uncorrectable_send != '0) begin
+        uncorrectable_turn_q <= after(uncorrectable_send);
+      end
       mem_csr_corrected <= '0;
       mem_csr_uncorrectable <= '0;
       for (int level = 0; level < LEVELS; level++) begin
@@ -215,13 +379,14 @@ module bf_mem import bf_pkg::*; #(
     end
   end
 
+  // reports carry the level's newest address, so the last report of a level names its last word
   always_ff @(posedge clk) begin
     for (int level = 0; level < LEVELS; level++) begin
-      if (corrected_s1[level]) begin
-        corrected_addr_q[level] <= addr_s1[level];
+      if (corrected_s2[level]) begin
+        corrected_addr_q[level] <= addr_s2[level];
       end
-      if (uncorrectable_s1[level]) begin
-        uncorrectable_addr_q[level] <= addr_s1[level];
+      if (uncorrectable_s2[level]) begin
+        uncorrectable_addr_q[level] <= addr_s2[level];
       end
     end
   end

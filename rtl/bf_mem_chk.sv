@@ -27,7 +27,12 @@ module bf_mem_chk import bf_pkg::*; (
   input logic                         enter,
   input logic                         enter_epoch,
   input logic                         exit_valid,
-  input logic                         exit_epoch
+  input logic                         exit_epoch,
+  input logic [LEVELS-1:0]            scrub_read,
+  input logic [LEVELS-1:0]            scrub_write,
+  input logic [2:0]                   scrub_level,
+  input logic [PTR_W-1:0]             scrub_addr,
+  input logic                         batch_open
 );
 
 `ifndef SYNTHESIS
@@ -101,6 +106,53 @@ module bf_mem_chk import bf_pkg::*; (
     end
   end
 
+  // scrubber
+  // The checker keeps the word the scrubber last read and whether the builder wrote it since.
+  int scrub_read_level;
+  int scrub_read_addr;
+  bit scrub_overwritten;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_read_level = -1;
+      scrub_read_addr = -1;
+      scrub_overwritten = 1'b0;
+    end else begin
+      for (int level = 0; level < LEVELS; level++) begin
+        if (scrub_write[level]) begin
+          if (level != scrub_read_level || int'(scrub_addr) != scrub_read_addr) begin
+            $error("scrub write-back to level %0d addr %0d, last read level %0d addr %0d", level, scrub_addr,
+                   scrub_read_level, scrub_read_addr);
+          end else if (scrub_overwritten) begin
+            $error("scrub write-back over a builder write at level %0d addr %0d", level, scrub_addr);
+          end
+        end
+        if (write_done[level] && level == scrub_read_level && int'(build_mem_write[level].addr) == scrub_read_addr) begin
+          scrub_overwritten = 1'b1;
+        end
+        if (scrub_read[level]) begin
+          scrub_read_level = level;
+          scrub_read_addr = int'(scrub_addr);
+          scrub_overwritten = 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar level = 0; level < LEVELS; level++) begin : g_scrub
+    a_scrub_slot: assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_read[level] || scrub_write[level] |->
+      tree_mem_slot[level] && !tree_mem_read[level] && !build_mem_write[level].valid && init_done)
+      else $error("scrub access at level %0d outside a free slot", level);
+    a_scrub_batch: assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_read[level] || scrub_write[level] |-> !batch_open && !batch_begin)
+      else $error("scrub access at level %0d while a batch is open", level);
+    a_scrub_level: assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_read[level] || scrub_write[level] |-> scrub_level == 3'(level) &&
+      scrub_addr < PTR_W'(level_nodes(level)));
+  end
+  a_scrub_one: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(scrub_read | scrub_write));
+
   // batches and retirement
   a_begin_idle: assert property (@(posedge clk) disable iff (!rst_n) batch_begin |-> retire_idle);
   a_retire_idle: assert property (@(posedge clk) disable iff (!rst_n) retire |-> retire_idle);
@@ -149,5 +201,10 @@ bind bf_mem bf_mem_chk u_chk (
   .enter(key_mem_enter),
   .enter_epoch(key_mem_enter_epoch),
   .exit_valid(nh_mem_exit),
-  .exit_epoch(nh_mem_exit_epoch)
+  .exit_epoch(nh_mem_exit_epoch),
+  .scrub_read(scrub_read),
+  .scrub_write(scrub_write),
+  .scrub_level(scrub_level_q),
+  .scrub_addr(scrub_addr_q),
+  .batch_open(batch_open_q)
 );

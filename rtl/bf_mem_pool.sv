@@ -35,14 +35,31 @@ module bf_mem_pool import bf_pkg::*; #(
   localparam int LOG_COUNT_W = $clog2(LOG_DEPTH) + 1;
   localparam int FREE_COUNT_W = $clog2(NODES) + 1;
 
-  logic [INDEX_W:0] fresh_q;
-  logic fresh_left;
+  logic [INDEX_W-1:0] fresh_q;
+  logic fresh_left_q;
+  logic head_valid_q;
+  logic [INDEX_W-1:0] head_q;
   logic [FREE_W-1:0] free_q;
   logic signed [CREDIT_W-1:0] above_q;
   logic signed [CREDIT_W-1:0] credit_q;
+  logic ok_q;
   logic overflow_q;
+
   logic grant;
+  logic take_fresh;
+  logic take_head;
   logic [INDEX_W-1:0] grant_index;
+  logic free_up;
+  logic free_down;
+  logic credit_up;
+  logic credit_down;
+  logic head_fill;
+
+  logic free_some_d;
+  logic credit_some_d;
+  logic log_room_d;
+  logic fresh_left_d;
+  logic head_valid_d;
 
   logic returned_push;
   logic [INDEX_W-1:0] returned_push_index;
@@ -68,13 +85,16 @@ module bf_mem_pool import bf_pkg::*; #(
   logic old_full;
   logic [LOG_COUNT_W-1:0] old_count;
 
-  // allocation decision
-  // Fresh indices come first. A returned node is taken only once every index has been handed
-  // out, so the returned list can lag its pushes by a few cycles without refusing a request.
-  assign fresh_left = fresh_q != (INDEX_W + 1)'(NODES);
-  assign grant = alloc && free_q != '0 && credit_q > 0 && !new_full && (fresh_left || !returned_empty);
-  assign grant_index = fresh_left ? fresh_q[INDEX_W-1:0] : returned_index;
-  assign returned_pop = grant && !fresh_left;
+  // allocation
+  // ok_q is the answer a request would get in this cycle. It is worked out a cycle ahead from
+  // compares on the counters, so the request only selects between registers. Fresh indices come
+  // first. A returned node is taken from the head register, which the returned list refills.
+  assign grant = alloc && ok_q;
+  assign take_fresh = grant && fresh_left_q;
+  assign take_head = grant && !fresh_left_q;
+  assign grant_index = fresh_left_q ? fresh_q : head_q;
+  assign head_fill = !returned_empty && (!head_valid_q || take_head);
+  assign returned_pop = head_fill;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -88,41 +108,80 @@ module bf_mem_pool import bf_pkg::*; #(
     end
   end
 
+  // index sources
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fresh_q <= '0;
-    end else if (grant && fresh_left) begin
-      fresh_q <= fresh_q + 1'b1;
+      fresh_left_q <= 1'b1;
+      head_valid_q <= 1'b0;
+    end else begin
+      if (take_fresh) begin
+        fresh_q <= fresh_q + 1'b1;
+      end
+      fresh_left_q <= fresh_left_d;
+      head_valid_q <= head_valid_d;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (head_fill) begin
+      head_q <= returned_index;
+    end
+  end
+
+  assign fresh_left_d = take_fresh ? fresh_q != INDEX_W'(NODES - 1) : fresh_left_q;
+  assign head_valid_d = head_fill || (head_valid_q && !take_head);
 
   // free count, its margin over the reserve, and the batch's credit
   // The credit is the batch's replaced nodes plus the margin at batch begin minus its
   // allocations, kept as a counter so that no cycle needs more than an increment.
+  assign free_down = grant && !returned_push;
+  assign free_up = returned_push && !grant;
+  assign credit_down = !batch_begin && grant && !replace;
+  assign credit_up = !batch_begin && replace && !grant;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_q <= FREE_W'(NODES);
       above_q <= CREDIT_W'(NODES - RESERVE);
       credit_q <= CREDIT_W'(NODES - RESERVE);
     end else begin
-      if (grant && !returned_push) begin
+      if (free_down) begin
         free_q <= free_q - 1'b1;
         above_q <= above_q - 1'b1;
-      end else if (returned_push && !grant) begin
+      end else if (free_up) begin
         free_q <= free_q + 1'b1;
         above_q <= above_q + 1'b1;
       end
       if (batch_begin) begin
         credit_q <= (above_q > 0) ? above_q : '0;
-      end else if (grant && !replace) begin
+      end else if (credit_down) begin
         credit_q <= credit_q - 1'b1;
-      end else if (replace && !grant) begin
+      end else if (credit_up) begin
         credit_q <= credit_q + 1'b1;
       end
     end
   end
 
   assign free_count = free_q;
+
+  // next answer
+  // Each flag is the compare of a counter with the value it must pass, chosen by the step the
+  // counter takes in this cycle.
+  assign free_some_d = free_down ? free_q > FREE_W'(1) : free_up || free_q != '0;
+  assign credit_some_d = batch_begin ? above_q > 0 :
+                         credit_down ? credit_q > 1 :
+                         credit_up ? credit_q >= 0 : credit_q > 0;
+  assign log_room_d = new_push && !new_pop ? new_count < LOG_COUNT_W'(LOG_DEPTH - 1) :
+                      new_pop && !new_push ? 1'b1 : !new_full;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ok_q <= 1'b1;
+    end else begin
+      ok_q <= free_some_d && credit_some_d && log_room_d && (fresh_left_d || head_valid_d);
+    end
+  end
 
   // log overflow, cleared at batch begin
   always_ff @(posedge clk or negedge rst_n) begin
@@ -174,6 +233,7 @@ module bf_mem_pool import bf_pkg::*; #(
   // retirement: one node a cycle from the chosen log back to the free list, the other log discarded
   assign new_pop = drain && !new_empty;
   assign old_pop = drain && !old_empty;
+
   // the node popped from a log is pushed to the free list one cycle later, to keep the two
   // FIFOs' control paths apart
   logic drain_push_q;
@@ -193,8 +253,21 @@ module bf_mem_pool import bf_pkg::*; #(
 
   assign returned_push = drain_push_q;
   assign returned_push_index = drain_index_q;
-  assign drained = new_count == '0 && old_count == '0 && !drain_push_q &&
-                   (returned_count == '0 || !returned_empty);
+
+  // Retirement ends once every freed node can be granted: the returned list is empty or its
+  // head register is loaded, and the answer flag has seen the last free.
+  logic settled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q <= 1'b0;
+    end else begin
+      settled_q <= !drain_push_q && !head_fill;
+    end
+  end
+
+  assign drained = new_count == '0 && old_count == '0 && !drain_push_q && settled_q &&
+                   (returned_count == '0 || head_valid_q);
 
   bf_fifo #(
     .WIDTH(INDEX_W),

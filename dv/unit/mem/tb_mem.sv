@@ -1,7 +1,7 @@
 module tb_mem;
   import bf_pkg::*;
 
-  localparam int WATCHDOG = 200000;
+  localparam int WATCHDOG = 400000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -148,6 +148,15 @@ module tb_mem;
   int reads_checked = 0;
   int writes_done = 0;
   int slots_lost = 0;
+  int slots_scrubbed = 0;
+  int scrub_writes = 0;
+  // frame mode: each bank's slot comes once in 16 cycles at its own offset, as the slot token
+  // reaches s0 of the level, and a read in the slot is a probe
+  bit frame_mode = 1'b0;
+  int frame_pos = 0;
+  int probe_rate = 0;
+  int target_rate = 0;
+  int target_addr [LEVELS];
   bit pending_read [2][LEVELS];
   int pending_addr [2][LEVELS];
   logic [NODE_DATA_W-1:0] pending_data [2][LEVELS];
@@ -181,13 +190,19 @@ module tb_mem;
         if (!build_mem_write[level].valid && $urandom_range(99) < write_rate) begin
           build_mem_write[level].valid = 1'b1;
           build_mem_write[level].addr = PTR_W'($urandom_range(level_nodes(level) - 1));
+          if ($urandom_range(99) < target_rate) build_mem_write[level].addr = PTR_W'(target_addr[level]);
           build_mem_write[level].word = random_node();
         end
 
         // lookup read and slot
-        tree_mem_read[level] = $urandom_range(99) < read_rate;
+        if (frame_mode) begin
+          tree_mem_slot[level] = frame_pos == (4 * level) % FRAME_CYCLES;
+          tree_mem_read[level] = $urandom_range(99) < (tree_mem_slot[level] ? probe_rate : read_rate);
+        end else begin
+          tree_mem_read[level] = $urandom_range(99) < read_rate;
+          tree_mem_slot[level] = $urandom_range(3) == 0;
+        end
         tree_mem_addr[level] = PTR_W'($urandom_range(level_nodes(level) - 1));
-        tree_mem_slot[level] = $urandom_range(3) == 0;
         pending_read[0][level] = tree_mem_read[level];
         pending_addr[0][level] = int'(tree_mem_addr[level]);
         pending_data[0][level] = model[level][tree_mem_addr[level]];
@@ -202,6 +217,15 @@ module tb_mem;
         end
         if (tree_mem_slot[level] && tree_mem_read[level] && build_mem_write[level].valid) slots_lost++;
       end
+      frame_pos = (frame_pos + 1) % FRAME_CYCLES;
+    end
+  end
+
+  // scrub activity, for the coverage checks at the end of each test step
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.scrub_read != '0) slots_scrubbed++;
+      if (dut.scrub_write != '0) scrub_writes++;
     end
   end
 
@@ -314,6 +338,109 @@ module tb_mem;
     end
 
     backdoor_write(level, addr, clean);
+  endtask
+
+  // ---------------------------------------------------------------- scrubber
+  function automatic int total_words();
+    int words;
+    words = 0;
+    for (int level = 0; level < LEVELS; level++) words += level_nodes(level);
+    return words;
+  endfunction
+
+  // words whose stored codeword differs from the encoded model
+  function automatic int dirty_words();
+    int count;
+    count = 0;
+    for (int level = 0; level < LEVELS; level++) begin
+      for (int addr = 0; addr < level_nodes(level); addr++) begin
+        if (backdoor_read(level, addr) !== model_encode_node(model[level][addr])) count++;
+      end
+    end
+    return count;
+  endfunction
+
+  task automatic flip_bit(input int level, input int addr);
+    logic [NODE_CODE_W-1:0] code;
+    code = backdoor_read(level, addr);
+    code[$urandom_range(NODE_CODE_W - 1)] ^= 1'b1;
+    backdoor_write(level, addr, code);
+  endtask
+
+  // stop the traffic after the cycle in flight and take its last builder writes into the model
+  task automatic stop_traffic();
+    traffic_on = 1'b0;
+    @(negedge clk);
+    for (int level = 0; level < LEVELS; level++) begin
+      if (build_mem_write[level].valid && mem_build_write_done[level]) begin
+        model[level][build_mem_write[level].addr] = build_mem_write[level].word;
+      end
+    end
+    idle_inputs();
+    for (int level = 0; level < LEVELS; level++) begin
+      pending_read[0][level] = 1'b0;
+      pending_read[1][level] = 1'b0;
+    end
+    @(negedge clk);
+  endtask
+
+  task automatic start_frames(input int reads, input int writes, input int probes, input int targets);
+    frame_mode = 1'b1;
+    frame_pos = 0;
+    read_rate = reads;
+    write_rate = writes;
+    probe_rate = probes;
+    target_rate = targets;
+    traffic_on = 1'b1;
+  endtask
+
+  // run frames until every word matches the model, at most the given number of frames
+  task automatic wait_clean(input int frames, input string what);
+    int waited;
+    waited = 0;
+    while (waited < frames && dirty_words() != 0) begin
+      repeat (FRAME_CYCLES) @(negedge clk);
+      waited++;
+    end
+    if (dirty_words() != 0) begin
+      $error("%s: %0d words still differ from the model after %0d frames", what, dirty_words(), frames);
+      errors++;
+    end else begin
+      $display("%s: clean after %0d frames (bound %0d)", what, waited, frames);
+    end
+  endtask
+
+  // hold a builder write to one word until it is done, with the traffic running
+  task automatic write_word(input int level, input int addr);
+    int waited;
+    while (build_mem_write[level].valid) @(negedge clk);
+    build_mem_write[level].valid = 1'b1;
+    build_mem_write[level].addr = PTR_W'(addr);
+    build_mem_write[level].word = random_node();
+    waited = 0;
+    while (build_mem_write[level].valid && waited < 64 * FRAME_CYCLES) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (build_mem_write[level].valid) begin
+      $error("level %0d addr %0d: builder write not done", level, addr);
+      errors++;
+    end
+  endtask
+
+  // wait until the scrubber holds a corrected word of this level for its write-back
+  task automatic wait_write_back(input int level, input int limit, output int addr);
+    int waited;
+    waited = 0;
+    addr = -1;
+    while (waited < limit) begin
+      @(negedge clk);
+      waited++;
+      if (dut.scrub_q == dut.SCRUB_WRITE && int'(dut.scrub_level_q) == level) begin
+        addr = int'(dut.scrub_addr_q);
+        break;
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------- free lists
@@ -504,14 +631,7 @@ module tb_mem;
     repeat (1000) @(negedge clk);
     read_rate = 10;
     repeat (1000) @(negedge clk);
-    traffic_on = 1'b0;
-    @(negedge clk);
-    for (int level = 0; level < LEVELS; level++) begin
-      if (build_mem_write[level].valid && mem_build_write_done[level]) begin
-        model[level][build_mem_write[level].addr] = build_mem_write[level].word;
-      end
-    end
-    idle_inputs();
+    stop_traffic();
     repeat (3) @(negedge clk);
     if (reads_checked < 10000 || writes_done < 1000 || slots_lost == 0) begin
       $error("traffic too thin: %0d reads, %0d writes, %0d slots taken by reads", reads_checked, writes_done, slots_lost);
@@ -526,6 +646,118 @@ module tb_mem;
           errors++;
         end
       end
+    end
+
+
+    // scrub: single-bit errors in two words of every bank are written back within one pass
+    // of the banks, while lookups keep returning the model's words
+    begin
+      int injected;
+      int writes_before;
+      injected = 0;
+      for (int level = 0; level < LEVELS; level++) begin
+        int base;
+        base = $urandom_range(level_nodes(level) - 1);
+        for (int k = 0; k < 2; k++) begin
+          flip_bit(level, (base + k) % level_nodes(level));
+          injected++;
+        end
+      end
+      writes_before = scrub_writes;
+      start_frames(60, 0, 0, 0);
+      wait_clean(total_words() + injected + 2, "scrub of injected errors");
+      stop_traffic();
+      if (scrub_writes - writes_before < injected) begin
+        $error("%0d scrub write-backs for %0d injected errors", scrub_writes - writes_before, injected);
+        errors++;
+      end
+    end
+
+    // scrub: a builder write between the scrub read and its write-back keeps the builder's word
+    begin
+      int addr;
+      int found;
+      int base;
+      found = 0;
+      start_frames(40, 0, 20, 0);
+      for (int level = 0; level < LEVELS; level++) begin
+        // errors ahead of the scrubber's position in the bank, or anywhere if it is elsewhere
+        base = 0;
+        if (int'(dut.scrub_level_q) == level && int'(dut.scrub_addr_q) + 5 <= level_nodes(level)) begin
+          base = int'(dut.scrub_addr_q) + 1;
+        end
+        for (int a = base; a < level_nodes(level) && a < base + 4; a++) flip_bit(level, a);
+        wait_write_back(level, 2 * (total_words() + 8) * FRAME_CYCLES, addr);
+        if (addr < 0) begin
+          $error("level %0d: scrubber never held a write-back (scrubber at level %0d addr %0d state %0d, %0d dirty)", level, dut.scrub_level_q, dut.scrub_addr_q, dut.scrub_q, dirty_words());
+          errors++;
+        end else begin
+          write_word(level, addr);
+          found++;
+        end
+      end
+      wait_clean(total_words() + 8, "scrub with builder writes over pending write-backs");
+      stop_traffic();
+      if (found != LEVELS) begin
+        $error("builder writes raced %0d pending write-backs, expected %0d", found, LEVELS);
+        errors++;
+      end
+    end
+
+    // scrub: random builder writes aimed at words with errors, probes in the slots
+    begin
+      start_frames(50, 30, 30, 50);
+      for (int round = 0; round < 60; round++) begin
+        for (int level = 0; level < LEVELS; level++) begin
+          if ($urandom_range(2) == 0) begin
+            target_addr[level] = $urandom_range(level_nodes(level) - 1);
+            flip_bit(level, target_addr[level]);
+          end
+        end
+        repeat (8 * FRAME_CYCLES) @(negedge clk);
+      end
+      start_frames(50, 0, 0, 0);
+      wait_clean(total_words() + 2 * LEVELS + 2, "scrub under builder writes and probes");
+      stop_traffic();
+    end
+
+    // scrub: an open batch stops the scrubber and drops a pending write-back
+    begin
+      int addr;
+      int scrubbed_before;
+      logic [NODE_CODE_W-1:0] dirty [LEVELS];
+      start_frames(40, 0, 0, 0);
+      for (int level = 0; level < LEVELS; level++) flip_bit(level, level_nodes(level) - 1);
+      wait_write_back(LEVELS - 1, (total_words() + 8) * FRAME_CYCLES, addr);
+      if (addr < 0) begin
+        $error("no write-back pending before the batch");
+        errors++;
+      end
+      batch_begin();
+      scrubbed_before = slots_scrubbed;
+      for (int level = 0; level < LEVELS; level++) begin
+        flip_bit(level, 0);
+        dirty[level] = backdoor_read(level, 0);
+      end
+      // the builder writes the word whose write-back was pending
+      if (addr >= 0) write_word(LEVELS - 1, addr);
+      repeat ((total_words() + 8) * FRAME_CYCLES) @(negedge clk);
+      stop_traffic();
+      if (slots_scrubbed != scrubbed_before) begin
+        $error("%0d scrub reads while a batch was open", slots_scrubbed - scrubbed_before);
+        errors++;
+      end
+      for (int level = 0; level < LEVELS; level++) begin
+        if (backdoor_read(level, 0) !== dirty[level]) begin
+          $error("level %0d addr 0 changed while a batch was open", level);
+          errors++;
+        end
+      end
+      retire(1'b0, 1'b0);
+      wait_retire_done(2000);
+      start_frames(40, 0, 0, 0);
+      wait_clean(total_words() + 2 * LEVELS + 2, "scrub after the batch retired");
+      stop_traffic();
     end
 
     // injected errors on every bank
@@ -552,6 +784,117 @@ module tb_mem;
       errors++;
     end
     for (int level = 0; level < LEVELS; level++) backdoor_write(level, 1, model_encode_node(model[level][1]));
+
+
+    // exact counts under bursts: every bank reads words with single-bit, double-bit and no
+    // errors in every cycle, faster than the reports can leave
+    begin
+      int addrs [LEVELS][5];
+      logic [NODE_CODE_W-1:0] saved [LEVELS][5];
+      int expect_corrected [LEVELS];
+      int expect_uncorrectable [LEVELS];
+      int last_corrected [LEVELS];
+      int last_uncorrectable [LEVELS];
+      int seen_corrected [LEVELS];
+      int seen_uncorrectable [LEVELS];
+      int read_kind [LEVELS][$];
+      int read_addr [LEVELS][$];
+      for (int level = 0; level < LEVELS; level++) begin
+        int base;
+        base = $urandom_range(level_nodes(level) - 1);
+        expect_corrected[level] = 0;
+        expect_uncorrectable[level] = 0;
+        last_corrected[level] = -1;
+        last_uncorrectable[level] = -1;
+        seen_corrected[level] = 0;
+        seen_uncorrectable[level] = 0;
+        for (int k = 0; k < 5; k++) begin
+          logic [NODE_CODE_W-1:0] code;
+          int bit_a;
+          addrs[level][k] = (base + k) % level_nodes(level);
+          saved[level][k] = backdoor_read(level, addrs[level][k]);
+          code = saved[level][k];
+          bit_a = $urandom_range(GRANULE_CODE_W - 2);
+          if (k < 3) code[k*GRANULE_CODE_W%NODE_CODE_W+bit_a] ^= 1'b1;
+          if (k == 3) code[bit_a+:2] ^= 2'b11;
+          backdoor_write(level, addrs[level][k], code);
+        end
+      end
+      corrected_seen.delete();
+      uncorrectable_seen.delete();
+      for (int t = 0; t < 82; t++) begin
+        @(negedge clk);
+        for (int level = 0; level < LEVELS; level++) begin
+          // s2 of the read two cycles ago
+          if (read_kind[level].size() == 2) begin
+            int kind;
+            int addr;
+            kind = read_kind[level].pop_front();
+            addr = read_addr[level].pop_front();
+            if (mem_tree_uncorrectable[level] !== (kind == 3)) begin
+              $error("level %0d addr %0d: uncorrectable %b in a burst", level, addr, mem_tree_uncorrectable[level]);
+              errors++;
+            end else if (kind != 3 && mem_tree_word[level] !== node_t'(model[level][addr])) begin
+              $error("level %0d addr %0d: word differs in a burst", level, addr);
+              errors++;
+            end
+          end
+          if (t < 80) begin
+            int k;
+            k = $urandom_range(4);
+            tree_mem_read[level] = 1'b1;
+            tree_mem_addr[level] = PTR_W'(addrs[level][k]);
+            read_kind[level].push_back(k);
+            read_addr[level].push_back(addrs[level][k]);
+            if (k < 3) begin
+              expect_corrected[level]++;
+              last_corrected[level] = addrs[level][k];
+            end else if (k == 3) begin
+              expect_uncorrectable[level]++;
+              last_uncorrectable[level] = addrs[level][k];
+            end
+          end else begin
+            tree_mem_read[level] = 1'b0;
+          end
+        end
+      end
+      tree_mem_read = '0;
+      repeat (700) @(negedge clk);
+      foreach (corrected_seen[i]) begin
+        int level;
+        level = int'(corrected_seen[i].table_id);
+        if (level >= LEVELS || !(int'(corrected_seen[i].addr) inside {addrs[level][0], addrs[level][1], addrs[level][2]})) begin
+          $error("corrected report names table %0d addr %0d", level, corrected_seen[i].addr);
+          errors++;
+        end else begin
+          seen_corrected[level]++;
+          if (seen_corrected[level] == expect_corrected[level] && int'(corrected_seen[i].addr) != last_corrected[level]) begin
+            $error("level %0d: last corrected report names addr %0d, the last corrected word was %0d", level,
+                   corrected_seen[i].addr, last_corrected[level]);
+            errors++;
+          end
+        end
+      end
+      foreach (uncorrectable_seen[i]) begin
+        int level;
+        level = int'(uncorrectable_seen[i].table_id);
+        if (level >= LEVELS || int'(uncorrectable_seen[i].addr) != addrs[level][3]) begin
+          $error("uncorrectable report names table %0d addr %0d", level, uncorrectable_seen[i].addr);
+          errors++;
+        end else begin
+          seen_uncorrectable[level]++;
+        end
+      end
+      for (int level = 0; level < LEVELS; level++) begin
+        if (seen_corrected[level] != expect_corrected[level] || seen_uncorrectable[level] != expect_uncorrectable[level]) begin
+          $error("level %0d: %0d corrected and %0d uncorrectable reports, expected %0d and %0d", level,
+                 seen_corrected[level], seen_uncorrectable[level], expect_corrected[level], expect_uncorrectable[level]);
+          errors++;
+        end
+        for (int k = 0; k < 5; k++) backdoor_write(level, addrs[level][k], saved[level][k]);
+      end
+      $display("burst: %0d corrected and %0d uncorrectable reports", corrected_seen.size(), uncorrectable_seen.size());
+    end
 
     // allocation up to the reserve at every level, in one batch
     batch_begin();
@@ -675,6 +1018,13 @@ module tb_mem;
         errors++;
       end
     end
+
+    // every stored word is the codeword of the model's word
+    if (dirty_words() != 0) begin
+      $error("%0d stored words differ from the model at the end", dirty_words());
+      errors++;
+    end
+    $display("scrub: %0d reads, %0d write-backs", slots_scrubbed, scrub_writes);
 
     repeat (5) @(negedge clk);
     if (errors == 0) $display("RESULT: PASS tb_mem");
