@@ -16,6 +16,7 @@ rtl/bf_build_replay.sv
 rtl/bf_build.sv
 rtl/bf_build_wq.sv
 rtl/bf_build_shift.sv
+rtl/bf_build_join.sv
 rtl/bf_build_tree.sv
 rtl/bf_tpc_link.sv
 rtl/bf_tpc_part.sv
