@@ -557,6 +557,21 @@ module bf_build_tree
   logic [SLOT_IDX_W-1:0] join_slot;
   assign join_slot = sib_right_q ? c_idx_q[link_parent_level] : sib_idx_q;
 
+  // a separator that comes down into a leaf goes when both its sides hold the same prefix
+  logic [SLOT_IDX_W-1:0] join_key_idx;
+  logic join_trim;
+  wide_node_t join_node;
+  always_comb begin
+    route_t join_left_result;
+    route_t join_right_result;
+    join_key_idx = sib_right_q ? c_node_q[split_level_q].count : sib_q.count;
+    join_left_result = join_merged.result[join_key_idx];
+    join_right_result = join_merged.result[join_key_idx+1'b1];
+    join_trim = (split_level_q == leaf_level) && (join_left_result == join_right_result)
+        && (!join_left_result.valid || !block_start(sep_q, join_left_result.length, family));
+    join_node = join_trim ? remove_key(join_merged, join_key_idx) : join_merged;
+  end
+
   // sequencer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -844,7 +859,7 @@ module bf_build_tree
           c_node_q[link_parent_level] <= parent;
           c_idx_q[link_parent_level] <= join_slot;
           c_dirty_q[link_parent_level] <= 1'b1;
-          c_node_q[split_level_q] <= join_merged;
+          c_node_q[split_level_q] <= join_node;
           c_lo_q[split_level_q] <= donor_lo_q;
           c_hi_q[split_level_q] <= donor_hi_q;
           c_cpl_q[split_level_q] <= donor_cpl_q;
