@@ -402,20 +402,40 @@ module tb_build;
   nh_access_t last_read;
   bit last_was_read = 1'b0;
   int replay_copies = 0;
+  int late_returns = 0;
+
+  // read data a fixed number of cycles after the done, where a row asks for it
+  localparam int LATE_MAX = 8;
+  int return_late = 0;
+  nh_return_t late_q[LATE_MAX];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nh_build_access_done <= 1'b0;
       nh_build_return <= '0;
       last_was_read = 1'b0;
+      for (int i = 0; i < LATE_MAX; i++) late_q[i] <= '0;
     end else begin
-      nh_build_access_done <= slot_next && build_nh_access.valid && !nh_build_access_done && ($urandom % 4 != 0);
-      nh_build_return <= '0;
-      if (slot_next && build_nh_access.valid && !nh_build_access_done) begin
-        nh_build_return.valid <= build_nh_access.op == NH_OP_READ_NH || build_nh_access.op == NH_OP_READ_GROUP;
-        nh_build_return.data <= nh_mem[build_nh_access.epoch][build_nh_access.index[NH_IDX_W-1:0]];
-        nh_build_return.size <= group_size_mem[build_nh_access.epoch][build_nh_access.index[GROUP_IDX_W-1:0]];
-        nh_build_return.members <= group_member_mem[build_nh_access.epoch][build_nh_access.index[GROUP_IDX_W-1:0]];
+      bit slot_access;
+      bit give_done;
+      nh_return_t read_data;
+
+      slot_access = slot_next && build_nh_access.valid && !nh_build_access_done;
+      give_done = slot_access && ($urandom % 4 != 0);
+      read_data = '0;
+      read_data.valid = build_nh_access.op == NH_OP_READ_NH || build_nh_access.op == NH_OP_READ_GROUP;
+      read_data.data = nh_mem[build_nh_access.epoch][build_nh_access.index[NH_IDX_W-1:0]];
+      read_data.size = group_size_mem[build_nh_access.epoch][build_nh_access.index[GROUP_IDX_W-1:0]];
+      read_data.members = group_member_mem[build_nh_access.epoch][build_nh_access.index[GROUP_IDX_W-1:0]];
+
+      nh_build_access_done <= give_done;
+      for (int i = LATE_MAX - 1; i > 0; i--) late_q[i] <= late_q[i-1];
+      late_q[0] <= give_done ? read_data : '0;
+      if (return_late > 0) begin
+        nh_build_return <= late_q[return_late-1];
+        if (late_q[return_late-1].valid) late_returns++;
+      end else begin
+        nh_build_return <= slot_access ? read_data : '0;
       end
 
       if (nh_build_access_done && build_nh_access.valid) begin
@@ -813,9 +833,10 @@ module tb_build;
     bit prefix;
     bit commit;
     follow_e follow;
+    int late;
   } plan_t;
 
-  localparam int PLANS = 40;
+  localparam int PLANS = 42;
 
   int number = 1;
   batch_t main_batch;
@@ -828,6 +849,7 @@ module tb_build;
     plan.prefix = prefix;
     plan.commit = 1'($urandom);
     plan.follow = (reason == FAIL_NONE) ? FOLLOW_NONE : FOLLOW_RETRY;
+    plan.late = 0;
     return plan;
   endfunction
 
@@ -1008,6 +1030,14 @@ module tb_build;
         plan.name = "late tail";
         plan.follow = FOLLOW_LATE_TAIL;
       end
+      40, 41: begin
+        for (int i = 0; i < 6; i++) stage_nh(2 * i + 1, $urandom);
+        for (int i = 0; i < 4; i++) stage_group(i + 8, 1 + $urandom % MEMBERS);
+        for (int i = 0; i < 4; i++) stage_slot_route(VRF_W'(i), IPV6_EN ? 1'(i % 2) : 1'b0);
+        plan = plan_default(id == 40 ? "late read data, commit" : "late read data, abort", FAIL_NONE, 1'b0);
+        plan.commit = id == 40;
+        plan.late = 2 + $urandom % (LATE_MAX - 1);
+      end
       default: begin
         stage_mixed(5 + $urandom % 12);
         plan = plan_default($sformatf("random %0d", id), FAIL_NONE, 1'b0);
@@ -1045,6 +1075,7 @@ module tb_build;
   initial begin
     plan_t plan;
     int tail;
+    int late_before;
 
     tpc_build_epoch = 1'b0;
     tpc_build_decide = 1'b0;
@@ -1095,8 +1126,15 @@ module tb_build;
       // a failed batch's tail is discarded up to its batch end, and the batch behind it is taken whole
       if (plan.follow == FOLLOW_RETRY || plan.follow == FOLLOW_LATE_TAIL) queue_push(follow_batch);
 
+      // the replay must wait for read data that comes after the done
+      return_late = plan.late;
+      late_before = late_returns;
       run_batch(plan.name, main_batch, plan.commit, plan.reason, plan.prefix, follow_batch,
                 plan.follow == FOLLOW_WHILE_WAITING);
+      return_late = 0;
+      if (plan.late > 0 && late_returns - late_before != 10) begin
+        fail_check($sformatf("%s: %0d late reads", plan.name, late_returns - late_before));
+      end
       number++;
       if (plan.follow != FOLLOW_NONE) begin
         if (queue_words.size() > follow_batch.words.size()) fail_check($sformatf("%s: discard stopped short",
