@@ -623,6 +623,24 @@ module tb_mem;
     end
     check_free_counts();
 
+    // before the first batch begin the allocation margin is the reset one, and an abort returns the nodes
+    for (int level = 1; level < LEVELS; level++) begin
+      granted = 0;
+      do begin
+        allocate(level, ok, index);
+        if (ok) granted++;
+      end while (ok && granted <= level_nodes(level));
+      if (granted != level_nodes(level) - reserve(level)) begin
+        $error("level %0d: %0d nodes granted before the first batch begin, expected %0d", level, granted,
+               level_nodes(level) - reserve(level));
+        errors++;
+      end
+    end
+    check_free_counts();
+    retire(1'b0, 1'b0);
+    wait_retire_done(2000);
+    check_free_counts();
+
     // slot schedule with random reads and writes on every bank
     traffic_on = 1'b1;
     repeat (3000) @(negedge clk);
