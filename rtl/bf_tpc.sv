@@ -2,7 +2,10 @@ module bf_tpc
   import bf_pkg::*;
 (
   input  logic clk,
+  // the bound checker disables its assertions with the reset
+  /* verilator lint_off SYNCASYNCNET */
   input  logic rst_n,
+  /* verilator lint_on SYNCASYNCNET */
   input  logic [TIME_W-1:0] chassis_time,
   input  logic [CARD_W-1:0] csr_tpc_card,
   input  logic [BATCH_W-1:0] csr_tpc_coord_batch,
@@ -65,8 +68,14 @@ module bf_tpc
   logic coord_own_valid;
   logic [CARDS-1:0] link_pending;
   logic deliver_valid;
-  frame_t deliver_frame;
+  // read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic rx_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // the link has used both incarnations by the time a frame is delivered
+  /* verilator lint_off UNUSEDSIGNAL */
+  frame_t deliver_frame;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic reply_valid;
   frame_kind_e reply_kind;
@@ -74,7 +83,6 @@ module bf_tpc
   logic [TIME_W-1:0] reply_time;
   logic [CARD_W-1:0] reply_peer;
   logic reply_internal;
-  frame_info_t status_info;
 
   bf_tpc_link u_link (
     .clk(clk),
@@ -164,7 +172,6 @@ module bf_tpc
     .reply_time(reply_time),
     .reply_peer(reply_peer),
     .reply_internal(reply_internal),
-    .status_info(status_info),
     .key_epoch(key_epoch),
     .epoch_q(epoch_q),
     .build_prepared(build_tpc_prepared),
@@ -187,7 +194,9 @@ module bf_tpc
 
   // coordinator
   logic event_vote_timeout;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic decision_sent;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   if (COORD_EN) begin : g_coord
     logic coord_msg_valid;
@@ -274,6 +283,12 @@ module bf_tpc
     assign tpc_csr_coord_votes = '0;
     assign decision_sent = 1'b0;
     assign event_vote_timeout = 1'b0;
+
+    // the coordinator's settings and the fabric's answers for it have no reader in this build
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire unused_coord = ^{csr_tpc_coord_batch, csr_tpc_coord_mask, csr_tpc_coord_timeout, csr_tpc_coord_lead,
+                          csr_tpc_coord_start, link_pending, fabric_to_coord};
+    /* verilator lint_on UNUSEDSIGNAL */
   end
 
   always_comb begin

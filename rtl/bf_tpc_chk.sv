@@ -13,10 +13,13 @@ module bf_tpc_chk
   input logic frame_tpc_tx_ready,
   input logic frame_tpc_rx_valid,
   input logic rx_busy,
+  // only the coordinator's assertions read it
+  /* verilator lint_off UNUSEDSIGNAL */
   input logic decision_sent,
-  input logic all_voted,
-  input logic vote_expired,
-  input logic prepare_state
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic build_prepared,
+  input logic build_failed,
+  input logic build_decide
 );
 `ifndef SYNTHESIS
 
@@ -27,17 +30,27 @@ module bf_tpc_chk
   a_epoch_follows_flip : assert property (@(posedge clk) disable iff (!rst_n)
     $changed(tpc_csr_epoch) |-> $past(flip));
 
+  // the builder takes a decision only while it shows a batch
+  a_decide_when_open : assert property (@(posedge clk) disable iff (!rst_n)
+    build_decide |-> (build_prepared || build_failed));
+
   // frame handshake
   a_tx_hold : assert property (@(posedge clk) disable iff (!rst_n)
     (tpc_frame_tx_valid && !frame_tpc_tx_ready) |=> (tpc_frame_tx_valid && $stable(tpc_frame_tx)));
 
-  // frames arrive at most one every six cycles
+  // a frame takes four cycles to handle, and the frame port delivers at most one in seven
   a_rx_spacing : assert property (@(posedge clk) disable iff (!rst_n)
     frame_tpc_rx_valid |-> !rx_busy);
 
-  // no decision before every vote or the timeout
-  a_decision_after_votes : assert property (@(posedge clk) disable iff (!rst_n)
-    (decision_sent && $past(prepare_state)) |-> $past(all_voted || vote_expired, 1) || $past(all_voted || vote_expired, 2));
+  // no decision before every vote or the timeout, looked up in the coordinator of the bound instance
+  if (COORD_EN) begin : g_coord_chk
+    a_decision_after_votes : assert property (@(posedge clk) disable iff (!rst_n)
+      (decision_sent && $past(g_coord.u_coord.state_q == 3'd2))
+      |-> $past(g_coord.u_coord.all_voted || g_coord.u_coord.vote_expired));
+
+    a_commit_after_votes : assert property (@(posedge clk) disable iff (!rst_n)
+      (decision_sent && $past(g_coord.u_coord.state_q == 3'd3)) |-> $past(g_coord.u_coord.all_yes, 2));
+  end
 
 `endif
 endmodule
@@ -54,9 +67,9 @@ bind bf_tpc bf_tpc_chk u_chk (
   .tpc_frame_tx(tpc_frame_tx),
   .frame_tpc_tx_ready(frame_tpc_tx_ready),
   .frame_tpc_rx_valid(frame_tpc_rx_valid),
-  .rx_busy(u_link.rx_busy),
+  .rx_busy(rx_busy),
   .decision_sent(decision_sent),
-  .all_voted(COORD_EN ? g_coord.u_coord.all_voted : 1'b0),
-  .vote_expired(COORD_EN ? g_coord.u_coord.vote_expired : 1'b0),
-  .prepare_state(COORD_EN ? (g_coord.u_coord.state_q inside {3'd2, 3'd3}) : 1'b0)
+  .build_prepared(build_tpc_prepared),
+  .build_failed(build_tpc_failed),
+  .build_decide(tpc_build_decide)
 );

@@ -14,7 +14,10 @@ module bf_tpc_coord
   // answers from participants, fabric or internal path
   input  logic msg_valid,
   input  frame_kind_e msg_kind,
+  // the reason, the open state and the reserved bits are for software only
+  /* verilator lint_off UNUSEDSIGNAL */
   input  frame_info_t msg_info,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic [TIME_W-1:0] msg_time,
   input  logic [CARD_W-1:0] msg_peer,
 
@@ -159,6 +162,7 @@ module bf_tpc_coord
         end
 
         C_RECOVER: begin
+          timer_q <= timer_q + 32'd1;
           if (status_in) begin
             got_q[msg_peer] <= 1'b1;
             if (msg_info.last_decision == DECISION_COMMIT
@@ -176,8 +180,11 @@ module bf_tpc_coord
               rec_vote_q <= 1'b1;
               rec_vote_batch_q <= msg_info.batch;
             end
-          end else if (all_status) begin
+          end else if (all_status || vote_expired) begin
+            // a card that has not answered by the timeout counts as reporting nothing
             synced_q <= 1'b1;
+            timed_out_q <= !all_status;
+            event_vote_timeout <= !all_status;
             if (rec_any) begin
               // finish the open batch: COMMIT with the reported time if any card has it
               batch_q <= rec_batch;

@@ -58,7 +58,7 @@ module bf_tpc_link
   logic [SEQ_W-1:0] known_tx_seq_q;
   logic known_pending_q;
   logic peer_match_q;
-  logic hi_lt_q, hi_eq_q, hi_gt_q, lo_lt_q, lo_eq_q, lo_gt_q;
+  logic hi_lt_q, hi_eq_q, hi_gt_q, lo_lt_q, lo_gt_q;
   logic addressed_q;
 
   wire [CARD_W-1:0] rx_src = rx_q.header.src;
@@ -105,7 +105,6 @@ module bf_tpc_link
       hi_eq_q <= rx_q.incarnation[63:32] == known_inc_q[63:32];
       hi_gt_q <= rx_q.incarnation[63:32] > known_inc_q[63:32];
       lo_lt_q <= rx_q.incarnation[31:0] < known_inc_q[31:0];
-      lo_eq_q <= rx_q.incarnation[31:0] == known_inc_q[31:0];
       lo_gt_q <= rx_q.incarnation[31:0] > known_inc_q[31:0];
       known_pending_q <= pending_q[rx_src];
     end

@@ -21,7 +21,6 @@ module bf_tpc_part
   output logic [TIME_W-1:0] reply_time,
   output logic [CARD_W-1:0] reply_peer,
   output logic reply_internal,
-  output frame_info_t status_info,
 
   output logic key_epoch,
   output logic epoch_q,
@@ -54,6 +53,7 @@ module bf_tpc_part
   decision_e last_decision_q;
   logic [TIME_W-1:0] last_time_q;
   logic defer_q;
+  frame_info_t status_info;
 
   wire open_known = build_prepared || build_failed;
   wire [BATCH_W-1:0] open_batch = open_known ? build_batch : '0;
@@ -156,7 +156,8 @@ module bf_tpc_part
   // votes and status replies
   wire is_prepare = msg_valid && msg_kind == FRM_PREPARE;
   wire is_request = msg_valid && msg_kind == FRM_STATUS_REQ;
-  wire vote_ready = ask_q && !voted_q && open_known && !is_prepare;
+  // an armed commit still shows the old batch, so the vote waits for the builder to move on
+  wire vote_ready = ask_q && !voted_q && open_known && !is_prepare && !act_q;
   wire vote_yes = build_prepared && build_batch == ask_batch_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -189,7 +190,8 @@ module bf_tpc_part
         reply_valid <= 1'b1;
         reply_kind <= FRM_STATUS;
       end
-      if (commit_new || abort_now || flip || deferred_hit) begin
+      // a PREPARE for the next batch can arrive while a commit is armed, and it stays open
+      if (((commit_new || abort_now) && ask_batch_q == msg_batch) || ((flip || deferred_hit) && ask_batch_q == last_batch_q)) begin
         ask_q <= 1'b0;
         voted_q <= 1'b0;
         vote_q <= VOTE_NONE;

@@ -3,15 +3,31 @@ module tb_tpc;
   import bf_pkg::*;
 
   localparam int N = 4;
-  localparam int NET = 64;
+  localparam int NET = 96;
+  localparam int GAP = 7;
+  localparam int LINK_TIMEOUT = 60;
+  localparam int TB_CARD = 9;
+  localparam int MAX_BATCH = 64;
+
+  typedef enum int {
+    B_IDLE,
+    B_BUILDING,
+    B_PREPARED,
+    B_FAILED,
+    B_DISCARD,
+    B_REPLAY
+  } builder_e;
 
   logic clk = 1'b0;
   always #1 clk = !clk;
   logic [N-1:0] rst_n;
   logic [TIME_W-1:0] chassis_time;
+  logic [TIME_W-1:0] reg_time;
   int cycle;
+  int errors;
+  bit verbose;
+  initial verbose = $test$plusargs("verbose");
 
-  // cards 0 (coordinator) to 3
   logic [N-1:0] prepared, failed, idle, decide, commit, key_epoch, csr_epoch, build_epoch;
   logic [N-1:0][BATCH_W-1:0] build_batch;
   logic [N-1:0] tx_valid, tx_ready, rx_valid, retransmit;
@@ -35,7 +51,7 @@ module tb_tpc;
       .csr_tpc_coord_timeout(vote_timeout),
       .csr_tpc_coord_lead(lead),
       .csr_tpc_coord_start(c == 0 ? start : 1'b0),
-      .csr_tpc_link_timeout(32'd60),
+      .csr_tpc_link_timeout(32'(LINK_TIMEOUT)),
       .tpc_csr_coord_status(coord_status[c]),
       .tpc_csr_coord_votes(coord_votes[c]),
       .tpc_csr_part_status(part_status[c]),
@@ -59,13 +75,25 @@ module tb_tpc;
     );
   end
 
-  // lossy fabric: each frame is held for a random delay, may be lost or duplicated
+  task automatic check(bit ok, string what);
+    if (!ok) begin
+      $error("%s", what);
+      errors++;
+    end
+  endtask
+
+  // fabric
   frame_t net_frame[NET];
   int net_due[NET];
   bit net_used[NET];
   int loss_pct, dup_pct, max_delay;
   int busy_until[N];
   int tx_wait[N];
+  bit [N-1:0] drop_commit_to;
+  bit offer_in_reset;
+
+  // data frames sent by card 0, kept for replays
+  frame_t sent_frame[$];
 
   task automatic net_put(frame_t f, int delay);
     for (int i = 0; i < NET; i++) begin
@@ -76,19 +104,28 @@ module tb_tpc;
         return;
       end
     end
+    $error("fabric model full");
+    errors++;
   endtask
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     chassis_time <= chassis_time + 64'd2;
+    reg_time <= chassis_time;
     for (int c = 0; c < N; c++) begin
       if (tx_valid[c] && tx_ready[c]) begin
-        if ($urandom_range(99) >= loss_pct) net_put(tx_frame[c], 6 + $urandom_range(max_delay));
-        if ($urandom_range(99) < dup_pct) net_put(tx_frame[c], 6 + $urandom_range(3 * max_delay));
+        automatic frame_t f = tx_frame[c];
+        if (c == 0 && f.header.kind != FRM_ACK) sent_frame.push_back(f);
+        if (f.header.kind == FRM_COMMIT && f.header.dst < N && drop_commit_to[f.header.dst]) begin
+        end else begin
+          if ($urandom_range(99) >= loss_pct) net_put(f, 6 + $urandom_range(max_delay));
+          if ($urandom_range(99) < dup_pct) net_put(f, 6 + $urandom_range(3 * max_delay));
+        end
       end
     end
   end
 
+  // one frame per destination every GAP cycles, none to a card in reset unless offered on purpose
   always @(negedge clk) begin
     for (int c = 0; c < N; c++) begin
       rx_valid[c] <= 1'b0;
@@ -97,56 +134,225 @@ module tb_tpc;
     end
     for (int i = 0; i < NET; i++) begin
       automatic int d = net_frame[i].header.dst;
-      if (net_used[i] && net_due[i] <= cycle && d < N && busy_until[d] <= cycle && rst_n[d]) begin
-        rx_valid[d] <= 1'b1;
-        rx_frame[d] <= net_frame[i];
-        busy_until[d] = cycle + 6;
-        net_used[i] = 0;
-      end else if (net_used[i] && d < N && !rst_n[d]) begin
-        net_used[i] = 0;
+      if (net_used[i] && net_due[i] <= cycle) begin
+        if (d == TB_CARD) begin
+          tbc_receive(net_frame[i]);
+          net_used[i] = 0;
+        end else if (d >= N) begin
+          net_used[i] = 0;
+        end else if (busy_until[d] <= cycle && (rst_n[d] || offer_in_reset)) begin
+          rx_valid[d] <= 1'b1;
+          rx_frame[d] <= net_frame[i];
+          busy_until[d] = cycle + GAP;
+          net_used[i] = 0;
+        end else if (!rst_n[d] && !offer_in_reset) begin
+          net_used[i] = 0;
+        end
       end
     end
   end
 
-  // builder model per card
-  logic [N-1:0] decided_commit_seen;
-  always @(posedge clk) begin
-    for (int c = 0; c < N; c++) begin
-      if (decide[c]) begin
-        prepared[c] <= 1'b0;
-        failed[c] <= 1'b0;
-        idle[c] <= 1'b1;
+  // coordinator modelled in the testbench, card TB_CARD, with its own links
+  logic [TIME_W-1:0] tbc_inc;
+  logic [N-1:0][TIME_W-1:0] tbc_peer_inc;
+  logic [N-1:0][SEQ_W-1:0] tbc_tx_seq, tbc_rx_seq;
+  bit [N-1:0] tbc_pending;
+  frame_t tbc_msg[N];
+  int tbc_sent_at[N];
+  frame_info_t tbc_reply[N];
+  frame_kind_e tbc_reply_kind[N];
+  logic [TIME_W-1:0] tbc_reply_time[N];
+  bit [N-1:0] tbc_replied;
+  int tbc_delivered[N];
+
+  function automatic bit serial_newer(logic [SEQ_W-1:0] a, logic [SEQ_W-1:0] b);
+    logic [SEQ_W-1:0] d;
+    d = a - b;
+    return d != '0 && !d[SEQ_W-1];
+  endfunction
+
+  task automatic tbc_frame(int c, frame_kind_e kind, logic [SEQ_W-1:0] seq, logic [SEQ_W-1:0] ack, frame_t body);
+    frame_t f;
+    f = body;
+    f.header = '0;
+    f.header.kind = kind;
+    f.header.src = CARD_W'(TB_CARD);
+    f.header.dst = CARD_W'(c);
+    f.header.seq = seq;
+    f.header.ack_seq = ack;
+    f.incarnation = tbc_inc;
+    f.peer_incarnation = tbc_peer_inc[c];
+    net_put(f, 2);
+  endtask
+
+  task automatic tbc_send(int c, frame_kind_e kind, logic [BATCH_W-1:0] batch, logic [TIME_W-1:0] t);
+    frame_t f;
+    f = '0;
+    f.info.batch = batch;
+    f.time_ns = t;
+    tbc_tx_seq[c] = tbc_tx_seq[c] + 1'b1;
+    f.header.kind = kind;
+    tbc_msg[c] = f;
+    tbc_pending[c] = 1;
+    tbc_sent_at[c] = cycle;
+    tbc_frame(c, kind, tbc_tx_seq[c], '0, f);
+  endtask
+
+  task automatic tbc_receive(frame_t f);
+    int c;
+    c = f.header.src;
+    if (c >= N || f.incarnation == '0 || f.incarnation < tbc_peer_inc[c]) return;
+    if (f.incarnation > tbc_peer_inc[c]) begin
+      tbc_peer_inc[c] = f.incarnation;
+      tbc_rx_seq[c] = '0;
+      if (tbc_pending[c]) begin
+        tbc_tx_seq[c] = 1;
+        tbc_sent_at[c] = cycle;
+        tbc_frame(c, tbc_msg[c].header.kind, tbc_tx_seq[c], '0, tbc_msg[c]);
+      end else begin
+        tbc_tx_seq[c] = '0;
       end
     end
-  end
-
-  // reference: the expected decision per test and the flip cycles seen
-  int flip_cycle[N];
-  logic [TIME_W-1:0] flip_time[N];
-  int errors;
-
-  for (genvar c = 0; c < N; c++) begin : g_flip
-    always @(posedge clk) begin
-      if (rst_n[c] && key_epoch[c] != csr_epoch[c]) begin
-        flip_cycle[c] = cycle;
-        flip_time[c] = g_card[c].u_tpc.time_q;
-      end
+    if (f.peer_incarnation != tbc_inc) begin
+      if (f.header.kind != FRM_ACK) tbc_frame(c, FRM_ACK, '0, '0, '0);
+      return;
     end
-  end
-
-  task automatic check(bit ok, string what);
-    if (!ok) begin
-      $error("%s", what);
-      errors++;
+    if (f.header.kind == FRM_ACK) begin
+      if (tbc_pending[c] && f.header.ack_seq == tbc_tx_seq[c]) tbc_pending[c] = 0;
+      return;
+    end
+    tbc_frame(c, FRM_ACK, '0, f.header.seq, '0);
+    if (serial_newer(f.header.seq, tbc_rx_seq[c])) begin
+      tbc_rx_seq[c] = f.header.seq;
+      tbc_reply[c] = f.info;
+      tbc_reply_kind[c] = f.header.kind;
+      tbc_reply_time[c] = f.time_ns;
+      tbc_replied[c] = 1;
+      tbc_delivered[c]++;
     end
   endtask
 
-  task automatic wait_idle(int limit);
+  always @(posedge clk) begin
+    for (int c = 0; c < N; c++) begin
+      if (tbc_pending[c] && cycle - tbc_sent_at[c] >= LINK_TIMEOUT) begin
+        tbc_sent_at[c] = cycle;
+        tbc_frame(c, tbc_msg[c].header.kind, tbc_tx_seq[c], '0, tbc_msg[c]);
+      end
+    end
+  end
+
+  task automatic tbc_wait_acked(bit [N-1:0] cards, int limit);
     int t0;
     t0 = cycle;
-    repeat (4) @(posedge clk);
-    while (coord_status[0][2:0] != 3'd0 && cycle - t0 < limit) @(posedge clk);
-    check(coord_status[0][2:0] == 3'd0, "coordinator did not finish");
+    while ((tbc_pending & cards) != '0 && cycle - t0 < limit) @(posedge clk);
+    check((tbc_pending & cards) == '0, $sformatf("modelled coordinator: frames not acknowledged, pending %b", tbc_pending & cards));
+  endtask
+
+  // builder model per card
+  builder_e bst[N];
+  logic [BATCH_W-1:0] bnum[N];
+  int replay_left[N];
+  logic [BATCH_W-1:0] next_batch[N];
+  builder_e next_state[N];
+
+  for (genvar c = 0; c < N; c++) begin : g_builder
+    assign prepared[c] = bst[c] == B_PREPARED;
+    assign failed[c] = bst[c] == B_FAILED;
+    assign idle[c] = bst[c] == B_IDLE;
+    assign build_batch[c] = (bst[c] == B_PREPARED || bst[c] == B_FAILED) ? bnum[c] : 16'hbeef;
+  end
+
+  // reference: per card and batch the decision the builder took, the flip and its registered time
+  int card_decision[N][MAX_BATCH];
+  logic [TIME_W-1:0] card_time[N][MAX_BATCH];
+  logic [TIME_W-1:0] card_reported[N][MAX_BATCH];
+  int card_flip_cycle[N][MAX_BATCH];
+  bit [N-1:0] card_late[MAX_BATCH];
+  int batch_decision[MAX_BATCH];
+  int last_flip_cycle[N];
+  logic [TIME_W-1:0] last_flip_time[N];
+  int decide_count[N];
+  int protocol_count[N];
+  int late_count[N];
+
+  always @(posedge clk) begin
+    for (int c = 0; c < N; c++) begin
+      if (rst_n[c] && key_epoch[c] != csr_epoch[c]) begin
+        last_flip_cycle[c] = cycle;
+        last_flip_time[c] = reg_time;
+      end
+      if (rst_n[c] && irq[c][IRQ_PROTOCOL]) protocol_count[c]++;
+      if (rst_n[c] && irq[c][IRQ_LATE]) late_count[c]++;
+      if (rst_n[c] && decide[c]) begin
+        automatic int b = bnum[c] % MAX_BATCH;
+        automatic int d = commit[c] ? 1 : 2;
+        decide_count[c]++;
+        if (verbose) $display("%0d: card %0d decides batch %0d %s", cycle, c, bnum[c], commit[c] ? "commit" : "abort");
+        if (bst[c] != B_PREPARED && bst[c] != B_FAILED) begin
+          $error("card %0d: decision while the builder is neither prepared nor failed", c);
+          errors++;
+        end else begin
+          if (commit[c]) begin
+            check(bst[c] == B_PREPARED, $sformatf("card %0d commits a failed batch %0d", c, bnum[c]));
+            check(last_flip_cycle[c] == cycle - 1, $sformatf("card %0d: commit pulse not in the cycle after the flip", c));
+            card_flip_cycle[c][b] = last_flip_cycle[c];
+            card_time[c][b] = last_flip_time[c];
+            card_reported[c][b] = part_time[c];
+          end
+          check(card_decision[c][b] == 0, $sformatf("card %0d decides batch %0d twice", c, bnum[c]));
+          card_decision[c][b] = d;
+          if (batch_decision[b] == 0) batch_decision[b] = d;
+          check(batch_decision[b] == d, $sformatf("card %0d: batch %0d decided both ways", c, bnum[c]));
+          bst[c] = B_REPLAY;
+          replay_left[c] = 20;
+        end
+      end else if (bst[c] == B_REPLAY) begin
+        replay_left[c]--;
+        if (replay_left[c] == 0) begin
+          bst[c] = next_state[c];
+          bnum[c] = next_batch[c];
+          next_state[c] = B_IDLE;
+        end
+      end
+    end
+  end
+
+  // every card that activates a batch in time does it in the first cycle at or past the activation time
+  task automatic check_activation(logic [BATCH_W-1:0] batch, bit [N-1:0] cards, logic [TIME_W-1:0] t, bit [N-1:0] may_be_late);
+    int b;
+    int first;
+    b = batch % MAX_BATCH;
+    first = -1;
+    for (int c = 0; c < N; c++) begin
+      if (cards[c]) begin
+        check(card_decision[c][b] == 1, $sformatf("card %0d did not activate batch %0d", c, batch));
+        check(card_reported[c][b] == t, $sformatf("card %0d activation time %0d, expected %0d", c, card_reported[c][b], t));
+        if (card_decision[c][b] == 1 && !may_be_late[c]) begin
+          check(card_time[c][b] >= t && card_time[c][b] < t + 2, $sformatf("card %0d flipped at %0d for time %0d", c, card_time[c][b], t));
+          if (first < 0) first = card_flip_cycle[c][b];
+          check(card_flip_cycle[c][b] == first, $sformatf("card %0d flipped in another cycle", c));
+        end
+      end
+    end
+  endtask
+
+  task automatic check_decided(logic [BATCH_W-1:0] batch, bit [N-1:0] cards, int d);
+    for (int c = 0; c < N; c++) begin
+      if (cards[c]) begin
+        check(card_decision[c][batch % MAX_BATCH] == d, $sformatf("card %0d: batch %0d decision %0d, expected %0d", c, batch,
+                                                                 card_decision[c][batch % MAX_BATCH], d));
+      end
+    end
+  endtask
+
+  task automatic set_builder(int c, builder_e s, logic [BATCH_W-1:0] b);
+    bst[c] = s;
+    bnum[c] = b;
+  endtask
+
+  task automatic set_next(int c, builder_e s, logic [BATCH_W-1:0] b);
+    next_state[c] = s;
+    next_batch[c] = b;
   endtask
 
   task automatic run_start(logic [BATCH_W-1:0] b);
@@ -156,55 +362,319 @@ module tb_tpc;
     start <= 1'b0;
   endtask
 
-  task automatic set_builder(int c, bit p, bit f, logic [BATCH_W-1:0] b);
-    prepared[c] <= p;
-    failed[c] <= f;
-    idle[c] <= !(p || f);
-    build_batch[c] <= b;
+  task automatic wait_coord_idle(int limit);
+    int t0;
+    t0 = cycle;
+    repeat (4) @(posedge clk);
+    while (coord_status[0][2:0] != 3'd0 && cycle - t0 < limit) @(posedge clk);
+    check(coord_status[0][2:0] == 3'd0, "coordinator did not finish");
   endtask
 
-  // commit: every card flips in the same cycle, at the first registered time at or past the commit time
-  task automatic test_commit(logic [BATCH_W-1:0] b, bit expect_late);
-    logic [N-1:0] epoch_before;
-    for (int c = 0; c < N; c++) set_builder(c, 1, 0, b);
-    for (int c = 0; c < N; c++) flip_cycle[c] = -1;
-    epoch_before = csr_epoch;
-    run_start(b);
-    wait_idle(40000);
-    repeat (3000) @(posedge clk);
-    for (int c = 0; c < N; c++) begin
-      check(csr_epoch[c] != epoch_before[c], $sformatf("card %0d did not flip for batch %0d", c, b));
-      check(part_status[c][31:16] == b && part_status[c][1:0] == DECISION_COMMIT, $sformatf("card %0d status", c));
-      check(part_time[c] == part_time[0], $sformatf("card %0d activation time differs", c));
-      if (!expect_late) begin
-        check(flip_cycle[c] == flip_cycle[0], $sformatf("card %0d flipped in another cycle", c));
-        check(flip_time[c] >= part_time[c] && flip_time[c] < part_time[c] + 2, $sformatf("card %0d flip time", c));
-      end
-    end
-    check(coord_status[0][5:4] == DECISION_COMMIT, "coordinator outcome not commit");
+  task automatic wait_time(logic [TIME_W-1:0] t);
+    while (reg_time < t + 64'd20) @(posedge clk);
   endtask
 
-  task automatic test_abort(logic [BATCH_W-1:0] b, int nack_card, bit silent);
-    logic [N-1:0] epoch_before;
-    for (int c = 0; c < N; c++) set_builder(c, 1, 0, b);
-    if (silent) set_builder(nack_card, 0, 0, 0);
-    else set_builder(nack_card, 0, 1, b);
-    epoch_before = csr_epoch;
-    run_start(b);
-    wait_idle(60000);
-    repeat (500) @(posedge clk);
-    check(csr_epoch == epoch_before, "a card flipped on an aborted batch");
-    check(coord_status[0][5:4] == DECISION_ABORT, "coordinator outcome not abort");
-    check(coord_status[0][7] == silent, "vote timeout flag");
-    for (int c = 0; c < N; c++) begin
-      check(part_status[c][31:16] == b && part_status[c][1:0] == DECISION_ABORT, $sformatf("card %0d abort status", c));
+  task automatic reset_card(int c, int cycles);
+    @(negedge clk);
+    rst_n[c] = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n[c] = 1'b1;
+  endtask
+
+  // the coordinator's decision for a batch, read off the fabric
+  function automatic logic [TIME_W-1:0] commit_time_sent(logic [BATCH_W-1:0] batch);
+    for (int i = sent_frame.size() - 1; i >= 0; i--) begin
+      if (sent_frame[i].header.kind == FRM_COMMIT && sent_frame[i].info.batch == batch) return sent_frame[i].time_ns;
     end
+    return '0;
+  endfunction
+
+  function automatic bit both_decisions_sent(logic [BATCH_W-1:0] batch);
+    bit c, a;
+    c = 0;
+    a = 0;
+    foreach (sent_frame[i]) begin
+      if (sent_frame[i].info.batch == batch && sent_frame[i].header.kind == FRM_COMMIT) c = 1;
+      if (sent_frame[i].info.batch == batch && sent_frame[i].header.kind == FRM_ABORT) a = 1;
+    end
+    return c && a;
+  endfunction
+
+  // snapshot of what a stray frame must not change
+  logic [N-1:0] epoch_snap;
+  logic [N-1:0][31:0] status_snap;
+  int decide_snap[N];
+
+  task automatic snapshot();
+    epoch_snap = csr_epoch;
+    status_snap = part_status;
+    for (int c = 0; c < N; c++) decide_snap[c] = decide_count[c];
+  endtask
+
+  task automatic check_unchanged(string what);
+    for (int c = 0; c < N; c++) begin
+      check(csr_epoch[c] == epoch_snap[c] && decide_count[c] == decide_snap[c], $sformatf("%s: card %0d changed its epoch or decided", what, c));
+      check(part_status[c] == status_snap[c], $sformatf("%s: card %0d status %h, was %h", what, c, part_status[c], status_snap[c]));
+    end
+  endtask
+
+  // commit through the coordinator of card 0
+  task automatic coord_commit(logic [BATCH_W-1:0] b, bit late);
+    logic [TIME_W-1:0] t;
+    for (int c = 0; c < N; c++) set_builder(c, B_PREPARED, b);
+    run_start(b);
+    wait_coord_idle(60000);
+    t = commit_time_sent(b);
+    check(t != '0, $sformatf("no COMMIT %0d on the fabric", b));
+    wait_time(t);
+    check_activation(b, '1, t, late ? '1 : '0);
+    check(coord_status[0][5:4] == DECISION_COMMIT && coord_status[0][31:16] == b, $sformatf("coordinator outcome of %0d", b));
+  endtask
+
+  task automatic full_build_tests();
+    int protocol_before[N];
+    int late_before[N];
+    int n;
+    logic [TIME_W-1:0] t;
+    frame_t stale[$];
+
+    // first start runs recovery with nothing open, then an ordinary commit
+    coord_commit(16'd7, 0);
+
+    // a NACK aborts
+    for (int c = 0; c < N; c++) set_builder(c, B_PREPARED, 16'd8);
+    set_builder(2, B_FAILED, 16'd8);
+    run_start(16'd8);
+    wait_coord_idle(60000);
+    repeat (50) @(posedge clk);
+    check_decided(16'd8, '1, 2);
+    check(coord_status[0][5:4] == DECISION_ABORT && !coord_status[0][7], "batch 8: outcome not abort by vote");
+
+    // a card still discarding does not vote, the timeout aborts, and the ABORT is held until failed rises
+    for (int c = 0; c < N; c++) set_builder(c, B_PREPARED, 16'd9);
+    set_builder(3, B_DISCARD, 16'd9);
+    run_start(16'd9);
+    wait_coord_idle(60000);
+    check(coord_status[0][5:4] == DECISION_ABORT && coord_status[0][7], "batch 9: outcome not abort by timeout");
+    check(card_decision[3][9] == 0 && part_status[3][6], "batch 9: card 3 did not hold the ABORT");
+    repeat (200) @(posedge clk);
+    check(card_decision[3][9] == 0, "batch 9: card 3 decided while discarding");
+    @(negedge clk);
+    set_builder(3, B_FAILED, 16'd9);
+    repeat (5) @(posedge clk);
+    check_decided(16'd9, '1, 2);
+    check(!part_status[3][6], "batch 9: held ABORT not cleared");
+
+    // late activation with a lead shorter than the fabric's delay
+    lead = 64'd4;
+    coord_commit(16'd10, 1);
+    check(late_count[1] + late_count[2] + late_count[3] > 0, "batch 10: no late-activation interrupt");
+    lead = 64'd4000;
+
+    // a duplicate COMMIT after activation is acknowledged and changes nothing
+    n = -1;
+    foreach (sent_frame[i]) if (sent_frame[i].header.kind == FRM_COMMIT && sent_frame[i].info.batch == 16'd10 && sent_frame[i].header.dst == 2) n = i;
+    check(n >= 0, "no COMMIT 10 to card 2 was sent");
+    if (n >= 0) begin
+      repeat (200) @(posedge clk);
+      snapshot();
+      for (int c = 0; c < N; c++) protocol_before[c] = protocol_count[c];
+      net_put(sent_frame[n], 1);
+      net_put(sent_frame[n], 40);
+      repeat (300) @(posedge clk);
+      check_unchanged("duplicate COMMIT");
+      check(protocol_count[2] == protocol_before[2], "duplicate COMMIT raised the protocol interrupt");
+    end
+
+    // participant reset between batches, then heavy loss
+    reset_card(3, 3);
+    repeat (10) @(posedge clk);
+    loss_pct = 30;
+    coord_commit(16'd11, 0);
+    loss_pct = 10;
+
+    // coordinator reset in the middle of batch 12, the next start finishes it first
+    for (int c = 0; c < N; c++) begin
+      set_builder(c, B_PREPARED, 16'd12);
+      set_next(c, B_PREPARED, 16'd13);
+    end
+    run_start(16'd12);
+    repeat (200) @(posedge clk);
+    reset_card(0, 3);
+    set_builder(0, B_PREPARED, 16'd13);
+    set_next(0, B_IDLE, 16'd0);
+    repeat (10) @(posedge clk);
+    run_start(16'd13);
+    wait_coord_idle(80000);
+    t = commit_time_sent(16'd12);
+    if (t != '0) wait_time(t);
+    check(card_decision[1][12] != 0, "batch 12 not finished on card 1");
+    check_decided(16'd12, 4'b1110, card_decision[1][12]);
+    check(!both_decisions_sent(16'd12), "batch 12: COMMIT and ABORT both sent");
+    wait_time(commit_time_sent(16'd13));
+    check_activation(16'd13, '1, commit_time_sent(16'd13), '0);
+
+    // stale frames of batch 14 from before a coordinator reset change nothing
+    coord_commit(16'd14, 0);
+    foreach (sent_frame[i]) if (sent_frame[i].info.batch == 16'd14) stale.push_back(sent_frame[i]);
+    reset_card(0, 3);
+    set_builder(0, B_IDLE, 16'd0);
+    repeat (5) @(posedge clk);
+    snapshot();
+    foreach (stale[i]) net_put(stale[i], 1 + 8 * i);
+    repeat (400) @(posedge clk);
+    check_unchanged("stale frames before the first start");
+    for (int c = 0; c < N; c++) set_builder(c, B_PREPARED, 16'd15);
+    set_builder(2, B_FAILED, 16'd15);
+    run_start(16'd15);
+    wait_coord_idle(80000);
+    check_decided(16'd14, '1, 1);
+    check_decided(16'd15, '1, 2);
+    repeat (50) @(posedge clk);
+    snapshot();
+    foreach (stale[i]) net_put(stale[i], 1 + 8 * i);
+    repeat (400) @(posedge clk);
+    check_unchanged("stale frames after recovery");
+    check(!both_decisions_sent(16'd14) && !both_decisions_sent(16'd15), "batch 14 or 15 decided both ways");
+
+    // COMMIT 16 reaches cards 0 and 1 only, the coordinator resets once card 1 has activated it and prepared 17
+    for (int c = 0; c < N; c++) begin
+      set_builder(c, B_PREPARED, 16'd16);
+      set_next(c, B_PREPARED, 16'd17);
+    end
+    for (int c = 0; c < N; c++) late_before[c] = late_count[c];
+    drop_commit_to = 4'b1100;
+    run_start(16'd16);
+    n = 0;
+    while (card_decision[1][16] == 0 && n < 40000) begin
+      @(posedge clk);
+      n++;
+    end
+    check(card_decision[1][16] == 1, "batch 16: card 1 did not activate");
+    t = commit_time_sent(16'd16);
+    while (bst[1] != B_PREPARED) @(posedge clk);
+    reset_card(0, 3);
+    drop_commit_to = '0;
+    set_builder(0, B_PREPARED, 16'd17);
+    set_next(0, B_IDLE, 16'd0);
+    check(card_decision[2][16] == 0 && card_decision[3][16] == 0, "batch 16: COMMIT reached card 2 or 3");
+    repeat (10) @(posedge clk);
+    run_start(16'd17);
+    wait_coord_idle(80000);
+    wait_time(commit_time_sent(16'd17));
+    check_activation(16'd16, 4'b1110, t, 4'b1100);
+    check(late_count[2] > late_before[2] && late_count[3] > late_before[3], "batch 16: cards 2 and 3 were not late");
+    check_activation(16'd17, '1, commit_time_sent(16'd17), '0);
+
+    // recovery does not wait for a dead card, and the decision completes when it comes back
+    reset_card(0, 3);
+    for (int c = 0; c < N; c++) set_builder(c, B_PREPARED, 16'd18);
+    @(negedge clk);
+    rst_n[3] = 1'b0;
+    repeat (10) @(posedge clk);
+    run_start(16'd18);
+    repeat (3 * 3000 + 2000) @(posedge clk);
+    check(coord_status[0][6] && coord_status[0][7], "recovery did not end by the timeout without card 3");
+    @(negedge clk);
+    rst_n[3] = 1'b1;
+    set_builder(3, B_IDLE, 16'd0);
+    wait_coord_idle(80000);
+    check_decided(16'd18, 4'b0111, 2);
+    check(coord_status[0][31:16] == 16'd18 && coord_status[0][5:4] == DECISION_ABORT, "batch 18: outcome");
+  endtask
+
+  // the participant against the coordinator modelled here
+  task automatic modelled_tests();
+    logic [TIME_W-1:0] t;
+    int delivered;
+    int protocol_before[N];
+    frame_t dup;
+    bit [N-1:0] cards;
+    cards = '1;
+
+    // prepare, votes, commit
+    for (int c = 0; c < N; c++) set_builder(c, B_PREPARED, 16'd30);
+    tbc_replied = '0;
+    for (int c = 0; c < N; c++) tbc_send(c, FRM_PREPARE, 16'd30, '0);
+    tbc_wait_acked(cards, 20000);
+    repeat (600) @(posedge clk);
+    for (int c = 0; c < N; c++) begin
+      check(tbc_replied[c] && tbc_reply_kind[c] == FRM_VOTE && tbc_reply[c].batch == 16'd30 && tbc_reply[c].vote == VOTE_YES,
+            $sformatf("card %0d: no YES vote for 30", c));
+    end
+    t = reg_time + 64'd3000;
+    for (int c = 0; c < N; c++) tbc_send(c, FRM_COMMIT, 16'd30, t);
+    tbc_wait_acked(cards, 20000);
+    wait_time(t);
+    check_activation(16'd30, cards, t, '0);
+
+    // the same COMMIT again as a repeat and as a new message
+    snapshot();
+    for (int c = 0; c < N; c++) protocol_before[c] = protocol_count[c];
+    dup = tbc_msg[1];
+    tbc_frame(1, FRM_COMMIT, tbc_tx_seq[1], '0, dup);
+    tbc_send(1, FRM_COMMIT, 16'd30, t);
+    tbc_wait_acked(cards, 20000);
+    repeat (100) @(posedge clk);
+    check_unchanged("repeated COMMIT");
+    check(protocol_count[1] == protocol_before[1], "repeated COMMIT raised the protocol interrupt");
+
+    // decisions for another batch raise the protocol interrupt and change nothing
+    set_builder(2, B_PREPARED, 16'd31);
+    snapshot();
+    tbc_send(2, FRM_COMMIT, 16'd33, reg_time + 64'd100);
+    tbc_wait_acked(cards, 20000);
+    repeat (300) @(posedge clk);
+    check(protocol_count[2] == protocol_before[2] + 1, "COMMIT for another batch: no protocol interrupt");
+    check_unchanged("COMMIT for another batch");
+    tbc_send(2, FRM_ABORT, 16'd30, '0);
+    tbc_wait_acked(cards, 20000);
+    repeat (100) @(posedge clk);
+    check(protocol_count[2] == protocol_before[2] + 2, "ABORT of a committed batch: no protocol interrupt");
+    check_unchanged("ABORT of a committed batch");
+
+    // an ABORT that arrives while the builder discards is held until failed rises
+    set_builder(1, B_DISCARD, 16'd31);
+    tbc_send(1, FRM_ABORT, 16'd31, '0);
+    tbc_wait_acked(cards, 20000);
+    repeat (300) @(posedge clk);
+    check(card_decision[1][31] == 0 && part_status[1][6], "card 1 did not hold the ABORT of 31");
+    @(negedge clk);
+    set_builder(1, B_FAILED, 16'd31);
+    repeat (5) @(posedge clk);
+    check(card_decision[1][31] == 2, "card 1 did not apply the held ABORT of 31");
+    tbc_send(2, FRM_ABORT, 16'd31, '0);
+    tbc_wait_acked(cards, 20000);
+    repeat (30) @(posedge clk);
+    check(card_decision[2][31] == 2, "card 2 did not abort 31");
+
+    // frames offered during reset are ignored, and one offered just after it is answered
+    delivered = tbc_delivered[3];
+    @(negedge clk);
+    rst_n[3] = 1'b0;
+    offer_in_reset = 1;
+    for (int i = 0; i < 3; i++) begin
+      tbc_frame(3, FRM_STATUS_REQ, tbc_tx_seq[3] + SEQ_W'(i + 1), '0, '0);
+      repeat (GAP + 1) @(posedge clk);
+    end
+    check(tx_valid[3] == 1'b0, "card 3 transmits in reset");
+    @(negedge clk);
+    rst_n[3] = 1'b1;
+    tbc_send(3, FRM_STATUS_REQ, '0, '0);
+    repeat (GAP) @(posedge clk);
+    tbc_frame(3, FRM_STATUS_REQ, tbc_tx_seq[3], '0, '0);
+    offer_in_reset = 0;
+    tbc_wait_acked(4'b1000, 20000);
+    repeat (300) @(posedge clk);
+    check(tbc_delivered[3] == delivered + 1, $sformatf("card 3: %0d replies after reset, expected 1", tbc_delivered[3] - delivered));
+    check(tbc_reply_kind[3] == FRM_STATUS && tbc_reply[3].last_decision == DECISION_NONE, "card 3: STATUS after reset");
   endtask
 
   initial begin
     errors = 0;
     cycle = 0;
     chassis_time = 64'd1000;
+    reg_time = '0;
     rst_n = '0;
     start = 0;
     start_batch = '0;
@@ -213,52 +683,34 @@ module tb_tpc;
     loss_pct = 10;
     dup_pct = 10;
     max_delay = 30;
+    drop_commit_to = '0;
+    offer_in_reset = 0;
+    tbc_inc = 64'h0000_0000_0000_1001;
+    tbc_peer_inc = '0;
+    tbc_tx_seq = '0;
+    tbc_rx_seq = '0;
+    tbc_pending = '0;
+    tbc_replied = '0;
     for (int c = 0; c < N; c++) begin
-      set_builder(c, 0, 0, 0);
+      set_builder(c, B_IDLE, 16'd0);
+      set_next(c, B_IDLE, 16'd0);
       busy_until[c] = 0;
       tx_wait[c] = 0;
+      decide_count[c] = 0;
+      protocol_count[c] = 0;
+      late_count[c] = 0;
+      last_flip_cycle[c] = -1;
+      tbc_delivered[c] = 0;
+      for (int b = 0; b < MAX_BATCH; b++) card_decision[c][b] = 0;
     end
+    for (int b = 0; b < MAX_BATCH; b++) batch_decision[b] = 0;
     for (int i = 0; i < NET; i++) net_used[i] = 0;
     repeat (5) @(posedge clk);
     rst_n = '1;
     repeat (5) @(posedge clk);
 
-    // first start after reset runs recovery, nothing open
-    test_commit(16'd7, 0);
-    test_abort(16'd8, 2, 0);
-    test_abort(16'd9, 3, 1);
-
-    // late activation: lead shorter than the fabric's delay
-    lead = 64'd4;
-    test_commit(16'd10, 1);
-    check(1, "late");
-    lead = 64'd4000;
-
-    // participant reset between batches, then a commit with heavy loss
-    rst_n[3] = 1'b0;
-    repeat (3) @(posedge clk);
-    rst_n[3] = 1'b1;
-    repeat (10) @(posedge clk);
-    loss_pct = 30;
-    test_commit(16'd11, 0);
-
-    // coordinator reset in the middle of a batch, then recovery on the next start
-    loss_pct = 10;
-    for (int c = 0; c < N; c++) set_builder(c, 1, 0, 16'd12);
-    run_start(16'd12);
-    repeat (200) @(posedge clk);
-    rst_n[0] = 1'b0;
-    repeat (3) @(posedge clk);
-    rst_n[0] = 1'b1;
-    set_builder(0, 0, 0, 0);
-    repeat (10) @(posedge clk);
-    run_start(16'd13);
-    wait_idle(80000);
-    repeat (3000) @(posedge clk);
-    for (int c = 1; c < N; c++) begin
-      check(part_status[c][31:16] == 16'd12, $sformatf("card %0d did not finish batch 12", c));
-      check(part_status[c][1:0] == part_status[1][1:0], $sformatf("card %0d disagrees on batch 12", c));
-    end
+    if (COORD_EN) full_build_tests();
+    modelled_tests();
 
     if (errors == 0) $display("RESULT: PASS tb_tpc");
     else $display("RESULT: FAIL tb_tpc (%0d errors)", errors);
@@ -266,7 +718,7 @@ module tb_tpc;
   end
 
   initial begin
-    #2000000;
+    #4000000;
     $error("watchdog");
     $finish;
   end
