@@ -65,6 +65,15 @@ module bf_build_tree
     ST_SIB_CPL,
     ST_SIB_LIFT,
     ST_SIB_LINK,
+    ST_TRI_START,
+    ST_TRI_ANSWER,
+    ST_TRI_ALLOC,
+    ST_TRI_COPY,
+    ST_TRI_FORM,
+    ST_TRI_CPL,
+    ST_TRI_LIFT,
+    ST_TRI_LINK,
+    ST_TRI_PUSH,
     ST_UF_CHECK,
     ST_UF_JOIN,
     ST_UF_JOIN_CPL,
@@ -166,6 +175,20 @@ module bf_build_tree
   span_cpl_t receiver_cpl_q;
   route_t lift_donor_q;
   route_t lift_receiver_q;
+
+  // two full siblings into three
+  wide_node_t tri_node_q [3];
+  logic [2:0][PTR_W-1:0] tri_addr_q;
+  logic [2:0][SPAN_W-1:0] tri_lo_q;
+  logic [2:0][SPAN_W-1:0] tri_hi_q;
+  span_cpl_t [2:0] tri_cpl_q;
+  route_t [2:0] tri_lift_q;
+  logic [KEY_W-1:0] tri_sep_first_q;
+  logic [KEY_W-1:0] tri_sep_second_q;
+  logic [1:0] tri_path_q;
+  logic [SLOT_IDX_W-1:0] tri_path_idx_q;
+  logic [1:0] tri_out_first_q;
+  logic [1:0] tri_out_second_q;
 
   // slot pass
   logic [WIDE_KEYS-1:0] ge_low_q;
@@ -312,6 +335,11 @@ module bf_build_tree
   assign half_level = (split_level_q == '0) ? top_pool_level - 1'b1 : split_level_q;
   assign link_push = (state_q == ST_SPLIT_LINK) && !wq_full[half_level];
   assign sib_push = (state_q == ST_SIB_LINK) && !wq_full[split_level_q];
+
+  logic tri_push;
+  logic [1:0] tri_out;
+  assign tri_push = ((state_q == ST_TRI_LINK) || (state_q == ST_TRI_PUSH)) && !wq_full[split_level_q];
+  assign tri_out = (state_q == ST_TRI_LINK) ? tri_out_first_q : tri_out_second_q;
   assign sib_moved = sib_right_q ? (over_idx_q > over_q.count - sib_amount_q) : (over_idx_q < sib_amount_q);
 
   always_comb begin
@@ -323,6 +351,11 @@ module bf_build_tree
         wq_push[j] = 1'b1;
         wq_push_addr[j] = go_right_q ? left_addr_q : right_addr_q;
         wq_push_word[j] = pack_node(go_right_q ? left_q : right_q, family);
+      end
+      if (tri_push && (int'(split_level_q) == j)) begin
+        wq_push[j] = 1'b1;
+        wq_push_addr[j] = tri_addr_q[tri_out];
+        wq_push_word[j] = pack_node(tri_node_q[tri_out], family);
       end
       if (sib_push && (int'(split_level_q) == j)) begin
         wq_push[j] = 1'b1;
@@ -539,6 +572,31 @@ module bf_build_tree
     .receiver(shift_receiver),
     .moved_key(shift_moved_key)
   );
+
+  // three nodes from a full node, its full sibling and their separator
+  wide_node_t tri_first;
+  wide_node_t tri_second;
+  wide_node_t tri_third;
+  logic [KEY_W-1:0] tri_sep_first;
+  logic [KEY_W-1:0] tri_sep_second;
+  bf_build_tri u_tri (
+    .left(sib_right_q ? over_q : sib_q),
+    .right(sib_right_q ? sib_q : over_q),
+    .separator(sep_q),
+    .left_span_result(sib_right_q ? path_span_result : sib_span_result),
+    .right_span_result(sib_right_q ? sib_span_result : path_span_result),
+    .first(tri_first),
+    .second(tri_second),
+    .third(tri_third),
+    .first_separator(tri_sep_first),
+    .second_separator(tri_sep_second)
+  );
+
+  // position of the pass key among the three
+  logic [SLOT_IDX_W:0] tri_index;
+  logic [SLOT_IDX_W-1:0] tri_part;
+  assign tri_index = sib_right_q ? {1'b0, over_idx_q} : {1'b0, sib_q.count} + 1'b1 + {1'b0, over_idx_q};
+  assign tri_part = tri_first.count;
 
   // join of an underfull node with its sibling
   wide_node_t join_merged;
@@ -824,6 +882,127 @@ module bf_build_tree
           end
         end
 
+        ST_TRI_START: begin
+          alloc_q[split_level_q] <= 1'b1;
+          state_q <= ST_TRI_ANSWER;
+        end
+
+        ST_TRI_ANSWER: begin
+          if (alloc_valid[split_level_q]) begin
+            if (!alloc_ok[split_level_q]) begin
+              fail_q <= FAIL_POOL;
+              state_q <= ST_FAIL;
+            end else begin
+              tri_addr_q[2] <= alloc_index[split_level_q];
+              if (ret_fresh[split_level_q]) begin
+                state_q <= ST_TRI_FORM;
+              end else begin
+                replace_q[split_level_q] <= 1'b1;
+                replace_index_q[split_level_q] <= sib_addr_q;
+                state_q <= ST_TRI_ALLOC;
+              end
+            end
+          end
+        end
+
+        ST_TRI_ALLOC: begin
+          alloc_q[split_level_q] <= 1'b1;
+          state_q <= ST_TRI_COPY;
+        end
+
+        ST_TRI_COPY: begin
+          if (alloc_valid[split_level_q]) begin
+            if (!alloc_ok[split_level_q]) begin
+              fail_q <= FAIL_POOL;
+              state_q <= ST_FAIL;
+            end else begin
+              sib_addr_q <= alloc_index[split_level_q];
+              state_q <= ST_TRI_FORM;
+            end
+          end
+        end
+
+        ST_TRI_FORM: begin
+          tri_node_q[0] <= tri_first;
+          tri_node_q[1] <= tri_second;
+          tri_node_q[2] <= tri_third;
+          tri_addr_q[0] <= sib_right_q ? c_addr_q[split_level_q] : sib_addr_q;
+          tri_addr_q[1] <= sib_right_q ? sib_addr_q : c_addr_q[split_level_q];
+          tri_sep_first_q <= tri_sep_first;
+          tri_sep_second_q <= tri_sep_second;
+          tri_lo_q[0] <= sib_right_q ? c_lo_q[split_level_q] : sib_lo_q;
+          tri_hi_q[0] <= {1'b0, tri_sep_first};
+          tri_lo_q[1] <= {1'b0, tri_sep_first};
+          tri_hi_q[1] <= {1'b0, tri_sep_second};
+          tri_lo_q[2] <= {1'b0, tri_sep_second};
+          tri_hi_q[2] <= sib_right_q ? sib_hi_q : c_hi_q[split_level_q];
+          if (tri_index <= {1'b0, tri_part}) begin
+            tri_path_q <= 2'd0;
+            tri_path_idx_q <= tri_index[SLOT_IDX_W-1:0];
+            tri_out_first_q <= 2'd1;
+            tri_out_second_q <= 2'd2;
+          end else if (tri_index <= 2 * {1'b0, tri_part} + 1'b1) begin
+            tri_path_q <= 2'd1;
+            tri_path_idx_q <= tri_index[SLOT_IDX_W-1:0] - tri_part - 1'b1;
+            tri_out_first_q <= 2'd0;
+            tri_out_second_q <= 2'd2;
+          end else begin
+            tri_path_q <= 2'd2;
+            tri_path_idx_q <= tri_index[SLOT_IDX_W-1:0] - 2 * tri_part - 2'd2;
+            tri_out_first_q <= 2'd0;
+            tri_out_second_q <= 2'd1;
+          end
+          state_q <= ST_TRI_CPL;
+        end
+
+        ST_TRI_CPL: begin
+          for (int i = 0; i < 3; i++) tri_cpl_q[i] <= span_cpl(tri_lo_q[i], tri_hi_q[i], family);
+          state_q <= ST_TRI_LIFT;
+        end
+
+        ST_TRI_LIFT: begin
+          for (int i = 0; i < 3; i++) begin
+            route_t lifted;
+            tri_node_q[i] <= lift_clear(tri_node_q[i], tri_cpl_q[i], lifted);
+            tri_lift_q[i] <= lifted;
+          end
+          state_q <= ST_TRI_LINK;
+        end
+
+        // the node on the path stays cached, the other two go to the write queue one per cycle
+        ST_TRI_LINK: begin
+          if (tri_push) begin
+            wide_node_t parent;
+            logic [SLOT_IDX_W-1:0] first_slot;
+            first_slot = join_slot;
+            parent = insert_key(c_node_q[link_parent_level], first_slot + 1'b1, tri_sep_second_q);
+            parent.key[first_slot] = tri_sep_first_q;
+            for (int i = 0; i < 3; i++) begin
+              parent.child[first_slot+SLOT_IDX_W'(i)] = tri_addr_q[i];
+              parent.result[first_slot+SLOT_IDX_W'(i)] = tri_lift_q[i];
+            end
+            over_q <= parent;
+            over_idx_q <= first_slot + SLOT_IDX_W'(tri_path_q);
+            c_valid_q[split_level_q] <= 1'b1;
+            c_dirty_q[split_level_q] <= 1'b1;
+            c_fresh_q[split_level_q] <= 1'b1;
+            c_node_q[split_level_q] <= tri_node_q[tri_path_q];
+            c_addr_q[split_level_q] <= tri_addr_q[tri_path_q];
+            c_lo_q[split_level_q] <= tri_lo_q[tri_path_q];
+            c_hi_q[split_level_q] <= tri_hi_q[tri_path_q];
+            c_cpl_q[split_level_q] <= tri_cpl_q[tri_path_q];
+            c_idx_q[split_level_q] <= tri_path_idx_q;
+            state_q <= ST_TRI_PUSH;
+          end
+        end
+
+        ST_TRI_PUSH: begin
+          if (tri_push) begin
+            split_level_q <= link_parent_level;
+            state_q <= ST_INS_FIT;
+          end
+        end
+
         // an underfull node joins its sibling or takes entries from it
         ST_UF_CHECK: begin
           if ((split_level_q == '0) || (int'(c_node_q[split_level_q].count) >= max_keys(family) / 2)) begin
@@ -991,7 +1170,7 @@ module bf_build_tree
               state_q <= ST_SIB_REPLACE;
             end
           end else if (int'(sibling.count) >= max_keys(family)) begin
-            state_q <= ST_SPLIT_GO;
+            state_q <= ST_TRI_START;
           end else if (ret_fresh[split_level_q]) begin
             state_q <= ST_SIB_ROTATE;
           end else begin

@@ -523,12 +523,14 @@ module tb_build_tree;
 
   // events seen in the engine, for the summary
   int count_split;
+  int count_tri;
   int count_shift;
   int count_rebalance;
   int count_join;
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_dut.link_push) count_split++;
+      if (u_dut.tri_push && (u_dut.tri_out == u_dut.tri_out_second_q)) count_tri++;
       if (u_dut.sib_push && !u_dut.sib_underflow_q) count_shift++;
       if (u_dut.sib_push && u_dut.sib_underflow_q) count_rebalance++;
       if (u_dut.replace_abandon_q) count_join++;
@@ -781,59 +783,74 @@ module tb_build_tree;
     snapshot_active();
   endtask
 
-  // review case: a /8 held nowhere until its /9 halves go
+  // a leaf of the given IPv4 keys with no results
+  function automatic int preload_leaf(input logic [31:0] keys[$]);
+    node_t n;
+    int a;
+    n = '0;
+    n.header.leaf = 1'b1;
+    n.header.count = COUNT_W'(keys.size());
+    foreach (keys[i]) n = set_node_key(n, i, 1'b0, {33'h0, keys[i]});
+    a = high_water[LEVELS-1];
+    high_water[LEVELS-1]++;
+    used[LEVELS-1][a] = 1'b1;
+    used_count[LEVELS-1]++;
+    bank[LEVELS-1][a] = n;
+    return a;
+  endfunction
+
+  // review case: two full leaves split into three, and the middle one lies inside a /8 that no slot holds
   task automatic test_review();
     prefix_t a;
     prefix_t b;
     prefix_t c;
     node_t root;
-    bit split_at_64;
-    bit split_at_192;
+    logic [31:0] left_keys[$];
+    logic [31:0] right_keys[$];
+    logic [31:0] ends[$];
     clear_world();
     a = v4(1, 32'h0a00_0000, 8, 100);
     b = v4(1, 32'h0a00_0000, 9, 101);
     c = v4(1, 32'h0a80_0000, 9, 102);
+    left_keys = '{32'h0910_0000, 32'h0911_0000, 32'h0920_0000, 32'h0921_0000, 32'h0930_0000, 32'h0931_0000,
+                  32'h0940_0000, 32'h0941_0000, 32'h0950_0000, 32'h0a00_0000, 32'h0a10_0000, 32'h0a11_0000,
+                  32'h0a20_0000, 32'h0a21_0000, 32'h0a80_0000};
+    right_keys = '{32'h0aa1_0000, 32'h0ab0_0000, 32'h0ab1_0000, 32'h0ac0_0000, 32'h0b00_0000, 32'h0c00_0000,
+                   32'h0c01_0000, 32'h0c10_0000, 32'h0c11_0000, 32'h0c20_0000, 32'h0c21_0000, 32'h0c30_0000,
+                   32'h0c31_0000, 32'h0c40_0000, 32'h0c41_0000};
+    root = '0;
+    root.header.height = 3'd1;
+    root.header.count = 4'd1;
+    root = set_node_key(root, 0, 1'b0, {33'h0, 32'h0aa0_0000});
+    root.child[0] = PTR_W'(preload_leaf(left_keys));
+    root.child[1] = PTR_W'(preload_leaf(right_keys));
+    bank[0][root_address(active_epoch, 1, 1'b0)] = root;
+    bank[0][root_address(!active_epoch, 1, 1'b0)] = root;
+    snapshot_active();
+    // every endpoint below is already a key, so nothing moves until the last add
     begin_batch();
-    // 15 keys in the root leaf, then 10.192.0.0 splits it
-    add_route(v4(1, 32'h0910_0000, 16, 200), FAIL_NONE, 1'b1);
-    add_route(v4(1, 32'h0920_0000, 16, 201), FAIL_NONE, 1'b1);
-    add_route(v4(1, 32'h0930_0000, 16, 202), FAIL_NONE, 1'b1);
-    add_route(v4(1, 32'h09ff_0000, 16, 203), FAIL_NONE, 1'b1);
-    add_route(v4(1, 32'h0c00_0000, 16, 204), FAIL_NONE, 1'b1);
-    add_route(v4(1, 32'h0c10_0000, 16, 205), FAIL_NONE, 1'b1);
-    add_route(v4(1, 32'h0c20_0000, 16, 206), FAIL_NONE, 1'b1);
     add_route(a, FAIL_NONE, 1'b1);
-    add_route(v4(1, 32'h0ac0_0000, 10, 207), FAIL_NONE, 1'b1);
-    end_batch(1'b1, "review");
-    begin_batch();
-    // b and c take every interval of a in the leaf up to 10.192.0.0
     add_route(b, FAIL_NONE, 1'b1);
     add_route(c, FAIL_NONE, 1'b1);
-    add_route(v4(1, 32'h0a46_0000, 16, 208), FAIL_NONE, 1'b1);
-    add_route(v4(1, 32'h0a5a_0000, 16, 209), FAIL_NONE, 1'b1);
-    add_route(v4(1, 32'h0a96_0000, 16, 210), FAIL_NONE, 1'b1);
-    // a full right sibling, so the next insert splits instead of shifting
-    for (int i = 0; i < 4; i++) add_route(v4(1, 32'h0d00_0000 + (i << 20), 16, 230 + i), FAIL_NONE, 1'b1);
+    ends = '{32'h0910_0000, 32'h0920_0000, 32'h0930_0000, 32'h0940_0000, 32'h0a10_0000, 32'h0a20_0000, 32'h0aa0_0000,
+             32'h0ab0_0000, 32'h0c00_0000, 32'h0c10_0000, 32'h0c20_0000, 32'h0c30_0000, 32'h0c40_0000};
+    foreach (ends[i]) add_route(v4(1, ends[i], 16, 200 + i), FAIL_NONE, 1'b1);
+    add_route(v4(1, 32'h0ac0_0000, 10, 220), FAIL_NONE, 1'b1);
     end_batch(1'b1, "review");
     begin_batch();
-    // the leaf splits at 10.64.0.0 and nothing lifts a
-    add_route(v4(1, 32'h0a40_0000, 16, 211), FAIL_NONE, 1'b1);
+    add_route(v4(1, 32'h0950_0000, 16, 221), FAIL_NONE, 1'b1);
     root = read_node(0, root_address(!active_epoch, 1, 1'b0));
-    split_at_64 = 1'b0;
-    split_at_192 = 1'b0;
-    for (int i = 0; i < int'(root.header.count); i++) begin
-      if (node_key(root, i, 1'b0) == {33'h0, 32'h0a40_0000}) split_at_64 = 1'b1;
-      if (node_key(root, i, 1'b0) == {33'h0, 32'h0ac0_0000}) split_at_192 = 1'b1;
-    end
-    if (root.header.height != 1 || !split_at_64 || !split_at_192) begin
+    if (root.header.height != 1 || root.header.count != 2 || node_key(root, 0, 1'b0) != {33'h0, 32'h0a00_0000}
+        || node_key(root, 1, 1'b0) != {33'h0, 32'h0b00_0000}) begin
       errors++;
-      $error("review: the tree did not take the planned shape (height %0d, count %0d)", root.header.height,
-             root.header.count);
+      $error("review: the leaves did not split into three at 10.0.0.0 and 11.0.0.0 (height %0d, count %0d)",
+             root.header.height, root.header.count);
     end
     end_batch(1'b1, "review");
+    check_all(1, 1'b0, 256, "review");
     begin_batch();
     delete_route(b, FAIL_NONE, 1'b1);
-    check_key(1, 1'b0, {33'h0, 32'h0a41_0001}, "review");
+    check_key(1, 1'b0, {33'h0, 32'h0a40_0001}, "review");
     check_key(1, 1'b0, {33'h0, 32'h0a50_0001}, "review");
     end_batch(1'b1, "review");
     check_all(1, 1'b0, 256, "review");
@@ -1314,6 +1331,7 @@ module tb_build_tree;
     active_epoch = 1'b0;
     preload_count = 0;
     count_split = 0;
+    count_tri = 0;
     count_shift = 0;
     count_rebalance = 0;
     count_join = 0;
@@ -1360,8 +1378,8 @@ module tb_build_tree;
     end
     test_rate(1024);
 
-    $display("engine events: %0d splits, %0d shifts on insert, %0d rebalances, %0d joins", count_split, count_shift,
-             count_rebalance, count_join);
+    $display("engine events: %0d splits, %0d splits of two into three, %0d shifts on insert, %0d rebalances, %0d joins",
+             count_split, count_tri, count_shift, count_rebalance, count_join);
     $display("%0d keys checked, %0d errors", checks, errors);
     if (errors == 0) $display("RESULT: PASS tb_build_tree");
     else $display("RESULT: FAIL tb_build_tree");
