@@ -86,6 +86,7 @@ module bf_fifo #(
     logic [PAIR_PTR_W-1:0] read_ptr_q;
     logic [PAIR_PTR_W:0] stored_q;
     logic stored_empty_q;
+    logic ram_idle_q;
     logic in_flight_q;
     logic half_valid_q;
     logic [WIDTH-1:0] half_q;
@@ -120,7 +121,7 @@ module bf_fifo #(
     end
 
     // routing of the registered push and the half register
-    assign ram_idle = stored_empty_q && !in_flight_q;
+    assign ram_idle = ram_idle_q;
     assign direct_one = stage_valid_q && ram_idle && !half_valid_q && out_count_q < 3'(OUT_DEPTH);
     assign direct_two = stage_valid_q && ram_idle && half_valid_q && out_count_q <= 3'(OUT_DEPTH - 2);
     assign flush_half = !stage_valid_q && ram_idle && half_valid_q && out_count_q < 3'(OUT_DEPTH);
@@ -147,6 +148,7 @@ module bf_fifo #(
         read_ptr_q <= '0;
         stored_q <= '0;
         stored_empty_q <= 1'b1;
+        ram_idle_q <= 1'b1;
         in_flight_q <= 1'b0;
         half_valid_q <= 1'b0;
       end else begin
@@ -160,6 +162,7 @@ module bf_fifo #(
           stored_empty_q <= stored_q == (PAIR_PTR_W + 1)'(1);
         end
         in_flight_q <= ram_read;
+        ram_idle_q <= !ram_write && !ram_read && stored_empty_q;
         if (stage_valid_q && !direct_one && !direct_two) begin
           half_valid_q <= !half_valid_q;
         end else if (flush_half || direct_two) begin

@@ -83,6 +83,7 @@ module bf_mem import bf_pkg::*; #(
   // scrubber state, shared by the banks
   scrub_state_e scrub_q;
   logic [LEVEL_W-1:0] scrub_level_q;
+  logic [LEVELS-1:0] scrub_bank_q;
   logic [PTR_W-1:0] scrub_addr_q;
   logic [NODE_DATA_W-1:0] scrub_word_q;
   logic batch_open_q;
@@ -121,7 +122,7 @@ module bf_mem import bf_pkg::*; #(
 
     // slot schedule: a probe read wins, then a pending builder write, then the scrubber
     assign slot_free = tree_mem_slot[level] && !tree_mem_read[level] && !build_mem_write[level].valid;
-    assign scrub_here = scrub_on && slot_free && scrub_level_q == LEVEL_W'(level);
+    assign scrub_here = scrub_on && slot_free && scrub_bank_q[level];
     assign scrub_read[level] = scrub_here && scrub_q == SCRUB_READ;
     assign scrub_write[level] = scrub_here && scrub_q == SCRUB_WRITE;
     assign slot_data = build_mem_write[level].valid ? build_mem_write[level].word : scrub_word_q;
@@ -222,7 +223,9 @@ module bf_mem import bf_pkg::*; #(
   logic scrub_last;
   logic scrub_fix;
 
-  assign scrub_on = init_done_q && !batch_open_q && !build_mem_batch_begin;
+  // A scrub access in the cycle of a batch begin is still safe, because the batch has written
+  // nothing yet, so only registers enable the banks.
+  assign scrub_on = init_done_q && !batch_open_q;
   assign scrub_cancel = slot_write[scrub_level_q] && build_mem_write[scrub_level_q].addr == scrub_addr_q;
   assign scrub_last = scrub_addr_q == PTR_W'(level_nodes(int'(scrub_level_q)) - 1);
   assign scrub_fix = corrected_s2[scrub_level_q];
@@ -242,7 +245,8 @@ module bf_mem import bf_pkg::*; #(
       scrub_q <= SCRUB_READ;
       scrub_level_q <= '0;
       scrub_addr_q <= '0;
-    end else if (!scrub_on) begin
+      scrub_bank_q <= LEVELS'(1);
+    end else if (!scrub_on || build_mem_batch_begin) begin
       scrub_q <= SCRUB_READ;
     end else begin
       logic next;
@@ -278,6 +282,7 @@ module bf_mem import bf_pkg::*; #(
         scrub_addr_q <= scrub_last ? '0 : scrub_addr_q + 1'b1;
         if (scrub_last) begin
           scrub_level_q <= (scrub_level_q == LEVEL_W'(LEVELS - 1)) ? '0 : scrub_level_q + 1'b1;
+          scrub_bank_q <= {scrub_bank_q[LEVELS-2:0], scrub_bank_q[LEVELS-1]};
         end
       end
     end

@@ -31,6 +31,7 @@ module bf_mem_chk import bf_pkg::*; (
   input logic [LEVELS-1:0]            scrub_read,
   input logic [LEVELS-1:0]            scrub_write,
   input logic [2:0]                   scrub_level,
+  input logic [LEVELS-1:0]            scrub_bank,
   input logic [PTR_W-1:0]             scrub_addr,
   input logic                         batch_open
 );
@@ -145,12 +146,13 @@ module bf_mem_chk import bf_pkg::*; (
       tree_mem_slot[level] && !tree_mem_read[level] && !build_mem_write[level].valid && init_done)
       else $error("scrub access at level %0d outside a free slot", level);
     a_scrub_batch: assert property (@(posedge clk) disable iff (!rst_n)
-      scrub_read[level] || scrub_write[level] |-> !batch_open && !batch_begin)
+      scrub_read[level] || scrub_write[level] |-> !batch_open)
       else $error("scrub access at level %0d while a batch is open", level);
     a_scrub_level: assert property (@(posedge clk) disable iff (!rst_n)
       scrub_read[level] || scrub_write[level] |-> scrub_level == 3'(level) &&
       scrub_addr < PTR_W'(level_nodes(level)));
   end
+  a_scrub_bank: assert property (@(posedge clk) disable iff (!rst_n) $onehot(scrub_bank) && scrub_bank[scrub_level]);
   a_scrub_one: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(scrub_read | scrub_write));
 
   // batches and retirement
@@ -205,6 +207,7 @@ bind bf_mem bf_mem_chk u_chk (
   .scrub_read(scrub_read),
   .scrub_write(scrub_write),
   .scrub_level(scrub_level_q),
+  .scrub_bank(scrub_bank_q),
   .scrub_addr(scrub_addr_q),
   .batch_open(batch_open_q)
 );
