@@ -79,7 +79,8 @@ module bf_tpc_coord
 
   wire vote_in = state_q == C_PREPARE && msg_valid && msg_kind == FRM_VOTE && from_mask
                  && msg_info.batch == batch_q && msg_info.vote != VOTE_NONE;
-  wire status_in = state_q == C_RECOVER && msg_valid && msg_kind == FRM_STATUS && from_mask && !got_q[msg_peer];
+  // a VOTE carries the whole status and can replace an unacknowledged STATUS on the link
+  wire status_in = state_q == C_RECOVER && msg_valid && msg_kind inside {FRM_STATUS, FRM_VOTE} && from_mask && !got_q[msg_peer];
   wire [CARDS-1:0] yes_next = yes_q | ((vote_in && msg_info.vote == VOTE_YES) ? (CARDS'(1) << msg_peer) : '0);
   wire [CARDS-1:0] nack_next = nack_q | ((vote_in && msg_info.vote == VOTE_NACK) ? (CARDS'(1) << msg_peer) : '0);
   wire all_voted = (yes_q | nack_q) == mask_q;

@@ -232,11 +232,13 @@ module bf_tpc_link
 
         if (apply && rx_src == CARD_W'(p)) begin
           // a new incarnation of the peer restarts numbering both ways
+          // a participant's report can be older than its state, so it is dropped and the new coordinator asks again
           if (inc_newer) begin
             peer_inc_q[p] <= rx_q.incarnation;
             rx_seq_q[p] <= '0;
-            tx_next = pending_q[p] ? SEQ_W'(1) : '0;
-            if (pending_q[p]) fresh_q[p] <= 1'b1;
+            tx_next = (pending_q[p] && !owner_part_q[p]) ? SEQ_W'(1) : '0;
+            if (pending_q[p] && !owner_part_q[p]) fresh_q[p] <= 1'b1;
+            if (owner_part_q[p]) pending_q[p] <= 1'b0;
           end
           if (apply_data && seq_newer) rx_seq_q[p] <= rx_q.header.seq;
           if (apply_data || apply_sync) begin

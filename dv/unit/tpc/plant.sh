@@ -1,0 +1,62 @@
+#!/bin/bash
+# Plant one fault at a time in a copy of the commit unit and check that the named assertion fails.
+# plant.sh [BUILD_DIR]; exits 1 when an assertion stays silent or a copy does not build.
+set -u
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+out=${1:-${TMPDIR:-/tmp}/bf_tpc_plant}
+status=0
+
+# NAME ASSERTION DEFINES FILE OLD NEW
+plant() {
+  local name=$1 assertion=$2 defines=$3 file=$4 old=$5 new=$6
+  local dir=$out/$name
+  rm -rf "$dir"
+  mkdir -p "$dir/rtl" "$dir/dv/unit/tpc"
+  cp "$root"/rtl/bf_pkg.sv "$root"/rtl/bf_tpc*.sv "$dir/rtl/"
+  cp "$root"/dv/unit/tpc/files.f "$root"/dv/unit/tpc/tb_tpc.sv "$dir/dv/unit/tpc/"
+  if ! OLD="$old" NEW="$new" python3 - "$dir/$file" <<'EOF'
+import os, sys
+path = sys.argv[1]
+text = open(path).read()
+old, new = os.environ["OLD"], os.environ["NEW"]
+if text.count(old) != 1:
+    sys.exit(1)
+open(path, "w").write(text.replace(old, new))
+EOF
+  then
+    echo "FAIL $name: fault site not found in $file"
+    status=1
+    return
+  fi
+  local args=(-D BF_REDUCED)
+  for d in $defines; do args+=(-D "$d"); done
+  (cd "$dir" && "$root"/tools/sim.sh -t tb_tpc -s 1 -r bf_tpc "${args[@]}" -f dv/unit/tpc/files.f dv/unit/tpc/tb_tpc.sv) > "$dir/sim.log" 2>&1
+  if grep -q "$assertion" "$dir/sim.log"; then
+    echo "PASS $name: $assertion fails"
+  elif grep -q "RESULT: PASS" "$dir/sim.log"; then
+    echo "FAIL $name: $assertion silent and the test passes"
+    status=1
+  else
+    echo "FAIL $name: $assertion silent (log $dir/sim.log)"
+    status=1
+  fi
+}
+
+plant abort_not_held a_decide_when_open "" rtl/bf_tpc_part.sv \
+  "if (abort_now || deferred_hit) begin" "if (abort_now || abort_defer || deferred_hit) begin"
+plant epoch_on_abort a_epoch_follows_flip "" rtl/bf_tpc_part.sv \
+  "        event_abort <= 1'b1;" "        event_abort <= 1'b1;
+        epoch_q <= !epoch_q;"
+plant flip_unarmed a_flip_on_commit "" rtl/bf_tpc_part.sv \
+  "assign key_epoch = epoch_q ^ flip;" "assign key_epoch = epoch_q ^ (act_q && time_reached);"
+plant tx_valid_dropped a_tx_hold "" rtl/bf_tpc_link.sv \
+  "else if (tx_ready) tx_valid <= 1'b0;" "else tx_valid <= 1'b0;"
+plant rx_too_close a_rx_spacing "" dv/unit/tpc/tb_tpc.sv \
+  "localparam int GAP = 7;" "localparam int GAP = 2;"
+plant early_decision a_decision_after_votes "" rtl/bf_tpc_coord.sv \
+  "if (all_voted || vote_expired) begin" "if (all_voted || vote_expired || yes_q != '0) begin"
+plant commit_without_votes a_commit_after_votes "" rtl/bf_tpc_coord.sv \
+  "state_q <= all_yes ? C_TIME : C_DECIDE;" "state_q <= C_TIME;"
+plant abort_not_held_minimal a_decide_when_open BF_MINIMAL rtl/bf_tpc_part.sv \
+  "if (abort_now || deferred_hit) begin" "if (abort_now || abort_defer || deferred_hit) begin"
+exit $status
