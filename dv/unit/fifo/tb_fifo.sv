@@ -119,6 +119,9 @@ module tb_fifo;
       @(negedge clk);
       push = 1'b0;
       pop = 1'b0;
+      // The simulator fails an attempt of the visibility assertion still open at the finish,
+      // so the last push is given time to reach the output.
+      repeat (8) @(negedge clk);
       if (max_hidden > 3) begin
         $error("case %0d: entries hidden from the output for %0d cycles", c, max_hidden);
         errors++;
