@@ -106,7 +106,7 @@ module bf_build_tree
   logic [LEVELS-1:0] c_dirty_q;
   logic [LEVELS-1:0] c_fresh_q;
   logic [LEVELS-1:0][PTR_W-1:0] c_addr_q;
-  wide_node_t c_node_q [LEVELS];
+  wide_node_t [LEVELS-1:0] c_node_q;
   logic [LEVELS-1:0][SPAN_W-1:0] c_lo_q;
   logic [LEVELS-1:0][SPAN_W-1:0] c_hi_q;
   span_cpl_t [LEVELS-1:0] c_cpl_q;
@@ -125,7 +125,7 @@ module bf_build_tree
   // probe returns
   logic [LEVELS-1:0] ret_valid_q;
   logic [LEVELS-1:0][PTR_W-1:0] ret_addr_q;
-  node_t ret_word_q [LEVELS];
+  node_t [LEVELS-1:0] ret_word_q;
   logic ret_bad_q;
   logic drain_phase_q;
 
@@ -177,7 +177,7 @@ module bf_build_tree
   route_t lift_receiver_q;
 
   // two full siblings into three
-  wide_node_t tri_node_q [3];
+  wide_node_t [2:0] tri_node_q;
   logic [2:0][PTR_W-1:0] tri_addr_q;
   logic [2:0][SPAN_W-1:0] tri_lo_q;
   logic [2:0][SPAN_W-1:0] tri_hi_q;
@@ -210,11 +210,11 @@ module bf_build_tree
   // write queues
   logic [LEVELS-1:0] wq_push;
   logic [LEVELS-1:0][PTR_W-1:0] wq_push_addr;
-  node_t wq_push_word [LEVELS];
+  node_t [LEVELS-1:0] wq_push_word;
   logic [LEVELS-1:0] wq_full;
   logic [LEVELS-1:0] wq_empty;
   logic [LEVELS-1:0] wq_hit;
-  node_t wq_word [LEVELS];
+  node_t [LEVELS-1:0] wq_word;
 
   // batch-new node maps
   logic [LEVELS-1:0] ret_fresh;

@@ -21,7 +21,7 @@ module bf_build_wq
 
   logic [DEPTH-1:0] used_q;
   logic [DEPTH-1:0][PTR_W-1:0] addr_q;
-  node_t word_q [DEPTH];
+  node_t [DEPTH-1:0] word_q;
   logic [IDX_W-1:0] head_q;
   logic [IDX_W-1:0] tail_q;
   logic [IDX_W:0] count_q;
