@@ -607,7 +607,7 @@ package bf_model_pkg;
         end
         if (word.result[index].valid && (!best.valid || word.result[index].length > best.length))
           best = word.result[index];
-        if (word.header.leaf) break;
+        if ((level == 0 && tree_height == 0) || level == POOL_LEVELS) break;
         level = (level == 0) ? (LEVELS - tree_height) : (level + 1);
         addr = word.child[index];
         if (level > POOL_LEVELS || !nodes.exists(node_key(level, addr))) begin

@@ -94,7 +94,10 @@ package bf_test_pkg;
         if (level > 0)
           check(!backdoor.is_free(card, level, addr), $sformatf("card %0d: node %0d of level %0d is reachable and free", card, addr, level));
         if (level == 0) tree_height = node.header.height;
-        if (!node.header.leaf && status < 2) begin
+        // a root of height 0 is a leaf whatever its leaf bit, and leaves sit at the last level
+        if (level != 0 && level != POOL_LEVELS && node.header.leaf)
+          check(1'b0, $sformatf("card %0d: leaf at level %0d address %0d", card, level, addr));
+        if (level != POOL_LEVELS && !(level == 0 && tree_height == 0) && status < 2) begin
           int next;
           next = (level == 0) ? (LEVELS - tree_height) : (level + 1);
           if (next > POOL_LEVELS) begin
@@ -267,12 +270,46 @@ package bf_test_pkg;
       s.reg_write(REG_COORD_LEAD_LO, lead_ns[31:0]);
       s.reg_write(REG_COORD_LEAD_HI, lead_ns[63:32]);
       s.reg_write(REG_COORD_START, 32'd1);
+      if (mask[SUPERVISOR]) watch_own_commit(number, lead_ns, limit);
       for (int c = 0; c < card_count; c++) begin
         if (mask[c]) begin
           agents[c].wait_irq((1 << IRQ_COMMIT) | (1 << IRQ_ABORT), limit, outcome[c]);
           check((outcome[c] & ((1 << IRQ_COMMIT) | (1 << IRQ_ABORT))) != 0,
                 $sformatf("card %0d: batch %0d neither committed nor aborted", c, number));
         end
+      end
+    endtask
+
+    // the supervisor's own COMMIT never crosses the fabric, so its time is read once armed
+    task watch_own_commit(bit [BATCH_W-1:0] number, longint lead_ns, int limit);
+      bf_card_agent s;
+      bit [31:0] part;
+      bit [31:0] low;
+      bit [31:0] high;
+      longint unsigned start_time;
+      int n;
+      s = agents[SUPERVISOR];
+      start_time = chassis_time_at(s.now);
+      n = 0;
+      forever begin
+        s.reg_read(REG_PART_STATUS, part);
+        if (part[2]) begin
+          s.reg_read(REG_PART_TIME_LO, low);
+          s.reg_read(REG_PART_TIME_HI, high);
+          check({high, low} >= start_time + lead_ns && {high, low} <= chassis_time_at(s.now) + lead_ns,
+                $sformatf("activation time %0d is not the chassis time at the decision plus the lead %0d", {high, low},
+                          lead_ns));
+          s.commit_delivered(number, {high, low}, s.now);
+          cover_hit("own_commit_armed");
+          break;
+        end
+        if (part[31:16] == number && part[1:0] != DECISION_NONE) begin
+          check(part[1:0] == DECISION_ABORT, "supervisor activated before its armed state was seen");
+          break;
+        end
+        n += 16;
+        if (n > limit) break;
+        s.wait_cycles(16);
       end
     endtask
 
@@ -946,16 +983,21 @@ package bf_test_pkg;
     endtask
 
     // front-door tests
-    function bf_batch first_batch(bf_stimulus stim, int vrfs[$], int routes, bit [BATCH_W-1:0] number,
-                                            bf_tables shadow);
+    function bf_stimulus front_door_stimulus();
+      bf_stimulus stim;
+      stim = new();
+      // a batch that touches more than 32 next-hop, group and root entries fails with a log overflow in the reduced build
+      stim.nh_entries = 16;
+      stim.group_entries = 8;
+      return stim;
+    endfunction
+
+    // next hops and groups only, so the batch stays within the touched-entry log
+    function bf_batch first_batch(bf_stimulus stim, bit [BATCH_W-1:0] number);
       bf_batch b;
-      bf_batch extra;
       b = new(number);
       stim.fill_next_hops(b, stim.nh_entries);
       stim.fill_groups(b, stim.group_entries);
-      extra = stim.random_batch(shadow, vrfs, routes, stim.group_entries, IPV6_EN, number);
-      foreach (extra.records[i]) b.records.push_back(extra.records[i]);
-      b.fill_covers(shadow);
       return b;
     endfunction
 
@@ -987,7 +1029,7 @@ package bf_test_pkg;
       cards = 3;
       mask = (1 << cards) - 1;
       min_results = 20000;
-      stim = new();
+      stim = front_door_stimulus();
       fabric.drop_percent = 5;
       fabric.duplicate_percent = 5;
       fabric.max_delay = 80;
@@ -997,7 +1039,7 @@ package bf_test_pkg;
       traffic_on(mask, stim, request_vrfs);
       for (int n = 1; n <= 8; n++) begin
         bf_batch b;
-        if (n == 1) b = first_batch(stim, vrfs, 80, 16'(n), agents[0].model.shadow());
+        if (n == 1) b = first_batch(stim, 16'(n));
         else b = stim.random_batch(agents[0].model.shadow(), vrfs, 40, stim.group_entries, IPV6_EN, 16'(n));
         commit_round(mask, b, lead, 1'b1);
         for (int c = 0; c < cards; c++) check_reachable(c);
@@ -1015,11 +1057,11 @@ package bf_test_pkg;
       bf_card_agent a;
       a = agents[0];
       min_results = 20000;
-      stim = new();
+      stim = front_door_stimulus();
       start_cards(1, 1'b0);
       tables_vrfs(vrfs, request_vrfs);
       traffic_on(1, stim, request_vrfs);
-      commit_round(1, first_batch(stim, vrfs, 20, 16'd1, a.model.shadow()), 20000, 1'b1);
+      commit_round(1, first_batch(stim, 16'd1), 20000, 1'b1);
       b = new(16'd2);
       begin
         bf_tables state;
@@ -1056,7 +1098,7 @@ package bf_test_pkg;
       int mask;
       mask = (1 << card_count) - 1;
       min_results = 20000;
-      stim = new();
+      stim = front_door_stimulus();
       fabric.max_delay = 120;
       start_cards(card_count, 1'b1);
       for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b1;
@@ -1064,7 +1106,7 @@ package bf_test_pkg;
       traffic_on(mask, stim, request_vrfs);
       for (int n = 1; n <= 4; n++) begin
         bf_batch b;
-        if (n == 1) b = first_batch(stim, vrfs, 60, 16'(n), agents[0].model.shadow());
+        if (n == 1) b = first_batch(stim, 16'(n));
         else b = stim.random_batch(agents[0].model.shadow(), vrfs, 30, stim.group_entries, IPV6_EN, 16'(n));
         commit_round(mask, b, 30000, 1'b1);
         for (int c = 0; c < card_count; c++)
@@ -1089,11 +1131,11 @@ package bf_test_pkg;
       cards = 4;
       mask = (1 << cards) - 1;
       min_results = 10000;
-      stim = new();
+      stim = front_door_stimulus();
       start_cards(cards, 1'b1);
       tables_vrfs(vrfs, request_vrfs);
       traffic_on(mask, stim, request_vrfs);
-      commit_round(mask, first_batch(stim, vrfs, 40, 16'd1, agents[0].model.shadow()), 30000, 1'b1);
+      commit_round(mask, first_batch(stim, 16'd1), 30000, 1'b1);
 
       // malformed record on one card
       for (int c = 0; c < cards; c++)
@@ -1158,7 +1200,7 @@ package bf_test_pkg;
       mask = 7;
       lead = 20000;
       min_results = 10000;
-      stim = new();
+      stim = front_door_stimulus();
       start_cards(3, 1'b1);
       tables_vrfs(vrfs, request_vrfs);
       traffic_on(mask, stim, request_vrfs);
@@ -1166,7 +1208,7 @@ package bf_test_pkg;
       fabric.echo_cycles = int'(lead_cycles(lead)) + 2000;
       for (int n = 1; n <= 3; n++) begin
         bf_batch b;
-        if (n == 1) b = first_batch(stim, vrfs, 40, 16'(n), agents[0].model.shadow());
+        if (n == 1) b = first_batch(stim, 16'(n));
         else b = stim.random_batch(agents[0].model.shadow(), vrfs, 30, stim.group_entries, IPV6_EN, 16'(n));
         commit_round(mask, b, lead, 1'b1);
         repeat (fabric.echo_cycles + 2000) @(negedge clock_if.clk);
@@ -1191,12 +1233,12 @@ package bf_test_pkg;
       mask = 7;
       lead = 20000;
       min_results = 10000;
-      stim = new();
+      stim = front_door_stimulus();
       start_cards(3, 1'b1);
       agents[1].strict_activation = 1'b1;
       tables_vrfs(vrfs, request_vrfs);
       traffic_on(mask, stim, request_vrfs);
-      commit_round(mask, first_batch(stim, vrfs, 40, 16'd1, agents[0].model.shadow()), lead, 1'b1);
+      commit_round(mask, first_batch(stim, 16'd1), lead, 1'b1);
       fabric.hold_kind = FRM_COMMIT;
       fabric.hold_target = 2;
       fabric.hold_cycles = int'(lead_cycles(lead)) + 3000;
@@ -1226,11 +1268,11 @@ package bf_test_pkg;
       int mask;
       mask = 15;
       min_results = 5000;
-      stim = new();
+      stim = front_door_stimulus();
       start_cards(4, 1'b1);
       tables_vrfs(vrfs, request_vrfs);
       traffic_on(mask & ~1, stim, request_vrfs);
-      commit_round(mask, first_batch(stim, vrfs, 40, 16'd1, agents[0].model.shadow()), 30000, 1'b1);
+      commit_round(mask, first_batch(stim, 16'd1), 30000, 1'b1);
       for (int variant = 0; variant < 2; variant++) begin
         bf_batch b;
         bf_card_agent s;
