@@ -1,5 +1,5 @@
 module bf_build_replay import bf_pkg::*; #(
-  parameter int LOG_DEPTH = REDUCED ? 32 : 2048
+  parameter int LOG_DEPTH = REDUCED ? 512 : 2048
 ) (
   input  logic clk,
   input  logic rst_n,

@@ -5,7 +5,7 @@ module tb_build;
 
   localparam int ROOT_N = 1 << (VRF_IDX_W + 1);
   localparam int WATCHDOG = 600000;
-  localparam int LOG_DEPTH = REDUCED ? 32 : 2048;
+  localparam int LOG_DEPTH = REDUCED ? 512 : 2048;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
