@@ -17,6 +17,7 @@ rtl/bf_build.sv
 rtl/bf_build_wq.sv
 rtl/bf_build_shift.sv
 rtl/bf_build_join.sv
+rtl/bf_build_tri.sv
 rtl/bf_build_tree.sv
 rtl/bf_tpc_link.sv
 rtl/bf_tpc_part.sv
