@@ -514,6 +514,8 @@ package bf_tb_pkg;
     endtask
   endclass
 
+  typedef class bf_tb_coordinator;
+
   // control frames in flight
   class bf_frame;
     beats_t beats;
@@ -577,6 +579,8 @@ package bf_tb_pkg;
     int corrupted_to[CARDS];
     int echoes;
     bit manual[CARDS];
+    bf_tb_coordinator coordinator;
+    int coordinator_number;
 
     // observed decisions
     bit commit_seen;
@@ -589,6 +593,8 @@ package bf_tb_pkg;
 
     function new();
       for (int c = 0; c < CARDS; c++) target_of[c] = -1;
+      coordinator = null;
+      coordinator_number = -1;
       drop_percent = 0;
       duplicate_percent = 0;
       corrupt_percent = 0;
@@ -620,6 +626,16 @@ package bf_tb_pkg;
 
     function void enqueue(bf_frame f);
       int at;
+      if (coordinator != null && f.target == CARDS - 1) begin
+        at = coordinator.inbox.size();
+        for (int i = 0; i < coordinator.inbox.size(); i++)
+          if (coordinator.inbox[i].due > f.due) begin
+            at = i;
+            break;
+          end
+        coordinator.inbox.insert(at, f);
+        return;
+      end
       at = inbox[f.target].size();
       for (int i = 0; i < inbox[f.target].size(); i++)
         if (inbox[f.target][i].due > f.due) begin
@@ -678,7 +694,8 @@ package bf_tb_pkg;
       sent++;
       observe(f, now);
       f.target = target_of[body.header.dst];
-      if (f.target < 0 || f.target >= cards.size()) begin
+      if (coordinator != null && int'(body.header.dst) == coordinator_number) f.target = CARDS - 1;
+      else if (f.target < 0 || f.target >= cards.size()) begin
         note($sformatf("fabric: no card numbered %0d for %s", body.header.dst, f.text()));
         return;
       end
@@ -818,6 +835,182 @@ package bf_tb_pkg;
             current = null;
           end
         end
+      end
+    endtask
+  endclass
+
+  // coordinator in the testbench, for builds without one
+  class bf_tb_coordinator;
+    bf_fabric fabric;
+    int number;
+    longint unsigned incarnation;
+    longint unsigned peer_incarnation[CARDS];
+    bit [SEQ_W-1:0] sent_seq[CARDS];
+    bit [SEQ_W-1:0] delivered_seq[CARDS];
+    bit outstanding[CARDS];
+    beats_t outstanding_frame[CARDS];
+    longint last_sent[CARDS];
+    int link_timeout;
+    bf_frame inbox[$];
+
+    // the commit in progress
+    bit busy;
+    bit [BATCH_W-1:0] batch;
+    int mask;
+    vote_e votes[CARDS];
+    decision_e decision;
+    longint unsigned activation;
+
+    function new(bf_fabric network, int card_number);
+      fabric = network;
+      number = card_number;
+      incarnation = 0;
+      link_timeout = 1500;
+      busy = 1'b0;
+      for (int c = 0; c < CARDS; c++) begin
+        peer_incarnation[c] = 0;
+        sent_seq[c] = 0;
+        delivered_seq[c] = 0;
+        outstanding[c] = 1'b0;
+      end
+    endfunction
+
+    static function bit newer(bit [SEQ_W-1:0] a, bit [SEQ_W-1:0] b);
+      bit [SEQ_W-1:0] diff;
+      diff = a - b;
+      return diff != 0 && !diff[SEQ_W-1];
+    endfunction
+
+    function void transmit(int peer, frame_kind_e kind, bit [SEQ_W-1:0] seq, bit [SEQ_W-1:0] ack_seq,
+                           frame_info_t info, longint unsigned time_ns, longint now);
+      frame_t f;
+      beats_t beats;
+      bf_frame out;
+      f = '0;
+      f.header.kind = kind;
+      f.header.src = CARD_W'(number);
+      f.header.dst = CARD_W'(peer);
+      f.header.seq = seq;
+      f.header.ack_seq = ack_seq;
+      f.incarnation = incarnation;
+      f.peer_incarnation = peer_incarnation[peer];
+      f.info = info;
+      f.time_ns = time_ns;
+      frame_pack(f, beats);
+      out = new();
+      out.beats = beats;
+      out.source = -1;
+      out.sent = now;
+      fabric.route(out, now);
+      if (kind != FRM_ACK) begin
+        outstanding[peer] = 1'b1;
+        outstanding_frame[peer] = beats;
+        last_sent[peer] = now;
+      end
+    endfunction
+
+    function void send(int peer, frame_kind_e kind, frame_info_t info, longint unsigned time_ns, longint now);
+      sent_seq[peer]++;
+      if (sent_seq[peer] == 0) sent_seq[peer] = 1;
+      transmit(peer, kind, sent_seq[peer], '0, info, time_ns, now);
+    endfunction
+
+    function void resend(int peer, longint now);
+      frame_t f;
+      f = frame_unpack(outstanding_frame[peer]);
+      transmit(peer, f.header.kind, sent_seq[peer], '0, f.info, f.time_ns, now);
+    endfunction
+
+    function void receive(bf_frame arrived, longint now);
+      frame_t f;
+      int peer;
+      f = arrived.body();
+      peer = f.header.src;
+      if (f.header.dst != CARD_W'(number) || peer == number || f.incarnation == 0) return;
+      if (peer_incarnation[peer] != 0 && f.incarnation < peer_incarnation[peer]) return;
+      if (f.incarnation > peer_incarnation[peer]) begin
+        peer_incarnation[peer] = f.incarnation;
+        delivered_seq[peer] = 0;
+        if (outstanding[peer]) begin
+          sent_seq[peer] = 1;
+          resend(peer, now);
+        end else sent_seq[peer] = 0;
+      end
+      if (f.peer_incarnation != incarnation) begin
+        if (f.header.kind != FRM_ACK) transmit(peer, FRM_ACK, '0, '0, '0, 0, now);
+        return;
+      end
+      if (f.header.kind == FRM_ACK) begin
+        if (outstanding[peer] && f.header.ack_seq == sent_seq[peer]) outstanding[peer] = 1'b0;
+        return;
+      end
+      transmit(peer, FRM_ACK, '0, f.header.seq, '0, 0, now);
+      if (!newer(f.header.seq, delivered_seq[peer])) return;
+      delivered_seq[peer] = f.header.seq;
+      if (f.header.kind == FRM_VOTE && busy && f.info.batch == batch && votes[peer] == VOTE_NONE) votes[peer] = f.info.vote;
+    endfunction
+
+    function void tick(longint now);
+      while (inbox.size() > 0 && inbox[0].due <= now) begin
+        bf_frame f;
+        f = inbox.pop_front();
+        if (!f.corrupt) receive(f, now);
+      end
+      for (int c = 0; c < CARDS; c++)
+        if (outstanding[c] && now - last_sent[c] >= link_timeout) resend(c, now);
+    endfunction
+
+    function bit all_acknowledged();
+      for (int c = 0; c < CARDS; c++) if (mask[c] && outstanding[c]) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // prepare, decide, and retransmit until every card acknowledges
+    task commit(virtual bf_card_if clock_if, bf_card_agent clock_agent, bit [BATCH_W-1:0] number_to_commit, int card_mask,
+                int timeout_cycles, longint lead_ns, int limit, output decision_e outcome);
+      frame_info_t info;
+      longint start;
+      bit all_voted;
+      bit all_yes;
+      if (incarnation == 0) incarnation = chassis_time_at(clock_agent.now) | 64'd1;
+      busy = 1'b1;
+      batch = number_to_commit;
+      mask = card_mask;
+      decision = DECISION_NONE;
+      for (int c = 0; c < CARDS; c++) votes[c] = VOTE_NONE;
+      info = '0;
+      info.batch = batch;
+      for (int c = 0; c < CARDS; c++) if (mask[c]) send(c, FRM_PREPARE, info, 0, clock_agent.now);
+      start = clock_agent.now;
+      do begin
+        @(negedge clock_if.clk);
+        tick(clock_agent.now);
+        all_voted = 1'b1;
+        all_yes = 1'b1;
+        for (int c = 0; c < CARDS; c++) begin
+          if (mask[c] && votes[c] == VOTE_NONE) all_voted = 1'b0;
+          if (mask[c] && votes[c] != VOTE_YES) all_yes = 1'b0;
+        end
+      end while (!all_voted && clock_agent.now - start < timeout_cycles);
+      decision = all_yes ? DECISION_COMMIT : DECISION_ABORT;
+      activation = chassis_time_at(clock_agent.now) + lead_ns;
+      for (int c = 0; c < CARDS; c++)
+        if (mask[c]) send(c, all_yes ? FRM_COMMIT : FRM_ABORT, info, all_yes ? activation : 0, clock_agent.now);
+      start = clock_agent.now;
+      while (!all_acknowledged() && clock_agent.now - start < limit) begin
+        @(negedge clock_if.clk);
+        tick(clock_agent.now);
+      end
+      check(all_acknowledged(), $sformatf("testbench coordinator: batch %0d not acknowledged by every card", batch));
+      outcome = decision;
+      busy = 1'b0;
+    endtask
+
+    // frames keep arriving after a commit
+    task run(virtual bf_card_if clock_if, bf_card_agent clock_agent);
+      forever begin
+        @(negedge clock_if.clk);
+        if (!busy) tick(clock_agent.now);
       end
     endtask
   endclass

@@ -261,7 +261,22 @@ package bf_test_pkg;
       fabric.clear_decisions();
       for (int c = 0; c < card_count; c++) outcome[c] = '0;
       if (!COORD_EN) begin
-        check(1'b0, "this build has no coordinator and the testbench coordinator is not built");
+        decision_e decision;
+        if (fabric.coordinator == null) begin
+          fabric.coordinator = new(fabric, CARDS - 1);
+          fabric.coordinator_number = CARDS - 1;
+          fork
+            fabric.coordinator.run(clock_if, agents[0]);
+          join_none
+        end
+        fabric.coordinator.commit(clock_if, agents[0], number, mask, timeout_cycles, lead_ns, limit, decision);
+        for (int c = 0; c < card_count; c++) begin
+          if (mask[c]) begin
+            agents[c].wait_irq((1 << IRQ_COMMIT) | (1 << IRQ_ABORT), limit, outcome[c]);
+            check((outcome[c] & ((1 << IRQ_COMMIT) | (1 << IRQ_ABORT))) != 0,
+                  $sformatf("card %0d: batch %0d neither committed nor aborted", c, number));
+          end
+        end
         return;
       end
       s.reg_write(REG_COORD_BATCH, 32'(number));
