@@ -41,8 +41,12 @@ module bf_csr_chk
   localparam logic [15:0] ADDR_CQ_WINDOW = 16'h0020;
 
   // nothing is taken or answered in reset
+  // a design started from random state settles at the first edge, so that edge is not judged
+  bit primed = 1'b0;
+  always @(posedge clk) primed <= 1'b1;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (primed && !rst_n) begin
       a_reset_quiet :
       assert (!s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid && !irq);
     end

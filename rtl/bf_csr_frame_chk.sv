@@ -28,8 +28,12 @@ module bf_csr_frame_chk
   end
 
   // reset
+  // a design started from random state settles at the first edge, so that edge is not judged
+  bit primed = 1'b0;
+  always @(posedge clk) primed <= 1'b1;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (primed && !rst_n) begin
       a_reset_quiet :
       assert (!m_fab_tvalid && !s_fab_tready && !frame_tpc_tx_ready && !frame_tpc_rx_valid);
     end

@@ -42,8 +42,12 @@ module bf_mem_chk import bf_pkg::*; (
   int free_model [LEVELS];
   int sweep_count;
 
+  // a design started from random state settles at the first edge, so that edge only resets the model
+  bit primed = 1'b0;
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+    if (!rst_n || !primed) begin
+      primed <= 1'b1;
       for (int level = 0; level < LEVELS; level++) begin
         for (int i = 0; i < L5_NODES; i++) free_map[level][i] = 1'b1;
         free_model[level] = (level == 0) ? 0 : level_nodes(level);
