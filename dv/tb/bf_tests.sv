@@ -1318,6 +1318,16 @@ package bf_test_pkg;
         repeat (4) @(negedge clock_if.clk);
         s.vif.rst_n = 1'b1;
         s.wait_ready();
+
+        // the first start after the reset runs recovery for the same batch
+        s.reg_write(REG_CARD, 32'(SUPERVISOR));
+        s.reg_write(REG_LINK_TIMEOUT, 32'd1500);
+        s.reg_write(REG_COORD_BATCH, 32'(b.number));
+        s.reg_write(REG_COORD_MASK, 32'(mask));
+        s.reg_write(REG_COORD_TIMEOUT, 32'd20000);
+        s.reg_write(REG_COORD_LEAD_LO, 32'd30000);
+        s.reg_write(REG_COORD_LEAD_HI, 32'd0);
+        s.reg_write(REG_COORD_START, 32'd1);
         for (int c = 1; c < 4; c++) begin
           agents[c].wait_irq((1 << IRQ_COMMIT) | (1 << IRQ_ABORT), 600000, outcome[c]);
           check(outcome[c][IRQ_COMMIT] || outcome[c][IRQ_ABORT], $sformatf("card %0d: batch %0d still open after the supervisor reset", c, b.number));
