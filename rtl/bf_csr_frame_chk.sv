@@ -29,7 +29,8 @@ module bf_csr_frame_chk
 
   // reset
   // a design started from random state settles at the first edge, so that edge is not judged
-  bit primed = 1'b0;
+  bit primed;
+  initial primed = 1'b0;
   always @(posedge clk) primed <= 1'b1;
 
   always @(posedge clk) begin

@@ -43,7 +43,8 @@ module bf_mem_chk import bf_pkg::*; (
   int sweep_count;
 
   // a design started from random state settles at the first edge, so that edge only resets the model
-  bit primed = 1'b0;
+  bit primed;
+  initial primed = 1'b0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n || !primed) begin
