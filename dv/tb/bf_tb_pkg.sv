@@ -234,6 +234,12 @@ package bf_tb_pkg;
       if (!vif.rst_n) since_rise = 0;
       else if (since_rise < 32'h7fff_ffff) since_rise++;
 
+      // a design started from a random state whose reset is already low holds until the first clock edge
+      if (k == 0) begin
+        now++;
+        return;
+      end
+
       if (in_reset()) begin
         bit busy;
         busy = vif.s_req_tready || vif.s_fab_tready || vif.s_axil_awready || vif.s_axil_wready ||
@@ -579,6 +585,7 @@ package bf_tb_pkg;
     int corrupted_to[CARDS];
     int echoes;
     bit manual[CARDS];
+    bit trace;
     bf_tb_coordinator coordinator;
     int coordinator_number;
 
@@ -595,6 +602,7 @@ package bf_tb_pkg;
       for (int c = 0; c < CARDS; c++) target_of[c] = -1;
       coordinator = null;
       coordinator_number = -1;
+      trace = $test$plusargs("fabric_trace");
       drop_percent = 0;
       duplicate_percent = 0;
       corrupt_percent = 0;
@@ -692,6 +700,7 @@ package bf_tb_pkg;
       body = f.body();
       log.push_back(f);
       sent++;
+      if (trace) $display("FRAME %0d sent by card %0d: %s", now, f.source, f.text());
       observe(f, now);
       f.target = target_of[body.header.dst];
       if (coordinator != null && int'(body.header.dst) == coordinator_number) f.target = CARDS - 1;
@@ -745,6 +754,7 @@ package bf_tb_pkg;
     function void arrived(bf_frame f, longint now);
       frame_t body;
       delivered++;
+      if (trace) $display("FRAME %0d delivered to card %0d%s: %s", now, f.target, f.corrupt ? " corrupt" : "", f.text());
       if (f.corrupt) begin
         corrupted_to[f.target]++;
         return;

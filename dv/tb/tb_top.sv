@@ -17,7 +17,7 @@ module tb_top;
   longint edges;
 
   initial clk = 1'b0;
-  always #1 clk = ~clk;
+  always #2 clk = ~clk;
 
   // chassis time, one value for every card
   initial begin
@@ -179,9 +179,12 @@ module tb_top;
     fabric = new();
     foreach (agents[c]) begin
       agents[c].drive_idle();
-      agents[c].vif.rst_n = 1'b0;
+      agents[c].vif.rst_n = 1'b1;
       fabric.cards.push_back(agents[c]);
     end
+
+    #1;
+    foreach (agents[c]) agents[c].vif.rst_n = 1'b0;
     tables = new();
     tests = new(agents, fabric, tables, "lookup_random");
     if (!$value$plusargs("test=%s", tests.test_name)) tests.test_name = "lookup_random";
