@@ -16,7 +16,7 @@ VOTE (2)     participant                    info: batch asked, state, vote, last
 COMMIT (3)   coordinator                    info.batch, time_ns = activation time
 ABORT (4)    coordinator                    info.batch
 STATUS_REQ   coordinator                    none
-STATUS (6)   participant                    as VOTE
+STATUS (6)   participant                    as VOTE, with the open batch in info.batch
 ACK (7)      both                           header.ack_seq, 0 for an incarnation reply
 ============ ============================== ===========================================================
 
@@ -25,30 +25,36 @@ Links
 
 Each card keeps, for every peer card, the peer's last known incarnation, the sequence number of its own newest frame to the peer, the newest sequence number delivered from the peer, and whether its frame to the peer is still unacknowledged. Sequence numbers start at 1 and are compared in 16-bit serial order. A card has at most one frame outstanding to a peer. A new message to a peer takes the next sequence number and replaces an unacknowledged one, which is safe because every message carries the whole state it reports. A frame is retransmitted with the same number once LINK_TIMEOUT cycles have passed since it was last sent (the transmit scan adds up to 18 cycles).
 
-The incarnation is the registered chassis time in the first cycle after reset with bit 0 forced to 1. A received frame is handled in this order:
+The incarnation is the registered chassis time in the first cycle after reset with bit 0 forced to 1. Frames that arrive in the first two cycles after reset, before the incarnation is known, are dropped without an answer, and the sender's retransmission reaches the card later. A received frame is handled in this order:
 
 1. A frame not addressed to this card, from this card, or with incarnation 0 is dropped.
 2. A frame whose incarnation is older than the one known for its sender is dropped.
-3. A newer incarnation is recorded, and numbering restarts in both directions: nothing is taken as delivered from the peer yet, and an outstanding frame to the peer is sent again at once as number 1.
+3. A newer incarnation is recorded, and numbering restarts in both directions: nothing is taken as delivered from the peer yet. An outstanding coordinator frame to the peer is sent again at once as number 1. An outstanding participant frame (VOTE or STATUS) is dropped instead, because it was built before the coordinator's reset and can be older than the participant's state. The new coordinator asks for the status again.
 4. A frame whose ``peer_incarnation`` differs from this card's incarnation is dropped. If it is not an ACK, an ACK with ack_seq 0 is returned so the sender learns the current incarnation.
 5. An ACK clears the outstanding frame when ack_seq equals its number.
 6. Any other frame is acknowledged. It is delivered only if its number is newer than the last delivered one.
 
+One acknowledgement is owed per peer at a time. A newer one replaces an older one that has not been sent yet. The peer then retransmits the frame whose acknowledgement was replaced and receives a fresh one.
+
+The receive side takes four cycles to handle a frame. The frame port delivers at most one frame in any seven cycles (six beats and the gap between frames), and the unit relies on this. The bound checker asserts it.
+
 Participant
 -----------
 
-The participant votes once its builder shows the asked batch: YES when the batch is prepared and its number equals the PREPARE's, NACK when it failed or its number differs. It waits while the builder is building or idle. It keeps the asked batch and its vote apart from the last decided batch, decision and activation time, and reports all of them in every VOTE and STATUS frame.
+The participant votes once its builder shows the asked batch: YES when the batch is prepared and its number equals the PREPARE's, NACK when it failed or its number differs. It waits while the builder is building, discarding or idle, and while a commit is armed, because the builder still shows the committed batch until the flip. A PREPARE for the next batch that arrives while a commit is armed stays open across the flip and is answered once the builder shows the next batch. The participant keeps the asked batch and its vote apart from the last decided batch, decision and activation time, and reports all of them in every VOTE and STATUS frame.
 
 A COMMIT for the prepared batch arms the activation. The epoch flips in the first cycle whose registered chassis time is at or past the activation time, and ``tpc_key_epoch`` shows the new epoch in that cycle. The activation compare is prepared over two cycles, so a COMMIT must arrive at least two cycles before the activation cycle. Otherwise the card flips in the first armed cycle and raises the late-activation interrupt. The builder gets its decision pulse in the cycle after the flip.
 
-A COMMIT or ABORT that repeats the last decision is acknowledged and changes nothing. An ABORT that arrives while the builder has not yet reported a batch number is recorded and applied when the builder reports that number. Every other decision for a batch the card does not hold raises the protocol-error interrupt and changes nothing, as does an ABORT of a committed batch.
+The builder acts on a decision pulse only while it shows a batch as prepared or failed. A failed batch is shown only once its batch end has been consumed, so an ABORT that arrives while the builder is building or discarding is recorded and held. The decision pulse is given when the builder shows that batch number, and PART_STATUS bit 6 is set meanwhile. A COMMIT is taken only for a prepared batch.
+
+A COMMIT or ABORT that repeats the last decision is acknowledged and changes nothing. Every other decision for a batch the card does not hold raises the protocol-error interrupt and changes nothing, as does an ABORT of a committed batch.
 
 Coordinator
 -----------
 
 COORD_START latches COORD_BATCH, COORD_MASK, COORD_TIMEOUT and the lead, and sends PREPARE to every card in the mask. Once every card has voted, or the vote timeout has passed, it sends COMMIT with time = registered chassis time + lead if every vote is YES, and ABORT otherwise. A decision is retransmitted until every card acknowledges it.
 
-The first start after the coordinator's own reset runs recovery first. It sends STATUS_REQ to every card in the mask and waits for every STATUS, without a timeout. It then takes the latest batch that any card reports as committed, aborted, or voted on. If a card reports that batch as committed it sends COMMIT with the reported time, otherwise ABORT. It then prepares the requested batch unless recovery just finished it.
+The first start after the coordinator's own reset runs recovery first. It sends STATUS_REQ to every card in the mask and takes the first STATUS or VOTE from each card as its report, because a VOTE carries the same fields and can replace an unacknowledged STATUS on the link. Recovery ends when every card has reported or COORD_TIMEOUT cycles have passed. A card that has not reported by then is taken as reporting nothing, and COORD_STATUS bit 7 and the vote-timeout interrupt are set. The coordinator then takes the latest batch that any card reports as committed, aborted, or voted on. If a card reports that batch as committed it sends COMMIT with the reported time, otherwise ABORT. It then prepares the requested batch unless recovery just finished it.
 
 Registers
 ---------
@@ -59,33 +65,98 @@ Register      Bits    Meaning
 COORD_STATUS  2:0     0 idle, 1 recovery, 2 preparing, 3 computing the time, 4 deciding
 COORD_STATUS  5:4     last outcome (decision_e)
 COORD_STATUS  6       recovery done since reset
-COORD_STATUS  7       the last vote ended by the timeout
+COORD_STATUS  7       the last vote or recovery ended by the timeout
 COORD_STATUS  31:16   batch number
 COORD_VOTES   15:0    YES votes, 31:16 NACK votes
 PART_STATUS   1:0     last decision (decision_e)
 PART_STATUS   2       a commit is armed and not yet activated
 PART_STATUS   3       a PREPARE is open
 PART_STATUS   5:4     vote given (vote_e)
-PART_STATUS   6       an ABORT waits for the builder's batch number
+PART_STATUS   6       an ABORT waits for the builder to show its batch
 PART_STATUS   31:16   last decided batch
 ============= ======= =====================================================
 
-Model results
--------------
+Limits
+------
 
-``model/run.sh`` builds both Murphi models with Rumur and checks them. The message model as committed has two participants, two batches, two frames in flight, one loss, one duplicate, one failed build, one coordinator reset and one participant reset. It did not finish within five minutes on this machine in any configuration with three participants, nor with two participants and every fault enabled, so run.sh reports it as not finished. Retransmission is modelled only when neither the frame nor its acknowledgement is in flight.
+* A card that never acknowledges a decision keeps the coordinator in the deciding state, so no later batch starts until the card comes back or the coordinator is reset. Recovery itself does not wait for such a card.
+* A held ABORT whose batch number the builder never shows stays held until the next decision replaces it.
+* A decision that reached no card can be replaced after a coordinator reset. An ABORT lost on every link, followed by a recovery that finds nothing, lets the same batch number commit later. Cards never disagree, but software must not treat an ABORT as final until COORD_STATUS shows the decision finished.
+* PART_STATUS does not show the asked batch number. Its bits 15:8 read 0.
 
-Findings:
+Model
+-----
 
-* The review's case 2 was not reached by the model before the time limit, with or without the split status, so it is settled by reasoning and the directed test below, not by the model.
-* The review's case 6 is real. Without the peer incarnation check the model reaches a decision acknowledged by a card that never delivered it.
-* A decision that reached no card can be replaced after a coordinator reset: an ABORT lost on every link, then recovery that finds nothing, lets the same batch number commit later. Cards never disagree, but software must not treat an ABORT as final until COORD_STATUS shows the decision finished.
-* The pipeline model shows that retirement is safe from the first cycle after the activation cycle, and that a retirement that does not wait for the old epoch's count frees a node an old-epoch lookup still reads.
+``model/run.sh`` builds both Murphi models with Rumur, compiles them with ``-O2 -mcx16`` and runs each with a limit of five minutes. A run that does not finish fails. The message model has one coordinator, two participants, two batches and two frames in flight. Retransmission is modelled only when neither the frame nor its acknowledgement is in flight, and sequence numbers are bounded at 7. The chassis time is modelled as the coordinator's incarnation, so activation times differ only between coordinator incarnations.
+
+The message model checks that:
+
+* no card activates a batch that the coordinator or another card aborted,
+* every card that activates a batch activates it at the same time,
+* no message is delivered twice from one sender incarnation,
+* a decision is acknowledged only by a card that delivered it,
+* no state but the finished one (every batch decided, nothing in flight or outstanding) is without a next step,
+* a frame that a role or state does not expect is an error.
+
+It does not check liveness, because Rumur's liveness pass did not finish in five minutes on part_reset. A cycle of states that never reaches the finished state would not be found.
+
+Every fault at once did not finish in five minutes, so each configuration enables only some faults. A coordinator data frame is a PREPARE, COMMIT, ABORT or STATUS_REQ.
+
+=========== ================================================ ======================================================
+Run         Faults                                           Leaves out
+=========== ================================================ ======================================================
+loss_reset  one coordinator reset, one lost coordinator      lost VOTE, STATUS and ACK frames, duplicates,
+            data frame                                       participant resets, failed builds
+dup_reset   one coordinator reset, one duplicated            duplicated VOTE, STATUS and ACK frames, losses,
+            coordinator data frame                           participant resets, failed builds
+part_reset  one participant reset, one failed build          losses, duplicates, coordinator resets
+loss_dup    one lost and one duplicated frame of any kind,   coordinator and participant resets
+            one failed build
+=========== ================================================ ======================================================
+
+The check that a decision is acknowledged only by a card that delivered it runs in part_reset alone. The delivery history of a sender's older incarnations is not kept, because the link drops every frame of an older incarnation before delivery.
+
+Two variants must fail. ``loss_reset`` without the split status (the last decision reported only while no batch is open) must reach the chassis split of the review's case 2. The shortest trace found: COMMIT 1 reaches card 1 but not card 2, the coordinator resets, card 1 activates 1, prepares 2 and reports only 2, card 2 reports its YES vote on 1, and recovery sends ABORT 1 while card 1 has activated it. ``part_reset`` without the peer incarnation check must reach the review's case 6, a decision acknowledged by a card that never delivered it.
+
+One run of ``model/run.sh`` on this machine gave:
+
+====================================== ======================================= ========
+Run                                    Result                                  Time (s)
+====================================== ======================================= ========
+loss_reset                             no error, 10,659,028 states             103
+loss_reset without the split status    ABORT of a batch a card committed       
+dup_reset                              no error, 14,058,774 states             133
+part_reset                             no error, 2,215,210 states              16
+part_reset without the peer check      decision acknowledged, never delivered  
+loss_dup                               no error, 6,606,162 states              64
+====================================== ======================================= ========
+
+The pipeline model steps the epoch flip, drain, retirement and replay cycle by cycle against lookups in flight. It shows that retirement is safe from the first cycle after the activation cycle, and that a retirement that does not wait for the old epoch's count frees a node an old-epoch lookup still reads.
+
+The message model found two faults that the directed tests had not. A participant's VOTE could replace its unacknowledged STATUS during recovery, and the coordinator, which took only STATUS there, waited for ever. Taking a VOTE as the report removed the deadlock, and then the model found that a participant resent a VOTE built before the coordinator's reset to the new coordinator, which took it as a report older than the card's commit and aborted a committed batch. Participant frames are therefore dropped on a new coordinator incarnation, as described under Links.
 
 Directed tests
 --------------
 
-* Coordinator resets after COMMIT 7 reached card 1 only, card 1 prepares batch 8: recovery must send COMMIT 7 with its time and card 2 must activate it late.
-* Card 3 resets after acknowledging frames from the coordinator: a PREPARE with its old incarnation must be dropped and answered, and the following COMMIT must be delivered.
-* An ABORT lost to every card, then a coordinator reset: the next start must not leave any card with the batch aborted.
-* A retirement issued in the activation cycle, with a lookup accepted one cycle before it: the node must not be freed while that lookup reads it.
+``dv/unit/tpc/tb_tpc.sv`` runs four cards over a fabric model that loses, delays and duplicates frames, with a builder model per card and a coordinator modelled in the testbench, which the build without the coordinator uses alone. Every decision pulse is checked against the builder model's state, and every activation against the first cycle whose registered time is at or past the COMMIT's time.
+
+============================================ ==============================================================================
+Case                                         Expected
+============================================ ==============================================================================
+all YES                                      every card flips in the same cycle, at the first registered time at or past the activation time
+one NACK                                     ABORT on every card
+card still discarding                        vote timeout, ABORT held on that card until it shows the batch as failed
+lead shorter than the fabric delay           late-activation interrupt, the same activation time everywhere
+duplicate COMMIT after activation            acknowledged, no flip, no decision, no interrupt
+participant reset, then 30 % loss            commit on every card
+coordinator reset during batch 12            the next start finishes 12 the same way on every card, then commits 13
+stale frames of batch 14 after a             dropped before and after the new coordinator's recovery, nothing changes
+coordinator reset (review L1)
+COMMIT 16 reaches cards 0 and 1 only,        recovery sends COMMIT 16 with its time, cards 2 and 3 activate it late,
+coordinator reset after card 1 prepared 17   then 17 commits
+card 3 dead during recovery                  recovery ends by the timeout, the ABORT completes when card 3 returns
+COMMIT or ABORT for another batch            acknowledged, protocol-error interrupt, nothing changes
+frames offered during and just after reset   ignored in reset, a STATUS request just after reset is answered exactly once
+============================================ ==============================================================================
+
+``dv/unit/tpc/plant.sh`` plants one fault at a time in a copy of the unit and checks that each assertion of the bound checker fails on it.

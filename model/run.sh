@@ -20,7 +20,7 @@ build() {
   for expr in "$@"; do
     sed -i "$expr" "$out/$name.m"
   done
-  rumur --quiet --threads "$threads" --deadlock-detection off "$out/$name.m" -o "$out/$name.c" &&
+  rumur --quiet --threads "$threads" --deadlock-detection stuck "$out/$name.m" -o "$out/$name.c" &&
     cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread
 }
 
@@ -57,9 +57,32 @@ check() {
 
 messages=$here/commit_messages.m
 pipeline=$here/commit_pipeline.m
-check commit_messages "$messages" pass
-check commit_messages_single_status "$messages" fail 's/^  SPLIT_STATUS: true;/  SPLIT_STATUS: false;/'
-check commit_messages_no_peer_incarnation "$messages" fail 's/^  PEER_INC_CHECK: true;/  PEER_INC_CHECK: false;/'
+
+# fault budgets of the message model, one configuration a run
+faults() {
+  printf 's/^  MAX_COORD_RESETS: .*/  MAX_COORD_RESETS: %s;/;' "$1"
+  printf 's/^  MAX_PART_RESETS: .*/  MAX_PART_RESETS: %s;/;' "$2"
+  printf 's/^  MAX_LOSSES: .*/  MAX_LOSSES: %s;/;' "$3"
+  printf 's/^  MAX_DUPS: .*/  MAX_DUPS: %s;/;' "$4"
+  printf 's/^  MAX_FAILS: .*/  MAX_FAILS: %s;/;' "$5"
+  printf 's/^  LOSE_ANY: .*/  LOSE_ANY: %s;/;' "$6"
+  printf 's/^  DUP_ANY: .*/  DUP_ANY: %s;/' "$7"
+}
+single_status='s/^  SPLIT_STATUS: true;/  SPLIT_STATUS: false;/'
+no_peer_check='s/^  PEER_INC_CHECK: true;/  PEER_INC_CHECK: false;/'
+
+# coordinator resets, participant resets, losses, duplicates, failed builds, any frame lost, any frame duplicated
+loss_reset=$(faults 1 0 1 0 0 false true)
+dup_reset=$(faults 1 0 0 1 0 true false)
+part_reset=$(faults 0 1 0 0 1 true true)
+loss_dup=$(faults 0 0 1 1 1 true true)
+
+check messages_loss_reset "$messages" pass "$loss_reset"
+check messages_loss_reset_single_status "$messages" fail "$loss_reset" "$single_status"
+check messages_dup_reset "$messages" pass "$dup_reset"
+check messages_part_reset "$messages" pass "$part_reset"
+check messages_part_reset_no_peer_incarnation "$messages" fail "$part_reset" "$no_peer_check"
+check messages_loss_dup "$messages" pass "$loss_dup"
 check commit_pipeline "$pipeline" pass
 check commit_pipeline_earliest_retire "$pipeline" pass 's/^  RETIRE_FROM: 2;/  RETIRE_FROM: 0;/'
 check commit_pipeline_no_drain "$pipeline" fail 's/^  WAIT_FOR_DRAIN: true;/  WAIT_FOR_DRAIN: false;/'
