@@ -1480,8 +1480,8 @@ module bf_build_tree
   always_ff @(posedge clk) begin
     if ((state_q == ST_IDLE) && op_valid && !batch_begin) begin
       op_q <= op;
-      last_q <= op.high - 1'b1;
     end
+    if (state_q == ST_PASS && pass_q == 2'd0) last_q <= op_q.high - 1'b1;
   end
 
   // probe returns, newest pending write first

@@ -227,14 +227,20 @@ package bf_build_tree_pkg;
   // slots whose result covers the new span move up; the longest of them is returned in lifted
   function automatic wide_node_t lift_clear(input wide_node_t n, input span_cpl_t c, output route_t lifted);
     wide_node_t r;
+    route_t [31:0] pick;
     r = n;
-    lifted = '0;
+    pick = '0;
     for (int i = 0; i < WIDE_SLOTS; i++) begin
       if (i <= n.count && n.result[i].valid && covers_span(n.result[i].length, c)) begin
-        lifted = longer(lifted, n.result[i]);
+        pick[i] = n.result[i];
         r.result[i] = '0;
       end
     end
+    // pairwise, so the depth is five compares rather than seventeen
+    for (int step = 1; step < 32; step = step * 2) begin
+      for (int i = 0; i + step < 32; i += 2 * step) pick[i] = longer(pick[i], pick[i+step]);
+    end
+    lifted = pick[0];
     return r;
   endfunction
 
