@@ -40,14 +40,21 @@ $(addprefix dv-minimal-,$(DV_TESTS)): dv-minimal-%:
 	$(SIM) -t tb_top -s $(DV_SEED) -D BF_REDUCED -D BF_MINIMAL $(call dv_random,$*) $(DV_MIN_LISTS) +test=$* > $(DV_OUT)/minimal_$*.log 2>&1
 	@grep -q "^RESULT: PASS $*" $(DV_OUT)/minimal_$*.log
 
-# the same testbench under Verilator, which measures coverage
+# the same testbench under Verilator, which measures coverage; the lookup tests need one card only
 DV_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -DBF_REDUCED --top-module tb_top
 
-.PHONY: dv-verilator-build $(addprefix dv-verilator-,$(DV_TESTS))
+.PHONY: dv-verilator-build dv-verilator-one-build $(addprefix dv-verilator-,$(DV_TESTS))
 
 dv-verilator-build:
 	verilator $(DV_VERILATOR_FLAGS) $(DV_LISTS) -Mdir $(DV_OUT)/obj
 
-$(addprefix dv-verilator-,$(DV_TESTS)): dv-verilator-%: dv-verilator-build
+dv-verilator-one-build:
+	verilator $(DV_VERILATOR_FLAGS) -DBF_TB_ONE_CARD $(DV_LISTS) -Mdir $(DV_OUT)/obj_one
+
+$(addprefix dv-verilator-,$(DV_LOOKUP_TESTS)): dv-verilator-%: dv-verilator-one-build
+	$(DV_OUT)/obj_one/Vtb_top +test=$* +verilator+seed+$(DV_SEED) > $(DV_OUT)/verilator_$*.log 2>&1
+	@grep -q "^RESULT: PASS $*" $(DV_OUT)/verilator_$*.log
+
+$(addprefix dv-verilator-,$(DV_COMMIT_TESTS)): dv-verilator-%: dv-verilator-build
 	$(DV_OUT)/obj/Vtb_top +test=$* +verilator+seed+$(DV_SEED) > $(DV_OUT)/verilator_$*.log 2>&1
 	@grep -q "^RESULT: PASS $*" $(DV_OUT)/verilator_$*.log
