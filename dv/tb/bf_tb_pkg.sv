@@ -751,6 +751,14 @@ package bf_tb_pkg;
       end
     endfunction
 
+    // a card may act on a late COMMIT within cycles of its last beat, so the model learns of it at the first
+    function void starting(bf_frame f, longint now);
+      frame_t body;
+      if (f.corrupt) return;
+      body = f.body();
+      if (body.header.kind == FRM_COMMIT) cards[f.target].commit_delivered(body.info.batch, body.time_ns, now);
+    endfunction
+
     function void arrived(bf_frame f, longint now);
       frame_t body;
       delivered++;
@@ -760,7 +768,6 @@ package bf_tb_pkg;
         return;
       end
       body = f.body();
-      if (body.header.kind == FRM_COMMIT) cards[f.target].commit_delivered(body.info.batch, body.time_ns, now);
       if (body.header.kind == FRM_ABORT) cards[f.target].abort_delivered(body.info.batch);
     endfunction
 
@@ -842,6 +849,7 @@ package bf_tb_pkg;
         @(posedge a.vif.clk);
         if (!a.vif.rst_n) current = null;
         else if (current != null && a.vif.s_fab_tvalid && a.vif.s_fab_tready) begin
+          if (beat == 0) starting(current, a.now);
           beat++;
           if (beat > FRAME_BEATS) begin
             arrived(current, a.now);
