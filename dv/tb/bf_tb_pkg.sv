@@ -159,6 +159,7 @@ package bf_tb_pkg;
     endfunction
 
     function void flip(longint k);
+      if ($test$plusargs("fabric_trace")) $display("EPOCH card %0d flips at edge %0d", id, k);
       model.activate();
       pending = 1'b0;
       batch_open = 1'b0;
@@ -183,6 +184,7 @@ package bf_tb_pkg;
         window = 1'b1;
         window_seen_new = 1'b0;
         windows++;
+        if ($test$plusargs("fabric_trace")) $display("EPOCH card %0d window opens at edge %0d", id, k);
         cover_hit("activation_window");
         if (strict_activation)
           check(1'b0, $sformatf("card %0d: COMMIT not delivered %0d cycles before its activation time", id, COMMIT_SETTLE));
@@ -754,6 +756,7 @@ package bf_tb_pkg;
     // a card may act on a late COMMIT within cycles of its last beat, so the model learns of it at the first
     function void starting(bf_frame f, longint now);
       frame_t body;
+      if (trace) $display("FRAME %0d starts into card %0d: %s", now, f.target, f.text());
       if (f.corrupt) return;
       body = f.body();
       if (body.header.kind == FRM_COMMIT) cards[f.target].commit_delivered(body.info.batch, body.time_ns, now);

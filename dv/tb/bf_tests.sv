@@ -64,19 +64,30 @@ package bf_test_pkg;
     endtask
 
     // reachable nodes must not be free
+    // the active roots at once, the shadow roots once the replay after a flip has brought them up to date
     task check_reachable(int card);
+      bit [31:0] status;
+      walk_reachable(card, 1 << agents[card].model.active);
+      agents[card].wait_batch_state(BATCH_IDLE, 100000, status);
+      check(status[2:0] == BATCH_IDLE, $sformatf("card %0d: batch state %0d long after a commit", card, status[2:0]));
+      walk_reachable(card, 3);
+    endtask
+
+    task walk_reachable(int card, int epochs);
       int level_q[$];
       int addr_q[$];
       int height_q[$];
       int visited;
       visited = 0;
-      for (int e = 0; e < 2; e++)
+      for (int e = 0; e < 2; e++) begin
+        if (!epochs[e]) continue;
         for (int v = 0; v < (1 << VRF_IDX_W); v++)
           for (int f = 0; f < (IPV6_EN ? 2 : 1); f++) begin
             level_q.push_back(0);
             addr_q.push_back(bf_tree_image::root_addr(e[0], v, f[0]));
             height_q.push_back(0);
           end
+      end
       while (level_q.size() > 0 && visited < 200000) begin
         int level;
         int addr;
