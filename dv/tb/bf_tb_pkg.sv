@@ -164,6 +164,7 @@ package bf_tb_pkg;
       pending = 1'b0;
       batch_open = 1'b0;
       window = 1'b0;
+      delivered_edge = -1;
       flips++;
       flip_edge = k;
       if (last_accept_edge == k - 1) cover_hit("accept_one_cycle_before_tick");
@@ -208,6 +209,7 @@ package bf_tb_pkg;
       if (!batch_open || batch != open_batch || pending) return;
       model.discard();
       batch_open = 1'b0;
+      delivered_edge = -1;
       cover_hit("abort_seen");
     endfunction
 
