@@ -38,6 +38,7 @@ module bf_build_tree
     ST_PROBE,
     ST_PROBE_WAIT,
     ST_WALK_LOAD,
+    ST_WALK_SEL,
     ST_WALK_CMP,
     ST_WALK_IDX,
     ST_DRAIN,
@@ -79,6 +80,7 @@ module bf_build_tree
     ST_UF_JOIN_CPL,
     ST_UF_JOIN_LINK,
     ST_UF_FLUSH,
+    ST_SLOT_SEL,
     ST_SLOT_CMP,
     ST_SLOT_APPLY,
     ST_COVER_FIX,
@@ -120,7 +122,9 @@ module bf_build_tree
   logic [LEVEL_W-1:0] walk_q;
   logic [WIDE_KEYS-1:0] le_q;
   logic [WIDE_KEYS-1:0] eq_q;
+  logic lo_eq_q;
   logic present_q;
+  wide_node_t walk_node_q;
 
   // probe returns
   logic [LEVELS-1:0] ret_valid_q;
@@ -427,13 +431,11 @@ module bf_build_tree
   logic walk_next_none;
   logic [LEVEL_W-1:0] walk_next;
   logic [SLOT_IDX_W-1:0] walk_idx;
-  wide_node_t walk_node;
   logic [HEIGHT_W-1:0] walk_height;
   always_comb begin
     walk_parent = parent_level(walk_q, height);
     walk_expect = c_node_q[walk_parent].child[c_idx_q[walk_parent]];
     walk_idx = ones_count(le_q);
-    walk_node = c_node_q[walk_q];
     walk_height = height;
     walk_next_none = (walk_q == LEAF_LEVEL) || ((walk_q == '0) && (walk_height == '0));
     walk_next = (walk_q == '0) ? LEVEL_W'(LEVELS) - LEVEL_W'(walk_height) : walk_q + 1'b1;
@@ -694,8 +696,7 @@ module bf_build_tree
             state_q <= ST_NEXT_PASS;
           end else if (!locate_none && (locate_level == leaf_level)) begin
             walk_q <= locate_level;
-            present_q <= (c_lo_q[locate_level] == {1'b0, pass_key});
-            state_q <= ST_WALK_CMP;
+            state_q <= ST_WALK_SEL;
           end else begin
             state_q <= ST_EVICT;
           end
@@ -736,8 +737,7 @@ module bf_build_tree
               state_q <= ST_WALK_LOAD;
             end else begin
               walk_q <= deepest_q;
-              present_q <= (c_lo_q[deepest_q] == {1'b0, pass_key});
-              state_q <= ST_WALK_CMP;
+              state_q <= ST_WALK_SEL;
             end
           end
         end
@@ -765,20 +765,27 @@ module bf_build_tree
               c_hi_q[walk_q] <= (c_idx_q[walk_parent] == c_node_q[walk_parent].count) ? c_hi_q[walk_parent]
                   : {1'b0, c_node_q[walk_parent].key[c_idx_q[walk_parent]]};
             end
-            state_q <= ST_WALK_CMP;
+            state_q <= ST_WALK_SEL;
           end
         end
 
+        // the level's word is registered before its compares
+        ST_WALK_SEL: begin
+          walk_node_q <= c_node_q[walk_q];
+          state_q <= ST_WALK_CMP;
+        end
+
         ST_WALK_CMP: begin
-          le_q <= keys_le(walk_node, pass_key);
-          eq_q <= keys_eq(walk_node, pass_key);
+          le_q <= keys_le(walk_node_q, pass_key);
+          eq_q <= keys_eq(walk_node_q, pass_key);
+          lo_eq_q <= (c_lo_q[walk_q] == {1'b0, pass_key});
           c_cpl_q[walk_q] <= span_cpl(c_lo_q[walk_q], c_hi_q[walk_q], family);
           state_q <= ST_WALK_IDX;
         end
 
         ST_WALK_IDX: begin
           c_idx_q[walk_q] <= walk_idx;
-          if (|eq_q) present_q <= 1'b1;
+          if ((|eq_q) || lo_eq_q) present_q <= 1'b1;
           if (walk_next_none) begin
             state_q <= ST_ACTION;
           end else begin
@@ -816,7 +823,7 @@ module bf_build_tree
               walk_q <= '0;
               need_up_q <= 1'b0;
               allow_cover_q <= '0;
-              state_q <= ST_SLOT_CMP;
+              state_q <= ST_SLOT_SEL;
             end
             default: state_q <= ST_REMOVE;
           endcase
@@ -1384,10 +1391,15 @@ module bf_build_tree
           end
         end
 
+        ST_SLOT_SEL: begin
+          walk_node_q <= c_node_q[walk_q];
+          state_q <= ST_SLOT_CMP;
+        end
+
         ST_SLOT_CMP: begin
           for (int i = 0; i < WIDE_KEYS; i++) begin
-            ge_low_q[i] <= walk_node.key[i] >= slot_low;
-            le_high_q[i] <= walk_node.key[i] <= slot_high;
+            ge_low_q[i] <= walk_node_q.key[i] >= slot_low;
+            le_high_q[i] <= walk_node_q.key[i] <= slot_high;
           end
           span_ge_low_q <= c_lo_q[walk_q] >= {1'b0, slot_low};
           span_le_high_q <= c_hi_q[walk_q] <= {1'b0, slot_high};
@@ -1405,7 +1417,7 @@ module bf_build_tree
             state_q <= op_q.remove ? ST_COVER_FIX : ST_PASS_END;
           end else begin
             walk_q <= walk_next;
-            state_q <= ST_SLOT_CMP;
+            state_q <= ST_SLOT_SEL;
           end
         end
 
