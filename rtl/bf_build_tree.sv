@@ -753,8 +753,10 @@ module bf_build_tree
             c_fresh_q[walk_q] <= ret_fresh[walk_q];
             c_addr_q[walk_q] <= ret_addr_q[walk_q];
             c_node_q[walk_q] <= unpack_node(ret_word_q[walk_q], family);
+            walk_node_q <= unpack_node(ret_word_q[walk_q], family);
             if (walk_q == '0) begin
               c_node_q[0].leaf <= (ret_word_q[0].header.height == '0);
+              walk_node_q.leaf <= (ret_word_q[0].header.height == '0);
               tag_vrf_q <= op_q.vrf;
               tag_family_q <= op_q.family;
               c_lo_q[0] <= '0;
@@ -765,7 +767,7 @@ module bf_build_tree
               c_hi_q[walk_q] <= (c_idx_q[walk_parent] == c_node_q[walk_parent].count) ? c_hi_q[walk_parent]
                   : {1'b0, c_node_q[walk_parent].key[c_idx_q[walk_parent]]};
             end
-            state_q <= ST_WALK_SEL;
+            state_q <= ST_WALK_CMP;
           end
         end
 
@@ -1417,7 +1419,8 @@ module bf_build_tree
             state_q <= op_q.remove ? ST_COVER_FIX : ST_PASS_END;
           end else begin
             walk_q <= walk_next;
-            state_q <= ST_SLOT_SEL;
+            walk_node_q <= c_node_q[walk_next];
+            state_q <= ST_SLOT_CMP;
           end
         end
 
