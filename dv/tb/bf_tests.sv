@@ -268,6 +268,7 @@ package bf_test_pkg;
     task coordinate(int mask, bit [BATCH_W-1:0] number, longint lead_ns, int timeout_cycles, int limit,
                               output bit [31:0] outcome[CARDS]);
       bf_card_agent s;
+      longint unsigned start_time;
       s = agents[SUPERVISOR];
       fabric.clear_decisions();
       for (int c = 0; c < card_count; c++) outcome[c] = '0;
@@ -295,8 +296,9 @@ package bf_test_pkg;
       s.reg_write(REG_COORD_TIMEOUT, 32'(timeout_cycles));
       s.reg_write(REG_COORD_LEAD_LO, lead_ns[31:0]);
       s.reg_write(REG_COORD_LEAD_HI, lead_ns[63:32]);
+      start_time = chassis_time_at(s.now);
       s.reg_write(REG_COORD_START, 32'd1);
-      if (mask[SUPERVISOR]) watch_own_commit(number, lead_ns, limit);
+      if (mask[SUPERVISOR]) watch_own_commit(number, lead_ns, start_time, limit);
       for (int c = 0; c < card_count; c++) begin
         if (mask[c]) begin
           agents[c].wait_irq((1 << IRQ_COMMIT) | (1 << IRQ_ABORT), limit, outcome[c]);
@@ -307,15 +309,13 @@ package bf_test_pkg;
     endtask
 
     // the supervisor's own COMMIT never crosses the fabric, so its time is read once armed
-    task watch_own_commit(bit [BATCH_W-1:0] number, longint lead_ns, int limit);
+    task watch_own_commit(bit [BATCH_W-1:0] number, longint lead_ns, longint unsigned start_time, int limit);
       bf_card_agent s;
       bit [31:0] part;
       bit [31:0] low;
       bit [31:0] high;
-      longint unsigned start_time;
       int n;
       s = agents[SUPERVISOR];
-      start_time = chassis_time_at(s.now);
       n = 0;
       forever begin
         s.reg_read(REG_PART_STATUS, part);
