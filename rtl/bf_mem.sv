@@ -86,6 +86,9 @@ module bf_mem import bf_pkg::*; #(
   logic [LEVELS-1:0] scrub_bank_q;
   logic [PTR_W-1:0] scrub_addr_q;
   logic [NODE_DATA_W-1:0] scrub_word_q;
+  logic scrub_inside_q;
+  logic scrub_outside_q;
+  logic [LEVELS-1:0][PTR_W:0] scrub_mark;
   logic batch_open_q;
   logic scrub_on;
   logic [LEVELS-1:0] scrub_read;
@@ -123,7 +126,7 @@ module bf_mem import bf_pkg::*; #(
     // slot schedule: a probe read wins, then a pending builder write, then the scrubber
     assign slot_free = tree_mem_slot[level] && !tree_mem_read[level] && !build_mem_write[level].valid;
     assign scrub_here = scrub_on && slot_free && scrub_bank_q[level];
-    assign scrub_read[level] = scrub_here && scrub_q == SCRUB_READ;
+    assign scrub_read[level] = scrub_here && scrub_q == SCRUB_READ && scrub_inside_q;
     assign scrub_write[level] = scrub_here && scrub_q == SCRUB_WRITE;
     assign slot_data = build_mem_write[level].valid ? build_mem_write[level].word : scrub_word_q;
     assign slot_addr = build_mem_write[level].valid ? BANK_ADDR_W'(build_mem_write[level].addr) :
@@ -215,20 +218,64 @@ module bf_mem import bf_pkg::*; #(
   end
 
   // scrubber
-  // Between batches every word of every bank is read in a free slot of its bank, and a word
-  // with a corrected error is written back in a later free slot. A builder write to the word in
+  // Between batches every written word is read in a free slot of its bank, and a word with a
+  // corrected error is written back in a later free slot. A builder write to the word in
   // between drops the write-back, and a batch begin stops the scrubber, which then reads the
   // same word again once the batch has retired.
+  // Pool words at or above a level's high-water mark were never written after power-up and are
+  // skipped, because they would be reported as uncorrectable.
   logic scrub_cancel;
-  logic scrub_last;
   logic scrub_fix;
+  logic scrub_next;
+  logic scrub_skip;
+  logic scrub_move;
+  logic [PTR_W:0] scrub_limit;
 
   // A scrub access in the cycle of a batch begin is still safe, because the batch has written
   // nothing yet, so only registers enable the banks.
+  // A node allocated in a batch holds a stale word until the builder writes it. The builder
+  // writes it before the batch is prepared, while the scrubber is stopped. An abort can still
+  // free a node that was never written, and the next pass then reports it as uncorrectable.
   assign scrub_on = init_done_q && !batch_open_q;
   assign scrub_cancel = slot_write[scrub_level_q] && build_mem_write[scrub_level_q].addr == scrub_addr_q;
-  assign scrub_last = scrub_addr_q == PTR_W'(level_nodes(int'(scrub_level_q)) - 1);
   assign scrub_fix = corrected_s2[scrub_level_q];
+
+  // written words per level, every root slot after the sweep
+  assign scrub_mark[0] = (PTR_W + 1)'(ROOT_SLOTS);
+
+  always_comb begin
+    scrub_limit = '0;
+    for (int level = 0; level < LEVELS; level++) begin
+      scrub_limit |= scrub_bank_q[level] ? scrub_mark[level] : '0;
+    end
+  end
+
+  // The marks only grow, so the flags may be a cycle old. Both are cleared for the cycle after
+  // the scrubber moves.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_inside_q <= 1'b0;
+      scrub_outside_q <= 1'b0;
+    end else if (scrub_move) begin
+      scrub_inside_q <= 1'b0;
+      scrub_outside_q <= 1'b0;
+    end else begin
+      scrub_inside_q <= {1'b0, scrub_addr_q} < scrub_limit;
+      scrub_outside_q <= {1'b0, scrub_addr_q} >= scrub_limit;
+    end
+  end
+
+  always_comb begin
+    case (scrub_q)
+      SCRUB_CHECK: scrub_next = scrub_cancel;
+      SCRUB_COPY: scrub_next = scrub_cancel || !scrub_fix;
+      SCRUB_WRITE: scrub_next = scrub_cancel || scrub_write[scrub_level_q];
+      default: scrub_next = 1'b0;
+    endcase
+  end
+
+  assign scrub_skip = scrub_q == SCRUB_READ && scrub_outside_q;
+  assign scrub_move = scrub_on && !build_mem_batch_begin && (scrub_next || scrub_skip);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -249,8 +296,6 @@ module bf_mem import bf_pkg::*; #(
     end else if (!scrub_on || build_mem_batch_begin) begin
       scrub_q <= SCRUB_READ;
     end else begin
-      logic next;
-      next = 1'b0;
       case (scrub_q)
         SCRUB_READ: begin
           if (scrub_read[scrub_level_q]) begin
@@ -258,32 +303,26 @@ module bf_mem import bf_pkg::*; #(
           end
         end
         SCRUB_CHECK: begin
-          if (scrub_cancel) begin
-            next = 1'b1;
-          end else begin
-            scrub_q <= SCRUB_COPY;
-          end
+          scrub_q <= scrub_next ? SCRUB_READ : SCRUB_COPY;
         end
         SCRUB_COPY: begin
-          if (scrub_cancel || !scrub_fix) begin
-            next = 1'b1;
-          end else begin
-            scrub_q <= SCRUB_WRITE;
-          end
+          scrub_q <= scrub_next ? SCRUB_READ : SCRUB_WRITE;
         end
         default: begin
-          if (scrub_cancel || scrub_write[scrub_level_q]) begin
-            next = 1'b1;
+          if (scrub_next) begin
+            scrub_q <= SCRUB_READ;
           end
         end
       endcase
-      if (next) begin
-        scrub_q <= SCRUB_READ;
-        scrub_addr_q <= scrub_last ? '0 : scrub_addr_q + 1'b1;
-        if (scrub_last) begin
-          scrub_level_q <= (scrub_level_q == LEVEL_W'(LEVELS - 1)) ? '0 : scrub_level_q + 1'b1;
-          scrub_bank_q <= {scrub_bank_q[LEVELS-2:0], scrub_bank_q[LEVELS-1]};
-        end
+
+      // next word, or the next level once past the mark
+      if (scrub_next) begin
+        scrub_addr_q <= scrub_addr_q + 1'b1;
+      end
+      if (scrub_skip) begin
+        scrub_addr_q <= '0;
+        scrub_level_q <= (scrub_level_q == LEVEL_W'(LEVELS - 1)) ? '0 : scrub_level_q + 1'b1;
+        scrub_bank_q <= {scrub_bank_q[LEVELS-2:0], scrub_bank_q[LEVELS-1]};
       end
     end
   end
@@ -492,7 +531,8 @@ module bf_mem import bf_pkg::*; #(
       .log_overflow(log_overflow[level]),
       .free_count(mem_csr_free_count[level]),
       .free_push(free_push[level]),
-      .free_index(free_index[level])
+      .free_index(free_index[level]),
+      .fresh_mark(scrub_mark[level])
     );
   end
 

@@ -40,6 +40,7 @@ module bf_mem_chk import bf_pkg::*; (
   // 1 = the node is free or was never allocated, read by top-level tests
   bit free_map [LEVELS][L5_NODES];
   int free_model [LEVELS];
+  int alloc_mark [LEVELS];
   int sweep_count;
 
   // a design started from random state settles at the first edge, so that edge only resets the model
@@ -52,6 +53,7 @@ module bf_mem_chk import bf_pkg::*; (
       for (int level = 0; level < LEVELS; level++) begin
         for (int i = 0; i < L5_NODES; i++) free_map[level][i] = 1'b1;
         free_model[level] = (level == 0) ? 0 : level_nodes(level);
+        alloc_mark[level] = 0;
       end
       sweep_count = 0;
     end else begin
@@ -64,6 +66,11 @@ module bf_mem_chk import bf_pkg::*; (
           end
           free_map[level][int'(alloc_index[level])] = 1'b0;
           free_model[level]--;
+          if (int'(alloc_index[level]) >= alloc_mark[level]) alloc_mark[level] = int'(alloc_index[level]) + 1;
+        end
+        // the scrubber reads only nodes that have been allocated since reset
+        if (scrub_read[level] && int'(scrub_addr) >= alloc_mark[level]) begin
+          $error("scrub read of level %0d node %0d, never allocated below %0d", level, scrub_addr, alloc_mark[level]);
         end
         // the count register already holds last cycle's allocation but not this cycle's free
         if (free_count[level] != (PTR_W + 1)'(free_model[level])) begin

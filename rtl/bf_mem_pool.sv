@@ -23,7 +23,9 @@ module bf_mem_pool import bf_pkg::*; #(
   // status and free events
   output logic [PTR_W:0]   free_count,
   output logic             free_push,
-  output logic [PTR_W-1:0] free_index
+  output logic [PTR_W-1:0] free_index,
+  // high-water mark of fresh indices
+  output logic [PTR_W:0]   fresh_mark
 );
 
   localparam int NODES = level_nodes(LEVEL);
@@ -130,6 +132,8 @@ module bf_mem_pool import bf_pkg::*; #(
   end
 
   assign fresh_left_d = take_fresh ? fresh_q != INDEX_W'(NODES - 1) : fresh_left_q;
+
+  assign fresh_mark = fresh_left_q ? (PTR_W + 1)'(fresh_q) : (PTR_W + 1)'(NODES);
   assign head_valid_d = head_fill || (head_valid_q && !take_head);
 
   // free count, its margin over the reserve, and the batch's credit

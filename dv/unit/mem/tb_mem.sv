@@ -559,6 +559,129 @@ module tb_mem;
     end
   endtask
 
+  // words the scrubber may read: every root slot and the pool nodes below the high-water mark
+  function automatic int scrub_limit(input int level);
+    return (level == 0) ? ROOT_SLOTS : fresh_next[level];
+  endfunction
+
+  // scrub reads per word since the last clear, and no read of a word never allocated
+  int scrub_seen [LEVELS][L5_NODES];
+
+  task automatic clear_scrub_seen();
+    for (int level = 0; level < LEVELS; level++) begin
+      for (int addr = 0; addr < L5_NODES; addr++) scrub_seen[level][addr] = 0;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && mem_key_init_done) begin
+      for (int level = 0; level < LEVELS; level++) begin
+        if (dut.scrub_read[level]) begin
+          scrub_seen[level][int'(dut.scrub_addr_q)]++;
+          if (int'(dut.scrub_addr_q) >= scrub_limit(level)) begin
+            $error("scrub read of level %0d addr %0d at or above the mark %0d", level, dut.scrub_addr_q,
+                   scrub_limit(level));
+            errors++;
+          end
+        end
+      end
+    end
+  end
+
+  // run free slots until the scrubber has read every word below the marks and come back to
+  // root slot 0, so it has passed once over every bank
+  task automatic scrub_pass(input string what);
+    int waited;
+    int limit;
+    bit done;
+    limit = 4 * total_words() * FRAME_CYCLES;
+    clear_scrub_seen();
+    start_frames(0, 0, 0, 0);
+    waited = 0;
+    done = 1'b0;
+    while (!done && waited < limit) begin
+      @(negedge clk);
+      waited++;
+      done = scrub_seen[0][0] >= 2;
+      for (int level = 0; level < LEVELS; level++) begin
+        for (int addr = 0; addr < scrub_limit(level); addr++) begin
+          if (scrub_seen[level][addr] == 0) done = 1'b0;
+        end
+      end
+    end
+    stop_traffic();
+    repeat (12) @(negedge clk);
+    if (!done) begin
+      $error("%s: scrub pass not finished after %0d cycles", what, limit);
+      errors++;
+    end else begin
+      $display("%s: scrub pass in %0d cycles", what, waited);
+    end
+  endtask
+
+  // a word is a codeword when every granule re-encodes to itself
+  function automatic bit model_valid(input logic [NODE_CODE_W-1:0] code);
+    for (int g = 0; g < GRANULES; g++) begin
+      logic [GRANULE_CODE_W-1:0] granule;
+      logic [GRANULE_DATA_W-1:0] data;
+      int next;
+      granule = code[g*GRANULE_CODE_W+:GRANULE_CODE_W];
+      next = 0;
+      for (int p = 1; p < GRANULE_CODE_W; p++) begin
+        if ((p & (p - 1)) != 0) begin
+          data[next] = granule[p];
+          next++;
+        end
+      end
+      if (model_encode(data) !== granule) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic [NODE_CODE_W-1:0] random_code();
+    logic [NODE_CODE_W-1:0] code;
+    for (int i = 0; i < NODE_CODE_W; i += 32) code[i+:32] = $urandom;
+    return code;
+  endfunction
+
+  task automatic reset_free_model();
+    for (int level = 0; level < LEVELS; level++) begin
+      fresh_next[level] = 0;
+      free_model[level] = level_nodes(level);
+      batch_allocs[level] = 0;
+      batch_replaced[level] = 0;
+      begin_margin[level] = level_nodes(level) - reserve(level);
+      returned_model[level].delete();
+      new_log[level].delete();
+      old_log[level].delete();
+      live[level].delete();
+    end
+  endtask
+
+  // release reset and wait for the root sweep
+  task automatic reset_and_sweep();
+    int init_cycles;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    init_cycles = 0;
+    while (!mem_key_init_done && init_cycles < 4 * ROOT_SLOTS + 100) begin
+      @(negedge clk);
+      init_cycles++;
+    end
+    if (init_cycles < ROOT_SLOTS || !mem_key_init_done) begin
+      $error("init_done after %0d cycles for %0d root slots", init_cycles, ROOT_SLOTS);
+      errors++;
+    end
+    for (int addr = 0; addr < ROOT_SLOTS; addr++) begin
+      model[0][addr] = '0;
+      if (backdoor_read(0, addr) !== '0) begin
+        $error("root slot %0d not cleared", addr);
+        errors++;
+      end
+    end
+    check_free_counts();
+  endtask
+
   task automatic check_free_counts();
     for (int level = 1; level < LEVELS; level++) begin
       if (mem_csr_free_count[level] != (PTR_W + 1)'(free_model[level])) begin
@@ -577,7 +700,6 @@ module tb_mem;
 
   // ---------------------------------------------------------------- sequence
   initial begin
-    int init_cycles;
     node_t word;
     logic uncorrectable;
     bit ok;
@@ -585,43 +707,171 @@ module tb_mem;
     int granted;
 
     idle_inputs();
-    for (int level = 0; level < LEVELS; level++) begin
-      fresh_next[level] = 0;
-      free_model[level] = level_nodes(level);
-      batch_allocs[level] = 0;
-      batch_replaced[level] = 0;
-      begin_margin[level] = level_nodes(level) - reserve(level);
+    reset_free_model();
+
+    // power-up contents of the node banks
+    // The simulator's random start state fills the banks when bf_mem is named for it. Without
+    // that, the banks are filled with random words here.
+    #1;
+    begin
+      int invalid;
+      int words;
+      invalid = 0;
+      words = 0;
+      for (int level = 1; level < LEVELS; level++) begin
+        for (int addr = 0; addr < level_nodes(level); addr++) begin
+          if (!$isunknown(backdoor_read(level, addr)) && !model_valid(backdoor_read(level, addr))) invalid++;
+          words++;
+        end
+      end
+      if (2 * invalid > words) begin
+        $display("power-up: %0d of %0d pool words are not codewords", invalid, words);
+      end else begin
+        $display("power-up: %0d of %0d pool words are not codewords, banks filled with random words", invalid, words);
+        for (int level = 0; level < LEVELS; level++) begin
+          for (int addr = 0; addr < level_nodes(level); addr++) backdoor_write(level, addr, random_code());
+        end
+      end
+    end
+    reset_and_sweep();
+
+    // with nothing allocated a whole pass reads only root slots and reports nothing
+    corrected_seen.delete();
+    uncorrectable_seen.delete();
+    scrub_pass("power-up pass");
+    if (corrected_seen.size() != 0 || uncorrectable_seen.size() != 0) begin
+      $error("power-up pass: %0d corrected and %0d uncorrectable reports with nothing allocated", corrected_seen.size(),
+             uncorrectable_seen.size());
+      errors++;
     end
 
-    // garbage in the root slots, valid codewords of random data in the node banks
-    #1;
+    // written nodes below the mark: single errors corrected and reported once, double errors
+    // reported at every read; garbage above the mark is neither read nor written
+    begin
+      int count [LEVELS];
+      int single_addr [LEVELS];
+      int double_addr [LEVELS];
+      int corrected_count [LEVELS][L5_NODES];
+      int uncorrectable_count [LEVELS][L5_NODES];
+      logic [NODE_CODE_W-1:0] stored [LEVELS][L5_NODES];
+
+      batch_begin();
+      start_frames(0, 0, 0, 0);
+      for (int level = 1; level < LEVELS; level++) begin
+        count[level] = 2 + $urandom_range(2);
+        for (int k = 0; k < count[level]; k++) begin
+          allocate(level, ok, index);
+          if (!ok) begin
+            $error("level %0d: allocation %0d refused in an empty pool", level, k);
+            errors++;
+          end else begin
+            write_word(level, index);
+          end
+        end
+      end
+      stop_traffic();
+      retire(1'b1, 1'b0);
+      wait_retire_done(2000);
+
+      // errors in written words, and codewords with errors just above the mark
+      for (int level = 0; level < LEVELS; level++) begin
+        logic [NODE_CODE_W-1:0] code;
+        int granule;
+        int bit_a;
+        single_addr[level] = $urandom_range(scrub_limit(level) - 1);
+        double_addr[level] = $urandom_range(scrub_limit(level) - 2);
+        if (double_addr[level] >= single_addr[level]) double_addr[level]++;
+        flip_bit(level, single_addr[level]);
+        code = backdoor_read(level, double_addr[level]);
+        granule = $urandom_range(GRANULES - 1);
+        bit_a = $urandom_range(GRANULE_CODE_W - 2);
+        code[granule*GRANULE_CODE_W+bit_a+:2] ^= 2'b11;
+        backdoor_write(level, double_addr[level], code);
+        if (level > 0) begin
+          code = model_encode_node(random_node());
+          code[$urandom_range(NODE_CODE_W - 1)] ^= 1'b1;
+          backdoor_write(level, scrub_limit(level), code);
+          code = model_encode_node(random_node());
+          code[bit_a+:2] ^= 2'b11;
+          backdoor_write(level, scrub_limit(level) + 1, code);
+        end
+        for (int addr = 0; addr < level_nodes(level); addr++) begin
+          stored[level][addr] = backdoor_read(level, addr);
+          corrected_count[level][addr] = 0;
+          uncorrectable_count[level][addr] = 0;
+        end
+      end
+
+      corrected_seen.delete();
+      uncorrectable_seen.delete();
+      scrub_pass("pass over written nodes");
+      foreach (corrected_seen[i]) begin
+        if (corrected_seen[i].table_id >= 4'(LEVELS) || corrected_seen[i].addr >= 28'(L5_NODES)) begin
+          $error("corrected report names table %0d addr %0d", corrected_seen[i].table_id, corrected_seen[i].addr);
+          errors++;
+        end else begin
+          corrected_count[int'(corrected_seen[i].table_id)][int'(corrected_seen[i].addr)]++;
+        end
+      end
+      foreach (uncorrectable_seen[i]) begin
+        if (uncorrectable_seen[i].table_id >= 4'(LEVELS) || uncorrectable_seen[i].addr >= 28'(L5_NODES)) begin
+          $error("uncorrectable report names table %0d addr %0d", uncorrectable_seen[i].table_id, uncorrectable_seen[i].addr);
+          errors++;
+        end else begin
+          uncorrectable_count[int'(uncorrectable_seen[i].table_id)][int'(uncorrectable_seen[i].addr)]++;
+        end
+      end
+      for (int level = 0; level < LEVELS; level++) begin
+        for (int addr = 0; addr < level_nodes(level); addr++) begin
+          int expect_corrected;
+          int expect_uncorrectable;
+          logic [NODE_CODE_W-1:0] expect_code;
+          expect_corrected = (addr == single_addr[level]) ? 1 : 0;
+          expect_uncorrectable = (addr == double_addr[level]) ? scrub_seen[level][addr] : 0;
+          expect_code = (addr == single_addr[level]) ? model_encode_node(model[level][addr]) : stored[level][addr];
+          if (addr < scrub_limit(level) && scrub_seen[level][addr] == 0) begin
+            $error("level %0d addr %0d: written word not scrubbed", level, addr);
+            errors++;
+          end
+          if (corrected_count[level][addr] != expect_corrected ||
+              uncorrectable_count[level][addr] != expect_uncorrectable) begin
+            $error("level %0d addr %0d: %0d corrected and %0d uncorrectable reports, expected %0d and %0d", level, addr,
+                   corrected_count[level][addr], uncorrectable_count[level][addr], expect_corrected,
+                   expect_uncorrectable);
+            errors++;
+          end
+          if (backdoor_read(level, addr) !== expect_code) begin
+            $error("level %0d addr %0d: stored word %s", level, addr,
+                   (addr == single_addr[level]) ? "not written back" : "changed by the scrubber");
+            errors++;
+          end
+        end
+      end
+      $display("pass over written nodes: %0d corrected and %0d uncorrectable reports", corrected_seen.size(),
+               uncorrectable_seen.size());
+    end
+
+    // start again from reset, with codewords of random data in the node banks and garbage in
+    // the root slots
+    @(negedge clk);
+    rst_n = 1'b0;
+    idle_inputs();
+    reset_free_model();
+    frame_mode = 1'b0;
+    read_rate = 50;
+    write_rate = 50;
+    probe_rate = 0;
+    target_rate = 0;
+    reads_checked = 0;
+    writes_done = 0;
+    slots_lost = 0;
     for (int level = 0; level < LEVELS; level++) begin
       for (int addr = 0; addr < level_nodes(level); addr++) begin
         model[level][addr] = random_node();
         backdoor_write(level, addr, level == 0 ? ~model_encode_node(model[level][addr]) : model_encode_node(model[level][addr]));
       end
     end
-    for (int addr = 0; addr < ROOT_SLOTS; addr++) model[0][addr] = '0;
-
-    // reset and root sweep
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-    init_cycles = 0;
-    while (!mem_key_init_done && init_cycles < 4 * ROOT_SLOTS + 100) begin
-      @(negedge clk);
-      init_cycles++;
-    end
-    if (init_cycles < ROOT_SLOTS || !mem_key_init_done) begin
-      $error("init_done after %0d cycles for %0d root slots", init_cycles, ROOT_SLOTS);
-      errors++;
-    end
-    for (int addr = 0; addr < ROOT_SLOTS; addr++) begin
-      if (backdoor_read(0, addr) !== '0) begin
-        $error("root slot %0d not cleared", addr);
-        errors++;
-      end
-    end
-    check_free_counts();
+    reset_and_sweep();
 
     // before the first batch begin the allocation margin is the reset one, and an abort returns the nodes
     for (int level = 1; level < LEVELS; level++) begin
@@ -675,9 +925,9 @@ module tb_mem;
       injected = 0;
       for (int level = 0; level < LEVELS; level++) begin
         int base;
-        base = $urandom_range(level_nodes(level) - 1);
+        base = $urandom_range(scrub_limit(level) - 1);
         for (int k = 0; k < 2; k++) begin
-          flip_bit(level, (base + k) % level_nodes(level));
+          flip_bit(level, (base + k) % scrub_limit(level));
           injected++;
         end
       end
@@ -701,10 +951,10 @@ module tb_mem;
       for (int level = 0; level < LEVELS; level++) begin
         // errors ahead of the scrubber's position in the bank, or anywhere if it is elsewhere
         base = 0;
-        if (int'(dut.scrub_level_q) == level && int'(dut.scrub_addr_q) + 5 <= level_nodes(level)) begin
+        if (int'(dut.scrub_level_q) == level && int'(dut.scrub_addr_q) + 5 <= scrub_limit(level)) begin
           base = int'(dut.scrub_addr_q) + 1;
         end
-        for (int a = base; a < level_nodes(level) && a < base + 4; a++) flip_bit(level, a);
+        for (int a = base; a < scrub_limit(level) && a < base + 4; a++) flip_bit(level, a);
         wait_write_back(level, 2 * (total_words() + 8) * FRAME_CYCLES, addr);
         if (addr < 0) begin
           $error("level %0d: scrubber never held a write-back (scrubber at level %0d addr %0d state %0d, %0d dirty)", level, dut.scrub_level_q, dut.scrub_addr_q, dut.scrub_q, dirty_words());
@@ -728,7 +978,7 @@ module tb_mem;
       for (int round = 0; round < 60; round++) begin
         for (int level = 0; level < LEVELS; level++) begin
           if ($urandom_range(2) == 0) begin
-            target_addr[level] = $urandom_range(level_nodes(level) - 1);
+            target_addr[level] = $urandom_range(scrub_limit(level) - 1);
             flip_bit(level, target_addr[level]);
           end
         end
@@ -745,7 +995,7 @@ module tb_mem;
       int scrubbed_before;
       logic [NODE_CODE_W-1:0] dirty [LEVELS];
       start_frames(40, 0, 0, 0);
-      for (int level = 0; level < LEVELS; level++) flip_bit(level, level_nodes(level) - 1);
+      for (int level = 0; level < LEVELS; level++) flip_bit(level, scrub_limit(level) - 1);
       wait_write_back(LEVELS - 1, (total_words() + 8) * FRAME_CYCLES, addr);
       if (addr < 0) begin
         $error("no write-back pending before the batch");
