@@ -21,12 +21,12 @@ Ordinary operation
      - Two routes in one VRF land in different leaves. The second route's probe reads the shadow root before the first route's new root is written, so the second root write is built from a stale copy, the first route is lost and its leaf is freed while reachable.
      - high
      - The builder keeps the current root-to-leaf path and its writes that have not landed, and uses them over probe returns for the same address.
-     - not yet covered
+     - ``unit_build_tree`` (adjacent routes in one VRF back to back, every key checked and a reachability walk against the free list after each operation), ``top_churn`` and ``top_update_rate``
    * - O2
      - A /8 stored in span slots over four leaves leaves a copy in an inner leaf when a /16 inside it is deleted. A later delete of the /8 visits only its boundary paths, so the inner copy survives.
      - high
      - The exact placement rule, lift on split, push-down on join only when the result does not cover the merged span, donor push on rebalance, delete writes the cover or clears.
-     - not yet covered
+     - ``unit_build_tree`` (nested adds and deletes with splits, joins and rebalances between them), ``top_churn``
    * - O3
      - A cuckoo move that writes a new key over a slot the active epoch still reads makes active lookups miss, and an abort revives the new key.
      - high
@@ -36,7 +36,7 @@ Ordinary operation
      - Two adjacent /24 routes with the same next hop have their shared endpoint removed, so a later delete of one leaves its addresses on the other's next hop.
      - high
      - An endpoint is removed only when both sides are the same prefix (same result and length l, endpoint not a multiple of 2^(W − l)).
-     - not yet covered
+     - ``unit_build_tree`` (adjacent /24 routes with one next hop, then a delete of one)
    * - O5
      - With overlapping port ranges, the lowest-numbered label hides a rule written on the other range.
      - high
@@ -59,27 +59,27 @@ Limits, errors and mode changes
      - A delayed duplicate COMMIT from before a supervisor reset carries the sequence number of a new ABORT and no batch number, so one card activates an aborted batch.
      - high
      - Every vote, decision and status frame carries the batch number, every frame carries the sender's incarnation, and a decision for another batch changes nothing.
-     - not yet covered
+     - ``make model`` (message model with a coordinator reset and duplicates), ``unit_tpc`` (stale duplicate COMMIT after a coordinator reset, decision for another batch), ``top_supervisor_reset``
    * - L2
      - A supervisor reset after COMMIT reached only some cards leaves the others waiting for ever.
      - high
      - Participants keep their batch status, and a coordinator leaving reset asks every card and finishes open batches.
-     - not yet covered
+     - ``make model``, ``unit_tpc`` (coordinator reset in mid-batch), ``top_supervisor_reset``
    * - L3
      - After a failed batch the rest of its records stay in the change queue and are taken as the next batch.
      - high
      - Records are discarded through the failed batch's batch end, and the batch end carries a record count that is checked.
-     - not yet covered
+     - ``unit_build`` (every failure reason followed by a retry already queued), ``top_failed_batch``
    * - L4
      - With a pool level at zero free nodes, a batch of deletes also needs copy-on-write nodes and fails, and nothing frees nodes without a commit.
      - high
      - A reserve per level that only a batch whose node count there does not grow may use.
-     - not yet covered
+     - ``unit_mem`` (reserve rule), ``unit_build_tree`` (a level filled to exhaustion, then deletes that prepare through the reserve)
    * - L5
      - A double-bit error in a shared node fails every batch that probes through it.
      - high
      - Single-bit errors are corrected and written back so they do not accumulate, and the documented recovery from a double-bit node error is a card reset and reload.
-     - not yet covered
+     - ``unit_mem`` (scrubber clears injected single-bit errors, write-back never overwrites a builder write), ``unit_build_tree`` (a probe meeting a double-bit error fails its batch), ``top_ecc``
    * - L6
      - Host entries sharing one result between epochs cannot change in place in a full bucket.
      - medium
@@ -89,7 +89,7 @@ Limits, errors and mode changes
      - The fabric receive port is ready during reset.
      - medium
      - Ready only out of reset.
-     - not yet covered
+     - ``unit_frame`` (frames offered during and right after reset), ``top_reset_mid_traffic``
 
 Budgets
 -------
@@ -122,7 +122,7 @@ Budgets
      - The final add, the 64:1 select and a member decode do not fit one cycle.
      - high
      - All members are corrected in the cycle before, so the select cycle holds only the add and the select.
-     - not yet covered: synthesis timing of the next-hop unit has not been run
+     - ``make synth UNIT=bf_nh`` at the reduced size: the cycle meets 1.739 ns on the synthesis estimate, with about 0.9 ns to spare in a build for speed. No layout has been run.
    * - B5
      - Host table A cannot take 32K IPv4 /32 routes at full load.
      - high
@@ -145,17 +145,17 @@ Second reading
      - Routes 10.0.0.0/8, 10.0.0.0/9 and 10.128.0.0/9 with longer routes fill every interval of a leaf, so no slot holds the /8. The leaf splits at 10.64.0.0 and nothing is lifted. Deleting the first /9 with the /8 as cover clears its intervals in the right half, where the rule bars the /8, and 10.64.0.1 loses the /8.
      - high
      - Where the rule bars a delete's cover from a slot, the slot is cleared and the cover is also written into the nearest ancestor slot that allows it, unless a longer result is there.
-     - not yet covered
+     - ``unit_build_tree`` (this case, directed)
    * - R2
      - COMMIT 7 reaches one card and is lost to another, and the coordinator resets. The first card activates batch 7 and prepares batch 8, and reports only batch 8, so recovery sends ABORT 7 to the second card and the replicas differ.
      - high
      - Each participant keeps its last decided batch apart from its open batch and reports both, and recovery matches them by batch number.
-     - not yet covered
+     - ``make model``: a variant without the split status reaches the split, and the model with it finds no error. ``unit_tpc`` (this case, directed)
    * - R3
      - Software writes a second batch before committing the first. The builder takes nothing from it, the queue fills, and the stalled register write blocks the coordinator's start register on the same port, so the card deadlocks.
      - high
      - The change-queue window never stalls. A write to a full queue is answered with SLVERR and takes nothing.
-     - not yet covered
+     - ``unit_csr`` (a full queue refuses with SLVERR and takes the retry)
    * - R4
      - Deletes keep leaves only half full. Loading the rated routes, deleting a third of them so that leaves fall to half, and adding as many in other VRFs needs 80,782 leaves against 65,536.
      - high
@@ -165,9 +165,9 @@ Second reading
      - An incarnation cut to the 36 bits left in the header beat wraps every 68.7 s, so a card reset after a wrap looks older than before and its frames are dropped.
      - high
      - The full 64-bit incarnation has its own beat, covered by the CRC.
-     - not yet covered
+     - the frame layout in the interface document, ``unit_frame`` and ``unit_tpc`` (incarnations compared in 64 bits). No test crosses a wrap, since 64 bits of nanoseconds do not wrap.
    * - R6
      - A line card reset loses its sequence state. Its acknowledgement makes the coordinator restart numbering toward it, but the card takes the restarted frame 1 for an old duplicate and drops a COMMIT it has acknowledged.
      - high
      - Every frame carries the receiver's last known incarnation. On a mismatch the receiver drops the frame and returns its own, and both ends restart numbering in both directions.
-     - not yet covered
+     - ``make model``: a variant without the check reaches a decision acknowledged but never delivered, and the model with it finds no error. ``unit_tpc`` (participant reset, then a commit with 30 % loss)
