@@ -121,7 +121,7 @@ SECDED
 
 Every stored word is protected by an extended Hamming code: 72,64 for node granules, 39,32 for next hops, 22,16 for group members and 13,8 for the group size. Bit 0 of a codeword is the overall parity. Bits 1 and up are Hamming positions, with check bit j at position 2^j and the data bits filling the other positions in increasing order. The all-zero word is a valid codeword, so the reset sweep writes zeros.
 
-A single-bit error is corrected in the cycle after the read and reported with its table and address. A double-bit error on a lookup's path marks the result uncorrectable, so no next hop is forwarded. A probe that meets one fails its batch, and the documented recovery is a card reset and reload.
+A single-bit error is corrected in the cycle after the read and reported with its table and address. While no batch is open, a scrubber uses the slot cycles that carry neither a probe nor a builder write to read every root slot and every pool node below its level's high-water mark, and writes a corrected word back in a later slot of that bank, so single-bit errors do not accumulate. A builder write to the same word cancels the pending write-back. Nodes above the high-water mark have never been written and are not read. A double-bit error on a lookup's path marks the result uncorrectable, so no next hop is forwarded. A probe that meets one fails its batch, and the documented recovery is a card reset and reload.
 
 Update path
 -----------

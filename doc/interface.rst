@@ -241,7 +241,7 @@ Batch states: 0 idle, 1 building, 2 prepared, 3 failed, 4 discarding, 5 replayin
 
 The coordinator registers (0x0100 to 0x011C) answer SLVERR in the build without the coordinator. LINK_TIMEOUT exists in every build. COORD_TIMEOUT, the activation lead and LINK_TIMEOUT reset to 0, so software must set them before the first commit.
 
-The error counters saturate at 2^32 − 1. When the node banks and the next-hop stage report a word in the same cycle, the counter rises by two and the WHERE register keeps the next-hop stage's word.
+The error counters count every word read with an error, by lookups, probes and the background scrub alike, so a stored error is counted again each time it is read until it is corrected or rewritten. The scrub runs while no batch is open and corrects a single-bit error in a written node or root slot within one pass over the banks. The error counters saturate at 2^32 − 1. When the node banks and the next-hop stage report a word in the same cycle, the counter rises by two and the WHERE register keeps the next-hop stage's word.
 
 Interrupts
 ----------
