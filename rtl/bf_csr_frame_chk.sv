@@ -70,6 +70,9 @@ module bf_csr_frame_chk
   ) && $stable(
       s_fab_tlast
   ));
+  // six beats a frame, so the commit unit's four-cycle handling keeps up
+  a_rx_frame_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_tpc_rx_valid |=> !frame_tpc_rx_valid [* 5]);
   a_rx_one_outcome :
   assert property (@(posedge clk) disable iff (!rst_n) !(frame_tpc_rx_valid && frame_csr_crc_error));
 

@@ -38,8 +38,14 @@ module bf_tpc_chk
   a_tx_hold : assert property (@(posedge clk) disable iff (!rst_n)
     (tpc_frame_tx_valid && !frame_tpc_tx_ready) |=> (tpc_frame_tx_valid && $stable(tpc_frame_tx)));
 
-  // a frame takes four cycles to handle, and the frame port delivers at most one in seven
-  a_rx_spacing : assert property (@(posedge clk) disable iff (!rst_n)
+  // a frame takes four cycles to handle and the frame port delivers at most one in six, so none is dropped
+  int unsigned rx_dropped;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rx_dropped <= 0;
+    else if (frame_tpc_rx_valid && rx_busy) rx_dropped <= rx_dropped + 1;
+  end
+
+  a_rx_no_drop : assert property (@(posedge clk) disable iff (!rst_n)
     frame_tpc_rx_valid |-> !rx_busy);
 
   // no decision before every vote or the timeout, looked up in the coordinator of the bound instance

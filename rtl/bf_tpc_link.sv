@@ -60,6 +60,7 @@ module bf_tpc_link
   logic peer_match_q;
   logic hi_lt_q, hi_eq_q, hi_gt_q, lo_lt_q, lo_gt_q;
   logic addressed_q;
+  logic tx_moved_q;
 
   wire [CARD_W-1:0] rx_src = rx_q.header.src;
   wire inc_older = hi_lt_q || (hi_eq_q && lo_lt_q);
@@ -72,10 +73,13 @@ module bf_tpc_link
   wire apply = rx_step_q == RX_APPLY && addressed_q && !inc_older;
   wire apply_accept = apply && peer_match_q;
   wire apply_data = apply_accept && !is_ack;
-  wire apply_ack = apply_accept && is_ack && known_pending_q && rx_q.header.ack_seq == expect_tx && !inc_newer;
+  wire apply_ack = apply_accept && is_ack && known_pending_q && !tx_moved_q && rx_q.header.ack_seq == expect_tx && !inc_newer;
   wire apply_sync = apply && !peer_match_q && !is_ack;
 
   assign rx_busy = rx_step_q != RX_IDLE;
+
+  // a message to the sender taken after the read has a newer number than the one read, so the ACK must not clear it
+  wire send_to_rx = (coord_send && coord_send_mask[rx_src]) || (part_send && part_peer == rx_src);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -108,6 +112,8 @@ module bf_tpc_link
       lo_gt_q <= rx_q.incarnation[31:0] > known_inc_q[31:0];
       known_pending_q <= pending_q[rx_src];
     end
+    if (rx_step_q == RX_READ) tx_moved_q <= send_to_rx;
+    if (rx_step_q == RX_COMPARE) tx_moved_q <= tx_moved_q || send_to_rx;
   end
 
   // delivery

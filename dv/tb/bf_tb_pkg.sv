@@ -829,16 +829,13 @@ package bf_tb_pkg;
       bf_card_agent a;
       bf_frame current;
       int beat;
-      int gap;
       a = cards[c];
       current = null;
       beat = 0;
-      gap = 0;
       forever begin
         @(negedge a.vif.clk);
         if (manual[c]) continue;
-        if (gap > 0) gap--;
-        else if (current == null && inbox[c].size() > 0 && inbox[c][0].due <= a.now) begin
+        if (current == null && inbox[c].size() > 0 && inbox[c][0].due <= a.now) begin
           current = inbox[c].pop_front();
           beat = 0;
         end
@@ -859,8 +856,6 @@ package bf_tb_pkg;
           if (beat > FRAME_BEATS) begin
             arrived(current, a.now);
             current = null;
-            // the receive side takes one frame in seven cycles
-            gap = 1;
           end
         end
       end

@@ -4,7 +4,7 @@ module tb_tpc;
 
   localparam int N = 4;
   localparam int NET = 96;
-  localparam int GAP = 7;
+  localparam int GAP = 6;
   localparam int LINK_TIMEOUT = 60;
   localparam int TB_CARD = 9;
   localparam int MAX_BATCH = 64;
@@ -95,6 +95,12 @@ module tb_tpc;
   // data frames sent by card 0, kept for replays
   frame_t sent_frame[$];
 
+  // frames offered to card 0 in order, each with the cycles until the next one
+  frame_t burst_frame[$];
+  int burst_space[$];
+  logic [CARDS-1:0][SEQ_W-1:0] ack_from_0;
+  bit [CARDS-1:0] acked_by_0;
+
   task automatic net_put(frame_t f, int delay);
     for (int i = 0; i < NET; i++) begin
       if (!net_used[i]) begin
@@ -116,6 +122,10 @@ module tb_tpc;
       if (tx_valid[c] && tx_ready[c]) begin
         automatic frame_t f = tx_frame[c];
         if (c == 0 && f.header.kind != FRM_ACK) sent_frame.push_back(f);
+        if (c == 0 && f.header.kind == FRM_ACK) begin
+          ack_from_0[f.header.dst] = f.header.ack_seq;
+          acked_by_0[f.header.dst] = 1'b1;
+        end
         if (f.header.kind == FRM_COMMIT && f.header.dst < N && drop_commit_to[f.header.dst]) begin
         end else begin
           if ($urandom_range(99) >= loss_pct) net_put(f, 6 + $urandom_range(max_delay));
@@ -132,6 +142,11 @@ module tb_tpc;
       tx_wait[c] = (tx_wait[c] + 1) % 6;
       tx_ready[c] <= tx_wait[c] == 0;
     end
+    if (burst_frame.size() > 0 && busy_until[0] <= cycle) begin
+      rx_valid[0] <= 1'b1;
+      rx_frame[0] <= burst_frame.pop_front();
+      busy_until[0] = cycle + burst_space.pop_front();
+    end
     for (int i = 0; i < NET; i++) begin
       automatic int d = net_frame[i].header.dst;
       if (net_used[i] && net_due[i] <= cycle) begin
@@ -140,7 +155,7 @@ module tb_tpc;
           net_used[i] = 0;
         end else if (d >= N) begin
           net_used[i] = 0;
-        end else if (busy_until[d] <= cycle && (rst_n[d] || offer_in_reset)) begin
+        end else if (busy_until[d] <= cycle && (rst_n[d] || offer_in_reset) && (d != 0 || burst_frame.size() == 0)) begin
           rx_valid[d] <= 1'b1;
           rx_frame[d] <= net_frame[i];
           busy_until[d] = cycle + GAP;
@@ -164,6 +179,7 @@ module tb_tpc;
   logic [TIME_W-1:0] tbc_reply_time[N];
   bit [N-1:0] tbc_replied;
   int tbc_delivered[N];
+  bit tbc_mute;
 
   function automatic bit serial_newer(logic [SEQ_W-1:0] a, logic [SEQ_W-1:0] b);
     logic [SEQ_W-1:0] d;
@@ -221,7 +237,7 @@ module tb_tpc;
       if (tbc_pending[c] && f.header.ack_seq == tbc_tx_seq[c]) tbc_pending[c] = 0;
       return;
     end
-    tbc_frame(c, FRM_ACK, '0, f.header.seq, '0);
+    if (!tbc_mute) tbc_frame(c, FRM_ACK, '0, f.header.seq, '0);
     if (serial_newer(f.header.seq, tbc_rx_seq[c])) begin
       tbc_rx_seq[c] = f.header.seq;
       tbc_reply[c] = f.info;
@@ -670,6 +686,137 @@ module tb_tpc;
     check(tbc_reply_kind[3] == FRM_STATUS && tbc_reply[3].last_decision == DECISION_NONE, "card 3: STATUS after reset");
   endtask
 
+  // frames from many peers to card 0, back to back at the frame port's full rate
+  task automatic burst_tests();
+    localparam int PEERS = 11;
+    localparam int FRAMES = 400;
+    int peer_id[PEERS] = '{4, 5, 6, 7, 8, 10, 11, 12, 13, 14, 15};
+    logic [CARDS-1:0][SEQ_W-1:0] seq;
+    logic [CARDS-1:0][SEQ_W-1:0] last_data;
+    bit [CARDS-1:0] has_data;
+    int expect_src[$];
+    int expect_seq[$];
+    int offered;
+    int delivered;
+    int t0;
+    logic [SEQ_W-1:0] status_seq;
+
+    seq = '0;
+    has_data = '0;
+    acked_by_0 = '0;
+    offered = 0;
+    delivered = 0;
+    for (int k = 0; k < FRAMES; k++) begin
+      frame_t f;
+      int p;
+      p = peer_id[$urandom_range(PEERS - 1)];
+      f = '0;
+      f.header.src = CARD_W'(p);
+      f.header.dst = CARD_W'(0);
+      f.incarnation = 64'h0000_0000_0050_0001 + 64'(2 * p);
+      f.peer_incarnation = g_card[0].u_tpc.incarnation_q;
+      if ($urandom_range(3) == 0) begin
+        f.header.kind = FRM_ACK;
+        f.header.ack_seq = SEQ_W'($urandom_range(1, 50));
+      end else begin
+        seq[p] = seq[p] + 1'b1;
+        f.header.kind = $urandom_range(1) ? FRM_VOTE : FRM_STATUS;
+        f.header.seq = seq[p];
+        f.info.batch = BATCH_W'($urandom);
+        f.time_ns = {$urandom, $urandom};
+        last_data[p] = seq[p];
+        has_data[p] = 1'b1;
+        expect_src.push_back(p);
+        expect_seq.push_back(seq[p]);
+      end
+      burst_frame.push_back(f);
+      burst_space.push_back(6);
+    end
+
+    // every data frame delivered in order, checked as it leaves the link
+    t0 = cycle;
+    fork
+      begin
+        while (cycle - t0 < FRAMES * 6 + 200) begin
+          @(posedge clk);
+          if (rx_valid[0]) offered++;
+          if (g_card[0].u_tpc.deliver_valid) begin
+            automatic frame_t d = g_card[0].u_tpc.deliver_frame;
+            delivered++;
+            if (expect_src.size() == 0) begin
+              check(0, $sformatf("burst: unexpected delivery from %0d seq %0d", d.header.src, d.header.seq));
+            end else begin
+              automatic int es = expect_src.pop_front();
+              automatic int eq = expect_seq.pop_front();
+              check(d.header.src == CARD_W'(es) && d.header.seq == SEQ_W'(eq),
+                    $sformatf("burst: delivered %0d seq %0d, expected %0d seq %0d", d.header.src, d.header.seq, es, eq));
+            end
+          end
+        end
+      end
+    join
+    check(offered == FRAMES, $sformatf("burst: %0d frames offered, expected %0d", offered, FRAMES));
+    check(expect_src.size() == 0, $sformatf("burst: %0d data frames not delivered", expect_src.size()));
+    check(g_card[0].u_tpc.u_chk.rx_dropped == 0, $sformatf("burst: %0d frames dropped", g_card[0].u_tpc.u_chk.rx_dropped));
+    if (verbose) $display("burst: %0d frames offered, %0d delivered", offered, delivered);
+
+    // the newest number from every peer is acknowledged
+    repeat (600) @(posedge clk);
+    for (int i = 0; i < PEERS; i++) begin
+      automatic int p = peer_id[i];
+      if (has_data[p]) begin
+        check(acked_by_0[p] && ack_from_0[p] == last_data[p],
+              $sformatf("burst: peer %0d last acknowledged %0d, expected %0d", p, ack_from_0[p], last_data[p]));
+      end
+    end
+
+    // an ACK of the previous STATUS read before the next STATUS is queued leaves the new one outstanding
+    for (int space = 4; space <= 12; space++) begin
+      frame_t request, ack;
+      tbc_mute = 1;
+      tbc_send(0, FRM_STATUS_REQ, '0, '0);
+      tbc_wait_acked(1, 2000);
+      t0 = cycle;
+      while (!g_card[0].u_tpc.link_pending[TB_CARD] && cycle - t0 < 200) @(posedge clk);
+      while (tbc_rx_seq[0] != g_card[0].u_tpc.u_link.tx_seq_q[TB_CARD] && cycle - t0 < 400) @(posedge clk);
+      status_seq = tbc_rx_seq[0];
+      check(g_card[0].u_tpc.link_pending[TB_CARD] && status_seq != '0, $sformatf("spacing %0d: no STATUS outstanding", space));
+
+      tbc_tx_seq[0] = tbc_tx_seq[0] + 1'b1;
+      request = '0;
+      request.header.kind = FRM_STATUS_REQ;
+      request.header.src = CARD_W'(TB_CARD);
+      request.header.seq = tbc_tx_seq[0];
+      request.incarnation = tbc_inc;
+      request.peer_incarnation = tbc_peer_inc[0];
+      ack = request;
+      ack.header.kind = FRM_ACK;
+      ack.header.seq = '0;
+      ack.header.ack_seq = status_seq;
+      tbc_msg[0] = request;
+      tbc_pending[0] = 1;
+      tbc_sent_at[0] = cycle;
+      @(negedge clk);
+      burst_frame.push_back(request);
+      burst_space.push_back(space);
+      burst_frame.push_back(ack);
+      burst_space.push_back(6);
+      tbc_wait_acked(1, 2000);
+      repeat (40) @(posedge clk);
+      check(g_card[0].u_tpc.link_pending[TB_CARD], $sformatf("spacing %0d: the ACK of STATUS %0d cleared the next one", space, status_seq));
+
+      t0 = cycle;
+      while (tbc_rx_seq[0] == status_seq && cycle - t0 < 400) @(posedge clk);
+      check(tbc_rx_seq[0] == status_seq + 1'b1, $sformatf("spacing %0d: STATUS %0d never arrived", space, status_seq + 1'b1));
+      tbc_mute = 0;
+      tbc_frame(0, FRM_ACK, '0, tbc_rx_seq[0], '0);
+      t0 = cycle;
+      while (g_card[0].u_tpc.link_pending[TB_CARD] && cycle - t0 < 400) @(posedge clk);
+      check(!g_card[0].u_tpc.link_pending[TB_CARD], $sformatf("spacing %0d: STATUS not cleared by its ACK", space));
+    end
+    tbc_mute = 0;
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -691,6 +838,8 @@ module tb_tpc;
     tbc_rx_seq = '0;
     tbc_pending = '0;
     tbc_replied = '0;
+    tbc_mute = 0;
+    acked_by_0 = '0;
     for (int c = 0; c < N; c++) begin
       set_builder(c, B_IDLE, 16'd0);
       set_next(c, B_IDLE, 16'd0);
@@ -711,6 +860,7 @@ module tb_tpc;
 
     if (COORD_EN) full_build_tests();
     modelled_tests();
+    burst_tests();
 
     if (errors == 0) $display("RESULT: PASS tb_tpc");
     else $display("RESULT: FAIL tb_tpc (%0d errors)", errors);
