@@ -36,7 +36,7 @@ The incarnation is the registered chassis time in the first cycle after reset wi
 
 One acknowledgement is owed per peer at a time. A newer one replaces an older one that has not been sent yet. The peer then retransmits the frame whose acknowledgement was replaced and receives a fresh one.
 
-The receive side takes four cycles to handle a frame. The frame port delivers at most one frame in any seven cycles (six beats and the gap between frames), and the unit relies on this. The bound checker asserts it.
+The receive side takes four cycles to handle a frame. Every frame is six beats long, so the frame port delivers at most one frame in any six cycles even when frames arrive back to back, and every frame is handled without backpressure on the fabric port. The bound checkers assert both rates and count any frame that arrives while the receive side is busy. The receive side reads a peer's sequence number two cycles before it applies an ACK, so an ACK does not clear a frame if a newer message to that peer was queued in between.
 
 Participant
 -----------
