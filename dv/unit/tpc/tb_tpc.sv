@@ -100,6 +100,7 @@ module tb_tpc;
   int burst_space[$];
   logic [CARDS-1:0][SEQ_W-1:0] ack_from_0;
   bit [CARDS-1:0] acked_by_0;
+  bit hold_0;
 
   task automatic net_put(frame_t f, int delay);
     for (int i = 0; i < NET; i++) begin
@@ -155,7 +156,7 @@ module tb_tpc;
           net_used[i] = 0;
         end else if (d >= N) begin
           net_used[i] = 0;
-        end else if (busy_until[d] <= cycle && (rst_n[d] || offer_in_reset) && (d != 0 || burst_frame.size() == 0)) begin
+        end else if (busy_until[d] <= cycle && (rst_n[d] || offer_in_reset) && (d != 0 || (burst_frame.size() == 0 && !hold_0))) begin
           rx_valid[d] <= 1'b1;
           rx_frame[d] <= net_frame[i];
           busy_until[d] = cycle + GAP;
@@ -597,6 +598,49 @@ module tb_tpc;
     wait_coord_idle(80000);
     check_decided(16'd18, 4'b0111, 2);
     check(coord_status[0][31:16] == 16'd18 && coord_status[0][5:4] == DECISION_ABORT, "batch 18: outcome");
+
+    // the last VOTE and an ACK of the PREPARE arrive back to back, and the ACK is read while the COMMIT is queued
+    begin
+      frame_t vote[N];
+      frame_t ack;
+      bit [N-1:0] have_vote;
+      bit have_ack;
+      loss_pct = 0;
+      dup_pct = 0;
+      hold_0 = 1;
+      for (int c = 0; c < N; c++) set_builder(c, B_PREPARED, 16'd19);
+      run_start(16'd19);
+      repeat (300) @(posedge clk);
+      @(negedge clk);
+      have_vote = '0;
+      have_ack = 0;
+      for (int i = 0; i < NET; i++) begin
+        if (net_used[i] && net_frame[i].header.dst == 0) begin
+          if (net_frame[i].header.kind == FRM_VOTE) begin
+            vote[net_frame[i].header.src] = net_frame[i];
+            have_vote[net_frame[i].header.src] = 1;
+          end else if (net_frame[i].header.kind == FRM_ACK && net_frame[i].header.src == 1) begin
+            ack = net_frame[i];
+            have_ack = 1;
+          end
+          net_used[i] = 0;
+        end
+      end
+      check(have_vote == 4'b1110 && have_ack, $sformatf("batch 19: votes %b and ACK %b held for card 0", have_vote, have_ack));
+      for (int c = 1; c < N; c++) begin
+        burst_frame.push_back(vote[c]);
+        burst_space.push_back(6);
+      end
+      burst_frame.push_back(ack);
+      burst_space.push_back(6);
+      hold_0 = 0;
+      wait_coord_idle(20000);
+      check(commit_time_sent(16'd19) != '0, "no COMMIT 19 on the fabric");
+      repeat (6000) @(posedge clk);
+      check_decided(16'd19, '1, 1);
+      loss_pct = 10;
+      dup_pct = 10;
+    end
   endtask
 
   // the participant against the coordinator modelled here
@@ -839,6 +883,7 @@ module tb_tpc;
     tbc_pending = '0;
     tbc_replied = '0;
     tbc_mute = 0;
+    hold_0 = 0;
     acked_by_0 = '0;
     for (int c = 0; c < N; c++) begin
       set_builder(c, B_IDLE, 16'd0);
