@@ -6,3 +6,16 @@ lint_off -rule UNUSEDPARAM -file "*/bf_pkg.sv"
 // the registered request and the port-range match vectors feed the host tables and the acl stage, which are not built yet
 lint_off -rule UNUSEDSIGNAL -file "*/bf_top.sv" -match "*key_req_c1*"
 lint_off -rule UNUSEDSIGNAL -file "*/bf_top.sv" -match "*key_acl_*_match_c2*"
+
+// the route engine's helpers take whole node words and read only the fields each step needs
+lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/bf_build_join.sv" -match "*'right'*"
+lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tri.sv" -match "*'right'*"
+lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree.sv" -match "*'cover_old'*"
+lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree.sv" -match "*'parent'*"
+
+// level 0 has no pool, so the checker never reads bit 0 of the per-level vectors
+lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree_chk.sv" -match "*[0]*"
+
+// the new-node maps hold one bit per node of a level and are cleared whole at batch begin
+lint_off -rule WIDTHCONCAT -file "*/bf_build_tree.sv" -match "*Replication*"

@@ -957,7 +957,7 @@ module bf_build_tree
             tri_out_second_q <= 2'd2;
           end else begin
             tri_path_q <= 2'd2;
-            tri_path_idx_q <= tri_index[SLOT_IDX_W-1:0] - 2 * tri_part - 2'd2;
+            tri_path_idx_q <= tri_index[SLOT_IDX_W-1:0] - SLOT_IDX_W'(2 * tri_part) - SLOT_IDX_W'(2);
             tri_out_first_q <= 2'd0;
             tri_out_second_q <= 2'd1;
           end
@@ -1109,7 +1109,7 @@ module bf_build_tree
             probe_q.key <= parent.key[c-1'b1] - 1'b1;
             probe_q.valid <= 1'b1;
             sep_q <= parent.key[c-1'b1];
-            sib_lo_q <= (c > 5'd1) ? {1'b0, parent.key[c-2'd2]} : c_lo_q[link_parent_level];
+            sib_lo_q <= (c > 5'd1) ? {1'b0, parent.key[c-5'd2]} : c_lo_q[link_parent_level];
             sib_hi_q <= {1'b0, parent.key[c-1'b1]};
             state_q <= ST_SIB_PROBE;
           end else begin
