@@ -1,14 +1,17 @@
 #!/bin/bash
 # draws the lines of the deliberate test bugs once; later draws only append rows
-# usage: draw.sh COUNT SEED >> mutants/table.tsv
+# usage: draw.sh COUNT SEED [UNIT...] >> mutants/table.tsv
 set -eu
 count="$1"
 seed="$2"
+shift 2
+units="$*"
+[ -n "$units" ] || units=$(awk '{print $1}' mutants/tests.map)
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
 # logic lines of the units, no declarations, checkers or models
-for unit in $(awk '{print $1}' mutants/tests.map); do
+for unit in $units; do
   f="rtl/$unit.sv"
   grep -n -v -E '^\s*(//|$|logic|input|output|localparam|parameter|typedef|import|module|endmodule|end|begin|function|endfunction|`)' "$f" \
     | sed "s|^|$f:|" || true
