@@ -1,23 +1,52 @@
 Known issues
 ============
 
-Every item is a line and a reason. A failing test named here as ``- test ``NAME`` `` is reported by ``make test`` but does not fail it, and a surviving deliberate test bug named as ``- mutant ``ID`` `` does not fail ``make mutants``.
+Every item is a line and a reason. A failing test written here as ``- test ``NAME`` `` is reported by ``make test`` but does not fail it, and a surviving deliberate test bug written as ``- mutant ``ID`` `` does not fail ``make mutants``.
 
 Not built
 ---------
 
-- The ACL stage (bf_acl) is not built, so ACL fields of every result are permit with count 0, and ACL, range, tuple and default-action records are rejected as malformed.
+- The ACL stage (bf_acl) is not built, so every result carries permit with count 0, and ACL, range, tuple and default-action records are rejected as malformed.
 - The host tables (bf_host) are not built, so IPv4 /32 routes are held in the tree in every build and IPv6 routes longer than /64 are rejected as malformed.
 - The update sorter (bf_sort) is not built, so route records are applied in arrival order.
+- The capacity test (256K IPv4 and 64K IPv6 routes, one VRF and spread over 4,096 VRFs) is not written, so the pool sizing of the design review is argued but not measured.
+- The route engine removes an endpoint that has become a separator in an internal node only when a later join brings it back into a leaf, and a root never shrinks. This costs capacity under churn, not correctness.
+- The route engine tries only one sibling (the right one where it exists) before splitting or joining.
+- Line and branch coverage, formal proofs and layout (``make pnr``) have not been run.
 
 Failing tests
 -------------
 
+None at the time of writing.
+
 Deliberate test bugs that survive
 ---------------------------------
+
+- mutant ``26``: the parser's drop flag set during a discard is redundant while the batch's discard signal cannot fall in the middle of a record, so no test of bf_build can see it. An equivalence proof of bf_build with the replay cut out ended with a counterexample that starts from a state the design cannot reach, and was not completed.
+- mutant ``27``: proved equivalent by eqy (``mutants/equiv/27.eqy``), because the widened part-select is truncated to the root index width.
 
 Targets not met
 ---------------
 
+- The route engine (bf_build_tree) misses 1.739 ns by about 0.39 ns on the synthesis estimate at the reduced size (``make synth UNIT=bf_build_tree``), in the three-way split, the slot compares, the span length logic and the sibling shift. One restructuring (registers ahead of each level's compares) was made, and the last engine commit was not synthesized again.
+- bf_mem meets 1.739 ns only on the synthesis estimate with buffering. Its netlist slack with ideal clocks is −132 ps on the error-report counters and −56 ps on the read-and-correct stage, and the builder's write-valid input fans out to about 1,344 selects per bank (``make synth UNIT=bf_mem``). The full size, with 2,304 macros in level 5, has not been synthesized.
+- bf_top has not been synthesized as a whole, and no unit has been placed and routed.
+
 Weaknesses
 ----------
+
+- Every simulation runs at the reduced table size. The full size is linted and read by the synthesis checker, and only the route engine's unit test has been run at full size.
+- The five-card top-level testbench does not build under Verilator on this machine (out of memory), so only the one-card lookup tests have run there. The route engine needs ``-CFLAGS -O0`` to build under Verilator in reasonable time.
+- An abort can free a node that the route engine allocated but never wrote (a three-way split refused half way). The scrubber then reads it and reports a spurious uncorrectable error.
+- The next-hop stage queues corrected-word events in a four-entry FIFO, and drops events under sustained double corrections, so CORR_COUNT can read low.
+- Each pool level keeps at most 65,535 error reports waiting, and further ones are lost.
+- A touched-log overflow (2,048 entries at the default size) fails the batch, so one batch cannot set more than about 2,000 next hops and groups.
+- The replay copies one touched entry at a time, two slots each, and copies an uncorrectable word as read without reporting it.
+- One VRF holding all 64K IPv6 routes needs a seventh level if every node falls to half fill.
+- The commit unit drops frames that arrive in the first two cycles after its reset, and relies on retransmission for them.
+- A card that never acknowledges a decision keeps the coordinator deciding, so no new batch starts until the card returns or the coordinator is reset.
+- An ABORT lost on every link followed by a coordinator reset lets the same batch number commit later. Cards never disagree, but software must not take an ABORT as final before COORD_STATUS shows the decision finished.
+- The message model checks for stuck states instead of liveness, runs two participants and two batches, and never combines a coordinator and a participant reset in one configuration.
+- The top-level ``ecc`` test bounds the error counts loosely, and no top-level test exhausts a pool level (the route engine's unit test does).
+- The testbench accepts either epoch for up to 256 cycles around a COMMIT that arrives less than 256 cycles before its activation time or after it.
+- Dropped receive frames are counted only by the simulation checker, not in a register.
