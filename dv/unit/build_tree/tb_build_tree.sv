@@ -251,6 +251,8 @@ module tb_build_tree;
       node_t n;
       int count;
       int node_cpl;
+      // a broken tree can fan out without end in zero time, where the cycle watchdog never fires
+      if (errors > 200) $fatal(1, "%s: more than 200 errors, stopping", where);
       level = stack_level.pop_back();
       addr = stack_addr.pop_back();
       lo = stack_lo.pop_back();
