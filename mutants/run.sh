@@ -5,59 +5,53 @@ set -u
 table="$1"
 out="$2"
 mkdir -p "$out"
-sim="$(pwd)/tools/sim.sh"
-killed=0
-survived=0
-pending=0
-listed=0
-rows=0
+root=$(pwd)
+export root out
 
-while IFS=$'\t' read -r id file line op old new test; do
-  [ "$id" = id ] && continue
-  rows=$((rows + 1))
+run_row() {
+  local id="$1" file="$2" line="$3" op="$4" old="$5" test="$6"
+  local unit copy row
   unit=$(basename "$file" .sv)
-  if ! grep -q -x "$unit" mutants/joined.txt; then
-    echo "mutant $id ($unit) not run: the unit's own tests do not pass yet"
-    pending=$((pending + 1))
-    continue
+  if ! grep -q -x "$unit" "$root/mutants/joined.txt"; then
+    echo "PENDING $id: the unit's own tests do not pass yet"
+    return
   fi
   copy="$out/m$id"
   rm -rf "$copy"
   mkdir -p "$copy"
-  git archive HEAD rtl dv tools doc | tar -x -C "$copy"
-  if ! (cd "$copy" && python3 "$OLDPWD/mutants/mutate.py" apply "$file" "$line" "$op" "$old"); then
-    echo "mutant $id FAIL: line no longer matches the table"
-    survived=$((survived + 1))
-    continue
+  (cd "$root" && git archive HEAD rtl dv tools doc) | tar -x -C "$copy"
+  if ! (cd "$copy" && python3 "$root/mutants/mutate.py" apply "$file" "$line" "$op" "$old"); then
+    echo "GONE $id: the drawn line is gone, so the row must leave the table"
+    return
   fi
-  row=$(grep -E "^$test\s" dv/tests.list)
+  row=$(grep -E "^$test\s" "$root/dv/tests.list")
   if [ -z "$row" ]; then
-    echo "mutant $id FAIL: test $test is not in the test list"
-    survived=$((survived + 1))
-    continue
+    echo "BROKEN $id: test $test is not in the test list"
+    return
   fi
   echo "$row" > "$copy/row.list"
-  (cd "$copy" && SIM="$sim" JOBS=1 KNOWN=/dev/null dv/run_tests.sh row.list run > result.txt 2>&1)
-  log="$copy/run/$test.log"
-
-  # a compile error or a wall-clock time-out is no kill
-  if grep -q -E "^[^ ]+:[0-9]+: error:" "$log"; then
-    echo "mutant $id FAIL: does not build, so the row must leave the table"
-    survived=$((survived + 1))
+  (cd "$copy" && SIM="$root/tools/sim.sh" JOBS=1 KNOWN=/dev/null dv/run_tests.sh row.list run > result.txt 2>&1)
+  if grep -q -E "^[^ ]+:[0-9]+: error:" "$copy/run/$test.log"; then
+    echo "NOBUILD $id: does not build, so the row must leave the table"
   elif grep -q "(exit 124" "$copy/result.txt"; then
-    echo "mutant $id FAIL: $test ran out of wall-clock time, which is no kill"
-    survived=$((survived + 1))
+    echo "TIMEOUT $id: $test ran out of wall-clock time, which is no kill"
   elif grep -q "^FAIL $test" "$copy/result.txt"; then
-    echo "mutant $id killed by $test"
-    killed=$((killed + 1))
-  elif grep -q "^- mutant \`\`$id\`\`" doc/known_issues.rst; then
-    echo "mutant $id survived $test, on the known-issues list"
-    listed=$((listed + 1))
+    echo "KILLED $id by $test"
+  elif grep -q "^- mutant \`\`$id\`\`" "$root/doc/known_issues.rst"; then
+    echo "LISTED $id survived $test, on the known-issues list"
   else
-    echo "mutant $id SURVIVED $test ($file:$line $op)"
-    survived=$((survived + 1))
+    echo "SURVIVED $id $test ($file:$line $op)"
   fi
-done < "$table"
+}
+export -f run_row
 
-echo "mutants: $rows in the table, $killed killed, $listed survivors listed as known issues, $survived failures, $pending not run yet"
-[ "$survived" -eq 0 ]
+tail -n +2 "$table" | awk -F'\t' '{printf "%s\0%s\0%s\0%s\0%s\0%s\0", $1, $2, $3, $4, $5, $7}' \
+  | xargs -0 -n 6 -P "${JOBS:-$(nproc)}" bash -c 'run_row "$@"' _ | sort -k2 -n | tee "$out/summary.txt"
+
+rows=$(tail -n +2 "$table" | grep -c .)
+killed=$(grep -c "^KILLED" "$out/summary.txt")
+listed=$(grep -c "^LISTED" "$out/summary.txt")
+pending=$(grep -c "^PENDING" "$out/summary.txt")
+failures=$((rows - killed - listed - pending))
+echo "mutants: $rows in the table, $killed killed, $listed survivors on the known-issues list, $pending not run yet, $failures failures"
+[ "$failures" -eq 0 ]
