@@ -925,6 +925,34 @@ module tb_build_tree;
     check_all(3, 1'b0, 64, "edges");
   endtask
 
+  // deletes that join neighbouring ranges across leaf boundaries
+  task automatic test_leaf_boundary();
+    prefix_t outer;
+    prefix_t run [$];
+    int joins_before;
+    clear_world();
+    outer = v4(5, 32'h0b00_0000, 16, 60);
+    begin_batch();
+    add_route(outer, FAIL_NONE, 1'b1);
+    for (int i = 0; i < 40; i++) begin
+      run.push_back(v4(5, 32'h0b00_0000 + 32'(i) * 32'h100, 24, 61 + i % 2));
+      add_route(run[i], FAIL_NONE, 1'b1);
+    end
+    end_batch(1'b1, "leaf boundary");
+    check_all(5, 1'b0, 128, "leaf boundary");
+    joins_before = count_join;
+    for (int i = 0; i < 40; i++) begin
+      begin_batch();
+      delete_route(run[i], FAIL_NONE, 1'b1);
+      end_batch(1'b1, "leaf boundary");
+      check_all(5, 1'b0, 32, "leaf boundary");
+    end
+    if (count_join == joins_before) begin
+      errors++;
+      $error("leaf boundary: no leaf was joined");
+    end
+  endtask
+
   // nested adds and deletes across splits
   task automatic test_nested();
     prefix_t outer;
@@ -1360,6 +1388,8 @@ module tb_build_tree;
     $display("review done, %0d errors", errors);
     test_nested();
     $display("nested done, %0d errors", errors);
+    test_leaf_boundary();
+    $display("leaf boundary done, %0d errors", errors);
     test_back_to_back();
     $display("back to back done, %0d errors", errors);
     test_random(12, 40, 3, 1'b1, 1'b0);
