@@ -417,6 +417,13 @@ module tb_tpc;
     return c && a;
   endfunction
 
+  function automatic int find_sent(frame_kind_e kind, logic [BATCH_W-1:0] batch, int from);
+    for (int i = from; i < sent_frame.size(); i++) begin
+      if (sent_frame[i].header.kind == kind && sent_frame[i].info.batch == batch) return i;
+    end
+    return -1;
+  endfunction
+
   // snapshot of what a stray frame must not change
   logic [N-1:0] epoch_snap;
   logic [N-1:0][31:0] status_snap;
@@ -640,6 +647,52 @@ module tb_tpc;
       check_decided(16'd19, '1, 1);
       loss_pct = 10;
       dup_pct = 10;
+    end
+
+    // batch 8028h is aborted, then two coordinator resets in a row each find only its ABORT
+    begin
+      logic [BATCH_W-1:0] aborted;
+      int first;
+      int abort_at;
+      int prepare_at;
+      aborted = 16'h8028;
+      for (int c = 0; c < N; c++) set_builder(c, B_PREPARED, aborted);
+      set_builder(2, B_FAILED, aborted);
+      run_start(aborted);
+      wait_coord_idle(60000);
+      repeat (50) @(posedge clk);
+      check_decided(aborted, '1, 2);
+
+      // first recovery, started for the aborted batch itself
+      reset_card(0, 3);
+      set_builder(0, B_IDLE, 16'd0);
+      repeat (10) @(posedge clk);
+      first = sent_frame.size();
+      run_start(aborted);
+      wait_coord_idle(80000);
+      check(find_sent(FRM_ABORT, aborted, first) >= 0, "first recovery: ABORT 8028h not sent again");
+      check(find_sent(FRM_COMMIT, aborted, first) < 0 && find_sent(FRM_PREPARE, aborted, first) < 0,
+            "first recovery: COMMIT or PREPARE 8028h sent");
+      check(coord_status[0][31:16] == aborted && coord_status[0][5:4] == DECISION_ABORT, "first recovery: outcome");
+
+      // second recovery, which must not take the previous recovery's batch as newer than the report
+      reset_card(0, 3);
+      for (int c = 0; c < N; c++) set_builder(c, B_PREPARED, aborted + 16'd1);
+      repeat (10) @(posedge clk);
+      first = sent_frame.size();
+      run_start(aborted + 16'd1);
+      wait_coord_idle(80000);
+      abort_at = find_sent(FRM_ABORT, aborted, first);
+      prepare_at = find_sent(FRM_PREPARE, aborted + 16'd1, first);
+      check(abort_at >= 0 && prepare_at > abort_at,
+            $sformatf("second recovery: ABORT 8028h at %0d, PREPARE 8029h at %0d", abort_at, prepare_at));
+      check(find_sent(FRM_COMMIT, aborted, first) < 0, "second recovery: COMMIT 8028h sent");
+      t = commit_time_sent(aborted + 16'd1);
+      check(t != '0, "no COMMIT 8029h on the fabric");
+      wait_time(t);
+      check_activation(aborted + 16'd1, '1, t, '0);
+      check_decided(aborted, '1, 2);
+      check(!both_decisions_sent(aborted), "batch 8028h decided both ways");
     end
   endtask
 
