@@ -9,8 +9,8 @@ root=$(pwd)
 export root out
 
 run_row() {
-  local id="$1" file="$2" line="$3" op="$4" old="$5" test="$6"
-  local unit copy row
+  local id file line op old new test unit copy row
+  IFS=$'\t' read -r id file line op old new test <<< "$1"
   unit=$(basename "$file" .sv)
   if ! grep -q -x "$unit" "$root/mutants/joined.txt"; then
     echo "PENDING $id: the unit's own tests do not pass yet"
@@ -45,8 +45,8 @@ run_row() {
 }
 export -f run_row
 
-tail -n +2 "$table" | awk -F'\t' '{printf "%s\0%s\0%s\0%s\0%s\0%s\0", $1, $2, $3, $4, $5, $7}' \
-  | xargs -0 -n 6 -P "${JOBS:-$(nproc)}" bash -c 'run_row "$@"' _ | sort -k2 -n | tee "$out/summary.txt"
+tail -n +2 "$table" | xargs -d '\n' -n 1 -P "${JOBS:-$(nproc)}" bash -c 'run_row "$1"' _ \
+  | sort -k2 -n | tee "$out/summary.txt"
 
 rows=$(tail -n +2 "$table" | grep -c .)
 killed=$(grep -c "^KILLED" "$out/summary.txt")
