@@ -13,6 +13,8 @@ Not built
 - The route engine removes an endpoint that has become a separator in an internal node only when a later join brings it back into a leaf, and a root never shrinks. This costs capacity under churn, not correctness.
 - The route engine tries only one sibling (the right one where it exists) before splitting or joining.
 - Line and branch coverage, formal proofs and layout (``make pnr``) have not been run.
+- The directed update-path cases (adjacent routes in one VRF, nested adds and deletes, adjacent equal-length routes, a delete joining ranges across a leaf boundary, a level filled to exhaustion followed by deletes) run in the route engine's unit test only, not yet through the ports.
+- No top-level test resets a line card alone in mid-batch, makes a card vote NACK from pool exhaustion, or leaves a stale duplicate COMMIT in the fabric across a supervisor reset. The commit unit's unit test covers the last.
 
 Failing tests
 -------------
