@@ -10,14 +10,20 @@ UNIT ?= bf_top
 
 ci: lint elab mutants test
 
-# lint, both builds, waivers in lint/waivers.vlt
-lint:
-	@set -e; for b in $(BUILDS); do \
-	  echo "lint $$b"; \
-	  verilator --lint-only -Wall --top-module bf_top lint/waivers.vlt -f rtl/bf_$$b.f -f rtl/bf_checkers.f; \
-	  verilator --lint-only -Wall --top-module bf_top -DBF_REDUCED lint/waivers.vlt -f rtl/bf_$$b.f -f rtl/bf_checkers.f; \
-	  slang -q --top bf_top -f rtl/bf_$$b.f -f rtl/bf_checkers.f; \
-	done
+# lint, both builds at both sizes in parallel, waivers in lint/waivers.vlt
+lint: | $(BUILD)
+	@rm -f $(BUILD)/lint_*.fail; \
+	for b in $(BUILDS); do \
+	  for size in full reduced; do \
+	    define=; [ $$size = reduced ] && define=-DBF_REDUCED; \
+	    ( verilator --lint-only -Wall --top-module bf_top $$define lint/waivers.vlt -f rtl/bf_$$b.f -f rtl/bf_checkers.f \
+	        > $(BUILD)/lint_$${b}_$$size.txt 2>&1 || echo "lint $$b $$size failed" > $(BUILD)/lint_$${b}_$$size.fail ) & \
+	  done; \
+	done; \
+	wait; \
+	for b in $(BUILDS); do slang -q --top bf_top -f rtl/bf_$$b.f -f rtl/bf_checkers.f || exit 1; done; \
+	if ls $(BUILD)/lint_*.fail >/dev/null 2>&1; then cat $(BUILD)/lint_*.fail; grep -h "^%" $(BUILD)/lint_*.txt; exit 1; fi; \
+	echo "lint: both builds, full and reduced size, clean"
 
 # unit and top-level tests
 test:
