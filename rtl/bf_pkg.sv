@@ -370,7 +370,8 @@ package bf_pkg;
     FAIL_COUNT = 4'd4,
     FAIL_LOG = 4'd5,
     FAIL_UNCORRECTABLE = 4'd6,
-    FAIL_CUCKOO = 4'd7
+    FAIL_CUCKOO = 4'd7,
+    FAIL_CUCKOO_GROUP = 4'd8
   } fail_reason_e;
 
   // interrupts

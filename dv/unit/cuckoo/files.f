@@ -1,0 +1,3 @@
+rtl/bf_pkg.sv
+rtl/bf_build_cuckoo.sv
+rtl/bf_build_cuckoo_chk.sv
