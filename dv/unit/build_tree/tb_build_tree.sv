@@ -697,12 +697,12 @@ module tb_build_tree;
       o.result.valid = 1'b1;
       o.result.length = p.length;
     end
+    // op_ready is sampled at the falling edge before the edge that takes the op, so the op is offered
+    // exactly once; a caller that returns from a falling edge must not wait for the next one
+    if (clk) @(negedge clk);
     op <= o;
     op_valid <= 1'b1;
-    forever begin
-      @(negedge clk);
-      if (op_ready) break;
-    end
+    while (!op_ready) @(negedge clk);
     @(posedge clk);
     op_valid <= 1'b0;
     forever begin
