@@ -14,6 +14,7 @@ bf_tree          six tree levels of four cycles each, 20 comparators of 33 bits 
 bf_mem           root slots and the level 1 to 5 node banks, SECDED, the slot schedule, free lists with reserves, new-node and replaced-node logs, in-flight counts per epoch, the reset sweep
 bf_nh            merge of tree, host and ACL results, group word read, multiply-shift member choice, next-hop read, result port
 bf_build         record parser, batch control, next-hop and group writes, touched log, discard after failure, replay, probe and write arbitration
+bf_sort          update sorter: 128-cell systolic compare-swap array with group bits, two record banks of 64 routes, sorted-order lists
 bf_build_tree    route engine: endpoint insertion and removal, splits, joins and rebalances, span results under the placement rule, copy-on-write up to the shadow root
 bf_tpc           commit participant, coordinator (build option), link layer with sequence numbers, acknowledgements, retransmission and incarnations, activation timer
 bf_csr           AXI4-Lite registers, change queue, interrupts
@@ -131,6 +132,33 @@ Software writes change records through the change-queue window. bf_build takes t
 Because a probe's words return frames after it was sent, the engine keeps the current root-to-leaf path and its writes that have not landed, uses them in place of probe returns for the same address, and probes only below the deepest cached node that covers the next key. A node reachable from an active root is never written. A modified node is copied into a new node, the replaced one is logged, and ancestors are rewritten up to the shadow root slot. A node created in the current batch is updated in place.
 
 Each pool level allocates below a high-water mark until nodes come back, then from a FIFO of returned nodes. A reserve per level may be used only while the batch's replaced nodes at that level cover it, so a batch whose node count at that level does not grow can always prepare.
+
+Update sorter
+-------------
+
+bf_sort orders route changes before the route engine takes them. It is the weavesorter of "Prototyping of Efficient Hardware Algorithms for Data Compression in Future Communication Systems" (Mukherjee et al., RSP 2001, sections 3.2 and 3.3): a bidirectional shift register whose neighbouring cells compare and swap, with control bits that keep groups apart and several passes that each sort by one field within the groups left by the pass before.
+
+Routes are collected in chunks of up to 64, each route giving two endpoint events, its low and its high endpoint. A chunk closes when it holds 64 routes or when bf_build flushes it. Its route operations are written in arrival order into one of two record banks (single-port RAMs of 64 operations), so one bank can collect while the other is sorted and read out.
+
+The array has 128 cells. In every cycle of a pass all cells shift by one towards one end, one token enters at the other end, and the fixed pairs of cells 2i and 2i + 1 compare their keys and put the smaller on the left. A split bit between two cells marks a group boundary. It moves with the shift, stays in place when a pair swaps, and a pair with a split between its cells never swaps. An empty cell always has splits on both sides.
+
+The array runs in windows. In each window one pass of a chunk enters from one side while the window before drains from the other, and the direction turns at every window. A window drains its groups in the reverse of the order they entered, each group in ascending order when it leaves at the left end and in descending order at the right end. Each pass therefore turns the whole sequence over, and successive passes of a chunk alternate between ascending and descending order. A chunk whose first pass enters from the right, or that has an even number of passes, has its compare keys inverted, so that the last pass always leaves in ascending order.
+
+The compare key of a token is a 33-bit field followed by its 7-bit event index (route number and a high-endpoint bit), so equal fields leave in arrival order with the low endpoint of a route ahead of its high endpoint.
+
+===== ======================================= ======================================
+Pass  IPv4 field                              IPv6 field
+===== ======================================= ======================================
+1     {VRF, family}                           {VRF, family}
+2     key bits 32:0 (extra bit and address)   key bits 64:32 (extra bit, address 127:96)
+3     zero                                    key bits 31:0 (address 95:64)
+===== ======================================= ======================================
+
+The build without IPv6 runs passes 1 and 2 only. The extra key bit is the top bit of the endpoint's first field, as the paper's extra address bit is the top bit of its address. The end key 2^32 (or 2^64) therefore sorts above every address without wrapping, and an IPv6 end key with the bit set has a zero second field, so it is resolved after pass 2 in the way the paper's artificial character is resolved once it is met.
+
+A token that leaves the array at the end of pass p is looked up by its index in its record bank and enters pass p + 1 at the other end one cycle later. Its split bit is set where the pass-p field changes or a pass-p group boundary lay. Because of the bank read, a window of a later pass starts with one empty cell and lasts one cycle more than its chunk has events. The first pass of a chunk reads its tokens from the bank one cycle ahead and needs no empty cell, but it lasts at least as long as the window it drains, with empty cells first. When no chunk is waiting, a window of empty cells drains the last pass.
+
+The last pass writes the chunk's order of event indices into a list per bank. A reader walks that list at the pace of the consumer, reads each record from the bank and presents it with its high-endpoint bit and route number. A bank is free again once its last event has been taken. A full chunk occupies the array for 3 × 128 + 2 = 386 cycles, about 6 cycles a route (257 without IPv6), and full chunks follow each other with no idle cycle between them.
 
 Epochs and recovery
 -------------------

@@ -6,5 +6,7 @@ rtl/bf_fifo_chk.sv
 rtl/bf_key_chk.sv
 rtl/bf_mem_chk.sv
 rtl/bf_nh_chk.sv
+rtl/bf_sort_array_chk.sv
+rtl/bf_sort_chk.sv
 rtl/bf_tpc_chk.sv
 rtl/bf_tree_chk.sv

@@ -11,6 +11,8 @@ rtl/bf_tree.sv
 rtl/bf_mem_pool.sv
 rtl/bf_mem.sv
 rtl/bf_nh.sv
+rtl/bf_sort_array.sv
+rtl/bf_sort.sv
 rtl/bf_build_parse.sv
 rtl/bf_build_replay.sv
 rtl/bf_build.sv

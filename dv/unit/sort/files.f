@@ -1,0 +1,6 @@
+rtl/bf_pkg.sv
+rtl/bf_ram_sp.sv
+rtl/bf_sort_array.sv
+rtl/bf_sort.sv
+rtl/bf_sort_array_chk.sv
+rtl/bf_sort_chk.sv
