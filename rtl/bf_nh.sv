@@ -118,7 +118,7 @@ module bf_nh
       lookup_c25.index = acl_nh_result_c25.redirect_index;
     end
 
-    if (tree_nh_result_c25.uncorrectable) begin
+    if (tree_nh_result_c25.uncorrectable || host_nh_result_c25.uncorrectable) begin
       lookup_c25.uncorrectable = 1'b1;
       lookup_c25.hit = 1'b0;
       lookup_c25.source = SRC_NONE;

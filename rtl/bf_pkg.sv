@@ -220,6 +220,7 @@ package bf_pkg;
   // host and acl results into the next-hop stage
   typedef struct packed {
     logic hit;
+    logic uncorrectable;
     route_source_e source;
     logic [7:0] length;
     logic ecmp;
@@ -440,6 +441,61 @@ package bf_pkg;
     logic [TIME_W-1:0] incarnation;
     frame_header_t header;
   } frame_t;
+
+  // host tables
+`ifdef BF_REDUCED
+  localparam int HOST_A_BUCKETS = 28;
+  localparam int HOST_B_BUCKETS = 12;
+`else
+  localparam int HOST_A_BUCKETS = 5120;
+  localparam int HOST_B_BUCKETS = 512;
+`endif
+  localparam int HOST_ENTRIES = 4;
+  localparam int HOST_BOUND = 32;
+  localparam int HOST_B_LIMIT = 8;
+  localparam int HOST_HASH_LATENCY = 2;
+  localparam int HOST_DATA_W = 1 + NH_W;
+  localparam int HOST_A_KEY_W = VRF_IDX_W + 1 + ADDR_W;
+  localparam int HOST_B_KEY_W = VRF_IDX_W + ADDR_W + PLEN_W;
+  localparam int HOST_A_ROW_W = HOST_ENTRIES * (HOST_A_KEY_W + 2 * (HOST_DATA_W + 1));
+  localparam int HOST_B_ROW_W = HOST_ENTRIES * (HOST_B_KEY_W + 2 * (HOST_DATA_W + 1));
+  localparam int HOST_A_BUCKET_W = $clog2(HOST_A_BUCKETS);
+  localparam int HOST_B_BUCKET_W = $clog2(HOST_B_BUCKETS);
+  localparam logic [3:0] TABLE_HOST_A = 4'd8;
+  localparam logic [3:0] TABLE_HOST_B = 4'd9;
+
+  // builder access to the host rows, one port per way, and the hash of an installer key
+  typedef struct packed {
+    logic [1:0] valid;
+    logic [1:0] write;
+    logic [1:0][HOST_A_BUCKET_W-1:0] bucket;
+    logic [1:0][HOST_A_ROW_W-1:0] row;
+    logic [HOST_A_KEY_W-1:0] hash_key;
+  } host_a_access_t;
+
+  typedef struct packed {
+    logic [1:0] done;
+    logic [1:0] return_valid;
+    logic [1:0][HOST_A_ROW_W-1:0] row;
+    logic [1:0] uncorrectable;
+    logic [1:0][HOST_A_BUCKET_W-1:0] hash_bucket;
+  } host_a_return_t;
+
+  typedef struct packed {
+    logic [1:0] valid;
+    logic [1:0] write;
+    logic [1:0][HOST_B_BUCKET_W-1:0] bucket;
+    logic [1:0][HOST_B_ROW_W-1:0] row;
+    logic [HOST_B_KEY_W-1:0] hash_key;
+  } host_b_access_t;
+
+  typedef struct packed {
+    logic [1:0] done;
+    logic [1:0] return_valid;
+    logic [1:0][HOST_B_ROW_W-1:0] row;
+    logic [1:0] uncorrectable;
+    logic [1:0][HOST_B_BUCKET_W-1:0] hash_bucket;
+  } host_b_return_t;
 
   // slot schedule
   localparam int FRAME_CYCLES = 16;

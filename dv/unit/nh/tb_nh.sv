@@ -263,7 +263,7 @@ module tb_nh;
     s.length = '0;
     s.ecmp = 1'b0;
     s.index = '0;
-    s.uncorrectable = tree_nh_result_c25.uncorrectable;
+    s.uncorrectable = tree_nh_result_c25.uncorrectable || host_nh_result_c25.uncorrectable;
     s.group_uncorrectable = 1'b0;
     s.group_corrected = 1'b0;
     s.member = '0;
@@ -548,6 +548,8 @@ module tb_nh;
         host.ecmp = 1'($urandom());
         host.index = 16'($urandom());
         host_hits++;
+      end else if ($urandom_range(0, 49) == 0) begin
+        host.uncorrectable = 1'b1;
       end
       acl = '0;
       if ($urandom_range(0, 4) == 0) begin

@@ -1,0 +1,77 @@
+module bf_host_hash #(
+  parameter int KEY_W = 141,
+  parameter logic [KEY_W-1:0] KEY_MASK = '1,
+  parameter int BUCKETS = 5120,
+  parameter logic [63:0] SEED = 64'h0,
+  localparam int BUCKET_W = (BUCKETS > 1) ? $clog2(BUCKETS) : 1
+) (
+  input  logic clk,
+  input  logic enable_hash,
+  input  logic enable_bucket,
+  input  logic [KEY_W-1:0] key,
+  output logic [1:0][BUCKET_W-1:0] bucket
+);
+
+  localparam int HASH_W = 24;
+  localparam int PRODUCT_W = HASH_W + BUCKET_W;
+
+  function automatic logic [63:0] mix(input logic [63:0] value);
+    logic [63:0] x;
+    x = value;
+    x = x ^ (x >> 30);
+    x = x * 64'hBF58476D1CE4E5B9;
+    x = x ^ (x >> 27);
+    x = x * 64'h94D049BB133111EB;
+    x = x ^ (x >> 31);
+    return x;
+  endfunction
+
+  // one random row of the hash matrix per output bit, a different matrix per way
+  function automatic logic [KEY_W-1:0] matrix_row(input int way, input int index);
+    logic [KEY_W-1:0] row;
+    logic [63:0] word;
+    word = '0;
+    for (int i = 0; i < KEY_W; i++) begin
+      if (i % 64 == 0) begin
+        word = mix(SEED ^ (64'(way) * 64'd1000003 + 64'(index) * 64'd1009 + 64'(i / 64) + 64'd1));
+      end
+      row[i] = word[i%64];
+    end
+    return row & KEY_MASK;
+  endfunction
+
+  logic [1:0][HASH_W-1:0] hash_q;
+  logic [1:0][HASH_W-1:0] hash_c;
+
+  always_comb begin
+    for (int w = 0; w < 2; w++) begin
+      for (int j = 0; j < HASH_W; j++) begin
+        hash_c[w][j] = ^(key & matrix_row(w, j));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enable_hash) begin
+      hash_q <= hash_c;
+    end
+  end
+
+  // multiply-shift onto the bucket count
+  logic [1:0][PRODUCT_W-1:0] product;
+
+  always_comb begin
+    for (int w = 0; w < 2; w++) begin
+      product[w] = PRODUCT_W'(hash_q[w]) * PRODUCT_W'(BUCKETS);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enable_bucket) begin
+      for (int w = 0; w < 2; w++) begin
+        bucket[w] <= product[w][PRODUCT_W-1:HASH_W];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,152 @@
+module bf_host_table #(
+  parameter int ROW_W = 708,
+  parameter int BUCKETS = 5120,
+  localparam int BUCKET_W = (BUCKETS > 1) ? $clog2(BUCKETS) : 1
+) (
+  input  logic clk,
+  input  logic rst_n,
+  output logic init_done,
+
+  // lookup read and the slot, cycle 4
+  input  logic lookup_read_c4,
+  input  logic [1:0][BUCKET_W-1:0] lookup_bucket_c4,
+  input  logic slot_c4,
+
+  // builder rows
+  input  logic [1:0] access_valid,
+  input  logic [1:0] access_write,
+  input  logic [1:0][BUCKET_W-1:0] access_bucket,
+  input  logic [1:0][ROW_W-1:0] access_row,
+  output logic [1:0] access_done,
+  output logic [1:0] return_valid,
+
+  // corrected rows, cycle 6, for lookups and builder reads alike
+  output logic [1:0] read_c6,
+  output logic [1:0][ROW_W-1:0] row_c6,
+  output logic [1:0] corrected_c6,
+  output logic [1:0] uncorrectable_c6,
+  output logic [1:0][BUCKET_W-1:0] bucket_c6
+);
+
+  localparam int GRANULES = (ROW_W + 63) / 64;
+  localparam int DATA_W = GRANULES * 64;
+  localparam int CODE_W = GRANULES * 72;
+
+  // sweep after reset, both ways every cycle
+  logic [BUCKET_W-1:0] sweep_q;
+  logic init_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_q <= '0;
+      init_done_q <= 1'b0;
+    end else if (!init_done_q) begin
+      sweep_q <= sweep_q + 1'b1;
+      if (sweep_q == BUCKET_W'(BUCKETS - 1)) begin
+        init_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign init_done = init_done_q;
+
+  // read tracking, cycles 5 and 6
+  logic [1:0] read_c5_q;
+  logic [1:0] build_read_c5_q;
+  logic [1:0][BUCKET_W-1:0] bucket_c5_q;
+  logic [1:0] read_c6_q;
+  logic [1:0] build_read_c6_q;
+  logic [1:0] corrected_q;
+  logic [1:0] uncorrectable_q;
+
+  for (genvar w = 0; w < 2; w++) begin : g_way
+    logic take;
+    logic enable;
+    logic write;
+    logic [BUCKET_W-1:0] addr;
+    logic [DATA_W-1:0] write_data;
+    logic [CODE_W-1:0] write_code;
+    logic [CODE_W-1:0] wdata;
+    logic [CODE_W-1:0] rdata;
+    logic [DATA_W-1:0] read_data;
+    logic [GRANULES-1:0] granule_corrected;
+    logic [GRANULES-1:0] granule_uncorrectable;
+
+    // the slot serves the builder, every other cycle a lookup
+    assign take = slot_c4 && access_valid[w] && init_done_q;
+    assign enable = !init_done_q || take || lookup_read_c4;
+    assign write = !init_done_q || (take && access_write[w]);
+    assign addr = !init_done_q ? sweep_q : take ? access_bucket[w] : lookup_bucket_c4[w];
+    assign write_data = DATA_W'(access_row[w]);
+    assign wdata = init_done_q ? write_code : '0;
+    assign access_done[w] = take;
+
+    for (genvar g = 0; g < GRANULES; g++) begin : g_granule
+      bf_secded_enc #(
+        .DATA_W(64)
+      ) u_enc (
+        .data(write_data[g*64+:64]),
+        .code(write_code[g*72+:72])
+      );
+
+      bf_secded_dec #(
+        .DATA_W(64)
+      ) u_dec (
+        .code(rdata[g*72+:72]),
+        .data(read_data[g*64+:64]),
+        .corrected(granule_corrected[g]),
+        .uncorrectable(granule_uncorrectable[g])
+      );
+    end
+
+    bf_ram_sp #(
+      .WIDTH(CODE_W),
+      .DEPTH(BUCKETS)
+    ) u_ram (
+      .clk(clk),
+      .enable(enable),
+      .write(write),
+      .addr(addr),
+      .wdata(wdata),
+      .rdata(rdata)
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_c5_q[w] <= 1'b0;
+        build_read_c5_q[w] <= 1'b0;
+        read_c6_q[w] <= 1'b0;
+        build_read_c6_q[w] <= 1'b0;
+      end else begin
+        read_c5_q[w] <= init_done_q && enable && !write;
+        build_read_c5_q[w] <= take && !access_write[w];
+        read_c6_q[w] <= read_c5_q[w];
+        build_read_c6_q[w] <= build_read_c5_q[w];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (init_done_q && enable && !write) begin
+        bucket_c5_q[w] <= addr;
+      end
+      if (read_c5_q[w]) begin
+        row_c6[w] <= read_data[ROW_W-1:0];
+        bucket_c6[w] <= bucket_c5_q[w];
+        corrected_q[w] <= |granule_corrected;
+        uncorrectable_q[w] <= |granule_uncorrectable;
+      end
+    end
+
+    // the pad above the row reads back as written, zero
+    if (DATA_W > ROW_W) begin : g_pad
+      logic unused_pad;
+      assign unused_pad = ^read_data[DATA_W-1:ROW_W];
+    end
+  end
+
+  assign return_valid = build_read_c6_q;
+  assign read_c6 = read_c6_q;
+  assign corrected_c6 = corrected_q & read_c6_q;
+  assign uncorrectable_c6 = uncorrectable_q & read_c6_q;
+
+endmodule
