@@ -23,7 +23,7 @@ bf_csr_frame     control-frame transmit and receive with CRC-32
 
 Shared pieces have their own files: the package bf_pkg (every type, width and table size), the single-port RAM wrapper bf_ram_sp, the SECDED encoder and decoder, a synchronous FIFO and the reset synchronizer. Each unit has a checker module bound to it that holds its concurrent assertions.
 
-The host tables (bf_host), the ACL stage (bf_acl) and the update sorter (bf_sort) are not built yet. Their inputs to the next-hop stage are tied to "no hit", and every build keeps IPv4 /32 routes in the tree.
+The host tables (bf_host) and the ACL stage (bf_acl) are not built yet. Their inputs to the next-hop stage are tied to "no hit", and every build keeps IPv4 /32 routes in the tree.
 
 Build options
 -------------
@@ -127,7 +127,7 @@ A single-bit error is corrected in the cycle after the read and reported with it
 Update path
 -----------
 
-Software writes change records through the change-queue window. bf_build takes them in order, checks them, turns route records into engine operations, and writes next-hop and group records into the shadow copies. The route engine reads the shadow tree with probes, which are lookups with a builder key and the shadow epoch carried in the slot token. A probe returns the node word and address of every level it reads.
+Software writes change records through the change-queue window. bf_build takes them in order, checks them, passes route records through the update sorter to the route engine, and writes next-hop and group records into the shadow copies. The route engine reads the shadow tree with probes, which are lookups with a builder key and the shadow epoch carried in the slot token. A probe returns the node word and address of every level it reads.
 
 Because a probe's words return frames after it was sent, the engine keeps the current root-to-leaf path and its writes that have not landed, uses them in place of probe returns for the same address, and probes only below the deepest cached node that covers the next key. A node reachable from an active root is never written. A modified node is copied into a new node, the replaced one is logged, and ancestors are rewritten up to the shadow root slot. A node created in the current batch is updated in place.
 
@@ -159,6 +159,8 @@ The build without IPv6 runs passes 1 and 2 only. The extra key bit is the top bi
 A token that leaves the array at the end of pass p is looked up by its index in its record bank and enters pass p + 1 at the other end one cycle later. Its split bit is set where the pass-p field changes or a pass-p group boundary lay. Because of the bank read, a window of a later pass starts with one empty cell and lasts one cycle more than its chunk has events. The first pass of a chunk reads its tokens from the bank one cycle ahead and needs no empty cell, but it lasts at least as long as the window it drains, with empty cells first. When no chunk is waiting, a window of empty cells drains the last pass.
 
 The last pass writes the chunk's order of event indices into a list per bank. A reader walks that list at the pace of the consumer, reads each record from the bank and presents it with its high-endpoint bit and route number. A bank is free again once its last event has been taken. A full chunk occupies the array for 3 × 128 + 2 = 386 cycles, about 6 cycles a route (257 without IPv6), and full chunks follow each other with no idle cycle between them.
+
+bf_build hands the engine one operation at each low endpoint and drops high endpoints at one a cycle. It flushes the open chunk at the batch end and at any record that is not a route, and holds that record until the sorter is empty, which gives the order rules of the interface document. When a batch fails, the sorter is emptied and the routes waiting in it are not applied.
 
 Epochs and recovery
 -------------------

@@ -167,7 +167,9 @@ A record is malformed when its kind is unknown or reserved, its word count diffe
 
 Rules within a batch:
 
-* Records are applied in the order written. A later change to the same prefix overrides an earlier one in the same batch. Adding a prefix that exists replaces its result. Deleting a prefix that does not exist changes nothing.
+* The tables after a batch are those that applying its records in the order written would give. A later change to the same prefix overrides an earlier one in the same batch. Adding a prefix that exists replaces its result. Deleting a prefix that does not exist changes nothing.
+* Route records are applied in chunks. A chunk ends after its 64th route, at the batch end and at any record that is not a route. Within a chunk, routes are applied in order of VRF, family and first address, and routes with the same VRF, family and first address are applied in the order written, so a later change to a prefix is applied after an earlier one.
+* A record that is not a route is applied after every route written before it and before every route written after it.
 * Next-hop and group records in a batch change only the shadow copy, so lookups see them with the batch's routes at activation.
 * A delete's cover is trusted. A wrong cover gives wrong answers inside the deleted prefix until that range is changed again.
 

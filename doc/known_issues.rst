@@ -8,7 +8,6 @@ Not built
 
 - The ACL stage (bf_acl) is not built, so every result carries permit with count 0, and ACL, range, tuple and default-action records are rejected as malformed.
 - The host tables (bf_host) are not built, so IPv4 /32 routes are held in the tree in every build and IPv6 routes longer than /64 are rejected as malformed.
-- The update sorter (bf_sort) is not built, so route records are applied in arrival order.
 - The capacity test (256K IPv4 and 64K IPv6 routes, one VRF and spread over 4,096 VRFs) is not written, so the pool sizing of the design review is argued but not measured.
 - The route engine removes an endpoint that has become a separator in an internal node only when a later join brings it back into a leaf, and a root never shrinks. This costs capacity under churn, not correctness.
 - The route engine tries only one sibling (the right one where it exists) before splitting or joining.
@@ -53,3 +52,5 @@ Weaknesses
 - The top-level ``ecc`` test bounds the error counts loosely, and no top-level test exhausts a pool level (the route engine's unit test does).
 - The testbench accepts either epoch for up to 256 cycles around a COMMIT that arrives less than 256 cycles before its activation time or after it.
 - Dropped receive frames are counted only by the simulation checker, not in a register.
+- Routes are sorted only within a chunk of 64, and a next-hop or group record between routes ends the chunk and waits until the sorter is empty, so batches that interleave the two gain little from sorting.
+- The update sorter's ordering has not been proved formally. Its checkers and unit test check the order, counts and checksums of every chunk in simulation only.

@@ -115,6 +115,21 @@ module bf_build import bf_pkg::*; (
   logic parse_busy;
   logic batch_start;
 
+  // update sorter
+  logic sort_in_ready;
+  logic sort_flush;
+  logic sort_out_valid;
+  route_op_t sort_out_op;
+  logic sort_out_high;
+  // route number and chunk end serve the sorter's checker and testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [5:0] sort_out_route;
+  logic sort_out_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic sort_out_ready;
+  logic sort_idle;
+  nh_access_t parse_access_held;
+
   // touched log and replay
   logic log_table_ready;
   logic log_pending;
@@ -141,7 +156,7 @@ module bf_build import bf_pkg::*; (
     .records_clear(batch_start),
     .op_valid(parse_op_valid),
     .op(parse_op),
-    .op_ready(engine_build_op_ready),
+    .op_ready(sort_in_ready),
     .access(parse_access),
     .access_done(nh_build_access_done),
     .touch_valid(parse_touch_valid),
@@ -157,6 +172,35 @@ module bf_build import bf_pkg::*; (
     .records(parse_records),
     .busy(parse_busy)
   );
+
+  // Routes are sorted in chunks. A record of another kind closes the open chunk and waits
+  // until every route before it has gone to the engine.
+  assign sort_flush = parse_access.valid || state_q == S_CLOSE;
+
+  bf_sort u_sort (
+    .clk(clk),
+    .rst_n(rst_n),
+    .clear(failed_q),
+    .in_valid(parse_op_valid),
+    .in_op(parse_op),
+    .in_ready(sort_in_ready),
+    .flush(sort_flush),
+    .out_valid(sort_out_valid),
+    .out_op(sort_out_op),
+    .out_high(sort_out_high),
+    .out_route(sort_out_route),
+    .out_last(sort_out_last),
+    .out_ready(sort_out_ready),
+    .idle(sort_idle)
+  );
+
+  // one engine operation at each route's low endpoint
+  assign sort_out_ready = sort_out_high || engine_build_op_ready;
+
+  always_comb begin
+    parse_access_held = parse_access;
+    parse_access_held.valid = parse_access.valid && sort_idle;
+  end
 
   bf_build_replay u_replay (
     .clk(clk),
@@ -191,7 +235,7 @@ module bf_build import bf_pkg::*; (
   fail_reason_e fail_reason;
 
   assign batch_open = state_q == S_BUILD || state_q == S_CLOSE || batch_start;
-  assign drained = !parse_busy && outstanding_q == '0 && engine_build_idle && !log_pending;
+  assign drained = !parse_busy && sort_idle && outstanding_q == '0 && engine_build_idle && !log_pending;
 
   // the node log level still shows the previous batch until bf_mem has seen the batch begin pulse
   always_comb begin
@@ -326,8 +370,8 @@ module bf_build import bf_pkg::*; (
   end
 
   // engine side
-  assign build_engine_op_valid = parse_op_valid;
-  assign build_engine_op = parse_op;
+  assign build_engine_op_valid = sort_out_valid && !sort_out_high;
+  assign build_engine_op = sort_out_op;
   assign build_engine_batch_begin = begin_q;
   assign build_engine_shadow_epoch = !tpc_build_epoch;
 
@@ -346,7 +390,7 @@ module bf_build import bf_pkg::*; (
     end
   end
 
-  assign build_nh_access = replay_busy ? replay_access : parse_access;
+  assign build_nh_access = replay_busy ? replay_access : parse_access_held;
 
   // node banks
   assign build_mem_batch_begin = begin_q;

@@ -41,6 +41,7 @@ module bf_build_chk import bf_pkg::*; (
 
   localparam logic [2:0] S_IDLE = 3'd0;
   localparam logic [2:0] S_BUILD = 3'd1;
+  localparam logic [2:0] S_CLOSE = 3'd2;
   localparam logic [2:0] S_PREPARED = 3'd3;
   localparam logic [2:0] S_RETIRE = 3'd5;
   localparam logic [2:0] S_REPLAY = 3'd6;
@@ -51,8 +52,9 @@ module bf_build_chk import bf_pkg::*; (
   default disable iff (!rst_n);
 
   // handshakes held until taken
+  // a failed batch empties the sorter, and the op waiting in it goes too
   a_op_held: assert property (build_engine_op_valid && !engine_build_op_ready |=>
-                              build_engine_op_valid && $stable(build_engine_op));
+                              failed_q || (build_engine_op_valid && $stable(build_engine_op)));
   a_access_held: assert property (build_nh_access.valid && !nh_build_access_done |=>
                                   build_nh_access.valid && $stable(build_nh_access));
   a_probe_held: assert property (build_key_probe.valid && !key_build_probe_taken |=>
@@ -74,7 +76,8 @@ module bf_build_chk import bf_pkg::*; (
   a_no_take_decision: assert property (state_q == S_DECISION && !parse_discard |-> !build_csr_word_pop);
 
   // op order
-  a_op_new_open: assert property ($rose(build_engine_op_valid) |-> $past(state_q == S_BUILD && !failed_q));
+  a_op_new_open: assert property ($rose(build_engine_op_valid) |->
+                                  $past((state_q == S_BUILD || state_q == S_CLOSE) && !failed_q));
   a_done_outstanding: assert property (engine_build_op_done |-> outstanding_q != '0);
   a_batch_begin_idle: assert property (build_mem_batch_begin |-> $past(state_q) == S_IDLE);
   a_retire_pulse: assert property (build_mem_retire |=> !build_mem_retire);

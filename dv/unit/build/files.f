@@ -1,7 +1,11 @@
 rtl/bf_pkg.sv
 rtl/bf_ram_sp.sv
 rtl/bf_fifo.sv
+rtl/bf_sort_array.sv
+rtl/bf_sort.sv
 rtl/bf_build_parse.sv
 rtl/bf_build_replay.sv
 rtl/bf_build.sv
+rtl/bf_sort_array_chk.sv
+rtl/bf_sort_chk.sv
 rtl/bf_build_chk.sv

@@ -509,6 +509,7 @@ module tb_build;
   // batch staging
   logic [31:0] stage_words[$];
   route_op_t stage_ops[$];
+  route_op_t chunk_ops[$];
   nh_access_t stage_writes[$];
   int stage_records;
   bit stage_bad;
@@ -516,6 +517,7 @@ module tb_build;
   function automatic void stage_clear();
     stage_words.delete();
     stage_ops.delete();
+    chunk_ops.delete();
     stage_writes.delete();
     stage_records = 0;
     stage_bad = 1'b0;
@@ -523,6 +525,38 @@ module tb_build;
 
   function automatic logic [31:0] head_word(input logic [3:0] kind, input int words, input logic [21:0] body);
     return {kind, 6'(words), body};
+  endfunction
+
+  // routes reach the engine sorted by vrf, family and low endpoint, arrival order breaking ties,
+  // in chunks of 64 closed early by any other record or the batch end
+  function automatic bit route_before(input route_op_t a, input route_op_t b);
+    return {a.vrf, a.family, a.low} < {b.vrf, b.family, b.low};
+  endfunction
+
+  function automatic void close_chunk();
+    route_op_t op;
+    int j;
+    for (int i = 1; i < chunk_ops.size(); i++) begin
+      op = chunk_ops[i];
+      j = i - 1;
+      while (j >= 0 && route_before(op, chunk_ops[j])) begin
+        chunk_ops[j+1] = chunk_ops[j];
+        j--;
+      end
+      chunk_ops[j+1] = op;
+    end
+    foreach (chunk_ops[i]) stage_ops.push_back(chunk_ops[i]);
+    chunk_ops.delete();
+  endfunction
+
+  // a failing record empties the sorter, so the open chunk never reaches the engine
+  function automatic void mark_bad();
+    stage_bad = 1'b1;
+    chunk_ops.delete();
+  endfunction
+
+  function automatic int stage_op_count();
+    return stage_ops.size() + chunk_ops.size();
   endfunction
 
   function automatic void stage_route(input bit remove, input bit family, input int length, input logic [127:0] address,
@@ -557,7 +591,8 @@ module tb_build;
       op.result.ecmp = route_word[16];
       op.result.index = route_word[15:0];
     end
-    stage_ops.push_back(op);
+    chunk_ops.push_back(op);
+    if (chunk_ops.size() == 64) close_chunk();
   endfunction
 
   function automatic void stage_slot_route(input logic [VRF_W-1:0] vrf, input bit family);
@@ -602,6 +637,7 @@ module tb_build;
     stage_words.push_back(data);
     stage_records++;
     if (stage_bad) return;
+    close_chunk();
     want = '0;
     want.valid = 1'b1;
     want.op = NH_OP_WRITE_NH;
@@ -618,8 +654,9 @@ module tb_build;
     stage_words.push_back(head_word(REC_GROUP_SET, GROUP_SET_WORDS, {3'b0, 7'(size), 12'(group)}));
     for (int w = 0; w < 32; w++) stage_words.push_back(members[32*w+:32]);
     stage_records++;
-    if (size == 0 || size > MEMBERS) stage_bad = 1'b1;
+    if (size == 0 || size > MEMBERS) mark_bad();
     if (stage_bad) return;
+    close_chunk();
     want = '0;
     want.valid = 1'b1;
     want.op = NH_OP_WRITE_GROUP;
@@ -635,12 +672,12 @@ module tb_build;
     stage_words.push_back(head_word(kind, words, body));
     for (int w = 1; w < words; w++) stage_words.push_back($urandom);
     stage_records++;
-    stage_bad = 1'b1;
+    mark_bad();
   endfunction
 
   function automatic void stage_bad_route(input bit family, input int length, input logic [127:0] address,
                                           input logic [31:0] route_word);
-    stage_bad = 1'b1;
+    mark_bad();
     stage_route(1'b0, family, length, address, 12'd1, route_word);
   endfunction
 
@@ -655,6 +692,8 @@ module tb_build;
   function automatic void stage_end(input int number, input int count_delta);
     stage_words.push_back(head_word(REC_BATCH_END, BATCH_END_WORDS, 22'(number)));
     stage_words.push_back(32'(stage_records + count_delta));
+    if (count_delta == 0) close_chunk();
+    else mark_bad();
   endfunction
 
   // a staged batch waits here until its turn
@@ -1000,7 +1039,7 @@ module tb_build;
       end
       32: begin
         stage_mixed(4);
-        fail_at = stage_ops.size() - 1;
+        fail_at = stage_op_count() - 1;
         fail_reason_program = FAIL_UNCORRECTABLE;
         plan = plan_default("engine fails the last op", FAIL_UNCORRECTABLE, 1'b1);
       end
