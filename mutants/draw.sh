@@ -36,8 +36,9 @@ half=$((count / 2))
   shuf -n "$((count - half))" --random-source=<(yes "$seed") "$work/data"
 } > "$work/drawn"
 
-n=$(($(grep -c . mutants/table.tsv 2>/dev/null || echo 1) - 1))
-[ "$n" -ge 0 ] || n=0
+# ids go on from the highest in the table, since rows whose lines are gone leave gaps
+n=$(tail -n +2 mutants/table.tsv 2>/dev/null | cut -f1 | sort -n | tail -1)
+n=${n:-0}
 while IFS= read -r row; do
   file="${row%%:*}"
   rest="${row#*:}"

@@ -4,7 +4,7 @@ module tb_sort;
   import bf_pkg::*;
 
   localparam int CHUNK = 64;
-  localparam int WATCHDOG = 3000000;
+  localparam int WATCHDOG = 200000;
   localparam int DRAIN_LIMIT = 20000;
 
   logic clk = 1'b0;
