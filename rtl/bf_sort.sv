@@ -30,7 +30,7 @@ module bf_sort import bf_pkg::*; (
   localparam int BANKS = 2;
   localparam logic [1:0] PASSES = IPV6_EN ? 2'd3 : 2'd2;
 
-  // the last pass must leave in ascending order, see the window rules below
+  // inverted keys keep the last pass ascending
   localparam bit EVEN_PASSES = !IPV6_EN;
 
   typedef enum logic [1:0] {
