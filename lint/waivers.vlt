@@ -19,3 +19,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree_chk.sv" -match "*[0]*"
 
 // the new-node maps hold one bit per node of a level and are cleared whole at batch begin
 lint_off -rule WIDTHCONCAT -file "*/bf_build_tree.sv" -match "*Replication*"
+
+// the bound checkers disable their assertions with the synchronized reset, which lint takes for a synchronous use
+lint_off -rule SYNCASYNCNET -file "*/bf_rst_sync.sv" -match "*stage_q*"

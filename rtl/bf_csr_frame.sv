@@ -14,6 +14,7 @@ module bf_csr_frame
     output logic m_fab_tlast,
 
     // receive
+    input logic tpc_frame_rx_ready,
     input logic s_fab_tvalid,
     output logic s_fab_tready,
     input logic [FRAME_W-1:0] s_fab_tdata,
@@ -109,11 +110,12 @@ module bf_csr_frame
   logic rx_error_q;
   logic rx_data_beat;
 
-  assign s_fab_tready = rst_n;
+  // the commit unit's ready is a flop on the same reset, so it is also low while this port is in reset
+  assign s_fab_tready = tpc_frame_rx_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) rx_valid_q <= 1'b0;
-    else rx_valid_q <= s_fab_tvalid;
+    else rx_valid_q <= s_fab_tvalid && tpc_frame_rx_ready;
   end
 
   always_ff @(posedge clk) begin

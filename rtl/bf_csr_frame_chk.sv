@@ -40,9 +40,6 @@ module bf_csr_frame_chk
     end
   end
 
-  a_rx_ready :
-  assert property (@(posedge clk) s_fab_tready == rst_n);
-
   // transmit
   a_tx_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -153,6 +153,7 @@ module bf_top
   logic tpc_frame_tx_valid;
   frame_t tpc_frame_tx;
   logic frame_tpc_tx_ready;
+  logic tpc_frame_rx_ready;
   logic frame_tpc_rx_valid;
   frame_t frame_tpc_rx;
 
@@ -361,6 +362,7 @@ module bf_top
     .tpc_frame_tx_valid(tpc_frame_tx_valid),
     .tpc_frame_tx(tpc_frame_tx),
     .frame_tpc_tx_ready(frame_tpc_tx_ready),
+    .tpc_frame_rx_ready(tpc_frame_rx_ready),
     .frame_tpc_rx_valid(frame_tpc_rx_valid),
     .frame_tpc_rx(frame_tpc_rx),
     .tpc_csr_retransmit(tpc_csr_retransmit),
@@ -441,6 +443,7 @@ module bf_top
     .m_fab_tready(m_fab_tready),
     .m_fab_tdata(m_fab_tdata),
     .m_fab_tlast(m_fab_tlast),
+    .tpc_frame_rx_ready(tpc_frame_rx_ready),
     .s_fab_tvalid(s_fab_tvalid),
     .s_fab_tready(s_fab_tready),
     .s_fab_tdata(s_fab_tdata),

@@ -30,6 +30,7 @@ module bf_tpc
   output logic tpc_frame_tx_valid,
   output frame_t tpc_frame_tx,
   input  logic frame_tpc_tx_ready,
+  output logic tpc_frame_rx_ready,
   input  logic frame_tpc_rx_valid,
   input  frame_t frame_tpc_rx,
   output logic tpc_csr_retransmit,
@@ -58,6 +59,9 @@ module bf_tpc
       end
     end
   end
+
+  // every received frame is checked against the incarnation, so the port waits for it
+  assign tpc_frame_rx_ready = incarnation_valid_q;
 
   // link
   logic coord_send;

@@ -11,6 +11,7 @@ module bf_tpc_chk
   input logic tpc_frame_tx_valid,
   input frame_t tpc_frame_tx,
   input logic frame_tpc_tx_ready,
+  input logic tpc_frame_rx_ready,
   input logic frame_tpc_rx_valid,
   input logic rx_busy,
   // only the coordinator's assertions read it
@@ -48,6 +49,9 @@ module bf_tpc_chk
   a_rx_no_drop : assert property (@(posedge clk) disable iff (!rst_n)
     frame_tpc_rx_valid |-> !rx_busy);
 
+  a_rx_when_ready : assert property (@(posedge clk) disable iff (!rst_n)
+    frame_tpc_rx_valid |-> tpc_frame_rx_ready);
+
   // no decision before every vote or the timeout, looked up in the coordinator of the bound instance
   if (COORD_EN) begin : g_coord_chk
     a_decision_after_votes : assert property (@(posedge clk) disable iff (!rst_n)
@@ -72,6 +76,7 @@ bind bf_tpc bf_tpc_chk u_chk (
   .tpc_frame_tx_valid(tpc_frame_tx_valid),
   .tpc_frame_tx(tpc_frame_tx),
   .frame_tpc_tx_ready(frame_tpc_tx_ready),
+  .tpc_frame_rx_ready(tpc_frame_rx_ready),
   .frame_tpc_rx_valid(frame_tpc_rx_valid),
   .rx_busy(rx_busy),
   .decision_sent(decision_sent),

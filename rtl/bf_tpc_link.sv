@@ -101,8 +101,7 @@ module bf_tpc_link
       known_rx_seq_q <= rx_seq_q[rx_src];
       known_tx_seq_q <= tx_seq_q[rx_src];
       peer_match_q <= rx_q.peer_incarnation == incarnation;
-      addressed_q <= incarnation_valid && rx_q.header.dst == card && rx_src != card
-                     && rx_q.incarnation != '0;
+      addressed_q <= rx_q.header.dst == card && rx_src != card && rx_q.incarnation != '0;
     end
     if (rx_step_q == RX_COMPARE) begin
       hi_lt_q <= rx_q.incarnation[63:32] < known_inc_q[63:32];

@@ -798,9 +798,9 @@ package bf_test_pkg;
             w_taken = a.vif.s_axil_wready;
             ar_taken = a.vif.s_axil_arready;
             fab_taken = a.vif.s_fab_tready;
-            check(aw_taken && w_taken && ar_taken && fab_taken,
-                  $sformatf("first cycle after reset: awready %b wready %b arready %b fab_tready %b", aw_taken, w_taken,
-                            ar_taken, fab_taken));
+            check(aw_taken && w_taken && ar_taken && !fab_taken,
+                  $sformatf("first cycle after reset: awready %b wready %b arready %b fab_tready %b (expected 1 1 1 0)", aw_taken,
+                            w_taken, ar_taken, fab_taken));
             beat = fab_taken ? 1 : 0;
             b_seen = 1'b0;
             r_seen = 1'b0;

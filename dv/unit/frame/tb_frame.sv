@@ -18,6 +18,7 @@ module tb_frame;
   logic [63:0] m_tdata;
   logic s_tvalid = 0, s_tready, s_tlast = 0;
   logic [63:0] s_tdata = '0;
+  logic rx_ready;
   logic rx_valid;
   frame_t rx_frame;
   logic crc_error;
@@ -32,6 +33,7 @@ module tb_frame;
       .m_fab_tready(m_tready),
       .m_fab_tdata(m_tdata),
       .m_fab_tlast(m_tlast),
+      .tpc_frame_rx_ready(rx_ready),
       .s_fab_tvalid(s_tvalid),
       .s_fab_tready(s_tready),
       .s_fab_tdata(s_tdata),
@@ -43,6 +45,17 @@ module tb_frame;
 
   int errors = 0;
   int cycle = 0;
+
+  // the commit unit is ready from the second edge out of reset, and here it also pauses at random
+  logic [1:0] ready_shift;
+  int pause_percent = 0;
+  logic pause = 0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ready_shift <= '0;
+    else ready_shift <= {ready_shift[0], 1'b1};
+  end
+  always @(negedge clk) pause <= $urandom_range(0, 99) < pause_percent;
+  assign rx_ready = ready_shift[1] && !pause;
 
   task automatic fail(input string message);
     errors++;
@@ -336,7 +349,8 @@ module tb_frame;
     if (crc_of_text("123456789") !== 32'hCBF4_3926)
       fail("testbench crc differs from the standard check value");
 
-    // a frame on each side offered through reset, taken at the first edge out of it
+    // a frame on each side offered through reset: transmit is taken at the first edge out of it,
+    // receive waits until the commit unit is ready
     #1;
     rst_n = 0;
     burst_frame = random_frame();
@@ -353,9 +367,15 @@ module tb_frame;
     #1;
     rst_n = 1;
     #1;
-    if (!tx_ready || !s_tready) fail("not ready in the first cycle out of reset");
+    if (!tx_ready) fail("transmit side not ready in the first cycle out of reset");
+    for (int index = 0; index < 2; index++) begin
+      if (s_tready) fail($sformatf("receive side ready in cycle %0d out of reset, before the commit unit", index + 1));
+      @(negedge clk);
+      if (index == 0 && !m_tvalid) fail("transmit frame offered through reset not taken at the first edge");
+      #1;
+    end
+    if (!s_tready) fail("receive side not ready in the third cycle out of reset");
     @(negedge clk);
-    if (!m_tvalid) fail("transmit frame offered through reset not taken at the first edge");
     #2;
     for (int index = 1; index < burst_beats.size(); index++) begin
       s_tdata = burst_beats[index];
@@ -373,6 +393,7 @@ module tb_frame;
     fork
       send_random_bursts(RX_BURSTS / 2);
       begin
+        pause_percent = 20;
         ready_percent = 100;
         wait_cycles(400);
         ready_percent = 30;
@@ -380,6 +401,7 @@ module tb_frame;
         ready_percent = 5;
         wait_cycles(400);
         ready_percent = 70;
+        pause_percent = 0;
       end
     join
     drain();

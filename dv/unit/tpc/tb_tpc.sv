@@ -30,7 +30,7 @@ module tb_tpc;
 
   logic [N-1:0] prepared, failed, idle, decide, commit, key_epoch, csr_epoch, build_epoch;
   logic [N-1:0][BATCH_W-1:0] build_batch;
-  logic [N-1:0] tx_valid, tx_ready, rx_valid, retransmit;
+  logic [N-1:0] tx_valid, tx_ready, rx_ready, rx_valid, retransmit;
   frame_t [N-1:0] tx_frame, rx_frame;
   logic [N-1:0][IRQ_W-1:0] irq;
   logic [N-1:0][31:0] coord_status, coord_votes, part_status;
@@ -68,6 +68,7 @@ module tb_tpc;
       .tpc_frame_tx_valid(tx_valid[c]),
       .tpc_frame_tx(tx_frame[c]),
       .frame_tpc_tx_ready(tx_ready[c]),
+      .tpc_frame_rx_ready(rx_ready[c]),
       .frame_tpc_rx_valid(rx_valid[c]),
       .frame_tpc_rx(rx_frame[c]),
       .tpc_csr_retransmit(retransmit[c]),
@@ -94,6 +95,9 @@ module tb_tpc;
 
   // data frames sent by card 0, kept for replays
   frame_t sent_frame[$];
+
+  // frames offered to a card ahead of the fabric, as soon as it is ready
+  frame_t direct_frame[N][$];
 
   // frames offered to card 0 in order, each with the cycles until the next one
   frame_t burst_frame[$];
@@ -143,10 +147,17 @@ module tb_tpc;
       tx_wait[c] = (tx_wait[c] + 1) % 6;
       tx_ready[c] <= tx_wait[c] == 0;
     end
-    if (burst_frame.size() > 0 && busy_until[0] <= cycle) begin
+    if (burst_frame.size() > 0 && busy_until[0] <= cycle && rx_ready[0]) begin
       rx_valid[0] <= 1'b1;
       rx_frame[0] <= burst_frame.pop_front();
       busy_until[0] = cycle + burst_space.pop_front();
+    end
+    for (int c = 0; c < N; c++) begin
+      if (direct_frame[c].size() > 0 && busy_until[c] <= cycle && rx_ready[c]) begin
+        rx_valid[c] <= 1'b1;
+        rx_frame[c] <= direct_frame[c].pop_front();
+        busy_until[c] = cycle + GAP;
+      end
     end
     for (int i = 0; i < NET; i++) begin
       automatic int d = net_frame[i].header.dst;
@@ -156,7 +167,8 @@ module tb_tpc;
           net_used[i] = 0;
         end else if (d >= N) begin
           net_used[i] = 0;
-        end else if (busy_until[d] <= cycle && (rst_n[d] || offer_in_reset) && (d != 0 || (burst_frame.size() == 0 && !hold_0))) begin
+        end else if (busy_until[d] <= cycle && (rx_ready[d] || (offer_in_reset && !rst_n[d]))
+                     && (d != 0 || (burst_frame.size() == 0 && !hold_0))) begin
           rx_valid[d] <= 1'b1;
           rx_frame[d] <= net_frame[i];
           busy_until[d] = cycle + GAP;
@@ -180,6 +192,7 @@ module tb_tpc;
   logic [TIME_W-1:0] tbc_reply_time[N];
   bit [N-1:0] tbc_replied;
   int tbc_delivered[N];
+  int tbc_retransmits[N];
   bit tbc_mute;
 
   function automatic bit serial_newer(logic [SEQ_W-1:0] a, logic [SEQ_W-1:0] b);
@@ -252,6 +265,7 @@ module tb_tpc;
   always @(posedge clk) begin
     for (int c = 0; c < N; c++) begin
       if (tbc_pending[c] && cycle - tbc_sent_at[c] >= LINK_TIMEOUT) begin
+        tbc_retransmits[c]++;
         tbc_sent_at[c] = cycle;
         tbc_frame(c, tbc_msg[c].header.kind, tbc_tx_seq[c], '0, tbc_msg[c]);
       end
@@ -761,7 +775,7 @@ module tb_tpc;
     repeat (30) @(posedge clk);
     check(card_decision[2][31] == 2, "card 2 did not abort 31");
 
-    // frames offered during reset are ignored, and one offered just after it is answered
+    // frames offered during reset are ignored
     delivered = tbc_delivered[3];
     @(negedge clk);
     rst_n[3] = 1'b0;
@@ -771,16 +785,49 @@ module tb_tpc;
       repeat (GAP + 1) @(posedge clk);
     end
     check(tx_valid[3] == 1'b0, "card 3 transmits in reset");
-    @(negedge clk);
-    rst_n[3] = 1'b1;
-    tbc_send(3, FRM_STATUS_REQ, '0, '0);
-    repeat (GAP) @(posedge clk);
-    tbc_frame(3, FRM_STATUS_REQ, tbc_tx_seq[3], '0, '0);
     offer_in_reset = 0;
-    tbc_wait_acked(4'b1000, 20000);
-    repeat (300) @(posedge clk);
-    check(tbc_delivered[3] == delivered + 1, $sformatf("card 3: %0d replies after reset, expected 1", tbc_delivered[3] - delivered));
-    check(tbc_reply_kind[3] == FRM_STATUS && tbc_reply[3].last_decision == DECISION_NONE, "card 3: STATUS after reset");
+
+    // a STATUS request offered in the first cycle out of reset waits for ready, then is answered once
+    // without a retransmission
+    begin
+      frame_t request;
+      int taken_at;
+      int retransmits;
+      loss_pct = 0;
+      dup_pct = 0;
+      max_delay = 4;
+      retransmits = tbc_retransmits[3];
+      @(negedge clk);
+      rst_n[3] = 1'b1;
+      tbc_tx_seq[3] = tbc_tx_seq[3] + 1'b1;
+      request = '0;
+      request.header.kind = FRM_STATUS_REQ;
+      request.header.src = CARD_W'(TB_CARD);
+      request.header.dst = CARD_W'(3);
+      request.header.seq = tbc_tx_seq[3];
+      request.incarnation = tbc_inc;
+      request.peer_incarnation = tbc_peer_inc[3];
+      tbc_msg[3] = request;
+      tbc_pending[3] = 1;
+      tbc_sent_at[3] = cycle;
+      direct_frame[3].push_back(request);
+      taken_at = -1;
+      for (int n = 0; n < 8; n++) begin
+        check(rx_ready[3] == (n >= 2), $sformatf("card 3: frame ready %b in cycle %0d out of reset", rx_ready[3], n + 1));
+        @(posedge clk);
+        if (rx_valid[3] && rx_ready[3] && taken_at < 0) taken_at = n + 1;
+        @(negedge clk);
+      end
+      check(taken_at == 3, $sformatf("card 3: request taken in cycle %0d out of reset, expected 3", taken_at));
+      tbc_wait_acked(4'b1000, 20000);
+      repeat (300) @(posedge clk);
+      check(tbc_retransmits[3] == retransmits, "card 3: the request offered after reset needed a retransmission");
+      check(tbc_delivered[3] == delivered + 1, $sformatf("card 3: %0d replies after reset, expected 1", tbc_delivered[3] - delivered));
+      check(tbc_reply_kind[3] == FRM_STATUS && tbc_reply[3].last_decision == DECISION_NONE, "card 3: STATUS after reset");
+      loss_pct = 10;
+      dup_pct = 10;
+      max_delay = 30;
+    end
   endtask
 
   // frames from many peers to card 0, back to back at the frame port's full rate
@@ -948,6 +995,8 @@ module tb_tpc;
       late_count[c] = 0;
       last_flip_cycle[c] = -1;
       tbc_delivered[c] = 0;
+      tbc_retransmits[c] = 0;
+      direct_frame[c].delete();
       for (int b = 0; b < MAX_BATCH; b++) card_decision[c][b] = 0;
     end
     for (int b = 0; b < MAX_BATCH; b++) batch_decision[b] = 0;
