@@ -888,6 +888,50 @@ module tb_csr;
     check_reset_values(16'h0008);
   endtask
 
+  // a write and a read raised in the first cycle out of reset are answered as in any other cycle
+  task automatic test_first_cycle();
+    logic [3:0] card_value;
+    card_value = 4'($urandom_range(1, 15));
+    @(negedge clk);
+    #1;
+    rst_n = 0;
+    wait_cycles(3);
+    #1;
+    rst_n = 1;
+    #1;
+    awvalid = 1;
+    awaddr = 16'h0008;
+    wvalid = 1;
+    wdata = 32'(card_value);
+    wstrb = 4'hF;
+    arvalid = 1;
+    araddr = 16'h0008;
+    pending_write_addr = 16'h0008;
+    pending_write_data = 32'(card_value);
+    pending_write_strb = 4'hF;
+    pending_read_addr = 16'h0008;
+    if (!awready || !wready || !arready) fail("a channel was not ready when valid rose in the first cycle out of reset");
+    @(negedge clk);
+    #1;
+    if (awready || wready || arready) fail("transfer raised in the first cycle out of reset not taken at the first edge");
+    if (bvalid || rvalid) fail("response in the second cycle out of reset");
+    awvalid = 0;
+    wvalid  = 0;
+    arvalid = 0;
+    @(negedge clk);
+    #1;
+    if (!bvalid || !rvalid) fail("no response in the third cycle out of reset");
+    if (bresp !== OKAY) fail("first-cycle write not answered OKAY");
+    if (rresp !== OKAY || rdata !== 32'd0) fail($sformatf("first-cycle read of CARD gave %h, expected the reset value", rdata));
+    bready = 1;
+    rready = 1;
+    @(negedge clk);
+    #1;
+    bready = 0;
+    rready = 0;
+    if (m_card !== card_value || card !== card_value) fail("first-cycle write was not applied");
+  endtask
+
   // both channels at once, so reads and writes commit in the same cycle
   task automatic test_concurrent();
     logic [ 1:0] write_resp;
@@ -955,6 +999,7 @@ module tb_csr;
     test_full_queue();
     test_counter_saturation();
     test_reset_access();
+    test_first_cycle();
     event_rate = 2;
     error_rate = 2;
     for (int index = 0; index < 40; index++) begin

@@ -69,6 +69,10 @@ module tb_key;
   logic [31:0] expect_dst_match;
   logic probe_seen_taken;
   logic request_taken;
+  request_t first_request;
+  int first_ready = -1;
+  int first_accept = -1;
+  logic [TAG_W-1:0] first_tag;
 
   function automatic logic [REQ_W-1:0] random_request();
     request_t request;
@@ -162,6 +166,11 @@ module tb_key;
       expect_token.valid = accept;
       expect_token.slot  = frame_count == SLOT_CYCLE;
       expect_token.probe = probe_take;
+      if (ready && first_ready < 0) first_ready = cycle;
+      if (accept && first_accept < 0) begin
+        first_accept = cycle;
+        first_tag = request.tag;
+      end
       if (accept) begin
         accepts++;
         expect_token.epoch = tpc_key_epoch;
@@ -251,7 +260,11 @@ module tb_key;
         end
       end
     end
+    // a request offered in the first cycle out of reset waits for the root sweep
+    first_request = request_t'(random_request());
     repeat (3) @(negedge clk);
+    s_req_tvalid = 1'b1;
+    s_req_tdata = first_request;
     rst_n = 1'b1;
     while (cycle < CYCLES) begin
       @(negedge clk);
@@ -261,6 +274,8 @@ module tb_key;
     check(probes_taken > CYCLES / 64, "too few probes taken");
     check(src_hits > 1000 && dst_hits > 1000, "too few range matches");
     check(slot_tokens == CYCLES / FRAME_CYCLES, "slot token count");
+    check(first_ready > 0 && first_accept == first_ready && first_tag == first_request.tag,
+          $sformatf("request offered after reset accepted in cycle %0d, ready first in cycle %0d", first_accept, first_ready));
     $display("accepted %0d, probes %0d, range matches %0d and %0d", accepts, probes_taken,
              src_hits, dst_hits);
     if (errors == 0) begin
