@@ -25,7 +25,7 @@ Links
 
 Each card keeps, for every peer card, the peer's last known incarnation, the sequence number of its own newest frame to the peer, the newest sequence number delivered from the peer, and whether its frame to the peer is still unacknowledged. Sequence numbers start at 1 and are compared in 16-bit serial order. A card has at most one frame outstanding to a peer. A new message to a peer takes the next sequence number and replaces an unacknowledged one, which is safe because every message carries the whole state it reports. A frame is retransmitted with the same number once LINK_TIMEOUT cycles have passed since it was last sent (the transmit scan adds up to 18 cycles).
 
-The incarnation is the registered chassis time in the first cycle after reset with bit 0 forced to 1. Frames that arrive in the first two cycles after reset, before the incarnation is known, are dropped without an answer, and the sender's retransmission reaches the card later. A received frame is handled in this order:
+The incarnation is the registered chassis time of cycle 2 out of reset with bit 0 forced to 1. The frame port holds ``s_fab_tready`` low until the incarnation is known, so every frame that reaches the commit unit can be checked against it. A received frame is handled in this order:
 
 1. A frame not addressed to this card, from this card, or with incarnation 0 is dropped.
 2. A frame whose incarnation is older than the one known for its sender is dropped.
@@ -36,7 +36,7 @@ The incarnation is the registered chassis time in the first cycle after reset wi
 
 One acknowledgement is owed per peer at a time. A newer one replaces an older one that has not been sent yet. The peer then retransmits the frame whose acknowledgement was replaced and receives a fresh one.
 
-The receive side takes four cycles to handle a frame. Every frame is six beats long, so the frame port delivers at most one frame in any six cycles even when frames arrive back to back, and every frame is handled without backpressure on the fabric port. The bound checkers assert both rates and count any frame that arrives while the receive side is busy. The receive side reads a peer's sequence number two cycles before it applies an ACK, so an ACK does not clear a frame if a newer message to that peer was queued in between.
+The receive side takes four cycles to handle a frame. Every frame is six beats long, so the frame port delivers at most one frame in any six cycles even when frames arrive back to back, and every frame is handled without backpressure on the fabric port. The bound checkers assert both rates, count any frame that arrives while the receive side is busy, and assert that no frame arrives before the unit is ready. The receive side reads a peer's sequence number two cycles before it applies an ACK, so an ACK does not clear a frame if a newer message to that peer was queued in between.
 
 Participant
 -----------
@@ -156,7 +156,7 @@ COMMIT 16 reaches cards 0 and 1 only,        recovery sends COMMIT 16 with its t
 coordinator reset after card 1 prepared 17   then 17 commits
 card 3 dead during recovery                  recovery ends by the timeout, the ABORT completes when card 3 returns
 COMMIT or ABORT for another batch            acknowledged, protocol-error interrupt, nothing changes
-frames offered during and just after reset   ignored in reset, a STATUS request just after reset is answered exactly once
+frames offered during and just after reset   ignored in reset, a STATUS request offered in the first cycle out of reset is taken in cycle 3 and answered once without a retransmission
 ============================================ ==============================================================================
 
 ``dv/unit/tpc/plant.sh`` plants one fault at a time in a copy of the unit and checks that each assertion of the bound checker fails on it.

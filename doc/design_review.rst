@@ -89,7 +89,7 @@ Limits, errors and mode changes
      - The fabric receive port is ready during reset.
      - medium
      - Ready only out of reset.
-     - ``unit_frame`` (frames offered during and right after reset), ``top_reset_mid_traffic``
+     - ``unit_frame`` (frames offered during and right after reset), ``unit_tpc`` (a request offered in the first cycle out of reset is taken when the unit is ready and answered once), ``top_reset_mid_traffic``
 
 Budgets
 -------

@@ -72,7 +72,7 @@ The host tables and the ACL stage are not built yet. Until they are, every build
 Lookup requests
 ---------------
 
-A request is accepted in a cycle where ``s_req_tvalid`` and ``s_req_tready`` are both high. The 16-cycle frame counter starts at 0 in the first cycle out of reset. Cycle 15 of every frame is the slot cycle, in which ``s_req_tready`` is low. After reset, ``s_req_tready`` stays low until the root slots have been cleared (one root slot a cycle, so 16,384 cycles in the default size and 32 in the reduced one, plus at most 16 cycles to reach a frame boundary). From then on ``s_req_tready`` is high in every cycle except the slot cycle, whatever the state of the update path, so at most 15 requests are accepted in every 16 cycles. The request port has no other backpressure.
+A request is accepted in a cycle where ``s_req_tvalid`` and ``s_req_tready`` are both high. The 16-cycle frame counter starts at 0 in the first cycle out of reset. Cycle 15 of every frame is the slot cycle, in which ``s_req_tready`` is low. After reset, ``s_req_tready`` stays low while the root slots are cleared, one a cycle, and rises in the cycle given under Reset and initialization. From then on ``s_req_tready`` is high in every cycle except the slot cycle, whatever the state of the update path, so at most 15 requests are accepted in every 16 cycles. The request port has no other backpressure.
 
 Request layout (``s_req_tdata``, bit 0 first):
 
@@ -266,12 +266,23 @@ A status bit is set by its event and cleared by writing 1 to it. ``irq`` is high
 Reset and initialization
 ------------------------
 
-While reset is asserted and until the synchronizer releases it, ``s_req_tready``, ``s_fab_tready``, ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low, and ``m_res_tvalid``, ``m_fab_tvalid``, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are low. Every port can take a transfer in the first cycle out of reset, except the request port, which waits for the root slots to be cleared. Lookups accepted before reset are lost, and no result for them appears after reset. A reset clears the root slots of both epochs, so the card serves every lookup as a miss until its first batch is activated. It empties the change queue, clears every register to its reset value, sets the epoch to 0 and leaves the participant with no open batch.
+While reset is asserted and until the synchronizer releases it, ``s_req_tready``, ``s_fab_tready``, ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low, and ``m_res_tvalid``, ``m_fab_tvalid``, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are low. The cycle that starts with the second rising edge of ``clk`` after ``rst_n`` rises is cycle 1 out of reset. An input port never takes a transfer that the logic behind it cannot handle. Each ready rises in a fixed cycle and a transfer offered earlier waits for it:
+
+========================================================= ================= ===========================
+Ready                                                     First cycle high  Rises after this rising edge of ``clk`` following the rise of ``rst_n``
+========================================================= ================= ===========================
+``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready`` 1                 2nd
+``s_fab_tready``                                          3                 4th
+``s_req_tready``, default size                            16,385            16,386th
+``s_req_tready``, reduced size                            33                34th
+========================================================= ================= ===========================
+
+A write whose address and data are offered in cycle 1, or a read offered in cycle 1, is taken at the end of that cycle and answered by the rules under Registers, with its response valid from cycle 3. The fabric receive port waits for the commit unit, which takes its incarnation from the registered chassis time of cycle 2 and checks every frame against it. From then on ``s_fab_tready`` stays high until the next reset. The request port waits for the root slots to be cleared, one a cycle, and rises in frame cycle 0. Lookups accepted before reset are lost, and no result for them appears after reset. A reset clears the root slots of both epochs, so the card serves every lookup as a miss until its first batch is activated. It empties the change queue, clears every register to its reset value, sets the epoch to 0 and leaves the participant with no open batch.
 
 Commit protocol
 ---------------
 
-Every frame is six 64-bit beats with ``tlast`` on the sixth: a header, the sender's incarnation, the receiver's incarnation as last known by the sender, an information beat, a time beat and a CRC beat. Bits 31:0 of the CRC beat hold the CRC-32 of IEEE 802.3 (reflected polynomial 0xEDB88320, initial value and final XOR 0xFFFFFFFF) over the 40 bytes of the first five beats, each beat taken least significant byte first, and bits 63:32 are 0. The transmit port honours ``m_fab_tready`` and leaves at least one idle cycle between frames. The receive port is ready whenever the block is out of reset. A frame whose CRC is wrong, whose CRC beat has a bit set in 63:32 or whose ``tlast`` is not on the sixth beat is dropped and counted in CRC_COUNT.
+Every frame is six 64-bit beats with ``tlast`` on the sixth: a header, the sender's incarnation, the receiver's incarnation as last known by the sender, an information beat, a time beat and a CRC beat. Bits 31:0 of the CRC beat hold the CRC-32 of IEEE 802.3 (reflected polynomial 0xEDB88320, initial value and final XOR 0xFFFFFFFF) over the 40 bytes of the first five beats, each beat taken least significant byte first, and bits 63:32 are 0. The transmit port honours ``m_fab_tready`` and leaves at least one idle cycle between frames. The receive port is ready from cycle 3 out of reset, as given under Reset and initialization. A frame whose CRC is wrong, whose CRC beat has a bit set in 63:32 or whose ``tlast`` is not on the sixth beat is dropped and counted in CRC_COUNT.
 
 Header beat:
 
@@ -302,4 +313,4 @@ Bits    Field          Meaning
 
 The time beat holds the activation time of a COMMIT, and in a STATUS or VOTE frame the activation time of the last decided batch. The receive side hands at most one frame in any seven cycles to the commit unit.
 
-Sequence numbers, acknowledgements, retransmission, incarnations, the participant's and the coordinator's rules, their recovery after a reset, the COORD_STATUS, COORD_VOTES and PART_STATUS layouts and the protocol models are specified in the Commit protocol document of this folder. Note that the fabric receive port takes a frame in the first cycle out of reset, but the commit unit drops frames that arrive in the first two cycles after reset, before its incarnation is known, and the sender's retransmission delivers them later. COORD_TIMEOUT bounds the coordinator's recovery after its own reset as well as the vote.
+Sequence numbers, acknowledgements, retransmission, incarnations, the participant's and the coordinator's rules, their recovery after a reset, the COORD_STATUS, COORD_VOTES and PART_STATUS layouts and the protocol models are specified in the Commit protocol document of this folder. COORD_TIMEOUT bounds the coordinator's recovery after its own reset as well as the vote.

@@ -45,7 +45,6 @@ Weaknesses
 - A touched-log overflow (2,048 entries at the default size) fails the batch, so one batch cannot set more than about 2,000 next hops and groups.
 - The replay copies one touched entry at a time, two slots each, and copies an uncorrectable word as read without reporting it.
 - One VRF holding all 64K IPv6 routes needs a seventh level if every node falls to half fill.
-- The commit unit drops frames that arrive in the first two cycles after its reset, and relies on retransmission for them.
 - A card that never acknowledges a decision keeps the coordinator deciding, so no new batch starts until the card returns or the coordinator is reset.
 - An ABORT lost on every link followed by a coordinator reset lets the same batch number commit later. Cards never disagree, but software must not take an ABORT as final before COORD_STATUS shows the decision finished.
 - The message model checks for stuck states instead of liveness, runs two participants and two batches, and never combines a coordinator and a participant reset in one configuration.
