@@ -375,7 +375,7 @@ module bf_build_tree
   end
 
   for (genvar j = 0; j < LEVELS; j++) begin : g_queue
-    bf_build_wq #(
+    bf_build_tree_wq_level #(
       .DEPTH(4)
     ) u_wq (
       .clk(clk),
@@ -562,7 +562,7 @@ module bf_build_tree
   assign sib_span_result = c_node_q[link_parent_level].result[sib_idx_q];
 
   // an underfull node takes entries from its sibling, so the sibling is the donor
-  bf_build_shift u_shift (
+  bf_build_tree_rotate u_shift (
     .over(sib_underflow_q ? sib_q : over_q),
     .sibling(sib_underflow_q ? c_node_q[split_level_q] : sib_q),
     .to_right(sib_underflow_q ? !sib_right_q : sib_right_q),
@@ -581,7 +581,7 @@ module bf_build_tree
   wide_node_t tri_third;
   logic [KEY_W-1:0] tri_sep_first;
   logic [KEY_W-1:0] tri_sep_second;
-  bf_build_tri u_tri (
+  bf_build_tree_tri u_tri (
     .left(sib_right_q ? over_q : sib_q),
     .right(sib_right_q ? sib_q : over_q),
     .separator(sep_q),
@@ -603,7 +603,7 @@ module bf_build_tree
   // join of an underfull node with its sibling
   wide_node_t join_merged;
   route_t join_span_result;
-  bf_build_join u_join (
+  bf_build_tree_merge u_join (
     .left(sib_right_q ? c_node_q[split_level_q] : sib_q),
     .right(sib_right_q ? sib_q : c_node_q[split_level_q]),
     .separator(sep_q),

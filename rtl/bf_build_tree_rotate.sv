@@ -1,4 +1,4 @@
-module bf_build_shift
+module bf_build_tree_rotate
   import bf_pkg::*;
   import bf_build_tree_pkg::*;
 (

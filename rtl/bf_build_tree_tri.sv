@@ -1,4 +1,4 @@
-module bf_build_tri
+module bf_build_tree_tri
   import bf_pkg::*;
   import bf_build_tree_pkg::*;
 (

@@ -1,4 +1,4 @@
-module bf_build_wq
+module bf_build_tree_wq_level
   import bf_pkg::*;
 #(
   parameter int DEPTH = 4

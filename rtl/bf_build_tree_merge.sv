@@ -1,4 +1,4 @@
-module bf_build_join
+module bf_build_tree_merge
   import bf_pkg::*;
   import bf_build_tree_pkg::*;
 (
