@@ -11,8 +11,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/bf_top.sv" -match "*key_acl_*_match_c2*"
 lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree_merge.sv" -match "*'right'*"
 lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree_tri.sv" -match "*'right'*"
-lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree.sv" -match "*'cover_old'*"
-lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree.sv" -match "*'parent'*"
 
 // level 0 has no pool, so the checker never reads bit 0 of the per-level vectors
 lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree_chk.sv" -match "*[0]*"

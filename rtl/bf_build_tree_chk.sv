@@ -18,7 +18,21 @@ module bf_build_tree_chk
   input logic [LEVELS-1:0] alloc_valid,
   input logic [LEVELS-1:0] replace,
   input logic [LEVELS-1:0] replace_fresh,
-  input logic replace_abandon
+  input logic replace_abandon,
+  input logic [3:0] entry_writers,
+  input logic [2:0] parent_writers,
+  input logic [1:0] node_pushers,
+  input logic route_write,
+  input logic walk_done,
+  input logic walk_awaited,
+  input logic split_done,
+  input logic split_awaited,
+  input logic slot_done,
+  input logic slot_awaited,
+  input logic join_done,
+  input logic join_awaited,
+  input logic cow_done,
+  input logic cow_awaited
 );
 
 `ifndef SYNTHESIS
@@ -38,6 +52,20 @@ module bf_build_tree_chk
     probe.valid && !probe_taken |=> probe.valid && $stable(probe));
   a_probe_shadow: assert property (@(posedge clk) disable iff (!rst_n) probe.valid |-> probe.epoch == shadow_epoch);
   a_idle_quiet: assert property (@(posedge clk) disable iff (!rst_n) engine_idle |-> !probe.valid);
+
+  // units take turns on the path cache and the write queues
+  a_one_entry_writer: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(entry_writers));
+  a_one_parent_writer: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(parent_writers));
+  a_one_node_pusher: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(node_pushers));
+  a_route_write_alone: assert property (@(posedge clk) disable iff (!rst_n)
+    route_write |-> (entry_writers == '0) && (parent_writers == '0));
+
+  // a unit reports done only while the sequencer waits for it
+  a_walk_done_awaited: assert property (@(posedge clk) disable iff (!rst_n) walk_done |-> walk_awaited);
+  a_split_done_awaited: assert property (@(posedge clk) disable iff (!rst_n) split_done |-> split_awaited);
+  a_slot_done_awaited: assert property (@(posedge clk) disable iff (!rst_n) slot_done |-> slot_awaited);
+  a_join_done_awaited: assert property (@(posedge clk) disable iff (!rst_n) join_done |-> join_awaited);
+  a_cow_done_awaited: assert property (@(posedge clk) disable iff (!rst_n) cow_done |-> cow_awaited);
 
   for (genvar j = 0; j < LEVELS; j++) begin : g_level
     a_write_held: assert property (@(posedge clk) disable iff (!rst_n)
@@ -77,5 +105,19 @@ bind bf_build_tree bf_build_tree_chk u_chk (
   .alloc_valid(alloc_valid),
   .replace(replace),
   .replace_fresh(replace_fresh),
-  .replace_abandon(replace_abandon_q)
+  .replace_abandon(join_seq_replace_abandon),
+  .entry_writers({slot_path_write.valid, split_path_entry.valid, shift_path_entry.valid, join_path_entry.valid}),
+  .parent_writers({split_path_parent.valid, shift_path_parent.valid, join_path_parent.valid}),
+  .node_pushers({split_wq_push.valid, shift_wq_push.valid}),
+  .route_write(slot_path_route.valid),
+  .walk_done(path_seq_walk_done),
+  .walk_awaited(state_q == ST_WALK),
+  .split_done(split_seq_done),
+  .split_awaited(state_q == ST_INSERT),
+  .slot_done(slot_seq_done),
+  .slot_awaited(state_q == ST_SLOT),
+  .join_done(join_seq_done),
+  .join_awaited(state_q == ST_UNDERFLOW),
+  .cow_done(path_seq_cow_done),
+  .cow_awaited(state_q == ST_COW)
 );

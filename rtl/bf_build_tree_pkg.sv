@@ -30,6 +30,80 @@ package bf_build_tree_pkg;
     PASS_REMOVE = 2'd2
   } pass_kind_e;
 
+  // bank levels of the path
+  localparam int LEVEL_W = 3;
+  localparam logic [LEVEL_W-1:0] LEAF_LEVEL = LEVEL_W'(LEVELS - 1);
+
+  // A write marks its entry dirty and changes only the enabled fields. An entry write with enter set
+  // places a node of this batch on the path.
+  typedef struct packed {
+    logic valid;
+    logic [LEVEL_W-1:0] level;
+    logic enter;
+    logic addr_en;
+    logic span_en;
+    logic idx_en;
+    wide_node_t node;
+    logic [PTR_W-1:0] addr;
+    logic [SPAN_W-1:0] lo;
+    logic [SPAN_W-1:0] hi;
+    span_cpl_t cpl;
+    logic [SLOT_IDX_W-1:0] idx;
+  } path_write_t;
+
+  // a rewritten parent on the path
+  typedef struct packed {
+    logic valid;
+    logic [LEVEL_W-1:0] level;
+    logic idx_en;
+    wide_node_t node;
+    logic [SLOT_IDX_W-1:0] idx;
+  } path_parent_t;
+
+  // one result of one cached node
+  typedef struct packed {
+    logic valid;
+    logic [LEVEL_W-1:0] level;
+    logic [SLOT_IDX_W-1:0] slot;
+    route_t route;
+  } path_route_t;
+
+  // a node that leaves the path for its level's write queue
+  typedef struct packed {
+    logic valid;
+    logic [LEVEL_W-1:0] level;
+    logic [PTR_W-1:0] addr;
+    wide_node_t node;
+  } node_push_t;
+
+  typedef enum logic [1:0] {
+    SIB_SHIFTED = 2'd0,
+    SIB_NONE = 2'd1,
+    SIB_FULL = 2'd2,
+    SIB_JOIN = 2'd3
+  } sibling_outcome_e;
+
+  function automatic logic level_real(input logic [LEVEL_W-1:0] j, input logic [HEIGHT_W-1:0] h);
+    return (j == '0) || ((h != '0) && (int'(j) >= LEVELS - int'(h)));
+  endfunction
+
+  function automatic logic [LEVEL_W-1:0] parent_level(input logic [LEVEL_W-1:0] j, input logic [HEIGHT_W-1:0] h);
+    return (int'(j) == LEVELS - int'(h)) ? '0 : j - 1'b1;
+  endfunction
+
+  function automatic logic [LEVEL_W-1:0] leaf_level_of(input logic [HEIGHT_W-1:0] h);
+    return (h == '0) ? '0 : LEAF_LEVEL;
+  endfunction
+
+  // the walk ends at the leaf, or at a root that is itself the leaf
+  function automatic logic walk_last(input logic [LEVEL_W-1:0] j, input logic [HEIGHT_W-1:0] h);
+    return (j == LEAF_LEVEL) || ((j == '0) && (h == '0));
+  endfunction
+
+  function automatic logic [LEVEL_W-1:0] walk_child(input logic [LEVEL_W-1:0] j, input logic [HEIGHT_W-1:0] h);
+    return (j == '0) ? LEVEL_W'(LEVELS) - LEVEL_W'(h) : j + 1'b1;
+  endfunction
+
   function automatic int max_keys(input logic family);
     return (IPV6_EN && family) ? KEYS6 : KEYS4;
   endfunction

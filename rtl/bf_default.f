@@ -17,9 +17,15 @@ rtl/bf_build_parse.sv
 rtl/bf_build_replay.sv
 rtl/bf_build.sv
 rtl/bf_build_tree_wq_level.sv
-rtl/bf_build_tree_rotate.sv
-rtl/bf_build_tree_merge.sv
+rtl/bf_build_tree_wq.sv
+rtl/bf_build_tree_path.sv
+rtl/bf_build_tree_slot.sv
 rtl/bf_build_tree_tri.sv
+rtl/bf_build_tree_split.sv
+rtl/bf_build_tree_rotate.sv
+rtl/bf_build_tree_shift.sv
+rtl/bf_build_tree_merge.sv
+rtl/bf_build_tree_join.sv
 rtl/bf_build_tree.sv
 rtl/bf_tpc_link.sv
 rtl/bf_tpc_part.sv

@@ -1,8 +1,16 @@
 rtl/bf_pkg.sv
 rtl/bf_build_tree_pkg.sv
 rtl/bf_build_tree_wq_level.sv
-rtl/bf_build_tree_rotate.sv
-rtl/bf_build_tree_merge.sv
+rtl/bf_build_tree_wq.sv
+rtl/bf_build_tree_path.sv
+rtl/bf_build_tree_slot.sv
 rtl/bf_build_tree_tri.sv
+rtl/bf_build_tree_split.sv
+rtl/bf_build_tree_rotate.sv
+rtl/bf_build_tree_shift.sv
+rtl/bf_build_tree_merge.sv
+rtl/bf_build_tree_join.sv
 rtl/bf_build_tree.sv
 rtl/bf_build_tree_chk.sv
+rtl/bf_build_tree_path_chk.sv
+rtl/bf_build_tree_shift_chk.sv

@@ -531,11 +531,11 @@ module tb_build_tree;
   int count_join;
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_dut.link_push) count_split++;
-      if (u_dut.tri_push && (u_dut.tri_out == u_dut.tri_out_second_q)) count_tri++;
-      if (u_dut.sib_push && !u_dut.sib_underflow_q) count_shift++;
-      if (u_dut.sib_push && u_dut.sib_underflow_q) count_rebalance++;
-      if (u_dut.replace_abandon_q) count_join++;
+      if (u_dut.u_split.link_push) count_split++;
+      if (u_dut.u_split.tri_push && (u_dut.u_split.tri_out == u_dut.u_split.tri_out_second_q)) count_tri++;
+      if (u_dut.u_shift.link_go && !u_dut.u_shift.underflow_q) count_shift++;
+      if (u_dut.u_shift.link_go && u_dut.u_shift.underflow_q) count_rebalance++;
+      if (u_dut.join_seq_replace_abandon) count_join++;
     end
   end
 

@@ -1,0 +1,224 @@
+module bf_build_tree_join
+  import bf_pkg::*;
+  import bf_build_tree_pkg::*;
+(
+  input  logic clk,
+  input  logic rst_n,
+  input  logic seq_join_family,
+  input  logic seq_join_abort,
+  input  logic seq_join_start,
+  output logic join_seq_done,
+  input  wide_node_t [LEVELS-1:0] path_units_node,
+  input  logic [LEVELS-1:0][PTR_W-1:0] path_units_addr,
+  input  logic [LEVELS-1:0][SPAN_W-1:0] path_units_lo,
+  input  logic [LEVELS-1:0][SPAN_W-1:0] path_units_hi,
+  input  logic [LEVELS-1:0][SLOT_IDX_W-1:0] path_units_idx,
+
+  // sibling shift
+  output logic join_shift_start,
+  output logic [LEVEL_W-1:0] join_shift_level,
+  input  logic shift_units_done,
+  input  sibling_outcome_e shift_units_outcome,
+  input  wide_node_t shift_units_sibling,
+  input  logic [PTR_W-1:0] shift_units_sibling_addr,
+  input  logic shift_units_right,
+  input  logic [SLOT_IDX_W-1:0] shift_units_sibling_slot,
+  input  logic [KEY_W-1:0] shift_units_separator,
+  input  logic [SPAN_W-1:0] shift_units_sibling_lo,
+  input  logic [SPAN_W-1:0] shift_units_sibling_hi,
+  input  route_t shift_units_path_span_result,
+  input  route_t shift_units_sibling_span_result,
+
+  // pool and cache
+  output logic [LEVELS-1:0] join_seq_replace,
+  output logic [LEVELS-1:0][PTR_W-1:0] join_seq_replace_index,
+  output logic join_seq_replace_abandon,
+  output path_write_t join_path_entry,
+  output path_parent_t join_path_parent,
+  output logic join_path_flush,
+  output logic join_path_touched,
+  input  logic path_join_flush_ready
+);
+
+  typedef enum logic [2:0] {
+    J_IDLE,
+    J_CHECK,
+    J_SHIFT,
+    J_SPAN,
+    J_CPL,
+    J_LINK,
+    J_FLUSH
+  } join_state_e;
+
+  join_state_e state_q;
+  logic [LEVEL_W-1:0] level_q;
+  logic touched_q;
+  logic [SPAN_W-1:0] merged_lo_q;
+  logic [SPAN_W-1:0] merged_hi_q;
+  span_cpl_t merged_cpl_q;
+  logic [LEVELS-1:0] replace_q;
+  logic [LEVELS-1:0][PTR_W-1:0] replace_index_q;
+  logic abandon_q;
+
+  logic family;
+  logic [HEIGHT_W-1:0] height;
+  logic [LEVEL_W-1:0] leaf_level;
+  logic [LEVEL_W-1:0] parent;
+  wide_node_t path_node;
+
+  assign family = seq_join_family;
+  assign height = path_units_node[0].height;
+  assign leaf_level = leaf_level_of(height);
+  assign parent = parent_level(level_q, height);
+  assign path_node = path_units_node[level_q];
+
+  // join of an underfull node with its sibling
+  wide_node_t merged;
+  route_t merged_span_result;
+  bf_build_tree_merge u_merge (
+    .left(shift_units_right ? path_node : shift_units_sibling),
+    .right(shift_units_right ? shift_units_sibling : path_node),
+    .separator(shift_units_separator),
+    .left_span_result(shift_units_right ? shift_units_path_span_result : shift_units_sibling_span_result),
+    .right_span_result(shift_units_right ? shift_units_sibling_span_result : shift_units_path_span_result),
+    .merged_cpl(merged_cpl_q),
+    .merged(merged),
+    .merged_span_result(merged_span_result)
+  );
+
+  logic [SLOT_IDX_W-1:0] join_slot;
+  assign join_slot = shift_units_right ? path_units_idx[parent] : shift_units_sibling_slot;
+
+  // a separator that comes down into a leaf goes when both its sides hold the same prefix
+  logic [SLOT_IDX_W-1:0] key_idx;
+  logic trim;
+  wide_node_t merged_node;
+  always_comb begin
+    route_t left_result;
+    route_t right_result;
+    key_idx = shift_units_right ? path_node.count : shift_units_sibling.count;
+    left_result = merged.result[key_idx];
+    right_result = merged.result[key_idx+1'b1];
+    trim = (level_q == leaf_level) && (left_result == right_result)
+        && (!left_result.valid || !block_start(shift_units_separator, left_result.length, family));
+    merged_node = trim ? remove_key(merged, key_idx) : merged;
+  end
+
+  // the parent loses the separator and the sibling's slot
+  wide_node_t joined_parent;
+  always_comb begin
+    joined_parent = remove_key(path_units_node[parent], join_slot);
+    joined_parent.child[join_slot] = path_units_addr[level_q];
+    joined_parent.result[join_slot] = merged_span_result;
+  end
+
+  logic underfull;
+  assign underfull = (level_q != '0) && (int'(path_node.count) < max_keys(family) / 2);
+
+  // sequencer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= J_IDLE;
+      level_q <= '0;
+      touched_q <= 1'b0;
+      replace_q <= '0;
+      abandon_q <= 1'b0;
+    end else begin
+      replace_q <= '0;
+      abandon_q <= 1'b0;
+      if (seq_join_abort) begin
+        state_q <= J_IDLE;
+      end else begin
+        case (state_q)
+          J_IDLE: begin
+            if (seq_join_start) begin
+              level_q <= leaf_level;
+              touched_q <= 1'b0;
+              state_q <= J_CHECK;
+            end
+          end
+
+          // an underfull node joins its sibling or takes entries from it
+          J_CHECK: begin
+            state_q <= underfull ? J_SHIFT : J_FLUSH;
+          end
+
+          J_SHIFT: begin
+            if (shift_units_done) begin
+              case (shift_units_outcome)
+                SIB_JOIN: state_q <= J_SPAN;
+                SIB_SHIFTED: begin
+                  touched_q <= 1'b1;
+                  state_q <= J_FLUSH;
+                end
+                default: state_q <= J_FLUSH;
+              endcase
+            end
+          end
+
+          J_SPAN: begin
+            state_q <= J_CPL;
+          end
+
+          J_CPL: begin
+            state_q <= J_LINK;
+          end
+
+          // the sibling leaves the tree and is reported for freeing
+          J_LINK: begin
+            replace_q[level_q] <= 1'b1;
+            abandon_q <= 1'b1;
+            touched_q <= 1'b1;
+            level_q <= parent;
+            state_q <= J_CHECK;
+          end
+
+          // spans below a rebalanced node may have moved, so the path is read again
+          J_FLUSH: begin
+            if (path_join_flush_ready) state_q <= J_IDLE;
+          end
+
+          default: state_q <= J_IDLE;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == J_SPAN) begin
+      merged_lo_q <= shift_units_right ? path_units_lo[level_q] : shift_units_sibling_lo;
+      merged_hi_q <= shift_units_right ? shift_units_sibling_hi : path_units_hi[level_q];
+    end
+    if (state_q == J_CPL) merged_cpl_q <= span_cpl(merged_lo_q, merged_hi_q, family);
+    if (state_q == J_LINK) replace_index_q[level_q] <= shift_units_sibling_addr;
+  end
+
+  assign join_shift_start = (state_q == J_CHECK) && underfull;
+  assign join_shift_level = level_q;
+  assign join_seq_done = (state_q == J_FLUSH) && path_join_flush_ready;
+  assign join_seq_replace = replace_q;
+  assign join_seq_replace_index = replace_index_q;
+  assign join_seq_replace_abandon = abandon_q;
+  assign join_path_flush = state_q == J_FLUSH;
+  assign join_path_touched = touched_q;
+
+  always_comb begin
+    join_path_entry = '0;
+    join_path_parent = '0;
+    if (state_q == J_LINK) begin
+      join_path_parent.valid = 1'b1;
+      join_path_parent.level = parent;
+      join_path_parent.node = joined_parent;
+      join_path_parent.idx_en = 1'b1;
+      join_path_parent.idx = join_slot;
+      join_path_entry.valid = 1'b1;
+      join_path_entry.level = level_q;
+      join_path_entry.node = merged_node;
+      join_path_entry.span_en = 1'b1;
+      join_path_entry.lo = merged_lo_q;
+      join_path_entry.hi = merged_hi_q;
+      join_path_entry.cpl = merged_cpl_q;
+    end
+  end
+
+endmodule

@@ -1,0 +1,585 @@
+module bf_build_tree_path
+  import bf_pkg::*;
+  import bf_build_tree_pkg::*;
+(
+  input  logic clk,
+  input  logic rst_n,
+  input  logic batch_begin,
+  input  logic shadow_epoch,
+  input  logic [VRF_W-1:0] seq_path_vrf,
+  input  logic seq_path_family,
+  input  logic [KEY_W-1:0] seq_path_key,
+  input  logic seq_path_abort,
+
+  // walk of the pass key
+  input  logic seq_path_walk_start,
+  output logic path_seq_leaf_cached,
+  output logic path_seq_walk_done,
+  output logic path_seq_present,
+  output logic [WIDE_KEYS-1:0] path_slot_le,
+  output logic [WIDE_KEYS-1:0] path_slot_eq,
+
+  // copy on write
+  input  logic seq_path_cow_start,
+  input  logic seq_path_cow_force,
+  output logic path_seq_cow_done,
+  output logic path_seq_fail,
+  output fail_reason_e path_seq_fail_reason,
+
+  // cached nodes to the write queues
+  input  logic seq_path_flush,
+  output logic path_seq_flush_ready,
+  input  logic join_path_flush,
+  input  logic join_path_touched,
+  output logic path_join_flush_ready,
+  output logic [LEVELS-1:0] path_wq_push,
+  output logic [PTR_W-1:0] path_wq_root_addr,
+  output logic path_wq_family,
+  input  logic [LEVELS-1:0] wq_path_full,
+  input  logic [LEVELS-1:0] wq_path_empty,
+  output logic path_seq_root_touched,
+
+  // probes
+  input  logic shift_path_probe,
+  input  logic shift_path_drain,
+  input  logic [KEY_W-1:0] shift_path_probe_key,
+  output logic path_shift_probe_done,
+  output probe_t probe,
+  input  logic probe_taken,
+  input  probe_return_t [LEVELS-1:0] probe_return,
+  input  logic [LEVELS-1:0] wq_path_hit,
+  input  node_t [LEVELS-1:0] wq_path_word,
+  output logic [LEVELS-1:0] path_units_ret_valid,
+  output logic [LEVELS-1:0][PTR_W-1:0] path_units_ret_addr,
+  output node_t [LEVELS-1:0] path_units_ret_word,
+  input  logic [LEVELS-1:0] seq_path_ret_fresh,
+
+  // pool requests of the copy on write
+  output logic [LEVELS-1:0] path_seq_alloc,
+  output logic [LEVELS-1:0] path_seq_replace,
+  output logic [LEVELS-1:0][PTR_W-1:0] path_seq_replace_index,
+  input  logic [LEVELS-1:0] alloc_valid,
+  input  logic [LEVELS-1:0] alloc_ok,
+  input  logic [LEVELS-1:0][PTR_W-1:0] alloc_index,
+
+  // cache writes of the other units
+  input  path_write_t units_path_entry,
+  input  path_parent_t units_path_parent,
+  input  path_route_t slot_path_route,
+  output wide_node_t [LEVELS-1:0] path_units_node,
+  output logic [LEVELS-1:0][PTR_W-1:0] path_units_addr,
+  output logic [LEVELS-1:0][SPAN_W-1:0] path_units_lo,
+  output logic [LEVELS-1:0][SPAN_W-1:0] path_units_hi,
+  output logic [LEVELS-1:0][SLOT_IDX_W-1:0] path_units_idx,
+  output span_cpl_t [LEVELS-1:0] path_slot_cpl
+);
+
+  typedef enum logic [2:0] {
+    W_IDLE,
+    W_EVICT,
+    W_PROBE,
+    W_LOAD,
+    W_SEL,
+    W_CMP,
+    W_IDX
+  } walk_state_e;
+
+  typedef enum logic [2:0] {
+    P_IDLE,
+    P_PUSH,
+    P_EMPTY,
+    P_ISSUED,
+    P_WAIT
+  } probe_state_e;
+
+  typedef enum logic [1:0] {
+    C_IDLE,
+    C_REPLACE,
+    C_ALLOC,
+    C_ANSWER
+  } cow_state_e;
+
+  walk_state_e walk_state_q;
+  probe_state_e probe_state_q;
+  cow_state_e cow_state_q;
+
+  // path cache
+  logic [LEVELS-1:0] c_valid_q;
+  logic [LEVELS-1:0] c_dirty_q;
+  logic [LEVELS-1:0] c_fresh_q;
+  logic [LEVELS-1:0][PTR_W-1:0] c_addr_q;
+  wide_node_t [LEVELS-1:0] c_node_q;
+  logic [LEVELS-1:0][SPAN_W-1:0] c_lo_q;
+  logic [LEVELS-1:0][SPAN_W-1:0] c_hi_q;
+  span_cpl_t [LEVELS-1:0] c_cpl_q;
+  logic [LEVELS-1:0][SLOT_IDX_W-1:0] c_idx_q;
+  logic [VRF_W-1:0] tag_vrf_q;
+  logic tag_family_q;
+
+  // walk
+  logic [LEVEL_W-1:0] deepest_q;
+  logic deepest_none_q;
+  logic [LEVEL_W-1:0] walk_q;
+  logic [WIDE_KEYS-1:0] le_q;
+  logic [WIDE_KEYS-1:0] eq_q;
+  logic lo_eq_q;
+  logic present_q;
+  wide_node_t walk_node_q;
+
+  // probe and its returns
+  probe_t probe_q;
+  logic [KEY_W-1:0] probe_key_q;
+  logic [LEVELS-1:0] ret_valid_q;
+  logic [LEVELS-1:0][PTR_W-1:0] ret_addr_q;
+  node_t [LEVELS-1:0] ret_word_q;
+  logic ret_bad_q;
+
+  // copy on write
+  logic [LEVELS-1:0] cow_need_q;
+  logic [LEVELS-1:0] alloc_q;
+  logic [LEVELS-1:0] replace_q;
+  logic [LEVELS-1:0][PTR_W-1:0] replace_index_q;
+
+  logic family;
+  logic [HEIGHT_W-1:0] height;
+  logic [LEVEL_W-1:0] leaf_level;
+
+  assign family = seq_path_family;
+  assign height = c_node_q[0].height;
+  assign leaf_level = leaf_level_of(height);
+
+  // deepest cached node whose span holds the pass key
+  logic locate_none;
+  logic [LEVEL_W-1:0] locate_level;
+  always_comb begin
+    locate_none = !c_valid_q[0] || (tag_vrf_q != seq_path_vrf) || (tag_family_q != seq_path_family);
+    locate_level = '0;
+    for (int j = 1; j < LEVELS; j++) begin
+      if (level_real(LEVEL_W'(j), height) && c_valid_q[j] && (c_lo_q[j] <= {1'b0, seq_path_key})
+          && (c_hi_q[j] > {1'b0, seq_path_key}))
+        locate_level = LEVEL_W'(j);
+    end
+  end
+
+  assign path_seq_leaf_cached = !locate_none && (locate_level == leaf_level);
+
+  // levels that leave the cache before a probe
+  logic [LEVELS-1:0] evict_mask;
+  always_comb begin
+    evict_mask = '0;
+    for (int j = 0; j < LEVELS; j++) begin
+      if (deepest_none_q || (j > int'(deepest_q))) evict_mask[j] = 1'b1;
+    end
+  end
+
+  // cached nodes pushed to the write queues, all or none in one cycle
+  logic [LEVELS-1:0] push_mask;
+  logic push_ready;
+  always_comb begin
+    push_mask = '0;
+    if (walk_state_q == W_EVICT) push_mask = evict_mask & c_valid_q & c_dirty_q;
+    if (probe_state_q == P_PUSH) push_mask = c_valid_q & c_dirty_q;
+    if (seq_path_flush) push_mask = c_valid_q & c_dirty_q;
+    if (join_path_flush && join_path_touched) push_mask = c_valid_q & c_dirty_q;
+    push_ready = (push_mask & wq_path_full) == '0;
+  end
+
+  assign path_wq_push = push_ready ? push_mask : '0;
+  assign path_wq_root_addr = PTR_W'({shadow_epoch, tag_vrf_q[VRF_IDX_W-1:0], tag_family_q});
+  assign path_wq_family = tag_family_q;
+  assign path_seq_root_touched = push_ready && push_mask[0];
+  assign path_seq_flush_ready = push_ready;
+  assign path_join_flush_ready = push_ready;
+
+  // probe completion
+  logic probe_complete;
+  logic probe_bad;
+  always_comb begin
+    probe_complete = probe_return[LEVELS-1].valid
+        || (probe_return[0].valid && (probe_return[0].word.header.height == '0));
+    probe_bad = 1'b0;
+    for (int j = 0; j < LEVELS; j++) probe_bad |= probe_return[j].valid && probe_return[j].uncorrectable;
+  end
+
+  logic probe_waiting;
+  logic probe_done;
+  logic probe_failed;
+  assign probe_waiting = probe_state_q == P_WAIT;
+  assign probe_done = probe_waiting && probe_complete && !(ret_bad_q || probe_bad);
+  assign probe_failed = probe_waiting && probe_complete && (ret_bad_q || probe_bad);
+  assign path_shift_probe_done = probe_done;
+
+  // probe requests: the walk probes at the end of an eviction and drains after a stale return
+  logic walk_probe;
+  logic walk_drain;
+
+  // walk helpers
+  logic [LEVEL_W-1:0] walk_parent;
+  logic [PTR_W-1:0] walk_expect;
+  logic [SLOT_IDX_W-1:0] walk_idx;
+  logic walk_stale;
+  always_comb begin
+    walk_parent = parent_level(walk_q, height);
+    walk_expect = c_node_q[walk_parent].child[c_idx_q[walk_parent]];
+    walk_idx = ones_count(le_q);
+    walk_stale = !ret_valid_q[walk_q] || ((walk_q != '0) && (ret_addr_q[walk_q] != walk_expect));
+  end
+
+  assign walk_probe = (walk_state_q == W_EVICT) && push_ready;
+  assign walk_drain = (walk_state_q == W_LOAD) && walk_stale;
+  assign path_seq_walk_done = (walk_state_q == W_IDX) && walk_last(walk_q, height);
+  assign path_seq_present = present_q;
+  assign path_slot_le = le_q;
+  assign path_slot_eq = eq_q;
+
+  // copy-on-write levels
+  logic [LEVELS-1:0] cow_need;
+  always_comb begin
+    logic [LEVEL_W-1:0] deepest;
+    deepest = '0;
+    for (int j = 1; j < LEVELS; j++) begin
+      if (level_real(LEVEL_W'(j), height) && c_valid_q[j] && c_dirty_q[j] && !c_fresh_q[j]) deepest = LEVEL_W'(j);
+    end
+    if (seq_path_cow_force) deepest = leaf_level;
+    cow_need = '0;
+    for (int j = 1; j < LEVELS; j++) begin
+      if (level_real(LEVEL_W'(j), height) && c_valid_q[j] && !c_fresh_q[j] && (j <= int'(deepest)))
+        cow_need[j] = 1'b1;
+    end
+  end
+
+  logic cow_answered;
+  logic cow_refused;
+  assign cow_answered = (alloc_valid & cow_need_q) == cow_need_q;
+  assign cow_refused = |(cow_need_q & alloc_valid & ~alloc_ok);
+  assign path_seq_cow_done = ((cow_state_q == C_REPLACE) && (cow_need_q == '0))
+      || ((cow_state_q == C_ANSWER) && cow_answered && !cow_refused);
+
+  assign path_seq_fail = probe_failed || ((cow_state_q == C_ANSWER) && cow_answered && cow_refused);
+  assign path_seq_fail_reason = probe_failed ? FAIL_UNCORRECTABLE : FAIL_POOL;
+
+  // walk sequencer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_state_q <= W_IDLE;
+      deepest_q <= '0;
+      deepest_none_q <= 1'b1;
+      walk_q <= '0;
+      present_q <= 1'b0;
+    end else if (seq_path_abort) begin
+      walk_state_q <= W_IDLE;
+    end else begin
+      case (walk_state_q)
+        W_IDLE: begin
+          if (seq_path_walk_start) begin
+            present_q <= 1'b0;
+            deepest_none_q <= locate_none;
+            deepest_q <= locate_level;
+            if (path_seq_leaf_cached) begin
+              walk_q <= locate_level;
+              walk_state_q <= W_SEL;
+            end else begin
+              walk_state_q <= W_EVICT;
+            end
+          end
+        end
+
+        W_EVICT: begin
+          if (push_ready) walk_state_q <= W_PROBE;
+        end
+
+        W_PROBE: begin
+          if (probe_failed) begin
+            walk_state_q <= W_IDLE;
+          end else if (probe_done) begin
+            if (deepest_none_q) begin
+              walk_q <= '0;
+              walk_state_q <= W_LOAD;
+            end else begin
+              walk_q <= deepest_q;
+              walk_state_q <= W_SEL;
+            end
+          end
+        end
+
+        W_LOAD: begin
+          walk_state_q <= walk_stale ? W_PROBE : W_CMP;
+        end
+
+        W_SEL: begin
+          walk_state_q <= W_CMP;
+        end
+
+        W_CMP: begin
+          walk_state_q <= W_IDX;
+        end
+
+        W_IDX: begin
+          if ((|eq_q) || lo_eq_q) present_q <= 1'b1;
+          if (walk_last(walk_q, height)) begin
+            walk_state_q <= W_IDLE;
+          end else begin
+            walk_q <= walk_child(walk_q, height);
+            walk_state_q <= W_LOAD;
+          end
+        end
+
+        default: walk_state_q <= W_IDLE;
+      endcase
+    end
+  end
+
+  // the level's word is registered before its compares
+  always_ff @(posedge clk) begin
+    if ((walk_state_q == W_LOAD) && !walk_stale) begin
+      walk_node_q <= unpack_node(ret_word_q[walk_q], family);
+      if (walk_q == '0) walk_node_q.leaf <= ret_word_q[0].header.height == '0;
+    end
+    if (walk_state_q == W_SEL) walk_node_q <= c_node_q[walk_q];
+    if (walk_state_q == W_CMP) begin
+      le_q <= keys_le(walk_node_q, seq_path_key);
+      eq_q <= keys_eq(walk_node_q, seq_path_key);
+      lo_eq_q <= c_lo_q[walk_q] == {1'b0, seq_path_key};
+    end
+  end
+
+  // probe issue, drain and returns
+  logic probe_issue;
+  always_comb begin
+    probe_issue = 1'b0;
+    if ((probe_state_q == P_IDLE) && (walk_probe || shift_path_probe)) probe_issue = 1'b1;
+    if ((probe_state_q == P_EMPTY) && (&wq_path_empty)) probe_issue = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_state_q <= P_IDLE;
+      probe_q <= '0;
+      ret_valid_q <= '0;
+      ret_bad_q <= 1'b0;
+    end else if (seq_path_abort) begin
+      probe_state_q <= P_IDLE;
+      probe_q.valid <= 1'b0;
+    end else begin
+      if (probe_issue) begin
+        probe_q.valid <= 1'b1;
+        probe_q.epoch <= shadow_epoch;
+        probe_q.vrf <= seq_path_vrf;
+        probe_q.family <= seq_path_family;
+        probe_q.key <= (probe_state_q == P_EMPTY) ? probe_key_q : (walk_probe ? seq_path_key : shift_path_probe_key);
+        ret_valid_q <= '0;
+        ret_bad_q <= 1'b0;
+      end
+      case (probe_state_q)
+        P_IDLE: begin
+          if (walk_probe || shift_path_probe) probe_state_q <= P_ISSUED;
+          else if (walk_drain || shift_path_drain) probe_state_q <= P_PUSH;
+        end
+
+        P_PUSH: begin
+          if (push_ready) probe_state_q <= P_EMPTY;
+        end
+
+        P_EMPTY: begin
+          if (&wq_path_empty) probe_state_q <= P_ISSUED;
+        end
+
+        P_ISSUED: begin
+          if (probe_taken) begin
+            probe_q.valid <= 1'b0;
+            probe_state_q <= P_WAIT;
+          end
+        end
+
+        P_WAIT: begin
+          if (probe_bad) ret_bad_q <= 1'b1;
+          for (int j = 0; j < LEVELS; j++) begin
+            if (probe_return[j].valid) ret_valid_q[j] <= 1'b1;
+          end
+          if (probe_complete) probe_state_q <= P_IDLE;
+        end
+
+        default: probe_state_q <= P_IDLE;
+      endcase
+    end
+  end
+
+  // newest pending write first
+  always_ff @(posedge clk) begin
+    if (walk_drain) probe_key_q <= seq_path_key;
+    if (shift_path_drain) probe_key_q <= shift_path_probe_key;
+    for (int j = 0; j < LEVELS; j++) begin
+      if (probe_waiting && probe_return[j].valid) begin
+        ret_addr_q[j] <= probe_return[j].addr;
+        ret_word_q[j] <= wq_path_hit[j] ? wq_path_word[j] : probe_return[j].word;
+      end
+    end
+  end
+
+  assign probe = probe_q;
+  assign path_units_ret_valid = ret_valid_q;
+  assign path_units_ret_addr = ret_addr_q;
+  assign path_units_ret_word = ret_word_q;
+
+  // copy-on-write sequencer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cow_state_q <= C_IDLE;
+      cow_need_q <= '0;
+      alloc_q <= '0;
+      replace_q <= '0;
+    end else begin
+      alloc_q <= '0;
+      replace_q <= '0;
+      if (seq_path_abort) begin
+        cow_state_q <= C_IDLE;
+      end else begin
+        case (cow_state_q)
+          C_IDLE: begin
+            if (seq_path_cow_start) begin
+              cow_need_q <= cow_need;
+              cow_state_q <= C_REPLACE;
+            end
+          end
+
+          C_REPLACE: begin
+            if (cow_need_q == '0) begin
+              cow_state_q <= C_IDLE;
+            end else begin
+              replace_q <= cow_need_q;
+              cow_state_q <= C_ALLOC;
+            end
+          end
+
+          C_ALLOC: begin
+            alloc_q <= cow_need_q;
+            cow_state_q <= C_ANSWER;
+          end
+
+          C_ANSWER: begin
+            if (cow_answered) cow_state_q <= C_IDLE;
+          end
+
+          default: cow_state_q <= C_IDLE;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((cow_state_q == C_REPLACE) && (cow_need_q != '0)) replace_index_q <= c_addr_q;
+  end
+
+  assign path_seq_alloc = alloc_q;
+  assign path_seq_replace = replace_q;
+  assign path_seq_replace_index = replace_index_q;
+
+  // cache flags
+  logic cow_apply;
+  assign cow_apply = (cow_state_q == C_ANSWER) && cow_answered && !cow_refused;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c_valid_q <= '0;
+      c_dirty_q <= '0;
+      c_fresh_q <= '0;
+      tag_vrf_q <= '0;
+      tag_family_q <= 1'b0;
+    end else begin
+      if (walk_probe) begin
+        c_valid_q <= c_valid_q & ~evict_mask;
+        c_dirty_q <= c_dirty_q & ~evict_mask;
+      end
+      if (walk_drain) c_valid_q <= c_valid_q & ~evict_mask;
+      if ((walk_state_q == W_LOAD) && !walk_stale) begin
+        c_valid_q[walk_q] <= 1'b1;
+        c_dirty_q[walk_q] <= 1'b0;
+        c_fresh_q[walk_q] <= seq_path_ret_fresh[walk_q];
+        if (walk_q == '0) begin
+          tag_vrf_q <= seq_path_vrf;
+          tag_family_q <= seq_path_family;
+        end
+      end
+      if ((probe_state_q == P_PUSH) && push_ready) c_dirty_q <= '0;
+      if (cow_apply) begin
+        for (int j = 1; j < LEVELS; j++) begin
+          if (cow_need_q[j]) begin
+            c_fresh_q[j] <= 1'b1;
+            c_dirty_q[j] <= 1'b1;
+            c_dirty_q[parent_level(LEVEL_W'(j), height)] <= 1'b1;
+          end
+        end
+      end
+      if (units_path_entry.valid) begin
+        c_dirty_q[units_path_entry.level] <= 1'b1;
+        if (units_path_entry.enter) begin
+          c_valid_q[units_path_entry.level] <= 1'b1;
+          c_fresh_q[units_path_entry.level] <= 1'b1;
+        end
+      end
+      if (units_path_parent.valid) c_dirty_q[units_path_parent.level] <= 1'b1;
+      if (slot_path_route.valid) c_dirty_q[slot_path_route.level] <= 1'b1;
+      if (seq_path_flush && push_ready) c_dirty_q <= '0;
+      if (join_path_flush && join_path_touched && push_ready) begin
+        c_dirty_q <= '0;
+        c_valid_q <= {{(LEVELS - 1) {1'b0}}, c_valid_q[0]};
+      end
+      if (seq_path_abort || batch_begin) begin
+        c_valid_q <= '0;
+        c_dirty_q <= '0;
+      end
+    end
+  end
+
+  // cache contents
+  always_ff @(posedge clk) begin
+    if ((walk_state_q == W_LOAD) && !walk_stale) begin
+      c_addr_q[walk_q] <= ret_addr_q[walk_q];
+      c_node_q[walk_q] <= unpack_node(ret_word_q[walk_q], family);
+      if (walk_q == '0) begin
+        c_node_q[0].leaf <= ret_word_q[0].header.height == '0;
+        c_lo_q[0] <= '0;
+        c_hi_q[0] <= {1'b1, {KEY_W{1'b0}}};
+      end else begin
+        c_lo_q[walk_q] <= (c_idx_q[walk_parent] == '0) ? c_lo_q[walk_parent]
+            : {1'b0, c_node_q[walk_parent].key[c_idx_q[walk_parent]-1'b1]};
+        c_hi_q[walk_q] <= (c_idx_q[walk_parent] == c_node_q[walk_parent].count) ? c_hi_q[walk_parent]
+            : {1'b0, c_node_q[walk_parent].key[c_idx_q[walk_parent]]};
+      end
+    end
+    if (walk_state_q == W_CMP) c_cpl_q[walk_q] <= span_cpl(c_lo_q[walk_q], c_hi_q[walk_q], family);
+    if (walk_state_q == W_IDX) c_idx_q[walk_q] <= walk_idx;
+    if (cow_apply) begin
+      for (int j = 1; j < LEVELS; j++) begin
+        if (cow_need_q[j]) begin
+          c_addr_q[j] <= alloc_index[j];
+          c_node_q[parent_level(LEVEL_W'(j), height)].child[c_idx_q[parent_level(LEVEL_W'(j), height)]]
+              <= alloc_index[j];
+        end
+      end
+    end
+    if (units_path_entry.valid) begin
+      c_node_q[units_path_entry.level] <= units_path_entry.node;
+      if (units_path_entry.addr_en) c_addr_q[units_path_entry.level] <= units_path_entry.addr;
+      if (units_path_entry.span_en) begin
+        c_lo_q[units_path_entry.level] <= units_path_entry.lo;
+        c_hi_q[units_path_entry.level] <= units_path_entry.hi;
+        c_cpl_q[units_path_entry.level] <= units_path_entry.cpl;
+      end
+      if (units_path_entry.idx_en) c_idx_q[units_path_entry.level] <= units_path_entry.idx;
+    end
+    if (units_path_parent.valid) begin
+      c_node_q[units_path_parent.level] <= units_path_parent.node;
+      if (units_path_parent.idx_en) c_idx_q[units_path_parent.level] <= units_path_parent.idx;
+    end
+    if (slot_path_route.valid) c_node_q[slot_path_route.level].result[slot_path_route.slot] <= slot_path_route.route;
+  end
+
+  assign path_units_node = c_node_q;
+  assign path_units_addr = c_addr_q;
+  assign path_units_lo = c_lo_q;
+  assign path_units_hi = c_hi_q;
+  assign path_units_idx = c_idx_q;
+  assign path_slot_cpl = c_cpl_q;
+
+endmodule

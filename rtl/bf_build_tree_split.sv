@@ -1,0 +1,551 @@
+module bf_build_tree_split
+  import bf_pkg::*;
+  import bf_build_tree_pkg::*;
+(
+  input  logic clk,
+  input  logic rst_n,
+  input  logic seq_split_family,
+  input  logic [KEY_W-1:0] seq_split_key,
+  input  logic seq_split_abort,
+  input  logic seq_split_start,
+  output logic split_seq_done,
+  output logic split_seq_fail,
+  output fail_reason_e split_seq_fail_reason,
+  input  wide_node_t [LEVELS-1:0] path_units_node,
+  input  logic [LEVELS-1:0][PTR_W-1:0] path_units_addr,
+  input  logic [LEVELS-1:0][SPAN_W-1:0] path_units_lo,
+  input  logic [LEVELS-1:0][SPAN_W-1:0] path_units_hi,
+  input  logic [LEVELS-1:0][SLOT_IDX_W-1:0] path_units_idx,
+  input  logic [LEVELS-1:0] seq_units_ret_fresh,
+
+  // sibling shift
+  output logic split_shift_start,
+  output logic [LEVEL_W-1:0] split_shift_level,
+  output wide_node_t split_shift_over,
+  output logic [SLOT_IDX_W-1:0] split_shift_over_idx,
+  input  logic shift_units_done,
+  input  sibling_outcome_e shift_units_outcome,
+  input  wide_node_t shift_units_sibling,
+  input  logic [PTR_W-1:0] shift_units_sibling_addr,
+  input  logic shift_units_right,
+  input  logic [SLOT_IDX_W-1:0] shift_units_sibling_slot,
+  input  logic [KEY_W-1:0] shift_units_separator,
+  input  logic [SPAN_W-1:0] shift_units_sibling_lo,
+  input  logic [SPAN_W-1:0] shift_units_sibling_hi,
+  input  route_t shift_units_path_span_result,
+  input  route_t shift_units_sibling_span_result,
+
+  // pool, cache and write queues
+  output logic [LEVELS-1:0] split_seq_alloc,
+  output logic [LEVELS-1:0] split_seq_replace,
+  output logic [LEVELS-1:0][PTR_W-1:0] split_seq_replace_index,
+  input  logic [LEVELS-1:0] alloc_valid,
+  input  logic [LEVELS-1:0] alloc_ok,
+  input  logic [LEVELS-1:0][PTR_W-1:0] alloc_index,
+  output path_write_t split_path_entry,
+  output path_parent_t split_path_parent,
+  output node_push_t split_wq_push,
+  input  logic [LEVELS-1:0] wq_units_full
+);
+
+  typedef enum logic [4:0] {
+    I_IDLE,
+    I_LEAF,
+    I_FIT,
+    I_SHIFT,
+    I_SPLIT_GO,
+    I_SPLIT_ANSWER,
+    I_SPLIT_FORM,
+    I_SPLIT_CPL,
+    I_SPLIT_LIFT,
+    I_SPLIT_LINK,
+    I_TRI_START,
+    I_TRI_ANSWER,
+    I_TRI_ALLOC,
+    I_TRI_COPY,
+    I_TRI_FORM,
+    I_TRI_CPL,
+    I_TRI_LIFT,
+    I_TRI_LINK,
+    I_TRI_PUSH
+  } split_state_e;
+
+  split_state_e state_q;
+
+  // the node that took the key, and the level it sits at
+  wide_node_t over_q;
+  logic [SLOT_IDX_W-1:0] over_idx_q;
+  logic [LEVEL_W-1:0] split_level_q;
+
+  // two-way split
+  logic split_first_q;
+  logic [PTR_W-1:0] left_addr_q;
+  logic [PTR_W-1:0] right_addr_q;
+  wide_node_t left_q;
+  wide_node_t right_q;
+  logic [KEY_W-1:0] sep_q;
+  span_cpl_t left_cpl_q;
+  span_cpl_t right_cpl_q;
+  route_t lift_left_q;
+  route_t lift_right_q;
+  logic go_right_q;
+  logic [SLOT_IDX_W-1:0] half_idx_q;
+
+  // two full siblings into three
+  logic [PTR_W-1:0] tri_sib_addr_q;
+  wide_node_t [2:0] tri_node_q;
+  logic [2:0][PTR_W-1:0] tri_addr_q;
+  logic [2:0][SPAN_W-1:0] tri_lo_q;
+  logic [2:0][SPAN_W-1:0] tri_hi_q;
+  span_cpl_t [2:0] tri_cpl_q;
+  route_t [2:0] tri_lift_q;
+  logic [KEY_W-1:0] tri_sep_first_q;
+  logic [KEY_W-1:0] tri_sep_second_q;
+  logic [1:0] tri_path_q;
+  logic [SLOT_IDX_W-1:0] tri_path_idx_q;
+  logic [1:0] tri_out_first_q;
+  logic [1:0] tri_out_second_q;
+
+  logic [LEVELS-1:0] alloc_q;
+  logic [LEVELS-1:0] replace_q;
+  logic [LEVELS-1:0][PTR_W-1:0] replace_index_q;
+
+  logic family;
+  logic [HEIGHT_W-1:0] height;
+  logic [LEVEL_W-1:0] leaf_level;
+  logic [LEVEL_W-1:0] top_pool_level;
+  logic [LEVEL_W-1:0] half_level;
+  logic [LEVEL_W-1:0] parent;
+
+  assign family = seq_split_family;
+  assign height = path_units_node[0].height;
+  assign leaf_level = leaf_level_of(height);
+  assign top_pool_level = LEVEL_W'(LEVELS) - LEVEL_W'(height);
+  assign half_level = (split_level_q == '0) ? top_pool_level - 1'b1 : split_level_q;
+  assign parent = parent_level(split_level_q, height);
+
+  // the parent with a split's separator and two children
+  wide_node_t link_parent;
+  always_comb begin
+    logic [SLOT_IDX_W-1:0] idx;
+    route_t old;
+    idx = path_units_idx[parent];
+    old = path_units_node[parent].result[idx];
+    link_parent = insert_key(path_units_node[parent], idx, sep_q);
+    link_parent.child[idx] = left_addr_q;
+    link_parent.child[idx+1] = right_addr_q;
+    link_parent.result[idx] = longer(old, lift_left_q);
+    link_parent.result[idx+1] = longer(old, lift_right_q);
+  end
+
+  // three nodes from a full node, its full sibling and their separator
+  wide_node_t tri_first;
+  wide_node_t tri_second;
+  wide_node_t tri_third;
+  logic [KEY_W-1:0] tri_sep_first;
+  logic [KEY_W-1:0] tri_sep_second;
+  bf_build_tree_tri u_tri (
+    .left(shift_units_right ? over_q : shift_units_sibling),
+    .right(shift_units_right ? shift_units_sibling : over_q),
+    .separator(shift_units_separator),
+    .left_span_result(shift_units_right ? shift_units_path_span_result : shift_units_sibling_span_result),
+    .right_span_result(shift_units_right ? shift_units_sibling_span_result : shift_units_path_span_result),
+    .first(tri_first),
+    .second(tri_second),
+    .third(tri_third),
+    .first_separator(tri_sep_first),
+    .second_separator(tri_sep_second)
+  );
+
+  // position of the key among the three
+  logic [SLOT_IDX_W:0] tri_index;
+  logic [SLOT_IDX_W-1:0] tri_part;
+  logic [SLOT_IDX_W-1:0] tri_first_slot;
+  assign tri_index = shift_units_right ? {1'b0, over_idx_q}
+      : {1'b0, shift_units_sibling.count} + 1'b1 + {1'b0, over_idx_q};
+  assign tri_part = tri_first.count;
+  assign tri_first_slot = shift_units_right ? path_units_idx[parent] : shift_units_sibling_slot;
+
+  // the parent with two separators and three children
+  wide_node_t tri_parent;
+  always_comb begin
+    tri_parent = insert_key(path_units_node[parent], tri_first_slot + 1'b1, tri_sep_second_q);
+    tri_parent.key[tri_first_slot] = tri_sep_first_q;
+    for (int i = 0; i < 3; i++) begin
+      tri_parent.child[tri_first_slot+SLOT_IDX_W'(i)] = tri_addr_q[i];
+      tri_parent.result[tri_first_slot+SLOT_IDX_W'(i)] = tri_lift_q[i];
+    end
+  end
+
+  logic link_push;
+  logic tri_push;
+  logic [1:0] tri_out;
+  assign link_push = (state_q == I_SPLIT_LINK) && !wq_units_full[half_level];
+  assign tri_push = ((state_q == I_TRI_LINK) || (state_q == I_TRI_PUSH)) && !wq_units_full[split_level_q];
+  assign tri_out = (state_q == I_TRI_LINK) ? tri_out_first_q : tri_out_second_q;
+
+  logic fits;
+  assign fits = int'(over_q.count) <= max_keys(family);
+
+  // sequencer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= I_IDLE;
+      split_first_q <= 1'b0;
+      alloc_q <= '0;
+      replace_q <= '0;
+    end else begin
+      alloc_q <= '0;
+      replace_q <= '0;
+      if (seq_split_abort) begin
+        state_q <= I_IDLE;
+      end else begin
+        case (state_q)
+          I_IDLE: begin
+            if (seq_split_start) state_q <= I_LEAF;
+          end
+
+          I_LEAF: begin
+            state_q <= I_FIT;
+          end
+
+          I_FIT: begin
+            if (fits) state_q <= I_IDLE;
+            else if ((split_level_q == '0) && (int'(height) == MAX_HEIGHT)) state_q <= I_IDLE;
+            else if (split_level_q == '0) state_q <= I_SPLIT_GO;
+            else state_q <= I_SHIFT;
+          end
+
+          I_SHIFT: begin
+            if (shift_units_done) begin
+              case (shift_units_outcome)
+                SIB_NONE: state_q <= I_SPLIT_GO;
+                SIB_FULL: state_q <= I_TRI_START;
+                default: state_q <= I_IDLE;
+              endcase
+            end
+          end
+
+          I_SPLIT_GO: begin
+            split_first_q <= split_level_q == '0;
+            alloc_q[half_level] <= 1'b1;
+            state_q <= I_SPLIT_ANSWER;
+          end
+
+          I_SPLIT_ANSWER: begin
+            if (alloc_valid[half_level]) begin
+              if (!alloc_ok[half_level]) begin
+                state_q <= I_IDLE;
+              end else if (split_first_q) begin
+                split_first_q <= 1'b0;
+                alloc_q[half_level] <= 1'b1;
+              end else begin
+                state_q <= I_SPLIT_FORM;
+              end
+            end
+          end
+
+          I_SPLIT_FORM: begin
+            state_q <= I_SPLIT_CPL;
+          end
+
+          I_SPLIT_CPL: begin
+            state_q <= I_SPLIT_LIFT;
+          end
+
+          I_SPLIT_LIFT: begin
+            state_q <= I_SPLIT_LINK;
+          end
+
+          I_SPLIT_LINK: begin
+            if (!wq_units_full[half_level]) state_q <= (split_level_q == '0) ? I_IDLE : I_FIT;
+          end
+
+          I_TRI_START: begin
+            alloc_q[split_level_q] <= 1'b1;
+            state_q <= I_TRI_ANSWER;
+          end
+
+          I_TRI_ANSWER: begin
+            if (alloc_valid[split_level_q]) begin
+              if (!alloc_ok[split_level_q]) begin
+                state_q <= I_IDLE;
+              end else if (seq_units_ret_fresh[split_level_q]) begin
+                state_q <= I_TRI_FORM;
+              end else begin
+                replace_q[split_level_q] <= 1'b1;
+                state_q <= I_TRI_ALLOC;
+              end
+            end
+          end
+
+          I_TRI_ALLOC: begin
+            alloc_q[split_level_q] <= 1'b1;
+            state_q <= I_TRI_COPY;
+          end
+
+          I_TRI_COPY: begin
+            if (alloc_valid[split_level_q]) state_q <= alloc_ok[split_level_q] ? I_TRI_FORM : I_IDLE;
+          end
+
+          I_TRI_FORM: begin
+            state_q <= I_TRI_CPL;
+          end
+
+          I_TRI_CPL: begin
+            state_q <= I_TRI_LIFT;
+          end
+
+          I_TRI_LIFT: begin
+            state_q <= I_TRI_LINK;
+          end
+
+          // the node on the path stays cached, the other two go to the write queue one per cycle
+          I_TRI_LINK: begin
+            if (tri_push) state_q <= I_TRI_PUSH;
+          end
+
+          I_TRI_PUSH: begin
+            if (tri_push) state_q <= I_FIT;
+          end
+
+          default: state_q <= I_IDLE;
+        endcase
+      end
+    end
+  end
+
+  // node and split registers
+  always_ff @(posedge clk) begin
+    case (state_q)
+      I_LEAF: begin
+        over_q <= insert_key(path_units_node[leaf_level], path_units_idx[leaf_level], seq_split_key);
+        over_idx_q <= path_units_idx[leaf_level] + 1'b1;
+        split_level_q <= leaf_level;
+      end
+
+      I_TRI_START: begin
+        tri_sib_addr_q <= shift_units_sibling_addr;
+      end
+
+      I_SPLIT_ANSWER: begin
+        if (alloc_valid[half_level] && alloc_ok[half_level]) begin
+          if (split_first_q) begin
+            left_addr_q <= alloc_index[half_level];
+          end else begin
+            right_addr_q <= alloc_index[half_level];
+            if (split_level_q != '0) left_addr_q <= path_units_addr[split_level_q];
+          end
+        end
+      end
+
+      I_SPLIT_FORM: begin
+        wide_node_t left;
+        wide_node_t right;
+        left = split_left(over_q, family);
+        right = split_right(over_q, family);
+        left.leaf = half_level == LEAF_LEVEL;
+        left.height = HEIGHT_W'(LEAF_LEVEL - half_level);
+        right.leaf = left.leaf;
+        right.height = left.height;
+        left_q <= left;
+        right_q <= right;
+        sep_q <= over_q.key[split_half(family)];
+        go_right_q <= int'(over_idx_q) > split_half(family);
+        half_idx_q <= (int'(over_idx_q) > split_half(family)) ? over_idx_q - SLOT_IDX_W'(split_half(family) + 1)
+            : over_idx_q;
+      end
+
+      I_SPLIT_CPL: begin
+        left_cpl_q <= span_cpl(path_units_lo[split_level_q], {1'b0, sep_q}, family);
+        right_cpl_q <= span_cpl({1'b0, sep_q}, path_units_hi[split_level_q], family);
+      end
+
+      I_SPLIT_LIFT: begin
+        route_t lifted_left;
+        route_t lifted_right;
+        left_q <= lift_clear(left_q, left_cpl_q, lifted_left);
+        right_q <= lift_clear(right_q, right_cpl_q, lifted_right);
+        lift_left_q <= lifted_left;
+        lift_right_q <= lifted_right;
+      end
+
+      I_SPLIT_LINK: begin
+        if (!wq_units_full[half_level] && (split_level_q != '0)) begin
+          over_q <= link_parent;
+          over_idx_q <= path_units_idx[parent] + SLOT_IDX_W'(go_right_q);
+          split_level_q <= parent;
+        end
+      end
+
+      I_TRI_ANSWER: begin
+        if (alloc_valid[split_level_q] && alloc_ok[split_level_q]) begin
+          tri_addr_q[2] <= alloc_index[split_level_q];
+          replace_index_q[split_level_q] <= tri_sib_addr_q;
+        end
+      end
+
+      I_TRI_COPY: begin
+        if (alloc_valid[split_level_q] && alloc_ok[split_level_q]) tri_sib_addr_q <= alloc_index[split_level_q];
+      end
+
+      I_TRI_FORM: begin
+        tri_node_q[0] <= tri_first;
+        tri_node_q[1] <= tri_second;
+        tri_node_q[2] <= tri_third;
+        tri_addr_q[0] <= shift_units_right ? path_units_addr[split_level_q] : tri_sib_addr_q;
+        tri_addr_q[1] <= shift_units_right ? tri_sib_addr_q : path_units_addr[split_level_q];
+        tri_sep_first_q <= tri_sep_first;
+        tri_sep_second_q <= tri_sep_second;
+        tri_lo_q[0] <= shift_units_right ? path_units_lo[split_level_q] : shift_units_sibling_lo;
+        tri_hi_q[0] <= {1'b0, tri_sep_first};
+        tri_lo_q[1] <= {1'b0, tri_sep_first};
+        tri_hi_q[1] <= {1'b0, tri_sep_second};
+        tri_lo_q[2] <= {1'b0, tri_sep_second};
+        tri_hi_q[2] <= shift_units_right ? shift_units_sibling_hi : path_units_hi[split_level_q];
+        if (tri_index <= {1'b0, tri_part}) begin
+          tri_path_q <= 2'd0;
+          tri_path_idx_q <= tri_index[SLOT_IDX_W-1:0];
+          tri_out_first_q <= 2'd1;
+          tri_out_second_q <= 2'd2;
+        end else if (tri_index <= 2 * {1'b0, tri_part} + 1'b1) begin
+          tri_path_q <= 2'd1;
+          tri_path_idx_q <= tri_index[SLOT_IDX_W-1:0] - tri_part - 1'b1;
+          tri_out_first_q <= 2'd0;
+          tri_out_second_q <= 2'd2;
+        end else begin
+          tri_path_q <= 2'd2;
+          tri_path_idx_q <= tri_index[SLOT_IDX_W-1:0] - SLOT_IDX_W'(2 * tri_part) - SLOT_IDX_W'(2);
+          tri_out_first_q <= 2'd0;
+          tri_out_second_q <= 2'd1;
+        end
+      end
+
+      I_TRI_CPL: begin
+        for (int i = 0; i < 3; i++) tri_cpl_q[i] <= span_cpl(tri_lo_q[i], tri_hi_q[i], family);
+      end
+
+      I_TRI_LIFT: begin
+        for (int i = 0; i < 3; i++) begin
+          route_t lifted;
+          tri_node_q[i] <= lift_clear(tri_node_q[i], tri_cpl_q[i], lifted);
+          tri_lift_q[i] <= lifted;
+        end
+      end
+
+      I_TRI_LINK: begin
+        if (tri_push) begin
+          over_q <= tri_parent;
+          over_idx_q <= tri_first_slot + SLOT_IDX_W'(tri_path_q);
+        end
+      end
+
+      I_TRI_PUSH: begin
+        if (tri_push) split_level_q <= parent;
+      end
+
+      default: ;
+    endcase
+  end
+
+  // results
+  assign split_seq_done = ((state_q == I_FIT) && fits)
+      || ((state_q == I_SHIFT) && shift_units_done && (shift_units_outcome == SIB_SHIFTED))
+      || ((state_q == I_SPLIT_LINK) && !wq_units_full[half_level] && (split_level_q == '0));
+
+  always_comb begin
+    split_seq_fail = 1'b0;
+    split_seq_fail_reason = FAIL_POOL;
+    if ((state_q == I_FIT) && !fits && (split_level_q == '0) && (int'(height) == MAX_HEIGHT)) begin
+      split_seq_fail = 1'b1;
+      split_seq_fail_reason = FAIL_HEIGHT;
+    end
+    if (((state_q == I_SPLIT_ANSWER) && alloc_valid[half_level] && !alloc_ok[half_level])
+        || (((state_q == I_TRI_ANSWER) || (state_q == I_TRI_COPY)) && alloc_valid[split_level_q]
+            && !alloc_ok[split_level_q]))
+      split_seq_fail = 1'b1;
+  end
+
+  assign split_shift_start = (state_q == I_FIT) && !fits && (split_level_q != '0);
+  assign split_shift_level = split_level_q;
+  assign split_shift_over = over_q;
+  assign split_shift_over_idx = over_idx_q;
+
+  assign split_seq_alloc = alloc_q;
+  assign split_seq_replace = replace_q;
+  assign split_seq_replace_index = replace_index_q;
+
+  // cache writes and queue pushes
+  always_comb begin
+    split_path_entry = '0;
+    split_path_parent = '0;
+    split_wq_push = '0;
+    if ((state_q == I_FIT) && fits) begin
+      split_path_entry.valid = 1'b1;
+      split_path_entry.level = split_level_q;
+      split_path_entry.node = over_q;
+      split_path_entry.idx_en = 1'b1;
+      split_path_entry.idx = over_idx_q;
+    end
+    if (link_push) begin
+      split_path_entry.valid = 1'b1;
+      split_path_entry.level = half_level;
+      split_path_entry.enter = 1'b1;
+      split_path_entry.addr_en = 1'b1;
+      split_path_entry.span_en = 1'b1;
+      split_path_entry.idx_en = 1'b1;
+      split_path_entry.idx = half_idx_q;
+      if (go_right_q) begin
+        split_path_entry.node = right_q;
+        split_path_entry.addr = right_addr_q;
+        split_path_entry.lo = {1'b0, sep_q};
+        split_path_entry.hi = path_units_hi[split_level_q];
+        split_path_entry.cpl = right_cpl_q;
+      end else begin
+        split_path_entry.node = left_q;
+        split_path_entry.addr = left_addr_q;
+        split_path_entry.lo = path_units_lo[split_level_q];
+        split_path_entry.hi = {1'b0, sep_q};
+        split_path_entry.cpl = left_cpl_q;
+      end
+      if (split_level_q == '0) begin
+        split_path_parent.valid = 1'b1;
+        split_path_parent.level = '0;
+        split_path_parent.node.height = height + 1'b1;
+        split_path_parent.node.count = WIDE_COUNT_W'(1);
+        split_path_parent.node.key[0] = sep_q;
+        split_path_parent.node.child[0] = left_addr_q;
+        split_path_parent.node.child[1] = right_addr_q;
+        split_path_parent.node.result[0] = lift_left_q;
+        split_path_parent.node.result[1] = lift_right_q;
+        split_path_parent.idx_en = 1'b1;
+        split_path_parent.idx = SLOT_IDX_W'(go_right_q);
+      end
+      split_wq_push.valid = 1'b1;
+      split_wq_push.level = half_level;
+      split_wq_push.addr = go_right_q ? left_addr_q : right_addr_q;
+      split_wq_push.node = go_right_q ? left_q : right_q;
+    end
+    if ((state_q == I_TRI_LINK) && tri_push) begin
+      split_path_entry.valid = 1'b1;
+      split_path_entry.level = split_level_q;
+      split_path_entry.enter = 1'b1;
+      split_path_entry.node = tri_node_q[tri_path_q];
+      split_path_entry.addr_en = 1'b1;
+      split_path_entry.addr = tri_addr_q[tri_path_q];
+      split_path_entry.span_en = 1'b1;
+      split_path_entry.lo = tri_lo_q[tri_path_q];
+      split_path_entry.hi = tri_hi_q[tri_path_q];
+      split_path_entry.cpl = tri_cpl_q[tri_path_q];
+      split_path_entry.idx_en = 1'b1;
+      split_path_entry.idx = tri_path_idx_q;
+    end
+    if (tri_push) begin
+      split_wq_push.valid = 1'b1;
+      split_wq_push.level = split_level_q;
+      split_wq_push.addr = tri_addr_q[tri_out];
+      split_wq_push.node = tri_node_q[tri_out];
+    end
+  end
+
+endmodule

@@ -1,0 +1,59 @@
+module bf_build_tree_wq
+  import bf_pkg::*;
+  import bf_build_tree_pkg::*;
+(
+  input  logic clk,
+  input  logic rst_n,
+  input  logic seq_wq_family,
+  input  logic [LEVELS-1:0] path_wq_push,
+  input  logic [PTR_W-1:0] path_wq_root_addr,
+  input  logic path_wq_family,
+  input  wide_node_t [LEVELS-1:0] path_units_node,
+  input  logic [LEVELS-1:0][PTR_W-1:0] path_units_addr,
+  input  node_push_t units_wq_push,
+  output logic [LEVELS-1:0] wq_units_full,
+  output logic [LEVELS-1:0] wq_path_empty,
+  output node_write_t [LEVELS-1:0] write,
+  input  logic [LEVELS-1:0] write_done,
+  input  probe_return_t [LEVELS-1:0] probe_return,
+  output logic [LEVELS-1:0] wq_path_hit,
+  output node_t [LEVELS-1:0] wq_path_word
+);
+
+  // a node leaving the path takes its level's queue, otherwise the cached node goes
+  logic [LEVELS-1:0] push;
+  logic [LEVELS-1:0][PTR_W-1:0] push_addr;
+  node_t [LEVELS-1:0] push_word;
+  always_comb begin
+    for (int j = 0; j < LEVELS; j++) begin
+      push[j] = path_wq_push[j];
+      push_addr[j] = (j == 0) ? path_wq_root_addr : path_units_addr[j];
+      push_word[j] = pack_node(path_units_node[j], path_wq_family);
+      if (units_wq_push.valid && (int'(units_wq_push.level) == j)) begin
+        push[j] = 1'b1;
+        push_addr[j] = units_wq_push.addr;
+        push_word[j] = pack_node(units_wq_push.node, seq_wq_family);
+      end
+    end
+  end
+
+  for (genvar j = 0; j < LEVELS; j++) begin : g_level
+    bf_build_tree_wq_level #(
+      .DEPTH(4)
+    ) u_level (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(push[j]),
+      .push_addr(push_addr[j]),
+      .push_word(push_word[j]),
+      .full(wq_units_full[j]),
+      .empty(wq_path_empty[j]),
+      .write(write[j]),
+      .write_done(write_done[j]),
+      .find_addr(probe_return[j].addr),
+      .find_hit(wq_path_hit[j]),
+      .find_word(wq_path_word[j])
+    );
+  end
+
+endmodule
