@@ -62,8 +62,10 @@ module bf_csr
     output logic [TIME_W-1:0] csr_tpc_coord_lead,
     output logic csr_tpc_coord_start,
     output logic [31:0] csr_tpc_link_timeout,
+    output logic [31:0] csr_tpc_coord_ack_wait,
     input logic [31:0] tpc_csr_coord_status,
     input logic [31:0] tpc_csr_coord_votes,
+    input logic [CARDS-1:0] tpc_csr_coord_unacked,
     input logic [31:0] tpc_csr_part_status,
     input logic [TIME_W-1:0] tpc_csr_part_time
 );
@@ -108,6 +110,8 @@ module bf_csr
   localparam logic [15:0] ADDR_COORD_STATUS = 16'h0118;
   localparam logic [15:0] ADDR_COORD_VOTES = 16'h011C;
   localparam logic [15:0] ADDR_LINK_TIMEOUT = 16'h0120;
+  localparam logic [15:0] ADDR_COORD_ACK_WAIT = 16'h0124;
+  localparam logic [15:0] ADDR_COORD_UNACKED = 16'h0128;
   localparam logic [15:0] ADDR_PART_STATUS = 16'h0140;
   localparam logic [15:0] ADDR_PART_TIME_LO = 16'h0144;
   localparam logic [15:0] ADDR_PART_TIME_HI = 16'h0148;
@@ -121,7 +125,7 @@ module bf_csr
       ADDR_LINK_TIMEOUT, ADDR_PART_STATUS, ADDR_PART_TIME_LO, ADDR_PART_TIME_HI:
       return 1'b1;
       ADDR_COORD_BATCH, ADDR_COORD_MASK, ADDR_COORD_TIMEOUT, ADDR_COORD_LEAD_LO, ADDR_COORD_LEAD_HI,
-      ADDR_COORD_START, ADDR_COORD_STATUS, ADDR_COORD_VOTES:
+      ADDR_COORD_START, ADDR_COORD_STATUS, ADDR_COORD_VOTES, ADDR_COORD_ACK_WAIT, ADDR_COORD_UNACKED:
       return COORD_EN;
       default: return 1'b0;
     endcase
@@ -211,6 +215,7 @@ module bf_csr
   logic coord_lead_lo_write;
   logic coord_lead_hi_write;
   logic coord_start_write;
+  logic coord_ack_wait_write;
 
   assign card_write = write_ok && aw_addr_q == ADDR_CARD;
   assign cq_push = write_ok && aw_addr_q == ADDR_CQ_WINDOW;
@@ -223,6 +228,7 @@ module bf_csr
   assign coord_lead_lo_write = write_ok && aw_addr_q == ADDR_COORD_LEAD_LO;
   assign coord_lead_hi_write = write_ok && aw_addr_q == ADDR_COORD_LEAD_HI;
   assign coord_start_write = write_ok && aw_addr_q == ADDR_COORD_START;
+  assign coord_ack_wait_write = write_ok && aw_addr_q == ADDR_COORD_ACK_WAIT;
 
   // settings
   logic [CARD_W-1:0] card_q;
@@ -232,6 +238,7 @@ module bf_csr
   logic [31:0] coord_timeout_q;
   logic [TIME_W-1:0] coord_lead_q;
   logic coord_start_q;
+  logic [31:0] coord_ack_wait_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -242,6 +249,7 @@ module bf_csr
       coord_timeout_q <= '0;
       coord_lead_q <= '0;
       coord_start_q <= 1'b0;
+      coord_ack_wait_q <= '0;
     end else begin
       if (card_write) card_q <= w_data_q[CARD_W-1:0];
       if (link_timeout_write) link_timeout_q <= w_data_q;
@@ -251,6 +259,7 @@ module bf_csr
       if (coord_lead_lo_write) coord_lead_q[31:0] <= w_data_q;
       if (coord_lead_hi_write) coord_lead_q[63:32] <= w_data_q;
       coord_start_q <= coord_start_write && w_data_q[0];
+      if (coord_ack_wait_write) coord_ack_wait_q <= w_data_q;
     end
   end
 
@@ -261,6 +270,7 @@ module bf_csr
   assign csr_tpc_coord_timeout = coord_timeout_q;
   assign csr_tpc_coord_lead = coord_lead_q;
   assign csr_tpc_coord_start = coord_start_q;
+  assign csr_tpc_coord_ack_wait = coord_ack_wait_q;
 
   // change queue
   logic cq_empty;
@@ -412,6 +422,8 @@ module bf_csr
         ADDR_COORD_LEAD_HI: read_value = coord_lead_q[63:32];
         ADDR_COORD_STATUS: read_value = tpc_csr_coord_status;
         ADDR_COORD_VOTES: read_value = tpc_csr_coord_votes;
+        ADDR_COORD_ACK_WAIT: read_value = coord_ack_wait_q;
+        ADDR_COORD_UNACKED: read_value = 32'(tpc_csr_coord_unacked);
         default: ;
       endcase
     end

@@ -384,7 +384,8 @@ package bf_pkg;
   localparam int IRQ_VOTE_TIMEOUT = 5;
   localparam int IRQ_UNCORRECTABLE = 6;
   localparam int IRQ_PROTOCOL = 7;
-  localparam int IRQ_W = 8;
+  localparam int IRQ_ACK_TIMEOUT = 8;
+  localparam int IRQ_W = 9;
 
   // frame kinds
   typedef enum logic [3:0] {

@@ -145,6 +145,8 @@ module bf_top
   logic [TIME_W-1:0] csr_tpc_coord_lead;
   logic csr_tpc_coord_start;
   logic [31:0] csr_tpc_link_timeout;
+  logic [31:0] csr_tpc_coord_ack_wait;
+  logic [CARDS-1:0] tpc_csr_coord_unacked;
   logic [31:0] tpc_csr_coord_status;
   logic [31:0] tpc_csr_coord_votes;
   logic [31:0] tpc_csr_part_status;
@@ -343,11 +345,13 @@ module bf_top
     .csr_tpc_coord_batch(csr_tpc_coord_batch),
     .csr_tpc_coord_mask(csr_tpc_coord_mask),
     .csr_tpc_coord_timeout(csr_tpc_coord_timeout),
+    .csr_tpc_coord_ack_wait(csr_tpc_coord_ack_wait),
     .csr_tpc_coord_lead(csr_tpc_coord_lead),
     .csr_tpc_coord_start(csr_tpc_coord_start),
     .csr_tpc_link_timeout(csr_tpc_link_timeout),
     .tpc_csr_coord_status(tpc_csr_coord_status),
     .tpc_csr_coord_votes(tpc_csr_coord_votes),
+    .tpc_csr_coord_unacked(tpc_csr_coord_unacked),
     .tpc_csr_part_status(tpc_csr_part_status),
     .tpc_csr_part_time(tpc_csr_part_time),
     .tpc_key_epoch(tpc_key_epoch),
@@ -426,8 +430,10 @@ module bf_top
     .csr_tpc_coord_lead(csr_tpc_coord_lead),
     .csr_tpc_coord_start(csr_tpc_coord_start),
     .csr_tpc_link_timeout(csr_tpc_link_timeout),
+    .csr_tpc_coord_ack_wait(csr_tpc_coord_ack_wait),
     .tpc_csr_coord_status(tpc_csr_coord_status),
     .tpc_csr_coord_votes(tpc_csr_coord_votes),
+    .tpc_csr_coord_unacked(tpc_csr_coord_unacked),
     .tpc_csr_part_status(tpc_csr_part_status),
     .tpc_csr_part_time(tpc_csr_part_time)
   );

@@ -11,11 +11,13 @@ module bf_tpc
   input  logic [BATCH_W-1:0] csr_tpc_coord_batch,
   input  logic [CARDS-1:0] csr_tpc_coord_mask,
   input  logic [31:0] csr_tpc_coord_timeout,
+  input  logic [31:0] csr_tpc_coord_ack_wait,
   input  logic [TIME_W-1:0] csr_tpc_coord_lead,
   input  logic csr_tpc_coord_start,
   input  logic [31:0] csr_tpc_link_timeout,
   output logic [31:0] tpc_csr_coord_status,
   output logic [31:0] tpc_csr_coord_votes,
+  output logic [CARDS-1:0] tpc_csr_coord_unacked,
   output logic [31:0] tpc_csr_part_status,
   output logic [TIME_W-1:0] tpc_csr_part_time,
   output logic tpc_key_epoch,
@@ -198,6 +200,7 @@ module bf_tpc
 
   // coordinator
   logic event_vote_timeout;
+  logic event_ack_timeout;
   /* verilator lint_off UNUSEDSIGNAL */
   logic decision_sent;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -257,6 +260,7 @@ module bf_tpc
       .cfg_batch(csr_tpc_coord_batch),
       .cfg_mask(csr_tpc_coord_mask),
       .cfg_timeout(csr_tpc_coord_timeout),
+      .cfg_ack_wait(csr_tpc_coord_ack_wait),
       .cfg_lead(csr_tpc_coord_lead),
       .start(csr_tpc_coord_start),
       .msg_valid(coord_msg_valid),
@@ -273,8 +277,10 @@ module bf_tpc
       .link_pending(link_pending),
       .coord_status(tpc_csr_coord_status),
       .coord_votes(tpc_csr_coord_votes),
+      .coord_unacked(tpc_csr_coord_unacked),
       .decision_sent(decision_sent),
-      .event_vote_timeout(event_vote_timeout)
+      .event_vote_timeout(event_vote_timeout),
+      .event_ack_timeout(event_ack_timeout)
     );
   end else begin : g_no_coord
     assign coord_send = 1'b0;
@@ -285,13 +291,15 @@ module bf_tpc
     assign coord_own_valid = 1'b0;
     assign tpc_csr_coord_status = '0;
     assign tpc_csr_coord_votes = '0;
+    assign tpc_csr_coord_unacked = '0;
     assign decision_sent = 1'b0;
     assign event_vote_timeout = 1'b0;
+    assign event_ack_timeout = 1'b0;
 
     // the coordinator's settings and the fabric's answers for it have no reader in this build
     /* verilator lint_off UNUSEDSIGNAL */
-    wire unused_coord = ^{csr_tpc_coord_batch, csr_tpc_coord_mask, csr_tpc_coord_timeout, csr_tpc_coord_lead,
-                          csr_tpc_coord_start, link_pending, fabric_to_coord};
+    wire unused_coord = ^{csr_tpc_coord_batch, csr_tpc_coord_mask, csr_tpc_coord_timeout, csr_tpc_coord_ack_wait,
+                          csr_tpc_coord_lead, csr_tpc_coord_start, link_pending, fabric_to_coord};
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
@@ -302,6 +310,7 @@ module bf_tpc
     tpc_csr_irq_event[IRQ_LATE] = event_late;
     tpc_csr_irq_event[IRQ_VOTE_TIMEOUT] = event_vote_timeout;
     tpc_csr_irq_event[IRQ_PROTOCOL] = event_protocol;
+    tpc_csr_irq_event[IRQ_ACK_TIMEOUT] = event_ack_timeout;
   end
 
 endmodule

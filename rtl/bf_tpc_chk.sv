@@ -60,6 +60,13 @@ module bf_tpc_chk
 
     a_commit_after_votes : assert property (@(posedge clk) disable iff (!rst_n)
       (decision_sent && $past(g_coord.u_coord.state_q == 3'd3)) |-> $past(g_coord.u_coord.all_yes, 2));
+
+    // a card that owes an acknowledgement gets no new frame, and it owes one only while its frame is outstanding
+    a_no_send_to_unacked : assert property (@(posedge clk) disable iff (!rst_n)
+      g_coord.u_coord.send |-> (g_coord.u_coord.send_mask & g_coord.u_coord.unacked_q) == '0);
+
+    a_unacked_outstanding : assert property (@(posedge clk) disable iff (!rst_n)
+      (g_coord.u_coord.unacked_q & ~$past(g_coord.u_coord.link_pending)) == '0);
   end
 
 `endif

@@ -8,6 +8,7 @@ module bf_tpc_coord
   input  logic [BATCH_W-1:0] cfg_batch,
   input  logic [CARDS-1:0] cfg_mask,
   input  logic [31:0] cfg_timeout,
+  input  logic [31:0] cfg_ack_wait,
   input  logic [TIME_W-1:0] cfg_lead,
   input  logic start,
 
@@ -32,8 +33,10 @@ module bf_tpc_coord
 
   output logic [31:0] coord_status,
   output logic [31:0] coord_votes,
+  output logic [CARDS-1:0] coord_unacked,
   output logic decision_sent,
-  output logic event_vote_timeout
+  output logic event_vote_timeout,
+  output logic event_ack_timeout
 );
 
   typedef enum logic [2:0] {
@@ -51,6 +54,7 @@ module bf_tpc_coord
   logic after_recovery_q;
   logic [CARDS-1:0] mask_q;
   logic [31:0] timeout_q;
+  logic [31:0] ack_wait_q;
   logic [TIME_W-1:0] lead_q;
   logic [31:0] timer_q;
   logic [CARDS-1:0] yes_q;
@@ -61,6 +65,8 @@ module bf_tpc_coord
   logic [TIME_W-1:0] time_commit_q;
   logic [32:0] time_low_q;
   logic timed_out_q;
+  logic ack_timed_out_q;
+  logic [CARDS-1:0] unacked_q;
 
   logic rec_commit_q, rec_abort_q, rec_vote_q;
   logic [BATCH_W-1:0] rec_commit_batch_q, rec_abort_batch_q, rec_vote_batch_q;
@@ -68,6 +74,8 @@ module bf_tpc_coord
 
   wire [CARDS-1:0] own_bit = CARDS'(1) << card;
   wire [CARDS-1:0] remote_mask = mask_q & ~own_bit;
+  // a card that has not acknowledged an earlier decision gets nothing else until it does
+  wire [CARDS-1:0] reach_mask = remote_mask & ~unacked_q;
   wire from_mask = mask_q[msg_peer];
 
   // serial order on batch numbers, so numbering can wrap
@@ -84,10 +92,13 @@ module bf_tpc_coord
   wire [CARDS-1:0] yes_next = yes_q | ((vote_in && msg_info.vote == VOTE_YES) ? (CARDS'(1) << msg_peer) : '0);
   wire [CARDS-1:0] nack_next = nack_q | ((vote_in && msg_info.vote == VOTE_NACK) ? (CARDS'(1) << msg_peer) : '0);
   wire all_voted = (yes_q | nack_q) == mask_q;
-  wire all_yes = yes_q == mask_q;
+  wire all_yes = yes_q == mask_q && nack_q == '0;
   wire vote_expired = timer_q >= timeout_q;
   wire all_status = got_q == mask_q;
-  wire decided_all = (link_pending & remote_mask) == '0 && !send;
+  wire [CARDS-1:0] decision_pending = link_pending & reach_mask;
+  wire decided_all = decision_pending == '0 && !send;
+  wire ack_expired = ack_wait_q != '0 && timer_q >= ack_wait_q && !send;
+  wire [CARDS-1:0] unacked_after = link_pending & (unacked_q | remote_mask);
 
   // recovery outcome: the latest batch any card has a decision or a vote for
   logic [BATCH_W-1:0] rec_batch;
@@ -109,6 +120,7 @@ module bf_tpc_coord
       after_recovery_q <= 1'b0;
       mask_q <= '0;
       timeout_q <= '0;
+      ack_wait_q <= '0;
       lead_q <= '0;
       timer_q <= '0;
       yes_q <= '0;
@@ -117,6 +129,8 @@ module bf_tpc_coord
       decision_q <= DECISION_NONE;
       outcome_q <= DECISION_NONE;
       timed_out_q <= 1'b0;
+      ack_timed_out_q <= 1'b0;
+      unacked_q <= '0;
       rec_commit_q <= 1'b0;
       rec_abort_q <= 1'b0;
       rec_vote_q <= 1'b0;
@@ -126,11 +140,14 @@ module bf_tpc_coord
       own_valid <= 1'b0;
       decision_sent <= 1'b0;
       event_vote_timeout <= 1'b0;
+      event_ack_timeout <= 1'b0;
     end else begin
       send <= 1'b0;
       own_valid <= 1'b0;
       decision_sent <= 1'b0;
       event_vote_timeout <= 1'b0;
+      event_ack_timeout <= 1'b0;
+      unacked_q <= unacked_q & link_pending;
 
       unique case (state_q)
         C_IDLE: begin
@@ -139,15 +156,18 @@ module bf_tpc_coord
             want_batch_q <= cfg_batch;
             batch_q <= cfg_batch;
             timeout_q <= cfg_timeout;
+            ack_wait_q <= cfg_ack_wait;
             lead_q <= cfg_lead;
             yes_q <= '0;
-            nack_q <= '0;
+            // a card still owing an acknowledgement cannot be asked, so it counts as a NACK
+            nack_q <= cfg_mask & unacked_q;
             got_q <= '0;
             timer_q <= '0;
             timed_out_q <= 1'b0;
+            ack_timed_out_q <= 1'b0;
             decision_q <= DECISION_NONE;
             send <= 1'b1;
-            send_mask <= cfg_mask & ~own_bit;
+            send_mask <= cfg_mask & ~own_bit & ~unacked_q;
             own_valid <= cfg_mask[card];
             if (synced_q) begin
               state_q <= C_PREPARE;
@@ -193,15 +213,16 @@ module bf_tpc_coord
               decision_q <= rec_is_commit ? DECISION_COMMIT : DECISION_ABORT;
               time_commit_q <= rec_commit_time_q;
               state_q <= C_DECIDE;
+              timer_q <= '0;
               send <= 1'b1;
-              send_mask <= remote_mask;
+              send_mask <= reach_mask;
               own_valid <= mask_q[card];
               send_kind <= rec_is_commit ? FRM_COMMIT : FRM_ABORT;
               decision_sent <= 1'b1;
             end else begin
               state_q <= C_PREPARE;
               send <= 1'b1;
-              send_mask <= remote_mask;
+              send_mask <= reach_mask;
               own_valid <= mask_q[card];
               send_kind <= FRM_PREPARE;
               timer_q <= '0;
@@ -219,8 +240,9 @@ module bf_tpc_coord
             event_vote_timeout <= !all_voted;
             state_q <= all_yes ? C_TIME : C_DECIDE;
             if (!all_yes) begin
+              timer_q <= '0;
               send <= 1'b1;
-              send_mask <= remote_mask;
+              send_mask <= reach_mask;
               own_valid <= mask_q[card];
               send_kind <= FRM_ABORT;
               decision_sent <= 1'b1;
@@ -234,26 +256,32 @@ module bf_tpc_coord
         C_TIME: begin
           time_commit_q <= {time_commit_q[63:32] + lead_q[63:32] + 32'(time_low_q[32]), time_low_q[31:0]};
           state_q <= C_DECIDE;
+          timer_q <= '0;
           send <= 1'b1;
-          send_mask <= remote_mask;
+          send_mask <= reach_mask;
           own_valid <= mask_q[card];
           send_kind <= FRM_COMMIT;
           decision_sent <= 1'b1;
         end
 
         C_DECIDE: begin
-          if (decided_all) begin
+          timer_q <= timer_q + 32'd1;
+          if (decided_all || ack_expired) begin
+            // the link keeps each late card's decision, and the card lags until it acknowledges
+            unacked_q <= unacked_after;
+            ack_timed_out_q <= !decided_all;
+            event_ack_timeout <= !decided_all;
             outcome_q <= decision_q;
             if (after_recovery_q && batch_q != want_batch_q) begin
               after_recovery_q <= 1'b0;
               batch_q <= want_batch_q;
               decision_q <= DECISION_NONE;
               yes_q <= '0;
-              nack_q <= '0;
+              nack_q <= mask_q & unacked_after;
               timer_q <= '0;
               state_q <= C_PREPARE;
               send <= 1'b1;
-              send_mask <= remote_mask;
+              send_mask <= remote_mask & ~unacked_after;
               own_valid <= mask_q[card];
               send_kind <= FRM_PREPARE;
             end else begin
@@ -270,7 +298,8 @@ module bf_tpc_coord
 
   assign send_batch = batch_q;
   assign send_time = send_kind == FRM_COMMIT ? time_commit_q : '0;
-  assign coord_status = {batch_q, 8'd0, timed_out_q, synced_q, outcome_q, 1'b0, state_q};
+  assign coord_status = {batch_q, 7'd0, ack_timed_out_q, timed_out_q, synced_q, outcome_q, 1'b0, state_q};
   assign coord_votes = {nack_q, yes_q};
+  assign coord_unacked = unacked_q;
 
 endmodule

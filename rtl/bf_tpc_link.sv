@@ -166,6 +166,12 @@ module bf_tpc_link
   frame_info_t part_info_q;
   logic [TIME_W-1:0] part_time_q;
 
+  // the coordinator's message is held per peer, because a card that has not acknowledged a
+  // decision keeps getting that decision after the coordinator has moved on
+  frame_kind_e coord_kind_q [CARDS];
+  logic [CARDS-1:0][BATCH_W-1:0] coord_batch_q;
+  logic [CARDS-1:0][TIME_W-1:0] coord_time_q;
+
   // frame to send
   frame_t data_frame, ack_frame;
 
@@ -181,9 +187,9 @@ module bf_tpc_link
       data_frame.info = part_info_q;
       data_frame.time_ns = part_time_q;
     end else begin
-      data_frame.header.kind = coord_kind;
-      data_frame.info.batch = coord_batch;
-      data_frame.time_ns = coord_time;
+      data_frame.header.kind = coord_kind_q[scan_s2_q];
+      data_frame.info.batch = coord_batch_q[scan_s2_q];
+      data_frame.time_ns = coord_time_q[scan_s2_q];
     end
 
     ack_frame = '0;
@@ -200,6 +206,16 @@ module bf_tpc_link
       part_kind_q <= part_kind;
       part_info_q <= part_info;
       part_time_q <= part_time;
+    end
+  end
+
+  always_ff @(posedge clk) begin : coord_message
+    for (int p = 0; p < CARDS; p++) begin
+      if (coord_send && coord_send_mask[p]) begin
+        coord_kind_q[p] <= coord_kind;
+        coord_batch_q[p] <= coord_batch;
+        coord_time_q[p] <= coord_time;
+      end
     end
   end
 

@@ -36,6 +36,8 @@
 #define BF_REG_COORD_STATUS 0x0118u
 #define BF_REG_COORD_VOTES 0x011Cu
 #define BF_REG_LINK_TIMEOUT 0x0120u
+#define BF_REG_COORD_ACK_WAIT 0x0124u
+#define BF_REG_COORD_UNACKED 0x0128u
 #define BF_REG_PART_STATUS 0x0140u
 #define BF_REG_PART_TIME_LO 0x0144u
 #define BF_REG_PART_TIME_HI 0x0148u
@@ -108,6 +110,9 @@ enum bf_fail_reason {
 #define BF_COORD_START_GO 1u
 #define BF_COORD_VOTES_YES(value) ((value) & 0xFFFFu)
 #define BF_COORD_VOTES_NACK(value) (((value) >> 16) & 0xFFFFu)
+#define BF_COORD_STATUS_TIMED_OUT (1u << 7)
+#define BF_COORD_STATUS_ACK_TIMED_OUT (1u << 8)
+#define BF_COORD_UNACKED_MASK 0xFFFFu
 
 /* interrupt bits of IRQ_STATUS and IRQ_ENABLE */
 #define BF_IRQ_PREPARED (1u << 0)
@@ -118,7 +123,8 @@ enum bf_fail_reason {
 #define BF_IRQ_VOTE_TIMEOUT (1u << 5)
 #define BF_IRQ_UNCORRECTABLE (1u << 6)
 #define BF_IRQ_PROTOCOL (1u << 7)
-#define BF_IRQ_ALL 0xFFu
+#define BF_IRQ_ACK_TIMEOUT (1u << 8)
+#define BF_IRQ_ALL 0x1FFu
 
 /* change record head word */
 #define BF_HEAD_BODY_MASK 0x3FFFFFu

@@ -910,7 +910,7 @@ package bf_test_pkg;
       a.reg_write(REG_CARD, 32'hFFFF_FFF5);
       a.reg_expect(REG_CARD, 32'h5, 32'hFFFF_FFFF, "CARD reserved bits");
       a.reg_write(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
-      a.reg_expect(REG_IRQ_ENABLE, 32'hFF, 32'hFFFF_FFFF, "IRQ_ENABLE reserved bits");
+      a.reg_expect(REG_IRQ_ENABLE, 32'((1 << IRQ_W) - 1), 32'hFFFF_FFFF, "IRQ_ENABLE reserved bits");
       a.reg_write(REG_IRQ_ENABLE, 32'h0);
 
       // partial strobes change nothing
@@ -947,7 +947,7 @@ package bf_test_pkg;
       a.reg_expect(REG_LINK_TIMEOUT, 32'h400, 32'hFFFF_FFFF, "LINK_TIMEOUT");
 
       // unmapped addresses
-      unmapped = '{16'h0010, 16'h001C, 16'h0028, 16'h003C, 16'h0054, 16'h0078, 16'h0088, 16'h00FC, 16'h0124, 16'h013C,
+      unmapped = '{16'h0010, 16'h001C, 16'h0028, 16'h003C, 16'h0054, 16'h0078, 16'h0088, 16'h00FC, 16'h012C, 16'h013C,
                    16'h014C, 16'h0200, 16'h8000, 16'hFFFC};
       foreach (unmapped[i]) begin
         a.axil_read(unmapped[i], data, resp);

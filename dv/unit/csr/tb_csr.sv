@@ -8,6 +8,7 @@ module tb_csr;
   localparam int HIDDEN_LIMIT = 8;
   localparam logic [1:0] OKAY = 2'd0;
   localparam logic [1:0] SLVERR = 2'd2;
+  localparam logic [31:0] IRQ_ALL = 32'((1 << IRQ_W) - 1);
 
 `ifdef BF_REDUCED
   localparam int QUEUE_WORDS = 512;
@@ -70,8 +71,8 @@ module tb_csr;
     add_register(16'h006C, RO, 32'hFFFF_FFFF, 0);
     add_register(16'h0070, RO, 32'hFFFF_FFFF, 0);
     add_register(16'h0074, RO, 32'hFFFF_FFFF, 0);
-    add_register(16'h0080, W1C, 32'h0000_00FF, 0);
-    add_register(16'h0084, RW, 32'h0000_00FF, 0);
+    add_register(16'h0080, W1C, IRQ_ALL, 0);
+    add_register(16'h0084, RW, IRQ_ALL, 0);
     add_register(16'h0100, RW, 32'h0000_FFFF, 1);
     add_register(16'h0104, RW, 32'h0000_FFFF, 1);
     add_register(16'h0108, RW, 32'hFFFF_FFFF, 1);
@@ -81,6 +82,8 @@ module tb_csr;
     add_register(16'h0118, RO, 32'hFFFF_FFFF, 1);
     add_register(16'h011C, RO, 32'hFFFF_FFFF, 1);
     add_register(16'h0120, RW, 32'hFFFF_FFFF, 0);
+    add_register(16'h0124, RW, 32'hFFFF_FFFF, 1);
+    add_register(16'h0128, RO, 32'h0000_FFFF, 1);
     add_register(16'h0140, RO, 32'hFFFF_FFFF, 0);
     add_register(16'h0144, RO, 32'hFFFF_FFFF, 0);
     add_register(16'h0148, RO, 32'hFFFF_FFFF, 0);
@@ -137,10 +140,11 @@ module tb_csr;
   logic [ CARD_W-1:0] card;
   logic [BATCH_W-1:0] coord_batch;
   logic [  CARDS-1:0] coord_mask;
-  logic [31:0] coord_timeout, link_timeout;
+  logic [31:0] coord_timeout, link_timeout, coord_ack_wait;
   logic [TIME_W-1:0] coord_lead;
   logic coord_start;
   logic [31:0] coord_status = 0, coord_votes = 0, part_status = 0;
+  logic [CARDS-1:0] coord_unacked = 0;
   logic [TIME_W-1:0] part_time = 0;
 
   bf_csr dut (
@@ -191,8 +195,10 @@ module tb_csr;
       .csr_tpc_coord_lead(coord_lead),
       .csr_tpc_coord_start(coord_start),
       .csr_tpc_link_timeout(link_timeout),
+      .csr_tpc_coord_ack_wait(coord_ack_wait),
       .tpc_csr_coord_status(coord_status),
       .tpc_csr_coord_votes(coord_votes),
+      .tpc_csr_coord_unacked(coord_unacked),
       .tpc_csr_part_status(part_status),
       .tpc_csr_part_time(part_time)
   );
@@ -215,11 +221,11 @@ module tb_csr;
 
   // reference model, updated once a cycle from what the design sampled at the last rising edge
   logic [3:0] m_card;
-  logic [31:0] m_link_timeout, m_coord_timeout;
+  logic [31:0] m_link_timeout, m_coord_timeout, m_coord_ack_wait;
   logic [15:0] m_coord_batch, m_coord_mask;
   logic [63:0] m_coord_lead;
   logic m_coord_start;
-  logic [7:0] m_irq_status, m_irq_enable;
+  logic [IRQ_W-1:0] m_irq_status, m_irq_enable;
   logic [31:0]
       m_corr_count, m_corr_where, m_uncorr_count, m_uncorr_where, m_crc_count, m_retx_count;
   logic [31:0] m_queue[$];
@@ -262,8 +268,8 @@ module tb_csr;
       16'h006C: return m_uncorr_where;
       16'h0070: return m_crc_count;
       16'h0074: return m_retx_count;
-      16'h0080: return {24'd0, m_irq_status};
-      16'h0084: return {24'd0, m_irq_enable};
+      16'h0080: return 32'(m_irq_status);
+      16'h0084: return 32'(m_irq_enable);
       16'h0100: return {16'd0, m_coord_batch};
       16'h0104: return {16'd0, m_coord_mask};
       16'h0108: return m_coord_timeout;
@@ -272,6 +278,8 @@ module tb_csr;
       16'h0118: return coord_status;
       16'h011C: return coord_votes;
       16'h0120: return m_link_timeout;
+      16'h0124: return m_coord_ack_wait;
+      16'h0128: return 32'(coord_unacked);
       16'h0140: return part_status;
       16'h0144: return part_time[31:0];
       16'h0148: return part_time[63:32];
@@ -283,6 +291,7 @@ module tb_csr;
     m_card = 0;
     m_link_timeout = 0;
     m_coord_timeout = 0;
+    m_coord_ack_wait = 0;
     m_coord_batch = 0;
     m_coord_mask = 0;
     m_coord_lead = 0;
@@ -302,8 +311,8 @@ module tb_csr;
     logic write_done;
     logic read_done;
     logic write_good;
-    logic [7:0] clear;
-    logic [7:0] events;
+    logic [IRQ_W-1:0] clear;
+    logic [IRQ_W-1:0] events;
     int corrected;
     int uncorrectable;
 
@@ -340,8 +349,8 @@ module tb_csr;
           m_queue.push_back(pending_write_data);
           queue_pushes++;
         end
-        16'h0080: clear = pending_write_data[7:0];
-        16'h0084: m_irq_enable = pending_write_data[7:0];
+        16'h0080: clear = pending_write_data[IRQ_W-1:0];
+        16'h0084: m_irq_enable = pending_write_data[IRQ_W-1:0];
         16'h0100: m_coord_batch = pending_write_data[15:0];
         16'h0104: m_coord_mask = pending_write_data[15:0];
         16'h0108: m_coord_timeout = pending_write_data;
@@ -349,6 +358,7 @@ module tb_csr;
         16'h0110: m_coord_lead[63:32] = pending_write_data;
         16'h0114: m_coord_start = pending_write_data[0];
         16'h0120: m_link_timeout = pending_write_data;
+        16'h0124: m_coord_ack_wait = pending_write_data;
         default:  ;
       endcase
     end
@@ -376,6 +386,7 @@ module tb_csr;
   task automatic model_compare();
     if (card !== m_card) fail($sformatf("card %h, expected %h", card, m_card));
     if (link_timeout !== m_link_timeout) fail("link timeout output");
+    if (coord_ack_wait !== m_coord_ack_wait) fail("coordinator acknowledgement timeout output");
     if (coord_batch !== m_coord_batch) fail("coordinator batch output");
     if (coord_mask !== m_coord_mask) fail("coordinator mask output");
     if (coord_timeout !== m_coord_timeout) fail("coordinator timeout output");
@@ -558,6 +569,7 @@ module tb_csr;
     for (int level = 0; level < LEVELS; level++) free_count[level] = (PTR_W + 1)'($urandom);
     coord_status = $urandom;
     coord_votes = $urandom;
+    coord_unacked = CARDS'($urandom);
     part_status = $urandom;
     part_time = {$urandom, $urandom};
   endtask
@@ -633,7 +645,7 @@ module tb_csr;
         16'h0054,
         16'h0078,
         16'h0088,
-        16'h0124,
+        16'h012C,
         16'h013C,
         16'h014C,
         16'h0200,
@@ -719,11 +731,11 @@ module tb_csr;
     end
 
     // an event in the clearing write's own cycle must survive the clear
-    axi_write(16'h0084, 32'hFF, 4'hF, resp);
+    axi_write(16'h0084, IRQ_ALL, 4'hF, resp);
     for (int offset = 0; offset < 8; offset++) begin
       for (int bit_index = 0; bit_index < IRQ_W; bit_index += 3) begin
         fork
-          axi_write(16'h0080, 32'hFF, 4'hF, resp);
+          axi_write(16'h0080, IRQ_ALL, 4'hF, resp);
           begin
             repeat (offset) @(negedge clk);
             #2;
@@ -735,17 +747,17 @@ module tb_csr;
         axi_read(16'h0080, data, resp);
       end
     end
-    axi_write(16'h0080, 32'hFF, 4'hF, resp);
+    axi_write(16'h0080, IRQ_ALL, 4'hF, resp);
 
     // the write commits at the edge after both halves are taken, so aim the event there
     for (int bit_index = 0; bit_index < IRQ_W; bit_index++) begin
       hits_before = race_hits;
       pending_write_addr = 16'h0080;
-      pending_write_data = 32'hFF;
+      pending_write_data = IRQ_ALL;
       pending_write_strb = 4'hF;
       fork
         drive_address_write(16'h0080, $urandom_range(0, 2));
-        drive_data_write(32'hFF, 4'hF, $urandom_range(0, 2));
+        drive_data_write(IRQ_ALL, 4'hF, $urandom_range(0, 2));
       join
       #1;
       if (bit_index == 6) mem_uncorrectable.valid = 1'b1;
@@ -757,7 +769,7 @@ module tb_csr;
       axi_read(16'h0080, data, resp);
       if (data[bit_index] !== 1'b1)
         fail($sformatf("clear in the event's cycle dropped bit %0d", bit_index));
-      axi_write(16'h0080, 32'hFF, 4'hF, resp);
+      axi_write(16'h0080, IRQ_ALL, 4'hF, resp);
     end
     $display("clear races %0d", race_hits);
   endtask

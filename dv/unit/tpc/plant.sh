@@ -51,12 +51,19 @@ plant flip_unarmed a_flip_on_commit "" rtl/bf_tpc_part.sv \
   "assign key_epoch = epoch_q ^ flip;" "assign key_epoch = epoch_q ^ (act_q && time_reached);"
 plant tx_valid_dropped a_tx_hold "" rtl/bf_tpc_link.sv \
   "else if (tx_ready) tx_valid <= 1'b0;" "else tx_valid <= 1'b0;"
-plant rx_too_close a_rx_spacing "" dv/unit/tpc/tb_tpc.sv \
-  "localparam int GAP = 7;" "localparam int GAP = 2;"
+plant rx_too_close a_rx_no_drop "" dv/unit/tpc/tb_tpc.sv \
+  "localparam int GAP = 6;" "localparam int GAP = 2;"
+plant rx_before_ready a_rx_when_ready "" dv/unit/tpc/tb_tpc.sv \
+  "if (direct_frame[c].size() > 0 && busy_until[c] <= cycle && rx_ready[c]) begin" \
+  "if (direct_frame[c].size() > 0 && busy_until[c] <= cycle && rst_n[c]) begin"
 plant early_decision a_decision_after_votes "" rtl/bf_tpc_coord.sv \
   "if (all_voted || vote_expired) begin" "if (all_voted || vote_expired || yes_q != '0) begin"
 plant commit_without_votes a_commit_after_votes "" rtl/bf_tpc_coord.sv \
   "state_q <= all_yes ? C_TIME : C_DECIDE;" "state_q <= C_TIME;"
+plant send_to_unacked a_no_send_to_unacked "" rtl/bf_tpc_coord.sv \
+  "send_mask <= cfg_mask & ~own_bit & ~unacked_q;" "send_mask <= cfg_mask & ~own_bit;"
+plant unacked_kept a_unacked_outstanding "" rtl/bf_tpc_coord.sv \
+  "unacked_q <= unacked_q & link_pending;" "unacked_q <= unacked_q;"
 plant abort_not_held_minimal a_decide_when_open BF_MINIMAL rtl/bf_tpc_part.sv \
   "if (abort_now || deferred_hit) begin" "if (abort_now || abort_defer || deferred_hit) begin"
 exit $status

@@ -34,11 +34,14 @@ module tb_tpc;
   frame_t [N-1:0] tx_frame, rx_frame;
   logic [N-1:0][IRQ_W-1:0] irq;
   logic [N-1:0][31:0] coord_status, coord_votes, part_status;
+  logic [N-1:0][CARDS-1:0] coord_unacked;
   logic [N-1:0][TIME_W-1:0] part_time;
   logic start;
   logic [BATCH_W-1:0] start_batch;
   logic [TIME_W-1:0] lead;
   logic [31:0] vote_timeout;
+  logic [31:0] ack_wait;
+  logic [CARDS-1:0] coord_mask;
 
   for (genvar c = 0; c < N; c++) begin : g_card
     bf_tpc u_tpc (
@@ -47,13 +50,15 @@ module tb_tpc;
       .chassis_time(chassis_time),
       .csr_tpc_card(CARD_W'(c)),
       .csr_tpc_coord_batch(start_batch),
-      .csr_tpc_coord_mask(16'hf),
+      .csr_tpc_coord_mask(coord_mask),
       .csr_tpc_coord_timeout(vote_timeout),
+      .csr_tpc_coord_ack_wait(ack_wait),
       .csr_tpc_coord_lead(lead),
       .csr_tpc_coord_start(c == 0 ? start : 1'b0),
       .csr_tpc_link_timeout(32'(LINK_TIMEOUT)),
       .tpc_csr_coord_status(coord_status[c]),
       .tpc_csr_coord_votes(coord_votes[c]),
+      .tpc_csr_coord_unacked(coord_unacked[c]),
       .tpc_csr_part_status(part_status[c]),
       .tpc_csr_part_time(part_time[c]),
       .tpc_key_epoch(key_epoch[c]),
@@ -305,6 +310,7 @@ module tb_tpc;
   int decide_count[N];
   int protocol_count[N];
   int late_count[N];
+  int ack_timeout_count[N];
 
   always @(posedge clk) begin
     for (int c = 0; c < N; c++) begin
@@ -314,6 +320,7 @@ module tb_tpc;
       end
       if (rst_n[c] && irq[c][IRQ_PROTOCOL]) protocol_count[c]++;
       if (rst_n[c] && irq[c][IRQ_LATE]) late_count[c]++;
+      if (rst_n[c] && irq[c][IRQ_ACK_TIMEOUT]) ack_timeout_count[c]++;
       if (rst_n[c] && decide[c]) begin
         automatic int b = bnum[c] % MAX_BATCH;
         automatic int d = commit[c] ? 1 : 2;
@@ -437,6 +444,19 @@ module tb_tpc;
     end
     return -1;
   endfunction
+
+  // frames to one card from an index on, each either the expected decision or counted as another
+  task automatic count_sent_to(int card, int from, frame_kind_e kind, logic [BATCH_W-1:0] batch, logic [TIME_W-1:0] t,
+                               output int same, output int other);
+    same = 0;
+    other = 0;
+    for (int i = from; i < sent_frame.size(); i++) begin
+      if (sent_frame[i].header.dst == card) begin
+        if (sent_frame[i].header.kind == kind && sent_frame[i].info.batch == batch && sent_frame[i].time_ns == t) same++;
+        else other++;
+      end
+    end
+  endtask
 
   // snapshot of what a stray frame must not change
   logic [N-1:0] epoch_snap;
@@ -708,6 +728,141 @@ module tb_tpc;
       check_decided(aborted, '1, 2);
       check(!both_decisions_sent(aborted), "batch 8028h decided both ways");
     end
+
+    ack_tests();
+  endtask
+
+  // a card that does not acknowledge a decision no longer holds up the coordinator
+  task automatic ack_tests();
+    logic [TIME_W-1:0] t50;
+    int first;
+    int same;
+    int other;
+    int n;
+    int timeouts;
+    int protocol_before;
+    logic epoch_3;
+
+    ack_wait = 32'd2000;
+    coord_mask = 16'hf;
+
+    // card 3 votes YES on 50, misses the COMMIT and is held in reset across it
+    for (int c = 0; c < N; c++) begin
+      set_builder(c, B_PREPARED, 16'd50);
+      set_next(c, B_PREPARED, 16'd51);
+    end
+    set_next(3, B_IDLE, 16'd0);
+    timeouts = ack_timeout_count[0];
+    drop_commit_to = 4'b1000;
+    run_start(16'd50);
+    n = 0;
+    while (coord_status[0][2:0] != 3'd4 && n < 20000) begin
+      @(posedge clk);
+      n++;
+    end
+    check(coord_status[0][2:0] == 3'd4, "batch 50: coordinator never decided");
+    @(negedge clk);
+    rst_n[3] = 1'b0;
+    drop_commit_to = '0;
+    first = sent_frame.size();
+    wait_coord_idle(20000);
+    repeat (2) @(posedge clk);
+    t50 = commit_time_sent(16'd50);
+    check(coord_status[0][5:4] == DECISION_COMMIT && coord_status[0][8] && coord_status[0][31:16] == 16'd50,
+          $sformatf("batch 50: coordinator status %h, expected a commit finished by the acknowledgement timeout", coord_status[0]));
+    check(coord_unacked[0] == 16'h0008, $sformatf("batch 50: unacknowledged cards %h, expected card 3", coord_unacked[0]));
+    check(ack_timeout_count[0] == timeouts + 1, "batch 50: no acknowledgement-timeout interrupt");
+    wait_time(t50);
+    check_activation(16'd50, 4'b0111, t50, '0);
+    while (bst[0] != B_PREPARED || bst[1] != B_PREPARED || bst[2] != B_PREPARED) @(posedge clk);
+
+    // batch 51 without card 3, which keeps getting COMMIT 50 and nothing else
+    for (int c = 0; c < 3; c++) set_next(c, B_PREPARED, 16'd52);
+    coord_mask = 16'h7;
+    run_start(16'd51);
+    wait_coord_idle(20000);
+    wait_time(commit_time_sent(16'd51));
+    check_activation(16'd51, 4'b0111, commit_time_sent(16'd51), '0);
+    check(!coord_status[0][8] && coord_unacked[0] == 16'h0008, "batch 51: card 3 no longer shown as unacknowledged");
+    repeat (4 * LINK_TIMEOUT) @(posedge clk);
+    count_sent_to(3, first, FRM_COMMIT, 16'd50, t50, same, other);
+    check(same >= 4 && other == 0, $sformatf("card 3: %0d copies of COMMIT 50 and %0d other frames while it lags", same, other));
+
+    // card 3 in the mask while it lags counts as a NACK, so 52 aborts without asking it
+    for (int c = 0; c < 3; c++) set_next(c, B_IDLE, 16'd0);
+    coord_mask = 16'hf;
+    first = sent_frame.size();
+    run_start(16'd52);
+    wait_coord_idle(20000);
+    repeat (50) @(posedge clk);
+    check_decided(16'd52, 4'b0111, 2);
+    check(coord_votes[0][16 + 3] && !coord_votes[0][3], $sformatf("batch 52: votes %h, card 3 not counted as a NACK", coord_votes[0]));
+    count_sent_to(3, first, FRM_COMMIT, 16'd50, t50, same, other);
+    check(other == 0, $sformatf("batch 52: %0d frames other than COMMIT 50 sent to card 3", other));
+
+    // card 3 returns with a new incarnation, takes COMMIT 50 for a batch it lost and acknowledges it
+    protocol_before = protocol_count[3];
+    epoch_3 = csr_epoch[3];
+    @(negedge clk);
+    rst_n[3] = 1'b1;
+    set_builder(3, B_IDLE, 16'd0);
+    n = 0;
+    while (coord_unacked[0] != '0 && n < 4000) begin
+      @(posedge clk);
+      n++;
+    end
+    check(coord_unacked[0] == '0, "card 3 returned but still shown as unacknowledged");
+    repeat (100) @(posedge clk);
+    check(protocol_count[3] == protocol_before + 1 && card_decision[3][50] == 0 && csr_epoch[3] == epoch_3,
+          "card 3: COMMIT 50 after its reset was not refused with the protocol interrupt");
+
+    // every card takes part again
+    for (int c = 0; c < N; c++) set_builder(c, B_PREPARED, 16'd53);
+    run_start(16'd53);
+    wait_coord_idle(20000);
+    wait_time(commit_time_sent(16'd53));
+    check_activation(16'd53, '1, commit_time_sent(16'd53), '0);
+    check(!coord_status[0][8] && coord_unacked[0] == '0, "batch 53: a card shown as unacknowledged");
+
+    // card 3 is dead before 54 is prepared, the vote times out and the ABORT is never acknowledged
+    for (int c = 0; c < 3; c++) begin
+      set_builder(c, B_PREPARED, 16'd54);
+      set_next(c, B_PREPARED, 16'd55);
+    end
+    @(negedge clk);
+    rst_n[3] = 1'b0;
+    set_builder(3, B_IDLE, 16'd0);
+    timeouts = ack_timeout_count[0];
+    first = sent_frame.size();
+    run_start(16'd54);
+    wait_coord_idle(20000);
+    repeat (2) @(posedge clk);
+    check(coord_status[0][5:4] == DECISION_ABORT && coord_status[0][7] && coord_status[0][8],
+          $sformatf("batch 54: coordinator status %h, expected an abort by both timeouts", coord_status[0]));
+    check(coord_unacked[0] == 16'h0008 && ack_timeout_count[0] == timeouts + 1, "batch 54: card 3 not reported");
+    repeat (50) @(posedge clk);
+    check_decided(16'd54, 4'b0111, 2);
+
+    // card 3 returns idle, takes the ABORT and holds it, and 55 commits everywhere
+    @(negedge clk);
+    rst_n[3] = 1'b1;
+    n = 0;
+    while (coord_unacked[0] != '0 && n < 4000) begin
+      @(posedge clk);
+      n++;
+    end
+    check(coord_unacked[0] == '0, "card 3 did not acknowledge ABORT 54 after it returned");
+    repeat (20) @(posedge clk);
+    check(part_status[3][6] && part_status[3][1:0] == DECISION_ABORT && part_status[3][31:16] == 16'd54,
+          $sformatf("card 3: status %h after ABORT 54, expected the abort held", part_status[3]));
+    set_builder(3, B_PREPARED, 16'd55);
+    run_start(16'd55);
+    wait_coord_idle(20000);
+    wait_time(commit_time_sent(16'd55));
+    check_activation(16'd55, '1, commit_time_sent(16'd55), '0);
+    check(card_decision[3][54] == 0, "card 3 applied ABORT 54 to batch 55");
+
+    ack_wait = '0;
   endtask
 
   // the participant against the coordinator modelled here
@@ -971,6 +1126,8 @@ module tb_tpc;
     start_batch = '0;
     lead = 64'd4000;
     vote_timeout = 32'd3000;
+    ack_wait = 32'd0;
+    coord_mask = 16'hf;
     loss_pct = 10;
     dup_pct = 10;
     max_delay = 30;
@@ -993,6 +1150,7 @@ module tb_tpc;
       decide_count[c] = 0;
       protocol_count[c] = 0;
       late_count[c] = 0;
+      ack_timeout_count[c] = 0;
       last_flip_cycle[c] = -1;
       tbc_delivered[c] = 0;
       tbc_retransmits[c] = 0;
