@@ -23,7 +23,7 @@ ACK (7)      both                           header.ack_seq, 0 for an incarnation
 Links
 -----
 
-Each card keeps, for every peer card, the peer's last known incarnation, the sequence number of its own newest frame to the peer, the newest sequence number delivered from the peer, and whether its frame to the peer is still unacknowledged. Sequence numbers start at 1 and are compared in 16-bit serial order. A card has at most one frame outstanding to a peer. A new message to a peer takes the next sequence number and replaces an unacknowledged one, which is safe because every message carries the whole state it reports. A frame is retransmitted with the same number once LINK_TIMEOUT cycles have passed since it was last sent (the transmit scan adds up to 18 cycles).
+Each card keeps, for every peer card, the peer's last known incarnation, the sequence number of its own newest frame to the peer, the newest sequence number delivered from the peer, and whether its frame to the peer is still unacknowledged. Sequence numbers start at 1 and are compared in 16-bit serial order. A card has at most one frame outstanding to a peer. A new message to a peer takes the next sequence number and replaces an unacknowledged one, which is safe because every message carries the whole state it reports. A frame is retransmitted with the same number once LINK_TIMEOUT cycles have passed since it was last sent (the transmit scan adds up to 18 cycles). The coordinator's message is kept per peer, so a frame is always retransmitted as it was first sent, even after the coordinator has moved on to another batch.
 
 The incarnation is the registered chassis time of cycle 2 out of reset with bit 0 forced to 1. The frame port holds ``s_fab_tready`` low until the incarnation is known, so every frame that reaches the commit unit can be checked against it. A received frame is handled in this order:
 
@@ -56,6 +56,13 @@ COORD_START latches COORD_BATCH, COORD_MASK, COORD_TIMEOUT and the lead, and sen
 
 The first start after the coordinator's own reset runs recovery first. It sends STATUS_REQ to every card in the mask and takes the first STATUS or VOTE from each card as its report, because a VOTE carries the same fields and can replace an unacknowledged STATUS on the link. Recovery ends when every card has reported or COORD_TIMEOUT cycles have passed. A card that has not reported by then is taken as reporting nothing, and COORD_STATUS bit 7 and the vote-timeout interrupt are set. The coordinator then takes the latest batch that any card reports as committed, aborted, or voted on. If a card reports that batch as committed it sends COMMIT with the reported time, otherwise ABORT. It then prepares the requested batch unless recovery just finished it.
 
+COORD_START also latches COORD_ACK_WAIT. When it is not 0, the coordinator waits that many cycles from sending a decision for the acknowledgements. If a card has not acknowledged by then, the coordinator finishes the batch anyway and records the outcome, adds the card to COORD_UNACKED, sets COORD_STATUS bit 8 and raises interrupt 8. It then goes idle, or prepares the requested batch if the decision came from recovery, so the next batch can start. A card in COORD_UNACKED is said to lag. The rules for a lagging card are these:
+
+* Its link keeps the decision and retransmits it until the card acknowledges it, and nothing else is sent to the card meanwhile. Decisions therefore reach every card in batch order.
+* A card that returns from a reset answers with its new incarnation, the link sends the decision again as number 1 (see Links), and the card's acknowledgement ends the lag. The card holds no batch after its reset, so a COMMIT raises its protocol-error interrupt and an ABORT is held, and neither changes its tables.
+* A start whose mask includes a lagging card counts that card as a NACK vote in COORD_VOTES, so the batch aborts. The card gets none of that batch's frames unless it stops lagging before the decision is sent.
+* The card leaves COORD_UNACKED once its acknowledgement has been handled. A coordinator reset clears COORD_UNACKED.
+
 Registers
 ---------
 
@@ -66,8 +73,10 @@ COORD_STATUS  2:0     0 idle, 1 recovery, 2 preparing, 3 computing the time, 4 d
 COORD_STATUS  5:4     last outcome (decision_e)
 COORD_STATUS  6       recovery done since reset
 COORD_STATUS  7       the last vote or recovery ended by the timeout
+COORD_STATUS  8       the last decision finished without every acknowledgement
 COORD_STATUS  31:16   batch number
 COORD_VOTES   15:0    YES votes, 31:16 NACK votes
+COORD_UNACKED 15:0    lagging cards, one bit per card
 PART_STATUS   1:0     last decision (decision_e)
 PART_STATUS   2       a commit is armed and not yet activated
 PART_STATUS   3       a PREPARE is open
@@ -79,9 +88,12 @@ PART_STATUS   31:16   last decided batch
 Limits
 ------
 
-* A card that never acknowledges a decision keeps the coordinator in the deciding state, so no later batch starts until the card comes back or the coordinator is reset. Recovery itself does not wait for such a card.
+* With COORD_ACK_WAIT at 0, a card that never acknowledges a decision keeps the coordinator in the deciding state, so no later batch starts until the card comes back or the coordinator is reset. Recovery itself does not wait for such a card.
+* A lagging card that is not reset and already holds a later batch in its change queue never gets the decision of a batch that was aborted while it lagged. Its builder then waits on that batch, and every later batch that includes the card aborts on its NACK, until the card is reset.
+* A coordinator reset forgets which cards lag. Recovery finishes only the latest batch that any card reports, so a lagging card that is not reset and owes an older decision never gets it, and software must reset that card.
+* COORD_UNACKED does not tell which batch each lagging card owes. Software can read the batch number from COORD_STATUS when interrupt 8 is raised.
 * A held ABORT whose batch number the builder never shows stays held until the next decision replaces it.
-* A decision that reached no card can be replaced after a coordinator reset. An ABORT lost on every link, followed by a recovery that finds nothing, lets the same batch number commit later. Cards never disagree, but software must not treat an ABORT as final until COORD_STATUS shows the decision finished.
+* A decision that reached no card can be replaced after a coordinator reset. An ABORT lost on every link, followed by a recovery that finds nothing, lets the same batch number commit later. The same holds for an ABORT that the coordinator finished by COORD_ACK_WAIT while no card had taken it. Cards never disagree, but software must not treat an ABORT as final until COORD_STATUS shows the decision finished and no card in the mask is in COORD_UNACKED.
 * PART_STATUS does not show the asked batch number. Its bits 15:8 read 0.
 
 Model
@@ -157,6 +169,11 @@ coordinator reset after card 1 prepared 17   then 17 commits
 card 3 dead during recovery                  recovery ends by the timeout, the ABORT completes when card 3 returns
 COMMIT or ABORT for another batch            acknowledged, protocol-error interrupt, nothing changes
 frames offered during and just after reset   ignored in reset, a STATUS request offered in the first cycle out of reset is taken in cycle 3 and answered once without a retransmission
+card 3 held in reset across COMMIT 50        COMMIT 50 finishes by COORD_ACK_WAIT with card 3 in COORD_UNACKED and interrupt 8, cards 0 to 2 activate it
+batch 51 without card 3                      51 commits on cards 0 to 2 while card 3 gets only copies of COMMIT 50
+batch 52 with card 3 lagging                 card 3 counts as a NACK and gets no frame of 52, 52 aborts on cards 0 to 2
+card 3 returns                               it acknowledges COMMIT 50 with the protocol-error interrupt and no flip, leaves COORD_UNACKED, and 53 commits on every card
+card 3 dead through batch 54                 the vote times out, the ABORT finishes by COORD_ACK_WAIT, card 3 holds the ABORT once it returns, and 55 commits on every card
 ============================================ ==============================================================================
 
 ``dv/unit/tpc/plant.sh`` plants one fault at a time in a copy of the unit and checks that each assertion of the bound checker fails on it.

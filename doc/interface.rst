@@ -232,6 +232,8 @@ Address Name             Type Meaning
 0x0118  COORD_STATUS     RO   coordinator state and last outcome
 0x011C  COORD_VOTES      RO   15:0 YES votes, 31:16 NACK votes
 0x0120  LINK_TIMEOUT     RW   retransmission timeout in cycles
+0x0124  COORD_ACK_WAIT   RW   cycles to wait for the acknowledgements of a decision, 0 for ever
+0x0128  COORD_UNACKED    RO   15:0 cards that have not acknowledged the last decision sent to them
 0x0140  PART_STATUS      RO   participant state, see Commit protocol
 0x0144  PART_TIME_LO     RO   activation time of the last decided batch, 31:0
 0x0148  PART_TIME_HI     RO   bits 63:32
@@ -241,7 +243,7 @@ Table codes in CORR_WHERE and UNCORR_WHERE: 0 to 5 node bank of that level (0 is
 
 Batch states: 0 idle, 1 building, 2 prepared, 3 failed, 4 discarding, 5 replaying. Failure reasons: 1 pool level exhausted, 2 height, 3 malformed record, 4 count mismatch, 5 log overflow, 6 uncorrectable error, 7 cuckoo bound.
 
-The coordinator registers (0x0100 to 0x011C) answer SLVERR in the build without the coordinator. LINK_TIMEOUT exists in every build. COORD_TIMEOUT, the activation lead and LINK_TIMEOUT reset to 0, so software must set them before the first commit.
+The coordinator registers (0x0100 to 0x011C, 0x0124 and 0x0128) answer SLVERR in the build without the coordinator. LINK_TIMEOUT exists in every build. COORD_TIMEOUT, the activation lead and LINK_TIMEOUT reset to 0, so software must set them before the first commit. COORD_ACK_WAIT also resets to 0, which leaves the coordinator waiting for every acknowledgement.
 
 The error counters count every word read with an error, by lookups, probes and the background scrub alike, so a stored error is counted again each time it is read until it is corrected or rewritten. The scrub runs while no batch is open and corrects a single-bit error in a written node or root slot within one pass over the banks. The error counters saturate at 2^32 − 1. When the node banks and the next-hop stage report a word in the same cycle, the counter rises by two and the WHERE register keeps the next-hop stage's word.
 
@@ -259,6 +261,7 @@ Bit     Raised when
 5       the coordinator's vote timeout expired
 6       an uncorrectable error was met
 7       a decision named another batch, or a frame was unexpected
+8       the coordinator finished a decision that a card had not acknowledged
 ======= ============================================
 
 A status bit is set by its event and cleared by writing 1 to it. ``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE. An event in the same cycle as a clearing write leaves the bit set.
@@ -314,3 +317,5 @@ Bits    Field          Meaning
 The time beat holds the activation time of a COMMIT, and in a STATUS or VOTE frame the activation time of the last decided batch. The receive side hands at most one frame in any seven cycles to the commit unit.
 
 Sequence numbers, acknowledgements, retransmission, incarnations, the participant's and the coordinator's rules, their recovery after a reset, the COORD_STATUS, COORD_VOTES and PART_STATUS layouts and the protocol models are specified in the Commit protocol document of this folder. COORD_TIMEOUT bounds the coordinator's recovery after its own reset as well as the vote.
+
+A decision is retransmitted until every card in the mask acknowledges it. When COORD_ACK_WAIT is not 0 and that many cycles pass after the decision is sent without every acknowledgement, the coordinator finishes the batch anyway, sets the missing cards in COORD_UNACKED and raises interrupt 8, and the next batch can start. A card in COORD_UNACKED keeps getting its decision and nothing else until it acknowledges, also after a reset of that card, and a batch whose mask includes it counts it as a NACK vote.

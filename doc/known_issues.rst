@@ -45,8 +45,10 @@ Weaknesses
 - A touched-log overflow (2,048 entries at the default size) fails the batch, so one batch cannot set more than about 2,000 next hops and groups.
 - The replay copies one touched entry at a time, two slots each, and copies an uncorrectable word as read without reporting it.
 - One VRF holding all 64K IPv6 routes needs a seventh level if every node falls to half fill.
-- A card that never acknowledges a decision keeps the coordinator deciding, so no new batch starts until the card returns or the coordinator is reset.
-- An ABORT lost on every link followed by a coordinator reset lets the same batch number commit later. Cards never disagree, but software must not take an ABORT as final before COORD_STATUS shows the decision finished.
+- With COORD_ACK_WAIT at 0, its reset value, a card that never acknowledges a decision still keeps the coordinator deciding.
+- A lagging card that is not reset never gets the decision of a batch that aborted while it lagged, and after a coordinator reset it never gets an older decision it owes. If it already holds such a batch, its builder waits on it until software resets the card.
+- Recovery that ends by COORD_TIMEOUT takes a card that has not reported as reporting nothing. If that card is alive but cut off and has activated the open batch while every card that reported only voted, recovery aborts a batch that card committed. The message model lets this timeout fire only for cards that were reset and can no longer answer.
+- An ABORT lost on every link followed by a coordinator reset lets the same batch number commit later. Cards never disagree, but software must not take an ABORT as final before COORD_STATUS shows the decision finished and COORD_UNACKED is clear.
 - The message model checks for stuck states instead of liveness, runs two participants and two batches, and never combines a coordinator and a participant reset in one configuration.
 - The top-level ``ecc`` test bounds the error counts loosely, and no top-level test exhausts a pool level (the route engine's unit test does).
 - The testbench accepts either epoch for up to 256 cycles around a COMMIT that arrives less than 256 cycles before its activation time or after it.
