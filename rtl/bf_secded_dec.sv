@@ -43,9 +43,11 @@ module bf_secded_dec #(
   assign in_range = syndrome <= CHECK_W'(CODE_W - 1);
 
   // correct the data bit the syndrome points at
+  // The overall parity is left out here to keep it off the data path. A syndrome with even
+  // overall parity is a double error and is flagged uncorrectable, so its data does not matter.
   for (genvar i = 0; i < DATA_W; i++) begin : g_data
     localparam int POSITION = data_position(i);
-    assign data[i] = code[POSITION] ^ (overall && syndrome == CHECK_W'(POSITION));
+    assign data[i] = code[POSITION] ^ (syndrome == CHECK_W'(POSITION));
   end
 
   assign corrected = overall && in_range;
