@@ -87,8 +87,10 @@ module bf_key
     end
   end
 
+  // The payload is taken in every cycle outside the slot, accepted or not, so that TVALID
+  // does not drive the enables of some 600 flops. token_valid_q tells whether it is a lookup.
   always_ff @(posedge clk) begin
-    if (accept) begin
+    if (!slot_cycle) begin
       token_epoch_q  <= tpc_key_epoch;
       token_vrf_q    <= request.vrf;
       token_family_q <= request.family;
