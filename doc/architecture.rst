@@ -122,7 +122,9 @@ SECDED
 
 Every stored word is protected by an extended Hamming code: 72,64 for node granules, 39,32 for next hops, 22,16 for group members and 13,8 for the group size. Bit 0 of a codeword is the overall parity. Bits 1 and up are Hamming positions, with check bit j at position 2^j and the data bits filling the other positions in increasing order. The all-zero word is a valid codeword, so the reset sweep writes zeros.
 
-A single-bit error is corrected in the cycle after the read and reported with its table and address. While no batch is open, a scrubber uses the slot cycles that carry neither a probe nor a builder write to read every root slot and every pool node below its level's high-water mark, and writes a corrected word back in a later slot of that bank, so single-bit errors do not accumulate. A builder write to the same word cancels the pending write-back. Nodes above the high-water mark have never been written and are not read. A double-bit error on a lookup's path marks the result uncorrectable, so no next hop is forwarded. A probe that meets one fails its batch, and the documented recovery is a card reset and reload.
+A single-bit error is corrected in the cycle after the read. The decoder flips the data bit that the syndrome names without waiting for the overall parity, which only decides between corrected and uncorrectable, because the data of an uncorrectable word is never used. Every bank reports its errors in the cycle after the correction, so the six banks and the next-hop stage are counted in parallel and no report waits. The interface document gives the counting rules under Error counters. A lookup or probe that has met an uncorrectable word carries a flag to the banks below, and its later reads, whose addresses came from the bad word, are not counted.
+
+While no batch is open, a scrubber uses the slot cycles that carry neither a probe nor a builder write to read every root slot and every pool node below its level's high-water mark, and writes a corrected word back in a later slot of that bank, so single-bit errors do not accumulate. A builder write to the same word cancels the pending write-back. Nodes above the high-water mark have never been written and are not read. A double-bit error on a lookup's path marks the result uncorrectable, so no next hop is forwarded. A probe that meets one fails its batch, and the documented recovery is a card reset and reload.
 
 Update path
 -----------
@@ -131,7 +133,9 @@ Software writes change records through the change-queue window. bf_build takes t
 
 Because a probe's words return frames after it was sent, the engine keeps the current root-to-leaf path and its writes that have not landed, uses them in place of probe returns for the same address, and probes only below the deepest cached node that covers the next key. A node reachable from an active root is never written. A modified node is copied into a new node, the replaced one is logged, and ancestors are rewritten up to the shadow root slot. A node created in the current batch is updated in place.
 
-Each pool level allocates below a high-water mark until nodes come back, then from a FIFO of returned nodes. A reserve per level may be used only while the batch's replaced nodes at that level cover it, so a batch whose node count at that level does not grow can always prepare.
+Each pool level allocates below a high-water mark until nodes come back, then from a FIFO of returned nodes. A node taken in a batch may be left unwritten when the batch fails half way (a split that is refused its third node, for instance). On abort the pool therefore puts the high-water mark back to its value at batch begin, and only the new nodes that came from the returned FIFO go back into it, so the scrubber never reads a node that the aborted batch took fresh.
+
+The builder's write request to a bank is registered in bf_mem, and a request is written in the first slot of its bank after it has been held for one cycle. The write data, the select between builder and scrubber data and the encoder then start from registers. A reserve per level may be used only while the batch's replaced nodes at that level cover it, so a batch whose node count at that level does not grow can always prepare.
 
 Update sorter
 -------------
@@ -167,7 +171,7 @@ Epochs and recovery
 
 The epoch bit selects one copy of every versioned table: root slots, group words, next hops and, when built, host and ACL entries and the range comparators. Pool nodes are shared, and copy-on-write keeps those reachable from the active roots unchanged.
 
-On activation the bit flips in one cycle and nothing else changes then. bf_mem counts the lookups and probes in flight per epoch. Once the old epoch's count is zero, the replaced nodes are freed and bf_build replays the touched log: every touched root slot is read from the new active copy in one slot and written to the new shadow copy in a later one, and every touched next hop and group is copied the same way. On abort or failure the batch's new nodes are freed instead, and the same replay restores the shadow, so every free count returns to its value before the batch. No record of the next batch is taken until the replay ends.
+On activation the bit flips in one cycle and nothing else changes then. bf_mem counts the lookups and probes in flight per epoch. Once the old epoch's count is zero, the replaced nodes are freed and bf_build replays the touched log: every touched root slot is read from the new active copy in one slot and written to the new shadow copy in a later one, and every touched next hop and group is copied the same way. On abort or failure the batch's new nodes are freed instead (those taken fresh by lowering the high-water mark again), and the same replay restores the shadow, so every free count returns to its value before the batch. No record of the next batch is taken until the replay ends.
 
 Two-phase commit
 ----------------

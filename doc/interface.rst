@@ -121,7 +121,7 @@ Bits       Field         Meaning
 
 The route is the longest prefix in the request's VRF and family that contains the destination address, in the tables of the epoch sampled at acceptance. A route holds an ECMP flag and a 16-bit index. A route without the flag names its next hop directly (``member`` is 0). A route with the flag names a group (the low 12 bits of the index). The group holds a size s from 1 to 64 and 64 member next-hop indices, and the member chosen is ``m = (flow_hash * s) >> 32``, using the full 32-bit hash. ``nh_data`` is the next-hop table's word for ``nh_index`` in the same epoch. A miss returns ``route_hit`` 0, ``source`` 0 and every next-hop field 0.
 
-When any node word on the lookup's path, the group's size, the chosen member or the next-hop word holds a double-bit error, the result has ``uncorrectable`` 1, ``route_hit`` 0, ``source`` 0 and ``prefix_len``, ``ecmp``, ``member``, ``nh_index`` and ``nh_data`` all 0. A single-bit error anywhere is corrected and the answer is the same as without it. Each corrected and each uncorrectable word is counted, and its table and address are kept (see Registers).
+When a word that the lookup uses holds an uncorrectable error, the result has ``uncorrectable`` 1, ``route_hit`` 0, ``source`` 0, and ``prefix_len``, ``ecmp``, ``member``, ``nh_index`` and ``nh_data`` all 0. The words it uses are the root slot and the node words on its path, the group's size and chosen member for an ECMP route, and the next-hop word. ``tag``, ``epoch`` and the ACL fields are the same as without the error, and the reserved bits are 0. A single-bit error anywhere is corrected and the answer is the same as without it. The words each lookup counts are given under Error counters.
 
 Until the ACL stage is built, ``acl_hit`` is 0, ``acl_action`` is permit and ``acl_count`` is 0.
 
@@ -221,6 +221,8 @@ Address Name             Type Meaning
 0x006C  UNCORR_WHERE     RO   last uncorrectable word, as CORR_WHERE
 0x0070  CRC_COUNT        RO   received frames dropped for a bad CRC
 0x0074  RETX_COUNT       RO   frames retransmitted
+0x0078  SCRUB            RW   0 scrubber enable, reset 1
+0x007C  SCRUB_PASSES     RO   passes the scrubber has finished, wraps
 0x0080  IRQ_STATUS       W1C  interrupt status
 0x0084  IRQ_ENABLE       RW   interrupt enable, reset 0
 0x0100  COORD_BATCH      RW   15:0 batch number to commit
@@ -245,7 +247,32 @@ Batch states: 0 idle, 1 building, 2 prepared, 3 failed, 4 discarding, 5 replayin
 
 The coordinator registers (0x0100 to 0x011C, 0x0124 and 0x0128) answer SLVERR in the build without the coordinator. LINK_TIMEOUT exists in every build. COORD_TIMEOUT, the activation lead and LINK_TIMEOUT reset to 0, so software must set them before the first commit. COORD_ACK_WAIT also resets to 0, which leaves the coordinator waiting for every acknowledgement.
 
-The error counters count every word read with an error, by lookups, probes and the background scrub alike, so a stored error is counted again each time it is read until it is corrected or rewritten. The scrub runs while no batch is open and corrects a single-bit error in a written node or root slot within one pass over the banks. The error counters saturate at 2^32 − 1. When the node banks and the next-hop stage report a word in the same cycle, the counter rises by two and the WHERE register keeps the next-hop stage's word.
+Error counters
+~~~~~~~~~~~~~~
+
+CORR_COUNT and UNCORR_COUNT count the words read with an error, and CORR_WHERE and UNCORR_WHERE name the last word counted. A word is a root slot, a pool node, a group entry or a next-hop entry. A read counts as uncorrectable when a SECDED code that it uses holds an uncorrectable error, and as corrected when none does and at least one code was corrected, so a read adds at most one to one of the two counters. A read does not write the corrected word back, so a stored error is counted again at every read until the scrubber or a builder write replaces the word. Both counters saturate at 2^32 − 1.
+
+============================ ==========================================================================
+Reader                       Words read and counted
+============================ ==========================================================================
+lookup                       the root slot {epoch, VRF, family}, then one node at each level from 6 − h
+                             to 5, where h is the height held in the root slot, then for an ECMP route
+                             hit the group entry (only its size and the chosen member are used), then
+                             for a route hit the next-hop entry
+probe of the route engine    the root slot and the nodes on its path, as for a lookup
+builder table read           a group entry (size and all 64 members) or a next-hop entry
+scrubber                     every root slot and every pool node below its level's high-water mark
+============================ ==========================================================================
+
+A lookup or probe stops counting at its first uncorrectable word. The words it reads below that node are not counted, because their addresses came from the damaged word, and a lookup whose group entry is uncorrectable reads no next-hop entry. A lookup therefore adds at most one to UNCORR_COUNT. In the build without IPv6, an IPv6 lookup reads and counts nothing.
+
+A word read by a lookup accepted in cycle a is counted at the rising edge at the end of cycle a + 4L + 4 for the node at level L (L = 0 for the root slot), and at the end of cycle a + 30 for its group and next-hop entries. A probe is counted in the same way, with a the slot cycle that took it. Several words can be counted at one edge, at most one per node level, one group entry and one next-hop entry, and the counter then rises by their number. The WHERE register then names the one with the highest table code, so a next-hop entry wins over a group entry and a deeper node level over a shallower one.
+
+WHERE holds the table code in bits 31:28 and the address in bits 27:0. The address of a root slot is {epoch, VRF, family}, with the VRF cut to the VRF index bits used. The address of a pool node is its index in the level, the address of a group entry is {epoch, group} and that of a next-hop entry is {epoch, next hop}, each cut to the index bits used.
+
+The scrubber runs while SCRUB bit 0 is set and bf_mem has no batch open. A batch is open there from the cycle after the builder takes the batch's first record until the batch's replaced nodes (on commit) or new nodes (on abort) have been freed. The scrubber uses the slot cycles of each bank that carry neither a probe nor a builder write. It reads the root slots, then the pool nodes of levels 1 to 5 below each level's high-water mark, and starts again. A word read with a corrected error is written back in a later free slot of its bank, unless a builder write to the word comes first. Scrub reads are counted like any other read, so the scrubber counts a single-bit error once and removes it, and counts a double-bit error once in every pass. SCRUB_PASSES rises by one each time the scrubber finishes level 5. An error stored in a scrubbed word has been read, and written back if correctable, by the time SCRUB_PASSES has risen twice after the error appeared. An open batch or a clear enable bit stops the scrubber, which then starts again with the word it was at. With the enable bit clear, every count comes from lookups, probes and builder reads alone.
+
+A pool node lies below the high-water mark once a batch has allocated it. An aborted batch puts the mark back where the batch found it, so the nodes that it took fresh, and may not have written, are not read.
 
 Interrupts
 ----------

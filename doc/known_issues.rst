@@ -39,9 +39,6 @@ Weaknesses
 
 - Every simulation runs at the reduced table size. The full size is linted and read by the synthesis checker, and only the route engine's unit test has been run at full size.
 - The five-card top-level testbench does not build under Verilator on this machine (out of memory), so only the one-card lookup tests have run there. The route engine needs ``-CFLAGS -O0`` to build under Verilator in reasonable time.
-- An abort can free a node that the route engine allocated but never wrote (a three-way split refused half way). The scrubber then reads it and reports a spurious uncorrectable error.
-- The next-hop stage queues corrected-word events in a four-entry FIFO, and drops events under sustained double corrections, so CORR_COUNT can read low.
-- Each pool level keeps at most 65,535 error reports waiting, and further ones are lost.
 - A touched-log overflow (2,048 entries at the default size) fails the batch, so one batch cannot set more than about 2,000 next hops and groups.
 - The replay copies one touched entry at a time, two slots each, and copies an uncorrectable word as read without reporting it.
 - One VRF holding all 64K IPv6 routes needs a seventh level if every node falls to half fill.

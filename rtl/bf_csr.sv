@@ -47,11 +47,16 @@ module bf_csr
     input logic [LEVELS-1:0][PTR_W:0] mem_csr_free_count,
     // verilator lint_on UNUSEDSIGNAL
     input mem_error_t mem_csr_corrected,
+    input logic [MEM_EVENTS_W-1:0] mem_csr_corrected_count,
     input mem_error_t mem_csr_uncorrectable,
+    input logic [MEM_EVENTS_W-1:0] mem_csr_uncorrectable_count,
     input mem_error_t nh_csr_corrected,
+    input logic [NH_EVENTS_W-1:0] nh_csr_corrected_count,
     input mem_error_t nh_csr_uncorrectable,
     input logic frame_csr_crc_error,
     input logic tpc_csr_retransmit,
+    input logic [31:0] mem_csr_scrub_passes,
+    output logic csr_mem_scrub_enable,
     input logic [IRQ_W-1:0] unit_csr_irq_event,
 
     // commit unit settings and status
@@ -99,6 +104,8 @@ module bf_csr
   localparam logic [15:0] ADDR_UNCORR_WHERE = 16'h006C;
   localparam logic [15:0] ADDR_CRC_COUNT = 16'h0070;
   localparam logic [15:0] ADDR_RETX_COUNT = 16'h0074;
+  localparam logic [15:0] ADDR_SCRUB = 16'h0078;
+  localparam logic [15:0] ADDR_SCRUB_PASSES = 16'h007C;
   localparam logic [15:0] ADDR_IRQ_STATUS = 16'h0080;
   localparam logic [15:0] ADDR_IRQ_ENABLE = 16'h0084;
   localparam logic [15:0] ADDR_COORD_BATCH = 16'h0100;
@@ -122,7 +129,8 @@ module bf_csr
       ADDR_BATCH_RECORDS, ADDR_BATCH_CYCLES, ADDR_POOL_FREE1, ADDR_POOL_FREE2, ADDR_POOL_FREE3,
       ADDR_POOL_FREE4, ADDR_POOL_FREE5, ADDR_CORR_COUNT, ADDR_CORR_WHERE, ADDR_UNCORR_COUNT,
       ADDR_UNCORR_WHERE, ADDR_CRC_COUNT, ADDR_RETX_COUNT, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE,
-      ADDR_LINK_TIMEOUT, ADDR_PART_STATUS, ADDR_PART_TIME_LO, ADDR_PART_TIME_HI:
+      ADDR_LINK_TIMEOUT, ADDR_PART_STATUS, ADDR_PART_TIME_LO, ADDR_PART_TIME_HI,
+      ADDR_SCRUB, ADDR_SCRUB_PASSES:
       return 1'b1;
       ADDR_COORD_BATCH, ADDR_COORD_MASK, ADDR_COORD_TIMEOUT, ADDR_COORD_LEAD_LO, ADDR_COORD_LEAD_HI,
       ADDR_COORD_START, ADDR_COORD_STATUS, ADDR_COORD_VOTES, ADDR_COORD_ACK_WAIT, ADDR_COORD_UNACKED:
@@ -131,9 +139,9 @@ module bf_csr
     endcase
   endfunction
 
-  function automatic logic [31:0] add_saturate(input logic [31:0] value, input logic [1:0] step);
+  function automatic logic [31:0] add_saturate(input logic [31:0] value, input logic [3:0] step);
     logic [32:0] sum;
-    sum = {1'b0, value} + {31'd0, step};
+    sum = {1'b0, value} + {29'd0, step};
     return sum[32] ? '1 : sum[31:0];
   endfunction
 
@@ -314,7 +322,7 @@ module bf_csr
     end else begin
       if (mem_csr_corrected.valid || nh_csr_corrected.valid)
         corr_count_q <= add_saturate(
-            corr_count_q, 2'(mem_csr_corrected.valid) + 2'(nh_csr_corrected.valid)
+            corr_count_q, 4'(mem_csr_corrected_count) + 4'(nh_csr_corrected_count)
         );
       if (nh_csr_corrected.valid)
         corr_where_q <= {nh_csr_corrected.table_id, nh_csr_corrected.addr};
@@ -323,17 +331,30 @@ module bf_csr
 
       if (mem_csr_uncorrectable.valid || nh_csr_uncorrectable.valid)
         uncorr_count_q <= add_saturate(
-            uncorr_count_q, 2'(mem_csr_uncorrectable.valid) + 2'(nh_csr_uncorrectable.valid)
+            uncorr_count_q, 4'(mem_csr_uncorrectable_count) + 4'(nh_csr_uncorrectable.valid)
         );
       if (nh_csr_uncorrectable.valid)
         uncorr_where_q <= {nh_csr_uncorrectable.table_id, nh_csr_uncorrectable.addr};
       else if (mem_csr_uncorrectable.valid)
         uncorr_where_q <= {mem_csr_uncorrectable.table_id, mem_csr_uncorrectable.addr};
 
-      if (frame_csr_crc_error) crc_count_q <= add_saturate(crc_count_q, 2'd1);
-      if (tpc_csr_retransmit) retx_count_q <= add_saturate(retx_count_q, 2'd1);
+      if (frame_csr_crc_error) crc_count_q <= add_saturate(crc_count_q, 4'd1);
+      if (tpc_csr_retransmit) retx_count_q <= add_saturate(retx_count_q, 4'd1);
     end
   end
+
+  // scrubber enable, reset 1
+  logic scrub_enable_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_enable_q <= 1'b1;
+    end else if (write_ok && aw_addr_q == ADDR_SCRUB) begin
+      scrub_enable_q <= w_data_q[0];
+    end
+  end
+
+  assign csr_mem_scrub_enable = scrub_enable_q;
 
   // interrupts
   logic [IRQ_W-1:0] irq_event;
@@ -404,6 +425,8 @@ module bf_csr
       ADDR_UNCORR_WHERE: read_value = uncorr_where_q;
       ADDR_CRC_COUNT: read_value = crc_count_q;
       ADDR_RETX_COUNT: read_value = retx_count_q;
+      ADDR_SCRUB: read_value = {31'd0, scrub_enable_q};
+      ADDR_SCRUB_PASSES: read_value = mem_csr_scrub_passes;
       ADDR_IRQ_STATUS: read_value = 32'(irq_status_q);
       ADDR_IRQ_ENABLE: read_value = 32'(irq_enable_q);
       ADDR_LINK_TIMEOUT: read_value = link_timeout_q;

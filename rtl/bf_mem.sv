@@ -8,6 +8,7 @@ module bf_mem import bf_pkg::*; #(
   input  logic [LEVELS-1:0]                tree_mem_read,
   input  logic [LEVELS-1:0][PTR_W-1:0]     tree_mem_addr,
   input  logic [LEVELS-1:0]                tree_mem_slot,
+  input  logic [LEVELS-1:0]                tree_mem_flagged,
   output node_t [LEVELS-1:0]               mem_tree_word,
   output logic [LEVELS-1:0]                mem_tree_uncorrectable,
   // builder writes
@@ -34,15 +35,18 @@ module bf_mem import bf_pkg::*; #(
   input  logic                             key_mem_enter_epoch,
   input  logic                             nh_mem_exit,
   input  logic                             nh_mem_exit_epoch,
-  // status
+  // scrubber control and status
+  input  logic                             csr_mem_scrub_enable,
+  output logic [31:0]                      mem_csr_scrub_passes,
   output logic [LEVELS-1:0][PTR_W:0]       mem_csr_free_count,
   output mem_error_t                       mem_csr_corrected,
-  output mem_error_t                       mem_csr_uncorrectable
+  output logic [MEM_EVENTS_W-1:0]          mem_csr_corrected_count,
+  output mem_error_t                       mem_csr_uncorrectable,
+  output logic [MEM_EVENTS_W-1:0]          mem_csr_uncorrectable_count
 );
 
   localparam int ROOT_W = level_addr_w(0);
   localparam int FLIGHT_W = 8;
-  localparam int PENDING_W = 16;
   localparam int LEVEL_W = 3;
 
   typedef enum logic [1:0] {
@@ -94,10 +98,15 @@ module bf_mem import bf_pkg::*; #(
   logic [LEVELS-1:0] scrub_read;
   logic [LEVELS-1:0] scrub_write;
   logic [LEVELS-1:0] slot_write;
+  logic [LEVELS-1:0] write_held_q;
+  logic [LEVELS-1:0][PTR_W-1:0] write_addr_q;
+  node_t [LEVELS-1:0] write_word_q;
 
   // node banks
   logic [LEVELS-1:0] read_s1;
   logic [LEVELS-1:0] scrub_s1;
+  logic [LEVELS-1:0] flagged_s1;
+  logic [LEVELS-1:0] flagged_s2;
   logic [LEVELS-1:0][PTR_W-1:0] addr_s1;
   logic [LEVELS-1:0][PTR_W-1:0] addr_s2;
   logic [LEVELS-1:0][GRANULES-1:0] granule_corrected_s2;
@@ -124,23 +133,42 @@ module bf_mem import bf_pkg::*; #(
     logic [GRANULES-1:0] granule_uncorrectable;
 
     // slot schedule: a probe read wins, then a pending builder write, then the scrubber
-    assign slot_free = tree_mem_slot[level] && !tree_mem_read[level] && !build_mem_write[level].valid;
+    assign slot_free = tree_mem_slot[level] && !tree_mem_read[level] && !write_held_q[level];
     assign scrub_here = scrub_on && slot_free && scrub_bank_q[level];
     assign scrub_read[level] = scrub_here && scrub_q == SCRUB_READ && scrub_inside_q;
     assign scrub_write[level] = scrub_here && scrub_q == SCRUB_WRITE;
-    assign slot_data = build_mem_write[level].valid ? build_mem_write[level].word : scrub_word_q;
-    assign slot_addr = build_mem_write[level].valid ? BANK_ADDR_W'(build_mem_write[level].addr) :
-                       BANK_ADDR_W'(scrub_addr_q);
+    assign slot_data = write_held_q[level] ? write_word_q[level] : scrub_word_q;
+    assign slot_addr = write_held_q[level] ? BANK_ADDR_W'(write_addr_q[level]) : BANK_ADDR_W'(scrub_addr_q);
+
+    // builder request, registered
+    // A request is written only once it has been held for a cycle, from the copy taken in that
+    // cycle, so the data select and the encoder start from registers instead of the builder's
+    // logic. The builder keeps a request unchanged until it is done, and a request withdrawn in
+    // the slot cycle leaves the slot unused.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_held_q[level] <= 1'b0;
+      end else begin
+        write_held_q[level] <= build_mem_write[level].valid && !slot_write[level];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      write_addr_q[level] <= build_mem_write[level].addr;
+      write_word_q[level] <= build_mem_write[level].word;
+    end
 
     // The lookup address and the slot access meet in one mux in front of the RAM. Everything
     // else on the way to the macro pins is settled before the read strobe arrives.
     if (level == 0) begin : g_root
-      assign slot_write[0] = tree_mem_slot[0] && !tree_mem_read[0] && build_mem_write[0].valid && init_done_q;
+      assign slot_write[0] = tree_mem_slot[0] && !tree_mem_read[0] && write_held_q[0] && build_mem_write[0].valid &&
+                             init_done_q;
       assign write = slot_write[0] || scrub_write[0] || sweep_write;
       assign addr = tree_mem_read[0] ? BANK_ADDR_W'(tree_mem_addr[0]) : !init_done_q ? sweep_q : slot_addr;
       assign wdata = init_done_q ? write_code : '0;
     end else begin : g_pool_bank
-      assign slot_write[level] = tree_mem_slot[level] && !tree_mem_read[level] && build_mem_write[level].valid;
+      assign slot_write[level] = tree_mem_slot[level] && !tree_mem_read[level] && write_held_q[level] &&
+                                 build_mem_write[level].valid;
       assign write = slot_write[level] || scrub_write[level];
       assign addr = tree_mem_read[level] ? BANK_ADDR_W'(tree_mem_addr[level]) : slot_addr;
       assign wdata = write_code;
@@ -187,12 +215,16 @@ module bf_mem import bf_pkg::*; #(
       if (!rst_n) begin
         read_s1[level] <= 1'b0;
         scrub_s1[level] <= 1'b0;
+        flagged_s1[level] <= 1'b0;
+        flagged_s2[level] <= 1'b0;
         mem_tree_uncorrectable[level] <= 1'b0;
         granule_corrected_s2[level] <= '0;
         granule_uncorrectable_s2[level] <= '0;
       end else begin
         read_s1[level] <= tree_mem_read[level];
         scrub_s1[level] <= scrub_read[level];
+        flagged_s1[level] <= tree_mem_read[level] && tree_mem_flagged[level];
+        flagged_s2[level] <= flagged_s1[level];
         if (read_s1[level]) begin
           mem_tree_uncorrectable[level] <= |granule_uncorrectable;
         end
@@ -204,9 +236,7 @@ module bf_mem import bf_pkg::*; #(
     // A scrub read also loads the word register. The tree has no read of its own at s2 in
     // that cycle, so it ignores the word, and the scrubber copies it from there.
     always_ff @(posedge clk) begin
-      if (tree_mem_read[level] || scrub_read[level]) begin
-        addr_s1[level] <= PTR_W'(addr);
-      end
+      addr_s1[level] <= PTR_W'(addr);
       if (read_s1[level] || scrub_s1[level]) begin
         mem_tree_word[level] <= node_t'(read_data);
         addr_s2[level] <= addr_s1[level];
@@ -233,11 +263,11 @@ module bf_mem import bf_pkg::*; #(
 
   // A scrub access in the cycle of a batch begin is still safe, because the batch has written
   // nothing yet, so only registers enable the banks.
-  // A node allocated in a batch holds a stale word until the builder writes it. The builder
-  // writes it before the batch is prepared, while the scrubber is stopped. An abort can still
-  // free a node that was never written, and the next pass then reports it as uncorrectable.
-  assign scrub_on = init_done_q && !batch_open_q;
-  assign scrub_cancel = slot_write[scrub_level_q] && build_mem_write[scrub_level_q].addr == scrub_addr_q;
+  // A node allocated in a batch holds a stale word until the builder writes it, which happens
+  // while the scrubber is stopped. An abort can end a batch before some of its nodes are written,
+  // so the pool takes the batch's fresh nodes back below the mark and returns only reused ones.
+  assign scrub_on = init_done_q && !batch_open_q && csr_mem_scrub_enable;
+  assign scrub_cancel = slot_write[scrub_level_q] && write_addr_q[scrub_level_q] == scrub_addr_q;
   assign scrub_fix = corrected_s2[scrub_level_q];
 
   // written words per level, every root slot after the sweep
@@ -333,105 +363,64 @@ module bf_mem import bf_pkg::*; #(
     end
   end
 
-  // error reports
-  // Every level counts its corrected and uncorrectable words and keeps the last address. One
-  // report leaves per cycle, taking the levels in turn, so each counted word becomes one report.
-  logic [LEVELS-1:0][PENDING_W-1:0] corrected_pending_q;
-  logic [LEVELS-1:0][PENDING_W-1:0] uncorrectable_pending_q;
-  logic [LEVELS-1:0] corrected_some_q;
-  logic [LEVELS-1:0] uncorrectable_some_q;
-  logic [LEVELS-1:0][PTR_W-1:0] corrected_addr_q;
-  logic [LEVELS-1:0][PTR_W-1:0] uncorrectable_addr_q;
-  logic [LEVELS-1:0] corrected_turn_q;
-  logic [LEVELS-1:0] uncorrectable_turn_q;
-  logic [LEVELS-1:0] corrected_send;
-  logic [LEVELS-1:0] uncorrectable_send;
-
-  // first level with a report at or after the turn mask, else the first level with one
-  function automatic logic [LEVELS-1:0] pick(input logic [LEVELS-1:0] some, input logic [LEVELS-1:0] turn);
-    logic [LEVELS-1:0] masked;
-    logic [LEVELS-1:0] from;
-    logic [LEVELS-1:0] chosen;
-    masked = some & turn;
-    from = (masked != '0) ? masked : some;
-    chosen = '0;
-    for (int level = LEVELS - 1; level >= 0; level--) begin
-      if (from[level]) begin
-        chosen = '0;
-        chosen[level] = 1'b1;
-      end
-    end
-    return chosen;
-  endfunction
-
-  // levels after the one just sent
-  function automatic logic [LEVELS-1:0] after(input logic [LEVELS-1:0] sent);
-    logic [LEVELS-1:0] mask;
-    mask = '0;
-    for (int level = 0; level < LEVELS - 1; level++) begin
-      mask[level+1] = mask[level] | sent[level];
-    end
-    return (mask == '0) ? '1 : mask;
-  endfunction
-
-  assign corrected_send = pick(corrected_some_q, corrected_turn_q);
-  assign uncorrectable_send = pick(uncorrectable_some_q, uncorrectable_turn_q);
+  // a pass ends when the scrubber leaves level 5 for the first root slot
+  logic [31:0] scrub_passes_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      corrected_pending_q <= '0;
-      uncorrectable_pending_q <= '0;
-      corrected_some_q <= '0;
-      uncorrectable_some_q <= '0;
-      corrected_turn_q <= '1;
-      uncorrectable_turn_q <= '1;
-      mem_csr_corrected <= '0;
-      mem_csr_uncorrectable <= '0;
-    end else begin
-      for (int level = 0; level < LEVELS; level++) begin
-        if (corrected_s2[level] && !corrected_send[level] && corrected_pending_q[level] != '1) begin
-          corrected_pending_q[level] <= corrected_pending_q[level] + 1'b1;
-          corrected_some_q[level] <= 1'b1;
-        end else if (corrected_send[level] && !corrected_s2[level]) begin
-          corrected_pending_q[level] <= corrected_pending_q[level] - 1'b1;
-          corrected_some_q[level] <= corrected_pending_q[level] != PENDING_W'(1);
-        end
-        if (uncorrectable_s2[level] && !uncorrectable_send[level] && uncorrectable_pending_q[level] != '1) begin
-          uncorrectable_pending_q[level] <= uncorrectable_pending_q[level] + 1'b1;
-          uncorrectable_some_q[level] <= 1'b1;
-        end else if (uncorrectable_send[level] && !uncorrectable_s2[level]) begin
-          uncorrectable_pending_q[level] <= uncorrectable_pending_q[level] - 1'b1;
-          uncorrectable_some_q[level] <= uncorrectable_pending_q[level] != PENDING_W'(1);
-        end
+      scrub_passes_q <= '0;
+    end else if (scrub_on && !build_mem_batch_begin && scrub_skip && scrub_level_q == LEVEL_W'(LEVELS - 1)) begin
+      scrub_passes_q <= scrub_passes_q + 1'b1;
+    end
+  end
+
+  assign mem_csr_scrub_passes = scrub_passes_q;
+
+  // error reports
+  // Every word read with an error is counted in the cycle after its correction, all levels in
+  // parallel. A read by a lookup or probe that has already met an uncorrectable word is not
+  // counted, because its address came from that word. The report names the highest level.
+  logic [LEVELS-1:0] corrected_report;
+  logic [LEVELS-1:0] uncorrectable_report;
+  mem_error_t corrected_next;
+  mem_error_t uncorrectable_next;
+
+  assign corrected_report = corrected_s2 & ~flagged_s2;
+  assign uncorrectable_report = uncorrectable_s2 & ~flagged_s2;
+
+  function automatic logic [MEM_EVENTS_W-1:0] count_ones(input logic [LEVELS-1:0] bits);
+    logic [MEM_EVENTS_W-1:0] count;
+    count = '0;
+    for (int level = 0; level < LEVELS; level++) begin
+      count += MEM_EVENTS_W'(bits[level]);
+    end
+    return count;
+  endfunction
+
+  always_comb begin
+    corrected_next = '0;
+    uncorrectable_next = '0;
+    for (int level = 0; level < LEVELS; level++) begin
+      if (corrected_report[level]) begin
+        corrected_next = '{valid: 1'b1, table_id: 4'(level), addr: 28'(addr_s2[level])};
       end
-      if (corrected_send != '0) begin
-        corrected_turn_q <= after(corrected_send);
-      end
-      if (uncorrectable_send != '0) begin
-        uncorrectable_turn_q <= after(uncorrectable_send);
-      end
-      mem_csr_corrected <= '0;
-      mem_csr_uncorrectable <= '0;
-      for (int level = 0; level < LEVELS; level++) begin
-        if (corrected_send[level]) begin
-          mem_csr_corrected <= '{valid: 1'b1, table_id: 4'(level), addr: 28'(corrected_addr_q[level])};
-        end
-        if (uncorrectable_send[level]) begin
-          mem_csr_uncorrectable <= '{valid: 1'b1, table_id: 4'(level), addr: 28'(uncorrectable_addr_q[level])};
-        end
+      if (uncorrectable_report[level]) begin
+        uncorrectable_next = '{valid: 1'b1, table_id: 4'(level), addr: 28'(addr_s2[level])};
       end
     end
   end
 
-  // reports carry the level's newest address, so the last report of a level names its last word
-  always_ff @(posedge clk) begin
-    for (int level = 0; level < LEVELS; level++) begin
-      if (corrected_s2[level]) begin
-        corrected_addr_q[level] <= addr_s2[level];
-      end
-      if (uncorrectable_s2[level]) begin
-        uncorrectable_addr_q[level] <= addr_s2[level];
-      end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_csr_corrected <= '0;
+      mem_csr_corrected_count <= '0;
+      mem_csr_uncorrectable <= '0;
+      mem_csr_uncorrectable_count <= '0;
+    end else begin
+      mem_csr_corrected <= corrected_next;
+      mem_csr_corrected_count <= count_ones(corrected_report);
+      mem_csr_uncorrectable <= uncorrectable_next;
+      mem_csr_uncorrectable_count <= count_ones(uncorrectable_report);
     end
   end
 

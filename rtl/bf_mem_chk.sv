@@ -7,6 +7,7 @@ module bf_mem_chk import bf_pkg::*; (
   input logic                         sweep_write,
   input logic [LEVELS-1:0]            tree_mem_read,
   input logic [LEVELS-1:0]            tree_mem_slot,
+  input logic [LEVELS-1:0]            tree_mem_flagged,
   input node_write_t [LEVELS-1:0]     build_mem_write,
   input logic [LEVELS-1:0]            write_done,
   input logic [LEVELS-1:0]            alloc,
@@ -19,6 +20,7 @@ module bf_mem_chk import bf_pkg::*; (
   input logic [LEVELS-1:0][PTR_W:0]   free_count,
   input logic                         batch_begin,
   input logic                         retire,
+  input logic                         retire_commit,
   input logic                         retire_done,
   input logic                         retire_idle,
   input logic                         retire_drain,
@@ -33,7 +35,11 @@ module bf_mem_chk import bf_pkg::*; (
   input logic [2:0]                   scrub_level,
   input logic [LEVELS-1:0]            scrub_bank,
   input logic [PTR_W-1:0]             scrub_addr,
-  input logic                         batch_open
+  input logic                         batch_open,
+  input mem_error_t                   corrected,
+  input logic [MEM_EVENTS_W-1:0]      corrected_count,
+  input mem_error_t                   uncorrectable,
+  input logic [MEM_EVENTS_W-1:0]      uncorrectable_count
 );
 
 `ifndef SYNTHESIS
@@ -41,6 +47,8 @@ module bf_mem_chk import bf_pkg::*; (
   bit free_map [LEVELS][L5_NODES];
   int free_model [LEVELS];
   int alloc_mark [LEVELS];
+  int begin_mark [LEVELS];
+  bit abort_pending;
   int sweep_count;
 
   // a design started from random state settles at the first edge, so that edge only resets the model
@@ -54,9 +62,18 @@ module bf_mem_chk import bf_pkg::*; (
         for (int i = 0; i < L5_NODES; i++) free_map[level][i] = 1'b1;
         free_model[level] = (level == 0) ? 0 : level_nodes(level);
         alloc_mark[level] = 0;
+        begin_mark[level] = 0;
       end
+      abort_pending = 1'b0;
       sweep_count = 0;
     end else begin
+      // an abort takes back the batch's fresh nodes, so they count as never allocated
+      if (retire) abort_pending = !retire_commit;
+      if (retire_drain && abort_pending) begin
+        abort_pending = 1'b0;
+        for (int level = 1; level < LEVELS; level++) alloc_mark[level] = begin_mark[level];
+      end
+
       for (int level = 1; level < LEVELS; level++) begin
         if (alloc_valid[level] && alloc_ok[level]) begin
           if (alloc_index[level] >= PTR_W'(level_nodes(level))) begin
@@ -87,6 +104,10 @@ module bf_mem_chk import bf_pkg::*; (
         end
       end
       if (sweep_write) sweep_count++;
+      // an allocation answered in the cycle of a batch begin was granted before it
+      if (batch_begin) begin
+        for (int level = 1; level < LEVELS; level++) begin_mark[level] = alloc_mark[level];
+      end
     end
   end
 
@@ -97,12 +118,23 @@ module bf_mem_chk import bf_pkg::*; (
   a_init_stays: assert property (@(posedge clk) disable iff (!rst_n) init_done |=> init_done);
 
   for (genvar level = 0; level < LEVELS; level++) begin : g_level
-    // slot writes
+    // slot writes: a request held since the cycle before is written in the next free slot
+    logic held_q;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) held_q <= 1'b0;
+      else held_q <= build_mem_write[level].valid && !write_done[level];
+    end
     a_write_slot: assert property (@(posedge clk) disable iff (!rst_n)
-      write_done[level] |-> tree_mem_slot[level] && !tree_mem_read[level] && build_mem_write[level].valid);
+      write_done[level] |-> tree_mem_slot[level] && !tree_mem_read[level] && build_mem_write[level].valid && held_q);
     a_write_pending: assert property (@(posedge clk) disable iff (!rst_n)
-      tree_mem_slot[level] && !tree_mem_read[level] && build_mem_write[level].valid && (level != 0 || init_done)
-      |-> write_done[level]);
+      tree_mem_slot[level] && !tree_mem_read[level] && build_mem_write[level].valid && held_q &&
+      (level != 0 || init_done) |-> write_done[level]);
+    a_write_held: assert property (@(posedge clk) disable iff (!rst_n)
+      build_mem_write[level].valid && !write_done[level] |=>
+      !build_mem_write[level].valid || $stable(build_mem_write[level]))
+      else $error("level %0d builder write request changed before it was done", level);
+    a_flagged_read: assert property (@(posedge clk) disable iff (!rst_n)
+      tree_mem_flagged[level] |-> tree_mem_read[level]);
 
     if (level > 0) begin : g_pool
       // allocation answers exactly one cycle after the request
@@ -155,7 +187,8 @@ module bf_mem_chk import bf_pkg::*; (
   for (genvar level = 0; level < LEVELS; level++) begin : g_scrub
     a_scrub_slot: assert property (@(posedge clk) disable iff (!rst_n)
       scrub_read[level] || scrub_write[level] |->
-      tree_mem_slot[level] && !tree_mem_read[level] && !build_mem_write[level].valid && init_done)
+      tree_mem_slot[level] && !tree_mem_read[level] && !(build_mem_write[level].valid && g_level[level].held_q) &&
+      init_done)
       else $error("scrub access at level %0d outside a free slot", level);
     a_scrub_batch: assert property (@(posedge clk) disable iff (!rst_n)
       scrub_read[level] || scrub_write[level] |-> !batch_open)
@@ -166,6 +199,14 @@ module bf_mem_chk import bf_pkg::*; (
   end
   a_scrub_bank: assert property (@(posedge clk) disable iff (!rst_n) $onehot(scrub_bank) && scrub_bank[scrub_level]);
   a_scrub_one: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(scrub_read | scrub_write));
+
+  // error reports
+  a_corrected_count: assert property (@(posedge clk) disable iff (!rst_n)
+    corrected.valid == (corrected_count != '0) && corrected_count <= MEM_EVENTS_W'(LEVELS) &&
+    (!corrected.valid || corrected.table_id < 4'(LEVELS)));
+  a_uncorrectable_count: assert property (@(posedge clk) disable iff (!rst_n)
+    uncorrectable.valid == (uncorrectable_count != '0) && uncorrectable_count <= MEM_EVENTS_W'(LEVELS) &&
+    (!uncorrectable.valid || uncorrectable.table_id < 4'(LEVELS)));
 
   // batches and retirement
   a_begin_idle: assert property (@(posedge clk) disable iff (!rst_n) batch_begin |-> retire_idle);
@@ -195,6 +236,7 @@ bind bf_mem bf_mem_chk u_chk (
   .sweep_write(sweep_write),
   .tree_mem_read(tree_mem_read),
   .tree_mem_slot(tree_mem_slot),
+  .tree_mem_flagged(tree_mem_flagged),
   .build_mem_write(build_mem_write),
   .write_done(mem_build_write_done),
   .alloc(build_mem_alloc),
@@ -207,6 +249,7 @@ bind bf_mem bf_mem_chk u_chk (
   .free_count(mem_csr_free_count),
   .batch_begin(build_mem_batch_begin),
   .retire(build_mem_retire),
+  .retire_commit(build_mem_retire_commit),
   .retire_done(mem_build_retire_done),
   .retire_idle(retire_q == RETIRE_IDLE),
   .retire_drain(drain),
@@ -221,5 +264,9 @@ bind bf_mem bf_mem_chk u_chk (
   .scrub_level(scrub_level_q),
   .scrub_bank(scrub_bank_q),
   .scrub_addr(scrub_addr_q),
-  .batch_open(batch_open_q)
+  .batch_open(batch_open_q),
+  .corrected(mem_csr_corrected),
+  .corrected_count(mem_csr_corrected_count),
+  .uncorrectable(mem_csr_uncorrectable),
+  .uncorrectable_count(mem_csr_uncorrectable_count)
 );

@@ -39,6 +39,13 @@ module bf_mem_pool import bf_pkg::*; #(
 
   logic [INDEX_W-1:0] fresh_q;
   logic fresh_left_q;
+  logic [INDEX_W-1:0] begin_fresh_q;
+  logic begin_left_q;
+  logic rollback;
+  logic [FREE_W-1:0] begin_mark;
+  logic drain_push_q;
+  logic drain_fresh_q;
+  logic [INDEX_W-1:0] drain_index_q;
   logic head_valid_q;
   logic [INDEX_W-1:0] head_q;
   logic [FREE_W-1:0] free_q;
@@ -111,16 +118,29 @@ module bf_mem_pool import bf_pkg::*; #(
   end
 
   // index sources
+  // Fresh indices are handed out in order from the high-water mark. An abort puts the mark back
+  // where the batch found it, so nodes that the batch took fresh and may never have written
+  // are again above the mark, out of the scrubber's reach.
+  assign rollback = drain && !drain_commit;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fresh_q <= '0;
       fresh_left_q <= 1'b1;
+      begin_fresh_q <= '0;
+      begin_left_q <= 1'b1;
       head_valid_q <= 1'b0;
     end else begin
-      if (take_fresh) begin
+      if (rollback) begin
+        fresh_q <= begin_fresh_q;
+      end else if (take_fresh) begin
         fresh_q <= fresh_q + 1'b1;
       end
       fresh_left_q <= fresh_left_d;
+      if (batch_begin) begin
+        begin_fresh_q <= fresh_q;
+        begin_left_q <= fresh_left_q;
+      end
       head_valid_q <= head_valid_d;
     end
   end
@@ -131,7 +151,8 @@ module bf_mem_pool import bf_pkg::*; #(
     end
   end
 
-  assign fresh_left_d = take_fresh ? fresh_q != INDEX_W'(NODES - 1) : fresh_left_q;
+  assign fresh_left_d = rollback ? begin_left_q :
+                        take_fresh ? fresh_q != INDEX_W'(NODES - 1) : fresh_left_q;
 
   assign fresh_mark = fresh_left_q ? (PTR_W + 1)'(fresh_q) : (PTR_W + 1)'(NODES);
   assign head_valid_d = head_fill || (head_valid_q && !take_head);
@@ -139,8 +160,8 @@ module bf_mem_pool import bf_pkg::*; #(
   // free count, its margin over the reserve, and the batch's credit
   // The credit is the batch's replaced nodes plus the margin at batch begin minus its
   // allocations, kept as a counter so that no cycle needs more than an increment.
-  assign free_down = grant && !returned_push;
-  assign free_up = returned_push && !grant;
+  assign free_down = grant && !drain_push_q;
+  assign free_up = drain_push_q && !grant;
   assign credit_down = !batch_begin && grant && !replace;
   assign credit_up = !batch_begin && replace && !grant;
 
@@ -238,16 +259,18 @@ module bf_mem_pool import bf_pkg::*; #(
   assign new_pop = drain && !new_empty;
   assign old_pop = drain && !old_empty;
 
-  // the node popped from a log is pushed to the free list one cycle later, to keep the two
-  // FIFOs' control paths apart
-  logic drain_push_q;
-  logic [INDEX_W-1:0] drain_index_q;
+  // The node popped from a log is freed one cycle later, to keep the two FIFOs' control paths
+  // apart. A node the aborted batch took fresh is freed by the rollback of the mark and skips
+  // the returned list.
+  assign begin_mark = begin_left_q ? FREE_W'(begin_fresh_q) : FREE_W'(NODES);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_push_q <= 1'b0;
+      drain_fresh_q <= 1'b0;
     end else begin
       drain_push_q <= drain_commit ? old_pop : new_pop;
+      drain_fresh_q <= !drain_commit && FREE_W'(new_index) >= begin_mark;
     end
   end
 
@@ -255,7 +278,7 @@ module bf_mem_pool import bf_pkg::*; #(
     drain_index_q <= drain_commit ? old_index : new_index;
   end
 
-  assign returned_push = drain_push_q;
+  assign returned_push = drain_push_q && !drain_fresh_q;
   assign returned_push_index = drain_index_q;
 
   // Retirement ends once every freed node can be granted: the returned list is empty or its
@@ -288,7 +311,7 @@ module bf_mem_pool import bf_pkg::*; #(
     .count(returned_count)
   );
 
-  assign free_push = returned_push;
-  assign free_index = PTR_W'(returned_push_index);
+  assign free_push = drain_push_q;
+  assign free_index = PTR_W'(drain_index_q);
 
 endmodule

@@ -14,6 +14,7 @@ module bf_nh
     output logic                     nh_mem_exit,
     output logic                     nh_mem_exit_epoch,
     output mem_error_t               nh_csr_corrected,
+    output logic [NH_EVENTS_W-1:0]   nh_csr_corrected_count,
     output mem_error_t               nh_csr_uncorrectable
 );
 
@@ -24,7 +25,6 @@ module bf_nh
   localparam int ERROR_ADDR_W = $bits(nh_csr_corrected.addr);
   localparam logic [3:0] TABLE_GROUP = 4'd6;
   localparam logic [3:0] TABLE_NH = 4'd7;
-  localparam int EVENT_DEPTH = 4;
 
   typedef struct packed {
     logic epoch;
@@ -506,8 +506,8 @@ module bf_nh
   end
 
   // error events
-  // a lookup can correct both its member word and its next-hop word, so the member-word event
-  // waits in a short queue when both arrive together; a full queue drops it
+  // A lookup can correct its member word and its next-hop word in the same cycle. Both are
+  // counted at once, and the report names the next-hop word.
   logic group_read_op_c29;
   logic nh_read_op_c29;
   logic group_corrected_c29;
@@ -516,16 +516,9 @@ module bf_nh
   logic nh_event_uncorrectable_c29;
   event_t group_event_c29;
   event_t nh_event_c29;
-  logic event_push;
-  logic event_pop;
-  logic event_full;
-  logic event_empty;
-  event_t event_head;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(EVENT_DEPTH):0] event_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   mem_error_t corrected_d;
   mem_error_t corrected_q;
+  logic [NH_EVENTS_W-1:0] corrected_count_q;
   mem_error_t uncorrectable_d;
   mem_error_t uncorrectable_q;
 
@@ -555,32 +548,12 @@ module bf_nh
     end
   end
 
-  assign event_push = nh_event_corrected_c29 && group_corrected_c29 && !event_full;
-  assign event_pop  = !nh_event_corrected_c29 && !group_corrected_c29 && !event_empty;
-
-  bf_fifo #(
-      .WIDTH($bits(event_t)),
-      .DEPTH(EVENT_DEPTH)
-  ) u_event_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(event_push),
-      .push_data(group_event_c29),
-      .full(event_full),
-      .pop(event_pop),
-      .pop_data(event_head),
-      .empty(event_empty),
-      .count(event_count)
-  );
-
   always_comb begin
     corrected_d = '0;
     if (nh_event_corrected_c29) begin
       corrected_d = {1'b1, nh_event_c29};
     end else if (group_corrected_c29) begin
       corrected_d = {1'b1, group_event_c29};
-    end else if (!event_empty) begin
-      corrected_d = {1'b1, event_head};
     end
 
     // at most one uncorrectable word per lookup, because a bad member word skips the next hop
@@ -595,14 +568,17 @@ module bf_nh
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       corrected_q <= '0;
+      corrected_count_q <= '0;
       uncorrectable_q <= '0;
     end else begin
       corrected_q <= corrected_d;
+      corrected_count_q <= NH_EVENTS_W'(nh_event_corrected_c29) + NH_EVENTS_W'(group_corrected_c29);
       uncorrectable_q <= uncorrectable_d;
     end
   end
 
   assign nh_csr_corrected = corrected_q;
+  assign nh_csr_corrected_count = corrected_count_q;
   assign nh_csr_uncorrectable = uncorrectable_q;
 
 endmodule

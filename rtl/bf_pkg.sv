@@ -284,6 +284,10 @@ package bf_pkg;
     logic [27:0] addr;
   } mem_error_t;
 
+  // words counted in one cycle: up to one per node bank, and a group and a next-hop word
+  localparam int MEM_EVENTS_W = 3;
+  localparam int NH_EVENTS_W = 2;
+
   // range comparator write
   typedef struct packed {
     logic valid;

@@ -65,6 +65,7 @@ module bf_top
   logic [LEVELS-1:0] tree_mem_read;
   logic [LEVELS-1:0][PTR_W-1:0] tree_mem_addr;
   logic [LEVELS-1:0] tree_mem_slot;
+  logic [LEVELS-1:0] tree_mem_flagged;
   node_t [LEVELS-1:0] mem_tree_word;
   logic [LEVELS-1:0] mem_tree_uncorrectable;
   tree_result_t tree_nh_result_c25;
@@ -89,6 +90,10 @@ module bf_top
   logic [LEVELS-1:0][PTR_W:0] mem_csr_free_count;
   mem_error_t mem_csr_corrected;
   mem_error_t mem_csr_uncorrectable;
+  logic [MEM_EVENTS_W-1:0] mem_csr_corrected_count;
+  logic [MEM_EVENTS_W-1:0] mem_csr_uncorrectable_count;
+  logic csr_mem_scrub_enable;
+  logic [31:0] mem_csr_scrub_passes;
 
   // next-hop stage
   host_result_t host_nh_result_c25;
@@ -97,6 +102,7 @@ module bf_top
   logic nh_build_access_done;
   nh_return_t nh_build_return;
   mem_error_t nh_csr_corrected;
+  logic [NH_EVENTS_W-1:0] nh_csr_corrected_count;
   mem_error_t nh_csr_uncorrectable;
 
   // builder and engine
@@ -194,6 +200,7 @@ module bf_top
     .tree_mem_read(tree_mem_read),
     .tree_mem_addr(tree_mem_addr),
     .tree_mem_slot(tree_mem_slot),
+    .tree_mem_flagged(tree_mem_flagged),
     .mem_tree_word(mem_tree_word),
     .mem_tree_uncorrectable(mem_tree_uncorrectable),
     .tree_nh_result_c25(tree_nh_result_c25),
@@ -208,6 +215,7 @@ module bf_top
     .tree_mem_read(tree_mem_read),
     .tree_mem_addr(tree_mem_addr),
     .tree_mem_slot(tree_mem_slot),
+    .tree_mem_flagged(tree_mem_flagged),
     .mem_tree_word(mem_tree_word),
     .mem_tree_uncorrectable(mem_tree_uncorrectable),
     .build_mem_write(build_mem_write),
@@ -228,9 +236,13 @@ module bf_top
     .key_mem_enter_epoch(key_mem_enter_epoch),
     .nh_mem_exit(nh_mem_exit),
     .nh_mem_exit_epoch(nh_mem_exit_epoch),
+    .csr_mem_scrub_enable(csr_mem_scrub_enable),
+    .mem_csr_scrub_passes(mem_csr_scrub_passes),
     .mem_csr_free_count(mem_csr_free_count),
     .mem_csr_corrected(mem_csr_corrected),
-    .mem_csr_uncorrectable(mem_csr_uncorrectable)
+    .mem_csr_corrected_count(mem_csr_corrected_count),
+    .mem_csr_uncorrectable(mem_csr_uncorrectable),
+    .mem_csr_uncorrectable_count(mem_csr_uncorrectable_count)
   );
 
   // host tables and acl stage are not built yet
@@ -252,6 +264,7 @@ module bf_top
     .nh_mem_exit(nh_mem_exit),
     .nh_mem_exit_epoch(nh_mem_exit_epoch),
     .nh_csr_corrected(nh_csr_corrected),
+    .nh_csr_corrected_count(nh_csr_corrected_count),
     .nh_csr_uncorrectable(nh_csr_uncorrectable)
   );
 
@@ -417,11 +430,16 @@ module bf_top
     .build_csr_cycles(build_csr_cycles),
     .mem_csr_free_count(mem_csr_free_count),
     .mem_csr_corrected(mem_csr_corrected),
+    .mem_csr_corrected_count(mem_csr_corrected_count),
     .mem_csr_uncorrectable(mem_csr_uncorrectable),
+    .mem_csr_uncorrectable_count(mem_csr_uncorrectable_count),
     .nh_csr_corrected(nh_csr_corrected),
+    .nh_csr_corrected_count(nh_csr_corrected_count),
     .nh_csr_uncorrectable(nh_csr_uncorrectable),
     .frame_csr_crc_error(frame_csr_crc_error),
     .tpc_csr_retransmit(tpc_csr_retransmit),
+    .mem_csr_scrub_passes(mem_csr_scrub_passes),
+    .csr_mem_scrub_enable(csr_mem_scrub_enable),
     .unit_csr_irq_event(unit_csr_irq_event),
     .csr_tpc_card(csr_tpc_card),
     .csr_tpc_coord_batch(csr_tpc_coord_batch),

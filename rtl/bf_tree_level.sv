@@ -15,6 +15,7 @@ module bf_tree_level
     output logic level_mem_read_s0,
     output logic [PTR_W-1:0] level_mem_addr_s0,
     output logic level_mem_slot_s0,
+    output logic level_mem_flagged_s0,
     input node_t mem_level_word_s2,
     input logic mem_level_uncorrectable_s2,
     output probe_return_t level_build_probe_return_s2,
@@ -97,6 +98,7 @@ module bf_tree_level
   assign level_mem_read_s0 = control_s0.read;
   assign level_mem_addr_s0 = control_s0.read ? level_addr_s0 : '0;
   assign level_mem_slot_s0 = level_token_s0.slot;
+  assign level_mem_flagged_s0 = control_s0.read & level_uncorrectable_s0;
 
   // s2 compares
   logic [COMPARATORS-1:0] less_s2;

@@ -25,6 +25,8 @@
 #define BF_REG_UNCORR_WHERE 0x006Cu
 #define BF_REG_CRC_COUNT 0x0070u
 #define BF_REG_RETX_COUNT 0x0074u
+#define BF_REG_SCRUB 0x0078u
+#define BF_REG_SCRUB_PASSES 0x007Cu
 #define BF_REG_IRQ_STATUS 0x0080u
 #define BF_REG_IRQ_ENABLE 0x0084u
 #define BF_REG_COORD_BATCH 0x0100u
@@ -58,6 +60,8 @@
 
 #define BF_STATUS_INIT_DONE (1u << 0)
 #define BF_STATUS_EPOCH (1u << 1)
+
+#define BF_SCRUB_ENABLE (1u << 0)
 
 /* change queue size; read BF_REG_CQ_FREE for the room left */
 #define BF_CQ_WORDS 4096u

@@ -71,6 +71,8 @@ module tb_csr;
     add_register(16'h006C, RO, 32'hFFFF_FFFF, 0);
     add_register(16'h0070, RO, 32'hFFFF_FFFF, 0);
     add_register(16'h0074, RO, 32'hFFFF_FFFF, 0);
+    add_register(16'h0078, RW, 32'h0000_0001, 0);
+    add_register(16'h007C, RO, 32'hFFFF_FFFF, 0);
     add_register(16'h0080, W1C, IRQ_ALL, 0);
     add_register(16'h0084, RW, IRQ_ALL, 0);
     add_register(16'h0100, RW, 32'h0000_FFFF, 1);
@@ -135,6 +137,14 @@ module tb_csr;
   logic [31:0] records = 0, cycles = 0;
   logic [LEVELS-1:0][PTR_W:0] free_count = '0;
   mem_error_t mem_corrected = '0, mem_uncorrectable = '0, nh_corrected = '0, nh_uncorrectable = '0;
+  // words counted with each report, from 1 up to what the unit can count in one cycle
+  logic [MEM_EVENTS_W-1:0] mem_corrected_words = 1, mem_uncorrectable_words = 1;
+  logic [NH_EVENTS_W-1:0] nh_corrected_words = 1;
+  logic [MEM_EVENTS_W-1:0] mem_corrected_count, mem_uncorrectable_count;
+  logic [NH_EVENTS_W-1:0] nh_corrected_count;
+  assign mem_corrected_count = mem_corrected.valid ? mem_corrected_words : '0;
+  assign mem_uncorrectable_count = mem_uncorrectable.valid ? mem_uncorrectable_words : '0;
+  assign nh_corrected_count = nh_corrected.valid ? nh_corrected_words : '0;
   logic crc_error = 0, retransmit = 0;
   logic [  IRQ_W-1:0] irq_event = '0;
   logic [ CARD_W-1:0] card;
@@ -146,6 +156,8 @@ module tb_csr;
   logic [31:0] coord_status = 0, coord_votes = 0, part_status = 0;
   logic [CARDS-1:0] coord_unacked = 0;
   logic [TIME_W-1:0] part_time = 0;
+  logic [31:0] scrub_passes = 0;
+  logic scrub_enable;
 
   bf_csr dut (
       .clk(clk),
@@ -182,11 +194,16 @@ module tb_csr;
       .build_csr_cycles(cycles),
       .mem_csr_free_count(free_count),
       .mem_csr_corrected(mem_corrected),
+      .mem_csr_corrected_count(mem_corrected_count),
       .mem_csr_uncorrectable(mem_uncorrectable),
+      .mem_csr_uncorrectable_count(mem_uncorrectable_count),
       .nh_csr_corrected(nh_corrected),
+      .nh_csr_corrected_count(nh_corrected_count),
       .nh_csr_uncorrectable(nh_uncorrectable),
       .frame_csr_crc_error(crc_error),
       .tpc_csr_retransmit(retransmit),
+      .mem_csr_scrub_passes(scrub_passes),
+      .csr_mem_scrub_enable(scrub_enable),
       .unit_csr_irq_event(irq_event),
       .csr_tpc_card(card),
       .csr_tpc_coord_batch(coord_batch),
@@ -222,6 +239,7 @@ module tb_csr;
   // reference model, updated once a cycle from what the design sampled at the last rising edge
   logic [3:0] m_card;
   logic [31:0] m_link_timeout, m_coord_timeout, m_coord_ack_wait;
+  logic m_scrub_enable;
   logic [15:0] m_coord_batch, m_coord_mask;
   logic [63:0] m_coord_lead;
   logic m_coord_start;
@@ -268,6 +286,8 @@ module tb_csr;
       16'h006C: return m_uncorr_where;
       16'h0070: return m_crc_count;
       16'h0074: return m_retx_count;
+      16'h0078: return {31'd0, m_scrub_enable};
+      16'h007C: return scrub_passes;
       16'h0080: return 32'(m_irq_status);
       16'h0084: return 32'(m_irq_enable);
       16'h0100: return {16'd0, m_coord_batch};
@@ -290,6 +310,7 @@ module tb_csr;
   task automatic model_reset();
     m_card = 0;
     m_link_timeout = 0;
+    m_scrub_enable = 1;
     m_coord_timeout = 0;
     m_coord_ack_wait = 0;
     m_coord_batch = 0;
@@ -359,6 +380,7 @@ module tb_csr;
         16'h0114: m_coord_start = pending_write_data[0];
         16'h0120: m_link_timeout = pending_write_data;
         16'h0124: m_coord_ack_wait = pending_write_data;
+        16'h0078: m_scrub_enable = pending_write_data[0];
         default:  ;
       endcase
     end
@@ -370,8 +392,8 @@ module tb_csr;
     m_irq_status = (m_irq_status & ~clear) | events;
 
     // counters
-    corrected = int'(mem_corrected.valid) + int'(nh_corrected.valid);
-    uncorrectable = int'(mem_uncorrectable.valid) + int'(nh_uncorrectable.valid);
+    corrected = int'(mem_corrected_count) + int'(nh_corrected_count);
+    uncorrectable = int'(mem_uncorrectable_count) + int'(nh_uncorrectable.valid);
     m_corr_count = saturating_add(m_corr_count, corrected);
     m_uncorr_count = saturating_add(m_uncorr_count, uncorrectable);
     if (nh_corrected.valid) m_corr_where = {nh_corrected.table_id, nh_corrected.addr};
@@ -387,6 +409,7 @@ module tb_csr;
     if (card !== m_card) fail($sformatf("card %h, expected %h", card, m_card));
     if (link_timeout !== m_link_timeout) fail("link timeout output");
     if (coord_ack_wait !== m_coord_ack_wait) fail("coordinator acknowledgement timeout output");
+    if (scrub_enable !== m_scrub_enable) fail("scrub enable output");
     if (coord_batch !== m_coord_batch) fail("coordinator batch output");
     if (coord_mask !== m_coord_mask) fail("coordinator mask output");
     if (coord_timeout !== m_coord_timeout) fail("coordinator timeout output");
@@ -572,6 +595,7 @@ module tb_csr;
     coord_unacked = CARDS'($urandom);
     part_status = $urandom;
     part_time = {$urandom, $urandom};
+    scrub_passes = $urandom;
   endtask
 
   always @(negedge clk) begin
@@ -581,6 +605,9 @@ module tb_csr;
     nh_corrected = random_error(error_rate);
     mem_uncorrectable = random_error(error_rate);
     nh_uncorrectable = random_error(error_rate);
+    mem_corrected_words = MEM_EVENTS_W'($urandom_range(1, LEVELS));
+    mem_uncorrectable_words = MEM_EVENTS_W'($urandom_range(1, LEVELS));
+    nh_corrected_words = NH_EVENTS_W'($urandom_range(1, 2));
     crc_error = $urandom_range(0, 99) < error_rate;
     retransmit = $urandom_range(0, 99) < error_rate;
     irq_event = '0;
@@ -607,7 +634,7 @@ module tb_csr;
       if (model_mapped(
               registers[i].addr
           ) && registers[i].access != RO && registers[i].addr != 16'h0080 &&
-              registers[i].addr != written && data !== 0)
+              registers[i].addr != written && data !== (registers[i].addr == 16'h0078 ? 32'd1 : 32'd0))
         fail($sformatf("register %h not at its reset value", registers[i].addr));
     end
   endtask
@@ -643,7 +670,7 @@ module tb_csr;
         16'h0028,
         16'h003C,
         16'h0054,
-        16'h0078,
+        16'h0058,
         16'h0088,
         16'h012C,
         16'h013C,

@@ -12,6 +12,7 @@ module tb_mem;
   logic [LEVELS-1:0] tree_mem_read;
   logic [LEVELS-1:0][PTR_W-1:0] tree_mem_addr;
   logic [LEVELS-1:0] tree_mem_slot;
+  logic [LEVELS-1:0] tree_mem_flagged;
   node_t [LEVELS-1:0] mem_tree_word;
   logic [LEVELS-1:0] mem_tree_uncorrectable;
   node_write_t [LEVELS-1:0] build_mem_write;
@@ -33,8 +34,12 @@ module tb_mem;
   logic nh_mem_exit;
   logic nh_mem_exit_epoch;
   logic [LEVELS-1:0][PTR_W:0] mem_csr_free_count;
+  logic csr_mem_scrub_enable = 1'b1;
+  logic [31:0] mem_csr_scrub_passes;
   mem_error_t mem_csr_corrected;
+  logic [MEM_EVENTS_W-1:0] mem_csr_corrected_count;
   mem_error_t mem_csr_uncorrectable;
+  logic [MEM_EVENTS_W-1:0] mem_csr_uncorrectable_count;
 
   bf_mem dut (
     .clk(clk),
@@ -43,6 +48,7 @@ module tb_mem;
     .tree_mem_read(tree_mem_read),
     .tree_mem_addr(tree_mem_addr),
     .tree_mem_slot(tree_mem_slot),
+    .tree_mem_flagged(tree_mem_flagged),
     .mem_tree_word(mem_tree_word),
     .mem_tree_uncorrectable(mem_tree_uncorrectable),
     .build_mem_write(build_mem_write),
@@ -63,9 +69,13 @@ module tb_mem;
     .key_mem_enter_epoch(key_mem_enter_epoch),
     .nh_mem_exit(nh_mem_exit),
     .nh_mem_exit_epoch(nh_mem_exit_epoch),
+    .csr_mem_scrub_enable(csr_mem_scrub_enable),
+    .mem_csr_scrub_passes(mem_csr_scrub_passes),
     .mem_csr_free_count(mem_csr_free_count),
     .mem_csr_corrected(mem_csr_corrected),
-    .mem_csr_uncorrectable(mem_csr_uncorrectable)
+    .mem_csr_corrected_count(mem_csr_corrected_count),
+    .mem_csr_uncorrectable(mem_csr_uncorrectable),
+    .mem_csr_uncorrectable_count(mem_csr_uncorrectable_count)
   );
 
   always #5 clk = !clk;
@@ -157,6 +167,11 @@ module tb_mem;
   int probe_rate = 0;
   int target_rate = 0;
   int target_addr [LEVELS];
+  // cycle in which each builder request was raised; the bank writes it from the next cycle on
+  int write_since [LEVELS];
+  int last_drive_cycle = -1;
+  // done seen before the edge that took the write
+  bit write_taken [LEVELS];
   bit pending_read [2][LEVELS];
   int pending_addr [2][LEVELS];
   logic [NODE_DATA_W-1:0] pending_data [2][LEVELS];
@@ -182,16 +197,18 @@ module tb_mem;
         pending_data[1][level] = pending_data[0][level];
 
         // builder write held until done
-        if (build_mem_write[level].valid && mem_build_write_done[level]) begin
+        if (build_mem_write[level].valid && write_taken[level]) begin
           model[level][build_mem_write[level].addr] = build_mem_write[level].word;
           build_mem_write[level].valid = 1'b0;
           writes_done++;
         end
+        write_taken[level] = 1'b0;
         if (!build_mem_write[level].valid && $urandom_range(99) < write_rate) begin
           build_mem_write[level].valid = 1'b1;
           build_mem_write[level].addr = PTR_W'($urandom_range(level_nodes(level) - 1));
           if ($urandom_range(99) < target_rate) build_mem_write[level].addr = PTR_W'(target_addr[level]);
           build_mem_write[level].word = random_node();
+          write_since[level] = cycle;
         end
 
         // lookup read and slot
@@ -207,15 +224,18 @@ module tb_mem;
         pending_addr[0][level] = int'(tree_mem_addr[level]);
         pending_data[0][level] = model[level][tree_mem_addr[level]];
       end
+      last_drive_cycle = cycle;
       #1;
       for (int level = 0; level < LEVELS; level++) begin
         if (mem_build_write_done[level] !== (tree_mem_slot[level] && !tree_mem_read[level] &&
-                                             build_mem_write[level].valid)) begin
-          $error("level %0d: write_done %b with slot %b read %b write %b", level, mem_build_write_done[level],
-                 tree_mem_slot[level], tree_mem_read[level], build_mem_write[level].valid);
+                                             build_mem_write[level].valid && write_since[level] < cycle)) begin
+          $error("level %0d: write_done %b with slot %b read %b write %b raised in cycle %0d of %0d", level,
+                 mem_build_write_done[level], tree_mem_slot[level], tree_mem_read[level],
+                 build_mem_write[level].valid, write_since[level], cycle);
           errors++;
         end
         if (tree_mem_slot[level] && tree_mem_read[level] && build_mem_write[level].valid) slots_lost++;
+        write_taken[level] = build_mem_write[level].valid && mem_build_write_done[level];
       end
       frame_pos = (frame_pos + 1) % FRAME_CYCLES;
     end
@@ -233,6 +253,7 @@ module tb_mem;
     tree_mem_read = '0;
     tree_mem_addr = '0;
     tree_mem_slot = '0;
+    tree_mem_flagged = '0;
     for (int level = 0; level < LEVELS; level++) build_mem_write[level] = '0;
     build_mem_alloc = '0;
     build_mem_replace = '0;
@@ -248,21 +269,62 @@ module tb_mem;
   endtask
 
   // ---------------------------------------------------------------- error reports
-  mem_error_t corrected_seen [$];
-  mem_error_t uncorrectable_seen [$];
+  // one entry per cycle with a report: the words counted and the one named
+  typedef struct packed {
+    logic [3:0] table_id;
+    logic [27:0] addr;
+    int count;
+    int cycle;
+  } report_t;
+
+  report_t corrected_seen [$];
+  report_t uncorrectable_seen [$];
 
   always @(negedge clk) begin
-    if (rst_n && mem_csr_corrected.valid) corrected_seen.push_back(mem_csr_corrected);
-    if (rst_n && mem_csr_uncorrectable.valid) uncorrectable_seen.push_back(mem_csr_uncorrectable);
+    if (rst_n && (mem_csr_corrected.valid || mem_csr_corrected_count != '0)) begin
+      corrected_seen.push_back('{mem_csr_corrected.table_id, mem_csr_corrected.addr, int'(mem_csr_corrected_count),
+                                 cycle});
+      if (!mem_csr_corrected.valid || mem_csr_corrected_count == '0) begin
+        $error("corrected report valid %b with count %0d", mem_csr_corrected.valid, mem_csr_corrected_count);
+        errors++;
+      end
+    end
+    if (rst_n && (mem_csr_uncorrectable.valid || mem_csr_uncorrectable_count != '0)) begin
+      uncorrectable_seen.push_back('{mem_csr_uncorrectable.table_id, mem_csr_uncorrectable.addr,
+                                     int'(mem_csr_uncorrectable_count), cycle});
+      if (!mem_csr_uncorrectable.valid || mem_csr_uncorrectable_count == '0) begin
+        $error("uncorrectable report valid %b with count %0d", mem_csr_uncorrectable.valid,
+               mem_csr_uncorrectable_count);
+        errors++;
+      end
+    end
   end
 
-  // read one word through the lookup port and return what came back at s2
-  task automatic lookup_read(input int level, input int addr, output node_t word, output logic uncorrectable);
+  function automatic int words_counted(input report_t reports [$]);
+    int total;
+    total = 0;
+    foreach (reports[i]) total += reports[i].count;
+    return total;
+  endfunction
+
+  // words read by a lookup or probe are reported three cycles after the read strobe
+  localparam int REPORT_DELAY = 3;
+  int last_read_cycle;
+
+  // read one word through the lookup port, or as a probe in the slot, and return what came back
+  // at s2; a flagged read belongs to a lookup that already met an uncorrectable word
+  task automatic lookup_read(input int level, input int addr, output node_t word, output logic uncorrectable,
+                             input bit probe = 1'b0, input bit flagged = 1'b0);
     @(negedge clk);
     tree_mem_read[level] = 1'b1;
     tree_mem_addr[level] = PTR_W'(addr);
+    tree_mem_slot[level] = probe;
+    tree_mem_flagged[level] = flagged;
+    last_read_cycle = cycle;
     @(negedge clk);
     tree_mem_read[level] = 1'b0;
+    tree_mem_slot[level] = 1'b0;
+    tree_mem_flagged[level] = 1'b0;
     @(negedge clk);
     word = mem_tree_word[level];
     uncorrectable = mem_tree_uncorrectable[level];
@@ -295,18 +357,19 @@ module tb_mem;
         errors++;
       end
       repeat (8) @(negedge clk);
-      if (corrected_seen.size() != 1 || uncorrectable_seen.size() != 0) begin
+      if (corrected_seen.size() != 1 || uncorrectable_seen.size() != 0 || corrected_seen[0].count != 1) begin
         $error("level %0d addr %0d: %0d corrected and %0d uncorrectable reports for one corrected word", level, addr,
-               corrected_seen.size(), uncorrectable_seen.size());
+               words_counted(corrected_seen), words_counted(uncorrectable_seen));
         errors++;
-      end else if (corrected_seen[0].table_id != 4'(level) || corrected_seen[0].addr != 28'(addr)) begin
-        $error("level %0d addr %0d: corrected report names table %0d addr %0d", level, addr,
-               corrected_seen[0].table_id, corrected_seen[0].addr);
+      end else if (corrected_seen[0].table_id != 4'(level) || corrected_seen[0].addr != 28'(addr) ||
+                   corrected_seen[0].cycle != last_read_cycle + REPORT_DELAY) begin
+        $error("level %0d addr %0d: corrected report names table %0d addr %0d in cycle %0d, read in cycle %0d", level,
+               addr, corrected_seen[0].table_id, corrected_seen[0].addr, corrected_seen[0].cycle, last_read_cycle);
         errors++;
       end
     end
 
-    // a double-bit error in one granule is uncorrectable
+    // a double-bit error in one granule is uncorrectable, for a lookup and for a probe in the slot
     for (int trial = 0; trial < 3; trial++) begin
       dirty = clean;
       granule = $urandom_range(GRANULES - 1);
@@ -320,19 +383,44 @@ module tb_mem;
       backdoor_write(level, addr, dirty);
       corrected_seen.delete();
       uncorrectable_seen.delete();
-      lookup_read(level, addr, word, uncorrectable);
+      lookup_read(level, addr, word, uncorrectable, trial == 1);
       if (uncorrectable !== 1'b1) begin
-        $error("level %0d addr %0d: double-bit error not flagged", level, addr);
+        $error("level %0d addr %0d: double-bit error not flagged (%s)", level, addr, trial == 1 ? "probe" : "lookup");
         errors++;
       end
       repeat (8) @(negedge clk);
-      if (uncorrectable_seen.size() != 1 || corrected_seen.size() != 0) begin
+      if (uncorrectable_seen.size() != 1 || corrected_seen.size() != 0 || uncorrectable_seen[0].count != 1) begin
         $error("level %0d addr %0d: %0d uncorrectable and %0d corrected reports for one bad word", level, addr,
-               uncorrectable_seen.size(), corrected_seen.size());
+               words_counted(uncorrectable_seen), words_counted(corrected_seen));
         errors++;
-      end else if (uncorrectable_seen[0].table_id != 4'(level) || uncorrectable_seen[0].addr != 28'(addr)) begin
-        $error("level %0d addr %0d: uncorrectable report names table %0d addr %0d", level, addr,
-               uncorrectable_seen[0].table_id, uncorrectable_seen[0].addr);
+      end else if (uncorrectable_seen[0].table_id != 4'(level) || uncorrectable_seen[0].addr != 28'(addr) ||
+                   uncorrectable_seen[0].cycle != last_read_cycle + REPORT_DELAY) begin
+        $error("level %0d addr %0d: uncorrectable report names table %0d addr %0d in cycle %0d, read in cycle %0d",
+               level, addr, uncorrectable_seen[0].table_id, uncorrectable_seen[0].addr, uncorrectable_seen[0].cycle,
+               last_read_cycle);
+        errors++;
+      end
+
+      // a read whose lookup already met an uncorrectable word is flagged and counted by no one
+      corrected_seen.delete();
+      uncorrectable_seen.delete();
+      lookup_read(level, addr, word, uncorrectable, trial == 1, 1'b1);
+      if (uncorrectable !== 1'b1) begin
+        $error("level %0d addr %0d: double-bit error not flagged on a flagged read", level, addr);
+        errors++;
+      end
+      dirty = clean;
+      dirty[$urandom_range(NODE_CODE_W - 1)] ^= 1'b1;
+      backdoor_write(level, addr, dirty);
+      lookup_read(level, addr, word, uncorrectable, 1'b0, 1'b1);
+      if (word !== node_t'(model[level][addr]) || uncorrectable !== 1'b0) begin
+        $error("level %0d addr %0d: single-bit error not corrected on a flagged read", level, addr);
+        errors++;
+      end
+      repeat (8) @(negedge clk);
+      if (corrected_seen.size() != 0 || uncorrectable_seen.size() != 0) begin
+        $error("level %0d addr %0d: %0d corrected and %0d uncorrectable reports for flagged reads", level, addr,
+               words_counted(corrected_seen), words_counted(uncorrectable_seen));
         errors++;
       end
     end
@@ -368,13 +456,17 @@ module tb_mem;
   endtask
 
   // stop the traffic after the cycle in flight and take its last builder writes into the model
+  // If the traffic process has not driven at this negedge, its inputs of the last one would
+  // stand for a second edge, where a held write could land unseen, so they are taken off now.
   task automatic stop_traffic();
     traffic_on = 1'b0;
-    @(negedge clk);
+    #2;
+    if (last_drive_cycle == cycle) @(negedge clk);
     for (int level = 0; level < LEVELS; level++) begin
-      if (build_mem_write[level].valid && mem_build_write_done[level]) begin
+      if (build_mem_write[level].valid && write_taken[level]) begin
         model[level][build_mem_write[level].addr] = build_mem_write[level].word;
       end
+      write_taken[level] = 1'b0;
     end
     idle_inputs();
     for (int level = 0; level < LEVELS; level++) begin
@@ -417,6 +509,7 @@ module tb_mem;
     build_mem_write[level].valid = 1'b1;
     build_mem_write[level].addr = PTR_W'(addr);
     build_mem_write[level].word = random_node();
+    write_since[level] = cycle;
     waited = 0;
     while (build_mem_write[level].valid && waited < 64 * FRAME_CYCLES) begin
       @(negedge clk);
@@ -445,6 +538,7 @@ module tb_mem;
 
   // ---------------------------------------------------------------- free lists
   int fresh_next [LEVELS];
+  int fresh_begin [LEVELS];
   int returned_model [LEVELS][$];
   int free_model [LEVELS];
   int batch_allocs [LEVELS];
@@ -466,6 +560,7 @@ module tb_mem;
       batch_allocs[level] = 0;
       batch_replaced[level] = 0;
       begin_margin[level] = (free_model[level] > reserve(level)) ? free_model[level] - reserve(level) : 0;
+      fresh_begin[level] = fresh_next[level];
       new_log[level].delete();
       old_log[level].delete();
     end
@@ -531,8 +626,9 @@ module tb_mem;
       int freed [$];
       if (commit) freed = old_log[level];
       else freed = new_log[level];
+      // an abort hands the batch's fresh nodes back to the mark, and only reused ones return
       foreach (freed[i]) begin
-        returned_model[level].push_back(freed[i]);
+        if (commit || freed[i] < fresh_begin[level]) returned_model[level].push_back(freed[i]);
         free_model[level]++;
         for (int j = 0; j < live[level].size(); j++) begin
           if (live[level][j] == freed[i]) begin
@@ -543,6 +639,7 @@ module tb_mem;
       end
       new_log[level].delete();
       old_log[level].delete();
+      if (!commit) fresh_next[level] = fresh_begin[level];
     end
   endtask
 
@@ -647,6 +744,7 @@ module tb_mem;
   task automatic reset_free_model();
     for (int level = 0; level < LEVELS; level++) begin
       fresh_next[level] = 0;
+      fresh_begin[level] = 0;
       free_model[level] = level_nodes(level);
       batch_allocs[level] = 0;
       batch_replaced[level] = 0;
@@ -740,8 +838,8 @@ module tb_mem;
     uncorrectable_seen.delete();
     scrub_pass("power-up pass");
     if (corrected_seen.size() != 0 || uncorrectable_seen.size() != 0) begin
-      $error("power-up pass: %0d corrected and %0d uncorrectable reports with nothing allocated", corrected_seen.size(),
-             uncorrectable_seen.size());
+      $error("power-up pass: %0d corrected and %0d uncorrectable words with nothing allocated",
+             words_counted(corrected_seen), words_counted(uncorrectable_seen));
       errors++;
     end
 
@@ -810,7 +908,7 @@ module tb_mem;
           $error("corrected report names table %0d addr %0d", corrected_seen[i].table_id, corrected_seen[i].addr);
           errors++;
         end else begin
-          corrected_count[int'(corrected_seen[i].table_id)][int'(corrected_seen[i].addr)]++;
+          corrected_count[int'(corrected_seen[i].table_id)][int'(corrected_seen[i].addr)] += corrected_seen[i].count;
         end
       end
       foreach (uncorrectable_seen[i]) begin
@@ -818,7 +916,8 @@ module tb_mem;
           $error("uncorrectable report names table %0d addr %0d", uncorrectable_seen[i].table_id, uncorrectable_seen[i].addr);
           errors++;
         end else begin
-          uncorrectable_count[int'(uncorrectable_seen[i].table_id)][int'(uncorrectable_seen[i].addr)]++;
+          uncorrectable_count[int'(uncorrectable_seen[i].table_id)][int'(uncorrectable_seen[i].addr)] +=
+              uncorrectable_seen[i].count;
         end
       end
       for (int level = 0; level < LEVELS; level++) begin
@@ -847,8 +946,93 @@ module tb_mem;
           end
         end
       end
-      $display("pass over written nodes: %0d corrected and %0d uncorrectable reports", corrected_seen.size(),
-               uncorrectable_seen.size());
+      $display("pass over written nodes: %0d corrected and %0d uncorrectable words", words_counted(corrected_seen),
+               words_counted(uncorrectable_seen));
+      for (int level = 0; level < LEVELS; level++) begin
+        backdoor_write(level, double_addr[level], model_encode_node(model[level][double_addr[level]]));
+      end
+    end
+
+    // abort of a half-built split: a split that needs three new nodes at level 1 gets two and
+    // is refused the third, after one of the two and one new node on each level below it have
+    // been written; the abort takes the fresh nodes back, so the scrubber reads none of them
+    begin
+      int split [LEVELS][$];
+      int earlier;
+      batch_begin();
+      start_frames(0, 0, 0, 0);
+      earlier = begin_margin[1] - 2;
+      for (int k = 0; k < earlier; k++) begin
+        allocate(1, ok, index);
+        if (ok) write_word(1, index);
+      end
+      for (int level = 1; level < LEVELS; level++) begin
+        for (int k = 0; k < 2; k++) begin
+          allocate(level, ok, index);
+          if (!ok) begin
+            $error("level %0d: split allocation %0d refused", level, k);
+            errors++;
+          end else begin
+            split[level].push_back(index);
+          end
+        end
+        if (split[level].size() > 0) write_word(level, split[level][0]);
+      end
+      allocate(1, ok, index);
+      if (ok) begin
+        $error("level 1: third split node granted beyond the margin");
+        errors++;
+      end
+      stop_traffic();
+      retire(1'b0, 1'b0);
+      wait_retire_done(2000);
+      check_free_counts();
+
+      // unwritten nodes hold double-bit errors, written ones stay codewords
+      for (int level = 1; level < LEVELS; level++) begin
+        for (int i = 0; i < split[level].size(); i++) begin
+          logic [NODE_CODE_W-1:0] code;
+          if (split[level][i] < scrub_limit(level)) begin
+            $error("level %0d: aborted node %0d still below the mark %0d", level, split[level][i], scrub_limit(level));
+            errors++;
+          end
+          if (i > 0) begin
+            code = model_encode_node(random_node());
+            code[1+:2] ^= 2'b11;
+            backdoor_write(level, split[level][i], code);
+          end
+        end
+      end
+      corrected_seen.delete();
+      uncorrectable_seen.delete();
+      scrub_pass("pass after an aborted split");
+      if (corrected_seen.size() != 0 || uncorrectable_seen.size() != 0) begin
+        $error("pass after an aborted split: %0d corrected and %0d uncorrectable words", words_counted(corrected_seen),
+               words_counted(uncorrectable_seen));
+        errors++;
+      end
+
+      // the next batch gets the same fresh nodes first and writes them
+      batch_begin();
+      start_frames(0, 0, 0, 0);
+      for (int level = 1; level < LEVELS; level++) begin
+        for (int k = 0; k < 2; k++) begin
+          allocate(level, ok, index);
+          if (ok) write_word(level, index);
+        end
+      end
+      stop_traffic();
+      retire(1'b1, 1'b0);
+      wait_retire_done(2000);
+      check_free_counts();
+      corrected_seen.delete();
+      uncorrectable_seen.delete();
+      scrub_pass("pass after the split is built again");
+      if (corrected_seen.size() != 0 || uncorrectable_seen.size() != 0) begin
+        $error("pass after the split is built again: %0d corrected and %0d uncorrectable words",
+               words_counted(corrected_seen), words_counted(uncorrectable_seen));
+        errors++;
+      end
     end
 
     // start again from reset, with codewords of random data in the node banks and garbage in
@@ -890,6 +1074,32 @@ module tb_mem;
     retire(1'b0, 1'b0);
     wait_retire_done(2000);
     check_free_counts();
+
+    // The abort took those nodes back above the mark. Allocate them again and commit, then free
+    // them through a batch that replaces them all, so that every node below the reserve lies
+    // below the mark for the scrubber and waits in the returned list.
+    batch_begin();
+    for (int level = 1; level < LEVELS; level++) begin
+      do allocate(level, ok, index); while (ok);
+    end
+    retire(1'b1, 1'b0);
+    wait_retire_done(2000);
+    batch_begin();
+    for (int level = 1; level < LEVELS; level++) begin
+      int nodes [$];
+      nodes = live[level];
+      foreach (nodes[i]) replace(level, nodes[i]);
+    end
+    retire(1'b1, 1'b0);
+    wait_retire_done(2000);
+    check_free_counts();
+    for (int level = 1; level < LEVELS; level++) begin
+      if (scrub_limit(level) != level_nodes(level) - reserve(level)) begin
+        $error("level %0d: mark at %0d after the refill, expected %0d", level, scrub_limit(level),
+               level_nodes(level) - reserve(level));
+        errors++;
+      end
+    end
 
     // slot schedule with random reads and writes on every bank
     traffic_on = 1'b1;
@@ -1028,12 +1238,46 @@ module tb_mem;
       stop_traffic();
     end
 
+    // scrub: the enable bit off stops the scrubber, and once it is on again the error is gone
+    // within two passes
+    begin
+      int scrubbed_before;
+      int passes_before;
+      int waited;
+      flip_bit(0, 0);
+      flip_bit(LEVELS - 1, scrub_limit(LEVELS - 1) - 1);
+      csr_mem_scrub_enable = 1'b0;
+      scrubbed_before = slots_scrubbed;
+      passes_before = int'(mem_csr_scrub_passes);
+      start_frames(40, 0, 0, 0);
+      repeat ((total_words() + 8) * FRAME_CYCLES) @(negedge clk);
+      if (slots_scrubbed != scrubbed_before || int'(mem_csr_scrub_passes) != passes_before || dirty_words() != 2) begin
+        $error("scrubber off: %0d reads, %0d passes, %0d words differ from the model", slots_scrubbed - scrubbed_before,
+               int'(mem_csr_scrub_passes) - passes_before, dirty_words());
+        errors++;
+      end
+      csr_mem_scrub_enable = 1'b1;
+      waited = 0;
+      while (int'(mem_csr_scrub_passes) < passes_before + 2 && waited < 3 * (total_words() + 8) * FRAME_CYCLES) begin
+        @(negedge clk);
+        waited++;
+      end
+      stop_traffic();
+      if (int'(mem_csr_scrub_passes) < passes_before + 2 || dirty_words() != 0) begin
+        $error("scrubber on again: %0d passes in %0d cycles, %0d words differ from the model",
+               int'(mem_csr_scrub_passes) - passes_before, waited, dirty_words());
+        errors++;
+      end else begin
+        $display("scrubber on again: two passes in %0d cycles", waited);
+      end
+    end
+
     // injected errors on every bank
     for (int level = 0; level < LEVELS; level++) begin
       check_errors(level, $urandom_range(level_nodes(level) - 1));
     end
 
-    // simultaneous corrected errors on all banks are all reported
+    // simultaneous corrected errors on all banks are counted in one cycle, named by the highest level
     corrected_seen.delete();
     for (int level = 0; level < LEVELS; level++) begin
       logic [NODE_CODE_W-1:0] dirty;
@@ -1047,35 +1291,32 @@ module tb_mem;
     @(negedge clk);
     tree_mem_read = '0;
     repeat (12) @(negedge clk);
-    if (corrected_seen.size() != LEVELS) begin
-      $error("%0d corrected reports for %0d banks in one cycle", corrected_seen.size(), LEVELS);
+    if (corrected_seen.size() != 1 || words_counted(corrected_seen) != LEVELS) begin
+      $error("%0d corrected words in %0d reports for %0d banks in one cycle", words_counted(corrected_seen),
+             corrected_seen.size(), LEVELS);
+      errors++;
+    end else if (corrected_seen[0].table_id != 4'(LEVELS - 1) || corrected_seen[0].addr != 28'd1) begin
+      $error("report for %0d banks names table %0d addr %0d", LEVELS, corrected_seen[0].table_id, corrected_seen[0].addr);
       errors++;
     end
     for (int level = 0; level < LEVELS; level++) backdoor_write(level, 1, model_encode_node(model[level][1]));
 
 
     // exact counts under bursts: every bank reads words with single-bit, double-bit and no
-    // errors in every cycle, faster than the reports can leave
+    // errors in every cycle, some of the reads flagged, and every cycle's count and name are
+    // checked against the reads three cycles before
     begin
       int addrs [LEVELS][5];
       logic [NODE_CODE_W-1:0] saved [LEVELS][5];
-      int expect_corrected [LEVELS];
-      int expect_uncorrectable [LEVELS];
-      int last_corrected [LEVELS];
-      int last_uncorrectable [LEVELS];
-      int seen_corrected [LEVELS];
-      int seen_uncorrectable [LEVELS];
+      report_t expect_corrected [int];
+      report_t expect_uncorrectable [int];
       int read_kind [LEVELS][$];
       int read_addr [LEVELS][$];
+      int total_corrected;
+      int total_uncorrectable;
       for (int level = 0; level < LEVELS; level++) begin
         int base;
         base = $urandom_range(level_nodes(level) - 1);
-        expect_corrected[level] = 0;
-        expect_uncorrectable[level] = 0;
-        last_corrected[level] = -1;
-        last_uncorrectable[level] = -1;
-        seen_corrected[level] = 0;
-        seen_uncorrectable[level] = 0;
         for (int k = 0; k < 5; k++) begin
           logic [NODE_CODE_W-1:0] code;
           int bit_a;
@@ -1090,6 +1331,8 @@ module tb_mem;
       end
       corrected_seen.delete();
       uncorrectable_seen.delete();
+      total_corrected = 0;
+      total_uncorrectable = 0;
       for (int t = 0; t < 82; t++) begin
         @(negedge clk);
         for (int level = 0; level < LEVELS; level++) begin
@@ -1112,56 +1355,68 @@ module tb_mem;
             k = $urandom_range(4);
             tree_mem_read[level] = 1'b1;
             tree_mem_addr[level] = PTR_W'(addrs[level][k]);
+            tree_mem_flagged[level] = $urandom_range(4) == 0;
             read_kind[level].push_back(k);
             read_addr[level].push_back(addrs[level][k]);
-            if (k < 3) begin
-              expect_corrected[level]++;
-              last_corrected[level] = addrs[level][k];
-            end else if (k == 3) begin
-              expect_uncorrectable[level]++;
-              last_uncorrectable[level] = addrs[level][k];
+            // levels go in rising order, so the last one counted in a cycle names it
+            if (!tree_mem_flagged[level] && k < 4) begin
+              int due;
+              due = cycle + REPORT_DELAY;
+              if (k < 3) begin
+                if (!expect_corrected.exists(due)) expect_corrected[due] = '{0, 0, 0, due};
+                expect_corrected[due].count++;
+                expect_corrected[due].table_id = 4'(level);
+                expect_corrected[due].addr = 28'(addrs[level][k]);
+                total_corrected++;
+              end else begin
+                if (!expect_uncorrectable.exists(due)) expect_uncorrectable[due] = '{0, 0, 0, due};
+                expect_uncorrectable[due].count++;
+                expect_uncorrectable[due].table_id = 4'(level);
+                expect_uncorrectable[due].addr = 28'(addrs[level][k]);
+                total_uncorrectable++;
+              end
             end
           end else begin
             tree_mem_read[level] = 1'b0;
+            tree_mem_flagged[level] = 1'b0;
           end
         end
       end
       tree_mem_read = '0;
-      repeat (700) @(negedge clk);
+      tree_mem_flagged = '0;
+      repeat (8) @(negedge clk);
       foreach (corrected_seen[i]) begin
-        int level;
-        level = int'(corrected_seen[i].table_id);
-        if (level >= LEVELS || !(int'(corrected_seen[i].addr) inside {addrs[level][0], addrs[level][1], addrs[level][2]})) begin
-          $error("corrected report names table %0d addr %0d", level, corrected_seen[i].addr);
+        report_t want;
+        want = expect_corrected.exists(corrected_seen[i].cycle) ? expect_corrected[corrected_seen[i].cycle] :
+               '{0, 0, 0, corrected_seen[i].cycle};
+        if (corrected_seen[i] != want) begin
+          $error("cycle %0d: %0d corrected words named table %0d addr %0d, expected %0d named table %0d addr %0d",
+                 corrected_seen[i].cycle, corrected_seen[i].count, corrected_seen[i].table_id, corrected_seen[i].addr,
+                 want.count, want.table_id, want.addr);
           errors++;
-        end else begin
-          seen_corrected[level]++;
-          if (seen_corrected[level] == expect_corrected[level] && int'(corrected_seen[i].addr) != last_corrected[level]) begin
-            $error("level %0d: last corrected report names addr %0d, the last corrected word was %0d", level,
-                   corrected_seen[i].addr, last_corrected[level]);
-            errors++;
-          end
         end
       end
       foreach (uncorrectable_seen[i]) begin
-        int level;
-        level = int'(uncorrectable_seen[i].table_id);
-        if (level >= LEVELS || int'(uncorrectable_seen[i].addr) != addrs[level][3]) begin
-          $error("uncorrectable report names table %0d addr %0d", level, uncorrectable_seen[i].addr);
+        report_t want;
+        want = expect_uncorrectable.exists(uncorrectable_seen[i].cycle) ? expect_uncorrectable[uncorrectable_seen[i].cycle] :
+               '{0, 0, 0, uncorrectable_seen[i].cycle};
+        if (uncorrectable_seen[i] != want) begin
+          $error("cycle %0d: %0d uncorrectable words named table %0d addr %0d, expected %0d named table %0d addr %0d",
+                 uncorrectable_seen[i].cycle, uncorrectable_seen[i].count, uncorrectable_seen[i].table_id,
+                 uncorrectable_seen[i].addr, want.count, want.table_id, want.addr);
           errors++;
-        end else begin
-          seen_uncorrectable[level]++;
         end
+      end
+      if (words_counted(corrected_seen) != total_corrected || words_counted(uncorrectable_seen) != total_uncorrectable) begin
+        $error("burst: %0d corrected and %0d uncorrectable words counted, expected %0d and %0d",
+               words_counted(corrected_seen), words_counted(uncorrectable_seen), total_corrected, total_uncorrectable);
+        errors++;
       end
       for (int level = 0; level < LEVELS; level++) begin
-        if (seen_corrected[level] != expect_corrected[level] || seen_uncorrectable[level] != expect_uncorrectable[level]) begin
-          $error("level %0d: %0d corrected and %0d uncorrectable reports, expected %0d and %0d", level,
-                 seen_corrected[level], seen_uncorrectable[level], expect_corrected[level], expect_uncorrectable[level]);
-          errors++;
-        end
         for (int k = 0; k < 5; k++) backdoor_write(level, addrs[level][k], saved[level][k]);
       end
-      $display("burst: %0d corrected and %0d uncorrectable reports", corrected_seen.size(), uncorrectable_seen.size());
+      $display("burst: %0d corrected and %0d uncorrectable words in %0d and %0d cycles", words_counted(corrected_seen),
+               words_counted(uncorrectable_seen), corrected_seen.size(), uncorrectable_seen.size());
     end
 
     // allocation up to the reserve at every level, in one batch

@@ -20,6 +20,7 @@ module tb_nh;
   logic nh_mem_exit;
   logic nh_mem_exit_epoch;
   mem_error_t nh_csr_corrected;
+  logic [NH_EVENTS_W-1:0] nh_csr_corrected_count;
   mem_error_t nh_csr_uncorrectable;
 
   bf_nh dut (
@@ -36,6 +37,7 @@ module tb_nh;
       .nh_mem_exit(nh_mem_exit),
       .nh_mem_exit_epoch(nh_mem_exit_epoch),
       .nh_csr_corrected(nh_csr_corrected),
+      .nh_csr_corrected_count(nh_csr_corrected_count),
       .nh_csr_uncorrectable(nh_csr_uncorrectable)
   );
 
@@ -153,6 +155,8 @@ module tb_nh;
     logic [6:0] return_size;
     logic [15:0] return_members[MEMBERS];
     mem_error_t uncorrectable;
+    int corrected_count;
+    mem_error_t corrected;
   } expect_t;
 
   typedef struct {
@@ -179,8 +183,7 @@ module tb_nh;
 
   expect_t expect_at[int];
   stage_t stage28_at[int];
-  int expect_corrected[string];
-  int seen_corrected[string];
+  int expect_corrected = 0;
 
   int errors = 0;
   int cycle = 0;
@@ -204,10 +207,6 @@ module tb_nh;
     end
   endtask
 
-  function automatic string event_key(input logic [3:0] table_id, input logic [27:0] address);
-    return $sformatf("%0d:%0h", table_id, address);
-  endfunction
-
   function automatic expect_t empty_expect();
     expect_t e;
     e.valid = 1'b0;
@@ -224,6 +223,8 @@ module tb_nh;
       e.return_members[m] = '0;
     end
     e.uncorrectable = '0;
+    e.corrected_count = 0;
+    e.corrected = '0;
     return e;
   endfunction
 
@@ -233,14 +234,13 @@ module tb_nh;
     end
   endfunction
 
-  function automatic void add_corrected(input logic [3:0] table_id, input int address);
-    string key;
-    key = event_key(table_id, 28'(address));
-    if (expect_corrected.exists(key)) begin
-      expect_corrected[key]++;
-    end else begin
-      expect_corrected[key] = 1;
-    end
+  // a corrected word counted in a cycle; the next-hop word is added after the group word of
+  // the same lookup, so the last one added names the cycle
+  function automatic expect_t add_corrected(input expect_t e, input logic [3:0] table_id, input int address);
+    e.corrected_count++;
+    e.corrected = '{valid: 1'b1, table_id: table_id, addr: 28'(address)};
+    expect_corrected++;
+    return e;
   endfunction
 
   function automatic int popcount(input logic [71:0] mask);
@@ -312,7 +312,8 @@ module tb_nh;
             addr: 28'(group_address)
         };
       end else if (s.group_corrected) begin
-        add_corrected(4'd6, group_address);
+        ensure(cycle + 5);
+        expect_at[cycle+5] = add_corrected(expect_at[cycle+5], 4'd6, group_address);
       end
     end else begin
       s.nh_index = s.index;
@@ -349,7 +350,8 @@ module tb_nh;
               addr: 28'(group_address)
           };
         end else if (any_corrected) begin
-          add_corrected(4'd6, group_address);
+          ensure(cycle + 5);
+          expect_at[cycle+5] = add_corrected(expect_at[cycle+5], 4'd6, group_address);
         end
       end else begin
         writes++;
@@ -393,7 +395,7 @@ module tb_nh;
           uncorrectable   = 1'b1;
           e.uncorrectable = '{valid: 1'b1, table_id: 4'd7, addr: 28'(nh_address)};
         end else if (nh_flips == 1) begin
-          add_corrected(4'd7, nh_address);
+          e = add_corrected(e, 4'd7, nh_address);
           if (s.hit && s.ecmp && s.group_corrected) begin
             both_corrected++;
           end
@@ -436,7 +438,7 @@ module tb_nh;
         if (nh_flips == 2) begin
           e.uncorrectable = '{valid: 1'b1, table_id: 4'd7, addr: 28'(nh_address)};
         end else if (nh_flips == 1) begin
-          add_corrected(4'd7, nh_address);
+          e = add_corrected(e, 4'd7, nh_address);
         end
       end else begin
         writes++;
@@ -484,16 +486,12 @@ module tb_nh;
     end
     check(nh_csr_uncorrectable == e.uncorrectable, $sformatf(
           "uncorrectable event %h, expected %h", nh_csr_uncorrectable, e.uncorrectable));
-    if (nh_csr_corrected.valid) begin
-      string key;
-      corrected_events++;
-      key = event_key(nh_csr_corrected.table_id, nh_csr_corrected.addr);
-      if (seen_corrected.exists(key)) begin
-        seen_corrected[key]++;
-      end else begin
-        seen_corrected[key] = 1;
-      end
+    if (nh_csr_corrected != e.corrected || int'(nh_csr_corrected_count) != e.corrected_count) begin
+      errors++;
+      $error("cycle %0d: %0d corrected words named %h, expected %0d named %h", cycle, nh_csr_corrected_count,
+             nh_csr_corrected, e.corrected_count, e.corrected);
     end
+    corrected_events += int'(nh_csr_corrected_count);
   endtask
 
   always @(posedge clk) begin
@@ -643,23 +641,11 @@ module tb_nh;
       @(negedge clk);
     end
 
-    // quiet tail so the event queue drains
+    // quiet tail so the last lookups leave
     quiet = 1'b1;
     repeat (60) @(negedge clk);
-
-    foreach (expect_corrected[key]) begin
-      if (!seen_corrected.exists(key) || seen_corrected[key] != expect_corrected[key]) begin
-        errors++;
-        $error("corrected events at %s: %0d, expected %0d", key, seen_corrected.exists(key
-               ) ? seen_corrected[key] : 0, expect_corrected[key]);
-      end
-    end
-    foreach (seen_corrected[key]) begin
-      if (!expect_corrected.exists(key)) begin
-        errors++;
-        $error("unexpected corrected events at %s", key);
-      end
-    end
+    check(corrected_events == expect_corrected, $sformatf("%0d corrected words counted, expected %0d",
+                                                           corrected_events, expect_corrected));
 
     // stored words equal the model, so builder writes were encoded right
     for (int a = 0; a < GROUP_DEPTH; a++) begin
