@@ -1,15 +1,17 @@
 #!/bin/bash
-# simulator wrapper: sim.sh -t TOP -s SEED [-r MODULE] [-D NAME]... [-f LIST]... [FILE|+ARG]...
+# simulator wrapper: sim.sh -t TOP -s SEED [-r MODULE] [-c CELLS]... [-D NAME]... [-f LIST]... [FILE|+ARG]...
 set -u
 top=""
 seed=1
 random_module=""
+cells=()
 args=()
 while [ $# -gt 0 ]; do
   case "$1" in
     -t) top="$2"; shift 2 ;;
     -s) seed="$2"; shift 2 ;;
     -r) random_module="$2"; shift 2 ;;
+    -c) cells+=(-v "$2"); shift 2 ;;
     -D) args+=("+define+$2"); shift 2 ;;
     -f) args+=(-f "$2"); shift 2 ;;
     *) args+=("$1"); shift ;;
@@ -24,4 +26,9 @@ if [ -n "$random_module" ]; then
   init=(--two-state="random:$seed" --two-state-module "$random_module")
 fi
 
-exec poppy sim "${args[@]}" --top "$top" --seed "$seed" "${init[@]}"
+# a netlist runs on the cell models as libraries, without their timing
+if [ ${#cells[@]} -gt 0 ]; then
+  cells+=(-nospecify)
+fi
+
+exec poppy sim "${args[@]}" "${cells[@]}" --top "$top" --seed "$seed" "${init[@]}"
