@@ -4,9 +4,12 @@ BUILD ?= build
 BUILDS := default minimal
 LINT_DEFINES := BF_REDUCED
 
-UNIT ?= bf_top
+UNIT ?=
+SIZE ?= reduced
+size_define = $(if $(filter full,$(1)),,BF_REDUCED)
+size_suffix = $(if $(filter full,$(1)),_full)
 
-.PHONY: ci lint test elab synth model mutants clean
+.PHONY: ci lint test elab synth gls model mutants clean
 
 ci: lint elab mutants test
 
@@ -38,9 +41,29 @@ elab: | $(BUILD)
 	  $(call synth_elab,rtl/bf_$$b.f,BF_REDUCED) > $(BUILD)/elab_$${b}_reduced.txt 2>&1 || { cat $(BUILD)/elab_$${b}_reduced.txt; exit 1; }; \
 	done
 
-# synthesis at the reduced size, one unit or the top (make synth UNIT=bf_nh), outside CI
+# synthesis outside CI: the whole block at the reduced and the full size (make synth), or one
+# unit at the size SIZE (make synth UNIT=bf_nh, SIZE=full)
 synth:
-	$(call synth_unit,$(UNIT),rtl/bf_default.f,$(BUILD)/synth/$(UNIT),BF_REDUCED)
+ifeq ($(UNIT),)
+	$(call synth_unit,bf_top,rtl/bf_default.f,$(BUILD)/synth/bf_top,BF_REDUCED)
+	$(call synth_unit,bf_top,rtl/bf_default.f,$(BUILD)/synth/bf_top_full,)
+else
+	$(call synth_unit,$(UNIT),rtl/bf_default.f,$(BUILD)/synth/$(UNIT)$(call size_suffix,$(SIZE)),$(call size_define,$(SIZE)))
+endif
+
+# the netlist of the whole block at the reduced size in top_lookup_random, started from X on the
+# platform's cell models and the project's macro models, outside CI
+GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gls: $(BUILD)/synth/bf_top/bf_top.v
+	@mkdir -p $(BUILD)/gls
+	$(SIM) -t tb_top -s 1 -D BF_REDUCED -D BF_TB_ONE_CARD -D BF_TB_NETLIST $(foreach c,$(GLS_CELLS),-c $(c)) \
+	  rtl/bf_pkg.sv $(wildcard rtl/macro/*.sv) $< -f dv/tb/tb.f +test=lookup_random > $(BUILD)/gls/top_lookup_random.log 2>&1; \
+	  grep -E "^(SUMMARY|RESULT)" $(BUILD)/gls/top_lookup_random.log; grep -q "^RESULT: PASS" $(BUILD)/gls/top_lookup_random.log
+
+$(BUILD)/synth/bf_top/bf_top.v:
+	$(call synth_unit,bf_top,rtl/bf_default.f,$(BUILD)/synth/bf_top,BF_REDUCED)
 
 # protocol models, outside CI
 model:

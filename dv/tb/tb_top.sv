@@ -82,6 +82,7 @@ module tb_top;
   bf_fabric fabric;
   bf_tests tests;
 
+`ifndef BF_TB_NETLIST
   // backdoor into the tables
 `define BF_NODE_RAM(C, L) g_card[C].dut.u_mem.g_bank[L].u_ram.mem_q
 `define BF_NODE_LEVEL(C, L) \
@@ -159,6 +160,105 @@ module tb_top;
       return result;
     endfunction
   endclass
+`else
+  // backdoor into the RAM macros of the synthesized netlist, card 0 at the reduced size
+  // Node and group words lie across 256-bit macros of 64 words, and level 5 across two rows of
+  // 256 words. The next hops fill one 2048 x 39 macro.
+  class tb_backdoor extends bf_backdoor;
+    static function void tile(int key, int addr, bit write, inout bit [255:0] data);
+      case (key)
+        0: if (write) g_card[0].dut.\u_mem.g_bank[0].u_ram.g_tiled.g_row[0].g_col[0].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[0].u_ram.g_tiled.g_row[0].g_col[0].g_m.u_macro .mem_q[addr];
+        1: if (write) g_card[0].dut.\u_mem.g_bank[0].u_ram.g_tiled.g_row[0].g_col[1].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[0].u_ram.g_tiled.g_row[0].g_col[1].g_m.u_macro .mem_q[addr];
+        2: if (write) g_card[0].dut.\u_mem.g_bank[0].u_ram.g_tiled.g_row[0].g_col[2].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[0].u_ram.g_tiled.g_row[0].g_col[2].g_m.u_macro .mem_q[addr];
+        3: if (write) g_card[0].dut.\u_mem.g_bank[0].u_ram.g_tiled.g_row[0].g_col[3].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[0].u_ram.g_tiled.g_row[0].g_col[3].g_m.u_macro .mem_q[addr];
+        4: if (write) g_card[0].dut.\u_mem.g_bank[0].u_ram.g_tiled.g_row[0].g_col[4].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[0].u_ram.g_tiled.g_row[0].g_col[4].g_m.u_macro .mem_q[addr];
+        5: if (write) g_card[0].dut.\u_mem.g_bank[0].u_ram.g_tiled.g_row[0].g_col[5].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[0].u_ram.g_tiled.g_row[0].g_col[5].g_m.u_macro .mem_q[addr];
+        100: if (write) g_card[0].dut.\u_mem.g_bank[1].u_ram.g_tiled.g_row[0].g_col[0].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[1].u_ram.g_tiled.g_row[0].g_col[0].g_m.u_macro .mem_q[addr];
+        101: if (write) g_card[0].dut.\u_mem.g_bank[1].u_ram.g_tiled.g_row[0].g_col[1].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[1].u_ram.g_tiled.g_row[0].g_col[1].g_m.u_macro .mem_q[addr];
+        102: if (write) g_card[0].dut.\u_mem.g_bank[1].u_ram.g_tiled.g_row[0].g_col[2].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[1].u_ram.g_tiled.g_row[0].g_col[2].g_m.u_macro .mem_q[addr];
+        103: if (write) g_card[0].dut.\u_mem.g_bank[1].u_ram.g_tiled.g_row[0].g_col[3].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[1].u_ram.g_tiled.g_row[0].g_col[3].g_m.u_macro .mem_q[addr];
+        104: if (write) g_card[0].dut.\u_mem.g_bank[1].u_ram.g_tiled.g_row[0].g_col[4].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[1].u_ram.g_tiled.g_row[0].g_col[4].g_m.u_macro .mem_q[addr];
+        105: if (write) g_card[0].dut.\u_mem.g_bank[1].u_ram.g_tiled.g_row[0].g_col[5].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[1].u_ram.g_tiled.g_row[0].g_col[5].g_m.u_macro .mem_q[addr];
+        200: if (write) g_card[0].dut.\u_mem.g_bank[2].u_ram.g_tiled.g_row[0].g_col[0].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[2].u_ram.g_tiled.g_row[0].g_col[0].g_m.u_macro .mem_q[addr];
+        201: if (write) g_card[0].dut.\u_mem.g_bank[2].u_ram.g_tiled.g_row[0].g_col[1].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[2].u_ram.g_tiled.g_row[0].g_col[1].g_m.u_macro .mem_q[addr];
+        202: if (write) g_card[0].dut.\u_mem.g_bank[2].u_ram.g_tiled.g_row[0].g_col[2].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[2].u_ram.g_tiled.g_row[0].g_col[2].g_m.u_macro .mem_q[addr];
+        203: if (write) g_card[0].dut.\u_mem.g_bank[2].u_ram.g_tiled.g_row[0].g_col[3].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[2].u_ram.g_tiled.g_row[0].g_col[3].g_m.u_macro .mem_q[addr];
+        204: if (write) g_card[0].dut.\u_mem.g_bank[2].u_ram.g_tiled.g_row[0].g_col[4].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[2].u_ram.g_tiled.g_row[0].g_col[4].g_m.u_macro .mem_q[addr];
+        205: if (write) g_card[0].dut.\u_mem.g_bank[2].u_ram.g_tiled.g_row[0].g_col[5].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[2].u_ram.g_tiled.g_row[0].g_col[5].g_m.u_macro .mem_q[addr];
+        300: if (write) g_card[0].dut.\u_mem.g_bank[3].u_ram.g_tiled.g_row[0].g_col[0].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[3].u_ram.g_tiled.g_row[0].g_col[0].g_m.u_macro .mem_q[addr];
+        301: if (write) g_card[0].dut.\u_mem.g_bank[3].u_ram.g_tiled.g_row[0].g_col[1].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[3].u_ram.g_tiled.g_row[0].g_col[1].g_m.u_macro .mem_q[addr];
+        302: if (write) g_card[0].dut.\u_mem.g_bank[3].u_ram.g_tiled.g_row[0].g_col[2].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[3].u_ram.g_tiled.g_row[0].g_col[2].g_m.u_macro .mem_q[addr];
+        303: if (write) g_card[0].dut.\u_mem.g_bank[3].u_ram.g_tiled.g_row[0].g_col[3].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[3].u_ram.g_tiled.g_row[0].g_col[3].g_m.u_macro .mem_q[addr];
+        304: if (write) g_card[0].dut.\u_mem.g_bank[3].u_ram.g_tiled.g_row[0].g_col[4].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[3].u_ram.g_tiled.g_row[0].g_col[4].g_m.u_macro .mem_q[addr];
+        305: if (write) g_card[0].dut.\u_mem.g_bank[3].u_ram.g_tiled.g_row[0].g_col[5].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[3].u_ram.g_tiled.g_row[0].g_col[5].g_m.u_macro .mem_q[addr];
+        400: if (write) g_card[0].dut.\u_mem.g_bank[4].u_ram.g_tiled.g_row[0].g_col[0].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[4].u_ram.g_tiled.g_row[0].g_col[0].g_m.u_macro .mem_q[addr];
+        401: if (write) g_card[0].dut.\u_mem.g_bank[4].u_ram.g_tiled.g_row[0].g_col[1].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[4].u_ram.g_tiled.g_row[0].g_col[1].g_m.u_macro .mem_q[addr];
+        402: if (write) g_card[0].dut.\u_mem.g_bank[4].u_ram.g_tiled.g_row[0].g_col[2].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[4].u_ram.g_tiled.g_row[0].g_col[2].g_m.u_macro .mem_q[addr];
+        403: if (write) g_card[0].dut.\u_mem.g_bank[4].u_ram.g_tiled.g_row[0].g_col[3].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[4].u_ram.g_tiled.g_row[0].g_col[3].g_m.u_macro .mem_q[addr];
+        404: if (write) g_card[0].dut.\u_mem.g_bank[4].u_ram.g_tiled.g_row[0].g_col[4].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[4].u_ram.g_tiled.g_row[0].g_col[4].g_m.u_macro .mem_q[addr];
+        405: if (write) g_card[0].dut.\u_mem.g_bank[4].u_ram.g_tiled.g_row[0].g_col[5].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[4].u_ram.g_tiled.g_row[0].g_col[5].g_m.u_macro .mem_q[addr];
+        500: if (write) g_card[0].dut.\u_mem.g_bank[5].u_ram.g_tiled.g_row[0].g_col[0].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[5].u_ram.g_tiled.g_row[0].g_col[0].g_m.u_macro .mem_q[addr];
+        501: if (write) g_card[0].dut.\u_mem.g_bank[5].u_ram.g_tiled.g_row[0].g_col[1].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[5].u_ram.g_tiled.g_row[0].g_col[1].g_m.u_macro .mem_q[addr];
+        502: if (write) g_card[0].dut.\u_mem.g_bank[5].u_ram.g_tiled.g_row[0].g_col[2].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[5].u_ram.g_tiled.g_row[0].g_col[2].g_m.u_macro .mem_q[addr];
+        503: if (write) g_card[0].dut.\u_mem.g_bank[5].u_ram.g_tiled.g_row[0].g_col[3].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[5].u_ram.g_tiled.g_row[0].g_col[3].g_m.u_macro .mem_q[addr];
+        504: if (write) g_card[0].dut.\u_mem.g_bank[5].u_ram.g_tiled.g_row[0].g_col[4].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[5].u_ram.g_tiled.g_row[0].g_col[4].g_m.u_macro .mem_q[addr];
+        505: if (write) g_card[0].dut.\u_mem.g_bank[5].u_ram.g_tiled.g_row[0].g_col[5].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[5].u_ram.g_tiled.g_row[0].g_col[5].g_m.u_macro .mem_q[addr];
+        510: if (write) g_card[0].dut.\u_mem.g_bank[5].u_ram.g_tiled.g_row[1].g_col[0].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[5].u_ram.g_tiled.g_row[1].g_col[0].g_m.u_macro .mem_q[addr];
+        511: if (write) g_card[0].dut.\u_mem.g_bank[5].u_ram.g_tiled.g_row[1].g_col[1].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[5].u_ram.g_tiled.g_row[1].g_col[1].g_m.u_macro .mem_q[addr];
+        512: if (write) g_card[0].dut.\u_mem.g_bank[5].u_ram.g_tiled.g_row[1].g_col[2].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[5].u_ram.g_tiled.g_row[1].g_col[2].g_m.u_macro .mem_q[addr];
+        513: if (write) g_card[0].dut.\u_mem.g_bank[5].u_ram.g_tiled.g_row[1].g_col[3].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[5].u_ram.g_tiled.g_row[1].g_col[3].g_m.u_macro .mem_q[addr];
+        514: if (write) g_card[0].dut.\u_mem.g_bank[5].u_ram.g_tiled.g_row[1].g_col[4].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[5].u_ram.g_tiled.g_row[1].g_col[4].g_m.u_macro .mem_q[addr];
+        515: if (write) g_card[0].dut.\u_mem.g_bank[5].u_ram.g_tiled.g_row[1].g_col[5].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_mem.g_bank[5].u_ram.g_tiled.g_row[1].g_col[5].g_m.u_macro .mem_q[addr];
+        600: if (write) g_card[0].dut.\u_nh.u_group_ram.g_tiled.g_row[0].g_col[0].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_nh.u_group_ram.g_tiled.g_row[0].g_col[0].g_m.u_macro .mem_q[addr];
+        601: if (write) g_card[0].dut.\u_nh.u_group_ram.g_tiled.g_row[0].g_col[1].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_nh.u_group_ram.g_tiled.g_row[0].g_col[1].g_m.u_macro .mem_q[addr];
+        602: if (write) g_card[0].dut.\u_nh.u_group_ram.g_tiled.g_row[0].g_col[2].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_nh.u_group_ram.g_tiled.g_row[0].g_col[2].g_m.u_macro .mem_q[addr];
+        603: if (write) g_card[0].dut.\u_nh.u_group_ram.g_tiled.g_row[0].g_col[3].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_nh.u_group_ram.g_tiled.g_row[0].g_col[3].g_m.u_macro .mem_q[addr];
+        604: if (write) g_card[0].dut.\u_nh.u_group_ram.g_tiled.g_row[0].g_col[4].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_nh.u_group_ram.g_tiled.g_row[0].g_col[4].g_m.u_macro .mem_q[addr];
+        605: if (write) g_card[0].dut.\u_nh.u_group_ram.g_tiled.g_row[0].g_col[5].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_nh.u_group_ram.g_tiled.g_row[0].g_col[5].g_m.u_macro .mem_q[addr];
+        default: $fatal(1, "netlist backdoor: no macro %0d", key);
+      endcase
+    endfunction
+
+    virtual function void node(int card, int level, int addr, bit write, inout bit [NODE_CODE_W-1:0] code);
+      bit [6*256-1:0] wide;
+      bit [255:0] data;
+      int row;
+      if (card != 0) $fatal(1, "netlist backdoor: card %0d", card);
+      row = (level == 5) ? addr / 256 : 0;
+      wide = (6 * 256)'(code);
+      for (int c = 0; c < 6; c++) begin
+        data = wide[c*256+:256];
+        tile(level * 100 + row * 10 + c, addr % ((level == 5) ? 256 : 64), write, data);
+        wide[c*256+:256] = data;
+      end
+      code = wide[NODE_CODE_W-1:0];
+    endfunction
+
+    virtual function void group(int card, int addr, bit write, inout bit [GROUP_WORD_W-1:0] code);
+      bit [6*256-1:0] wide;
+      bit [255:0] data;
+      if (card != 0) $fatal(1, "netlist backdoor: card %0d", card);
+      wide = (6 * 256)'(code);
+      for (int c = 0; c < 6; c++) begin
+        data = wide[c*256+:256];
+        tile(600 + c, addr, write, data);
+        wide[c*256+:256] = data;
+      end
+      code = wide[GROUP_WORD_W-1:0];
+    endfunction
+
+    virtual function void nh(int card, int addr, bit write, inout bit [NH_CODE_W-1:0] code);
+      if (card != 0) $fatal(1, "netlist backdoor: card %0d", card);
+      if (write) g_card[0].dut.\u_nh.u_nh_ram.g_tiled.g_row[0].g_col[0].g_m.u_macro .mem_q[addr] = code;
+      else code = g_card[0].dut.\u_nh.u_nh_ram.g_tiled.g_row[0].g_col[0].g_m.u_macro .mem_q[addr];
+    endfunction
+
+    // the checkers are not bound to a netlist, so no node is known to be free
+    virtual function bit is_free(int card, int level, int index);
+      return 1'b0;
+    endfunction
+  endclass
+`endif
 
   function automatic void add_agent(int index, virtual bf_card_if card_if);
     bf_card_agent agent;
