@@ -3,7 +3,7 @@
 // the package holds constants for every build and for software, so each build leaves some unread
 lint_off -rule UNUSEDPARAM -file "*/bf_pkg.sv"
 
-// the registered request and the port-range match vectors feed the host tables and the acl stage, which are not built yet
+// the registered request and the port-range match vectors feed the acl stage, which the minimal build leaves out, and the host tables, which are not built yet
 lint_off -rule UNUSEDSIGNAL -file "*/bf_top.sv" -match "*key_req_c1*"
 lint_off -rule UNUSEDSIGNAL -file "*/bf_top.sv" -match "*key_acl_*_match_c2*"
 
@@ -20,3 +20,12 @@ lint_off -rule WIDTHCONCAT -file "*/bf_build_tree.sv" -match "*Replication*"
 
 // the bound checkers disable their assertions with the synchronized reset, which lint takes for a synchronous use
 lint_off -rule SYNCASYNCNET -file "*/bf_rst_sync.sv" -match "*stage_q*"
+
+// in the build without the acl stage the builder's acl outputs are tied off and its acl inputs unread
+lint_off -rule UNUSEDSIGNAL -file "*/bf_top.sv" -match "*build_acl_reg_write*"
+lint_off -rule UNUSEDSIGNAL -file "*/bf_top.sv" -match "*build_acl_access*"
+lint_off -rule UNUSEDSIGNAL -file "*/bf_build.sv" -match "*key_build_overlap_*"
+lint_off -rule UNUSEDSIGNAL -file "*/bf_build.sv" -match "*acl_build_tuples*"
+lint_off -rule UNUSEDSIGNAL -file "*/bf_build.sv" -match "*parse_acl_*"
+lint_off -rule UNUSEDSIGNAL -file "*/bf_build.sv" -match "*acl_build_access_done*"
+lint_off -rule UNUSEDSIGNAL -file "*/bf_build.sv" -match "*acl_build_return*"

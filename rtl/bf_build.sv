@@ -29,8 +29,17 @@ module bf_build import bf_pkg::*; (
   input  logic nh_build_access_done,
   input  nh_return_t nh_build_return,
 
-  // range comparators
+  // acl registers
   output range_write_t build_key_range_write,
+  output logic [4:0] build_key_overlap_index,
+  input  logic [ACL_RANGES-1:0] key_build_overlap_src,
+  input  logic [ACL_RANGES-1:0] key_build_overlap_dst,
+  output acl_reg_write_t build_acl_reg_write,
+  input  acl_tuple_t [1:0][ACL_TUPLES-1:0] acl_build_tuples,
+  output logic [ACL_TUPLES-1:0][ACL_ENTRY_COUNT_W-1:0] build_csr_acl_entries,
+  output acl_access_t [ACL_WAYS-1:0] build_acl_access,
+  input  logic [ACL_WAYS-1:0] acl_build_access_done,
+  input  acl_return_t [ACL_WAYS-1:0] acl_build_return,
 
   // commit
   input  logic tpc_build_epoch,
@@ -114,6 +123,16 @@ module bf_build import bf_pkg::*; (
   logic [31:0] parse_records;
   logic parse_busy;
   logic batch_start;
+  logic parse_acl_valid;
+  record_head_t parse_acl_head;
+  logic [32*(ACL_ADD_WORDS-1)-1:0] parse_acl_body;
+  logic acl_done;
+  logic acl_malformed;
+  logic acl_busy;
+  logic acl_fail;
+  fail_reason_e acl_fail_reason;
+  logic acl_replay_busy;
+  logic route_replay_done_q;
 
   // update sorter
   logic sort_in_ready;
@@ -136,6 +155,7 @@ module bf_build import bf_pkg::*; (
   logic log_overflow;
   logic replay_busy;
   logic replay_done;
+  logic route_replay_done;
   probe_t replay_probe;
   node_write_t replay_write;
   nh_access_t replay_access;
@@ -163,6 +183,11 @@ module bf_build import bf_pkg::*; (
     .touch_kind(parse_touch_kind),
     .touch_index(parse_touch_index),
     .touch_ready(log_table_ready),
+    .acl_valid(parse_acl_valid),
+    .acl_head(parse_acl_head),
+    .acl_body(parse_acl_body),
+    .acl_done(acl_done),
+    .acl_malformed(acl_malformed),
     .head_taken(parse_head_taken),
     .malformed(parse_malformed),
     .batch_end(parse_batch_end),
@@ -217,7 +242,7 @@ module bf_build import bf_pkg::*; (
     .start(replay_start_q),
     .active_epoch(tpc_build_epoch),
     .busy(replay_busy),
-    .done(replay_done),
+    .done(route_replay_done),
     .probe(replay_probe),
     .probe_taken(key_build_probe_taken),
     .probe_return(tree_build_probe_return[0]),
@@ -235,7 +260,7 @@ module bf_build import bf_pkg::*; (
   fail_reason_e fail_reason;
 
   assign batch_open = state_q == S_BUILD || state_q == S_CLOSE || batch_start;
-  assign drained = !parse_busy && sort_idle && outstanding_q == '0 && engine_build_idle && !log_pending;
+  assign drained = !parse_busy && sort_idle && outstanding_q == '0 && engine_build_idle && !log_pending && !acl_busy;
 
   // the node log level still shows the previous batch until bf_mem has seen the batch begin pulse
   always_comb begin
@@ -244,6 +269,8 @@ module bf_build import bf_pkg::*; (
       fail_reason = FAIL_MALFORMED;
     end else if (parse_batch_end && !parse_count_match) begin
       fail_reason = FAIL_COUNT;
+    end else if (acl_fail) begin
+      fail_reason = acl_fail_reason;
     end else if (engine_build_op_done && engine_build_op_fail != FAIL_NONE) begin
       fail_reason = engine_build_op_fail;
     end else if (mem_build_log_overflow && state_q != S_IDLE && !begin_q) begin
@@ -398,7 +425,60 @@ module bf_build import bf_pkg::*; (
   assign build_mem_retire_commit = commit_q;
   assign build_mem_retire_epoch = !tpc_build_epoch;
 
-  assign build_key_range_write = '0;
+  // the route replay's done is a pulse, and the acl rows may still be syncing then
+  assign replay_done = (route_replay_done || route_replay_done_q) && !acl_replay_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      route_replay_done_q <= 1'b0;
+    end else if (replay_start_q) begin
+      route_replay_done_q <= 1'b0;
+    end else if (route_replay_done) begin
+      route_replay_done_q <= 1'b1;
+    end
+  end
+
+  // acl records, the batch-end range check and the register copy at replay
+  if (ACL_EN) begin : g_acl
+    bf_build_acl u_acl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .record_valid(parse_acl_valid),
+      .record_head(parse_acl_head),
+      .record_body(parse_acl_body),
+      .record_done(acl_done),
+      .record_malformed(acl_malformed),
+      .shadow_epoch(!tpc_build_epoch),
+      .check_start(parse_batch_end),
+      .busy(acl_busy),
+      .fail(acl_fail),
+      .fail_reason(acl_fail_reason),
+      .replay_start(replay_start_q),
+      .replay_busy(acl_replay_busy),
+      .build_key_range_write(build_key_range_write),
+      .build_key_overlap_index(build_key_overlap_index),
+      .key_build_overlap_src(key_build_overlap_src),
+      .key_build_overlap_dst(key_build_overlap_dst),
+      .build_acl_reg_write(build_acl_reg_write),
+      .acl_build_tuples(acl_build_tuples),
+      .build_csr_acl_entries(build_csr_acl_entries),
+      .build_acl_access(build_acl_access),
+      .acl_build_access_done(acl_build_access_done),
+      .acl_build_return(acl_build_return)
+    );
+  end else begin : g_no_acl
+    assign acl_done = parse_acl_valid;
+    assign acl_malformed = parse_acl_valid;
+    assign acl_busy = 1'b0;
+    assign acl_fail = 1'b0;
+    assign acl_fail_reason = FAIL_NONE;
+    assign acl_replay_busy = 1'b0;
+    assign build_acl_access = '0;
+    assign build_key_range_write = '0;
+    assign build_key_overlap_index = '0;
+    assign build_acl_reg_write = '0;
+    assign build_csr_acl_entries = '0;
+  end
 
   // commit side
   assign build_tpc_prepared = state_q == S_PREPARED;

@@ -26,6 +26,13 @@ module bf_build_parse import bf_pkg::*; (
   output logic [15:0] touch_index,
   input  logic touch_ready,
 
+  // acl records
+  output logic acl_valid,
+  output record_head_t acl_head,
+  output logic [32*(ACL_ADD_WORDS-1)-1:0] acl_body,
+  input  logic acl_done,
+  input  logic acl_malformed,
+
   // events
   output logic head_taken,
   output logic malformed,
@@ -49,7 +56,8 @@ module bf_build_parse import bf_pkg::*; (
     P_ADD_HIGH,
     P_ISSUE,
     P_ACCESS,
-    P_LOG
+    P_LOG,
+    P_ACL
   } parse_state_e;
 
   parse_state_e state_q;
@@ -89,6 +97,7 @@ module bf_build_parse import bf_pkg::*; (
   logic [6:0] group_size;
   logic group_bad;
   logic is_route;
+  logic is_acl;
 
   // head decode
   assign head_in = record_head_t'(word);
@@ -101,8 +110,16 @@ module bf_build_parse import bf_pkg::*; (
       REC_NH_SET: words_expected = 6'(NH_SET_WORDS);
       REC_GROUP_SET: words_expected = 6'(GROUP_SET_WORDS);
       REC_BATCH_END: words_expected = 6'(BATCH_END_WORDS);
+      REC_ACL_ADD: words_expected = 6'(ACL_ADD_WORDS);
+      REC_ACL_DEL: words_expected = 6'(ACL_DEL_WORDS);
+      REC_RANGE_SET: words_expected = 6'(RANGE_SET_WORDS);
+      REC_TUPLE_SET: words_expected = 6'(TUPLE_SET_WORDS);
+      REC_DEFAULT_SET: words_expected = 6'(DEFAULT_SET_WORDS);
       default: kind_ok = 1'b0;
     endcase
+    if (!ACL_EN && head_in.kind inside {REC_ACL_ADD, REC_ACL_DEL, REC_RANGE_SET, REC_TUPLE_SET, REC_DEFAULT_SET}) begin
+      kind_ok = 1'b0;
+    end
   end
 
   // a rejected record is skipped by its own word count
@@ -119,6 +136,7 @@ module bf_build_parse import bf_pkg::*; (
   assign group_size = head_q.body[18:12];
   assign group_bad = group_size == 7'd0 || group_size > 7'(MEMBERS);
   assign is_route = head_q.kind == REC_ROUTE_ADD || head_q.kind == REC_ROUTE_DEL;
+  assign is_acl = head_q.kind inside {REC_ACL_ADD, REC_ACL_DEL, REC_RANGE_SET, REC_TUPLE_SET, REC_DEFAULT_SET};
 
   always_comb begin
     if (route_head.family) begin
@@ -168,6 +186,8 @@ module bf_build_parse import bf_pkg::*; (
             state_d = P_ADD_LOW;
           end else if (head_q.kind == REC_NH_SET || (head_q.kind == REC_GROUP_SET && !group_bad)) begin
             state_d = P_ACCESS;
+          end else if (is_acl) begin
+            state_d = P_ACL;
           end
         end
       end
@@ -185,6 +205,11 @@ module bf_build_parse import bf_pkg::*; (
       end
       P_LOG: begin
         if (touch_ready) begin
+          state_d = P_HEAD;
+        end
+      end
+      P_ACL: begin
+        if (acl_done) begin
           state_d = P_HEAD;
         end
       end
@@ -311,7 +336,8 @@ module bf_build_parse import bf_pkg::*; (
   assign head_taken = normal_head;
   assign malformed = (normal_head && !head_ok) ||
                      (state_q == P_CHECK && !discard && is_route && route_bad) ||
-                     (state_q == P_CHECK && !discard && head_q.kind == REC_GROUP_SET && group_bad);
+                     (state_q == P_CHECK && !discard && head_q.kind == REC_GROUP_SET && group_bad) ||
+                     (state_q == P_ACL && acl_malformed);
 
   // a batch end head ends the batch even when its word count is wrong
   always_comb begin
@@ -331,6 +357,11 @@ module bf_build_parse import bf_pkg::*; (
   assign batch_end = state_q == P_CHECK && head_q.kind == REC_BATCH_END && !discard;
   assign count_match = body_q[31:0] == records_q;
   assign records = records_q;
-  assign busy = state_q == P_ISSUE || state_q == P_ACCESS || state_q == P_LOG;
+  assign busy = state_q == P_ISSUE || state_q == P_ACCESS || state_q == P_LOG || state_q == P_ACL;
+
+  // acl records go whole to the acl record unit
+  assign acl_valid = state_q == P_ACL;
+  assign acl_head = head_q;
+  assign acl_body = body_q[32*(ACL_ADD_WORDS-1)-1:0];
 
 endmodule

@@ -1,4 +1,6 @@
+rtl/bf_acl_chk.sv
 rtl/bf_build_chk.sv
+rtl/bf_build_cuckoo_chk.sv
 rtl/bf_build_tree_chk.sv
 rtl/bf_build_tree_path_chk.sv
 rtl/bf_build_tree_shift_chk.sv

@@ -53,6 +53,9 @@ module bf_csr
     input mem_error_t nh_csr_corrected,
     input logic [NH_EVENTS_W-1:0] nh_csr_corrected_count,
     input mem_error_t nh_csr_uncorrectable,
+    input mem_error_t acl_csr_corrected,
+    input mem_error_t acl_csr_uncorrectable,
+    input logic [ACL_TUPLES-1:0][ACL_ENTRY_COUNT_W-1:0] build_csr_acl_entries,
     input logic frame_csr_crc_error,
     input logic tpc_csr_retransmit,
     input logic [31:0] mem_csr_scrub_passes,
@@ -108,6 +111,8 @@ module bf_csr
   localparam logic [15:0] ADDR_SCRUB_PASSES = 16'h007C;
   localparam logic [15:0] ADDR_IRQ_STATUS = 16'h0080;
   localparam logic [15:0] ADDR_IRQ_ENABLE = 16'h0084;
+  localparam logic [15:0] ADDR_ACL_ENTRIES0 = 16'h00A0;
+  localparam logic [15:0] ADDR_ACL_ENTRIES7 = 16'h00BC;
   localparam logic [15:0] ADDR_COORD_BATCH = 16'h0100;
   localparam logic [15:0] ADDR_COORD_MASK = 16'h0104;
   localparam logic [15:0] ADDR_COORD_TIMEOUT = 16'h0108;
@@ -135,7 +140,7 @@ module bf_csr
       ADDR_COORD_BATCH, ADDR_COORD_MASK, ADDR_COORD_TIMEOUT, ADDR_COORD_LEAD_LO, ADDR_COORD_LEAD_HI,
       ADDR_COORD_START, ADDR_COORD_STATUS, ADDR_COORD_VOTES, ADDR_COORD_ACK_WAIT, ADDR_COORD_UNACKED:
       return COORD_EN;
-      default: return 1'b0;
+      default: return ACL_EN && addr >= ADDR_ACL_ENTRIES0 && addr <= ADDR_ACL_ENTRIES7 && addr[1:0] == 2'b00;
     endcase
   endfunction
 
@@ -320,23 +325,29 @@ module bf_csr
       crc_count_q <= '0;
       retx_count_q <= '0;
     end else begin
-      if (mem_csr_corrected.valid || nh_csr_corrected.valid)
+      if (mem_csr_corrected.valid || nh_csr_corrected.valid || acl_csr_corrected.valid)
         corr_count_q <= add_saturate(
-            corr_count_q, 4'(mem_csr_corrected_count) + 4'(nh_csr_corrected_count)
+            corr_count_q,
+            4'(mem_csr_corrected_count) + 4'(nh_csr_corrected_count) + 4'(acl_csr_corrected.valid)
         );
       if (nh_csr_corrected.valid)
         corr_where_q <= {nh_csr_corrected.table_id, nh_csr_corrected.addr};
       else if (mem_csr_corrected.valid)
         corr_where_q <= {mem_csr_corrected.table_id, mem_csr_corrected.addr};
+      else if (acl_csr_corrected.valid)
+        corr_where_q <= {acl_csr_corrected.table_id, acl_csr_corrected.addr};
 
-      if (mem_csr_uncorrectable.valid || nh_csr_uncorrectable.valid)
+      if (mem_csr_uncorrectable.valid || nh_csr_uncorrectable.valid || acl_csr_uncorrectable.valid)
         uncorr_count_q <= add_saturate(
-            uncorr_count_q, 4'(mem_csr_uncorrectable_count) + 4'(nh_csr_uncorrectable.valid)
+            uncorr_count_q,
+            4'(mem_csr_uncorrectable_count) + 4'(nh_csr_uncorrectable.valid) + 4'(acl_csr_uncorrectable.valid)
         );
       if (nh_csr_uncorrectable.valid)
         uncorr_where_q <= {nh_csr_uncorrectable.table_id, nh_csr_uncorrectable.addr};
       else if (mem_csr_uncorrectable.valid)
         uncorr_where_q <= {mem_csr_uncorrectable.table_id, mem_csr_uncorrectable.addr};
+      else if (acl_csr_uncorrectable.valid)
+        uncorr_where_q <= {acl_csr_uncorrectable.table_id, acl_csr_uncorrectable.addr};
 
       if (frame_csr_crc_error) crc_count_q <= add_saturate(crc_count_q, 4'd1);
       if (tpc_csr_retransmit) retx_count_q <= add_saturate(retx_count_q, 4'd1);
@@ -365,7 +376,7 @@ module bf_csr
   always_comb begin
     irq_event = unit_csr_irq_event;
     irq_event[IRQ_UNCORRECTABLE] = unit_csr_irq_event[IRQ_UNCORRECTABLE] || mem_csr_uncorrectable.valid ||
-        nh_csr_uncorrectable.valid;
+        nh_csr_uncorrectable.valid || acl_csr_uncorrectable.valid;
   end
 
   assign irq_clear = irq_status_write ? w_data_q[IRQ_W-1:0] : '0;
@@ -435,6 +446,13 @@ module bf_csr
       ADDR_PART_TIME_HI: read_value = tpc_csr_part_time[63:32];
       default: read_value = '0;
     endcase
+
+    // entries per tuple, two tuples a word
+    if (ACL_EN && addr_mapped(ar_addr_q) && ar_addr_q >= ADDR_ACL_ENTRIES0 && ar_addr_q <= ADDR_ACL_ENTRIES7) begin
+      read_value = {
+        16'(build_csr_acl_entries[{ar_addr_q[4:2], 1'b1}]), 16'(build_csr_acl_entries[{ar_addr_q[4:2], 1'b0}])
+      };
+    end
 
     if (COORD_EN) begin
       case (ar_addr_q)

@@ -1,11 +1,15 @@
 rtl/bf_pkg.sv
 rtl/bf_build_tree_pkg.sv
+rtl/bf_acl_pkg.sv
 rtl/bf_rst_sync.sv
 rtl/bf_secded_enc.sv
 rtl/bf_secded_dec.sv
 rtl/bf_ram_sp.sv
 rtl/bf_fifo.sv
 rtl/bf_key.sv
+rtl/bf_acl_tuple.sv
+rtl/bf_acl_reduce.sv
+rtl/bf_acl.sv
 rtl/bf_tree_level.sv
 rtl/bf_tree.sv
 rtl/bf_mem_pool.sv
@@ -15,6 +19,9 @@ rtl/bf_sort_array.sv
 rtl/bf_sort.sv
 rtl/bf_build_parse.sv
 rtl/bf_build_replay.sv
+rtl/bf_build_cuckoo.sv
+rtl/bf_build_acl_rows.sv
+rtl/bf_build_acl.sv
 rtl/bf_build.sv
 rtl/bf_build_tree_wq_level.sv
 rtl/bf_build_tree_wq.sv

@@ -11,6 +11,9 @@ module bf_key
     input  probe_t                   build_key_probe,
     output logic                     key_build_probe_taken,
     input  range_write_t             build_key_range_write,
+    input  logic         [      4:0] build_key_overlap_index,
+    output logic         [     31:0] key_build_overlap_src,
+    output logic         [     31:0] key_build_overlap_dst,
     output token_t                   key_tree_token_c1,
     output request_t                 key_req_c1,
     output logic         [     31:0] key_acl_src_match_c2,
@@ -130,6 +133,9 @@ module bf_key
     if (!rst_n) begin
       range_low_q  <= {(2 * 2 * RANGES) {L4PORT_W'(1)}};
       range_high_q <= '0;
+    end else if (build_key_range_write.copy) begin
+      range_low_q[build_key_range_write.epoch]  <= range_low_q[!build_key_range_write.epoch];
+      range_high_q[build_key_range_write.epoch] <= range_high_q[!build_key_range_write.epoch];
     end else if (build_key_range_write.valid) begin
       range_low_q[build_key_range_write.epoch][build_key_range_write.dst][build_key_range_write.index] <=
           build_key_range_write.low;
@@ -150,5 +156,23 @@ module bf_key
 
   assign key_acl_src_match_c2 = src_match_q;
   assign key_acl_dst_match_c2 = dst_match_q;
+
+  // overlaps of one shadow range with the others of its port, for the builder's batch-end check
+  always_comb begin
+    logic [1:0][L4PORT_W-1:0] low;
+    logic [1:0][L4PORT_W-1:0] high;
+    logic [1:0][RANGES-1:0] overlap;
+    for (int d = 0; d < 2; d++) begin
+      low[d]  = range_low_q[!tpc_key_epoch][d][build_key_overlap_index];
+      high[d] = range_high_q[!tpc_key_epoch][d][build_key_overlap_index];
+      for (int i = 0; i < RANGES; i++) begin
+        overlap[d][i] = i != int'(build_key_overlap_index) && low[d] <= high[d] &&
+            range_low_q[!tpc_key_epoch][d][i] <= range_high_q[!tpc_key_epoch][d][i] &&
+            low[d] <= range_high_q[!tpc_key_epoch][d][i] && range_low_q[!tpc_key_epoch][d][i] <= high[d];
+      end
+    end
+    key_build_overlap_src = overlap[0];
+    key_build_overlap_dst = overlap[1];
+  end
 
 endmodule

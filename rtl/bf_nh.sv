@@ -111,14 +111,16 @@ module bf_nh
       lookup_c25.index = tree_nh_result_c25.route.index;
     end
 
-    // a redirect is a hit even without a route, and keeps the route's source and length
-    if (acl_nh_result_c25.hit && acl_nh_result_c25.action == ACL_REDIRECT) begin
+    // a redirect, from a rule or the default action, is forwarded even without a route, and
+    // keeps the route's source and length
+    if (acl_nh_result_c25.action == ACL_REDIRECT) begin
       lookup_c25.hit   = 1'b1;
       lookup_c25.ecmp  = acl_nh_result_c25.redirect_ecmp;
       lookup_c25.index = acl_nh_result_c25.redirect_index;
     end
 
-    if (tree_nh_result_c25.uncorrectable || host_nh_result_c25.uncorrectable) begin
+    if (tree_nh_result_c25.uncorrectable || host_nh_result_c25.uncorrectable ||
+        acl_nh_result_c25.uncorrectable) begin
       lookup_c25.uncorrectable = 1'b1;
       lookup_c25.hit = 1'b0;
       lookup_c25.source = SRC_NONE;

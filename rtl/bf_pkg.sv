@@ -228,6 +228,7 @@ package bf_pkg;
   } host_result_t;
 
   typedef struct packed {
+    logic uncorrectable;
     logic hit;
     acl_action_e action;
     logic [ACL_COUNT_W-1:0] count;
@@ -288,9 +289,10 @@ package bf_pkg;
   localparam int MEM_EVENTS_W = 3;
   localparam int NH_EVENTS_W = 2;
 
-  // range comparator write
+  // range comparator write, or a copy of every range of the other epoch into this one
   typedef struct packed {
     logic valid;
+    logic copy;
     logic epoch;
     logic dst;
     logic [4:0] index;
@@ -501,6 +503,111 @@ package bf_pkg;
     logic [1:0] uncorrectable;
     logic [1:0][HOST_B_BUCKET_W-1:0] hash_bucket;
   } host_b_return_t;
+
+  // acl stage
+`ifdef BF_REDUCED
+  localparam int ACL_BUCKETS = 10;
+`else
+  localparam int ACL_BUCKETS = 160;
+`endif
+  localparam int ACL_TUPLES = 16;
+  localparam int ACL_TUPLE_W = 4;
+  localparam int ACL_WAYS = 2;
+  localparam int ACL_SLOTS = 4;
+  localparam int ACL_RANGES = 32;
+  localparam int ACL_LABEL_W = 5;
+  localparam int ACL_BUCKET_W = $clog2(ACL_BUCKETS);
+  localparam int ACL_PRIORITY_W = 14;
+  localparam int ACL_HASH_W = 16;
+  localparam int ACL_ENTRY_COUNT_W = $clog2(ACL_WAYS * ACL_BUCKETS * ACL_SLOTS + 1);
+
+  typedef enum logic [1:0] {
+    PORT_ANY = 2'd0,
+    PORT_EXACT = 2'd1,
+    PORT_RANGE = 2'd2
+  } acl_port_mode_e;
+
+  typedef struct packed {
+    logic [VRF_W-1:0] vrf;
+    logic [ADDR_W-1:0] src_addr;
+    logic [ADDR_W-1:0] dst_addr;
+    logic [PROTO_W-1:0] protocol;
+    logic [L4PORT_W-1:0] src_port;
+    logic [L4PORT_W-1:0] dst_port;
+  } acl_key_t;
+
+  typedef struct packed {
+    acl_action_e action;
+    logic [ACL_COUNT_W-1:0] count;
+    logic redirect_ecmp;
+    logic [NH_W-1:0] redirect_index;
+  } acl_action_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [ACL_PRIORITY_W-1:0] rule_priority;
+    acl_action_t action;
+  } acl_half_t;
+
+  // one key and a half per epoch, indexed by epoch
+  typedef struct packed {
+    acl_half_t [1:0] half;
+    acl_key_t key;
+  } acl_entry_t;
+
+  localparam int ACL_ROW_BITS = ACL_SLOTS * $bits(acl_entry_t);
+  localparam int ACL_GRANULES = (ACL_ROW_BITS + GRANULE_DATA_W - 1) / GRANULE_DATA_W;
+  localparam int ACL_ROW_DATA_W = ACL_GRANULES * GRANULE_DATA_W;
+  localparam int ACL_ROW_CODE_W = ACL_GRANULES * GRANULE_CODE_W;
+
+  typedef struct packed {
+    logic [ACL_ROW_DATA_W-ACL_ROW_BITS-1:0] pad;
+    acl_entry_t [ACL_SLOTS-1:0] entry;
+  } acl_row_t;
+
+  typedef struct packed {
+    logic family;
+    logic vrf_exact;
+    logic protocol_exact;
+    acl_port_mode_e src_port_mode;
+    acl_port_mode_e dst_port_mode;
+    logic [7:0] src_length;
+    logic [7:0] dst_length;
+    logic [ACL_RANGES-1:0] src_ranges;
+    logic [ACL_RANGES-1:0] dst_ranges;
+  } acl_tuple_t;
+
+  // builder write of a shadow descriptor or default action, or a copy of the other epoch's
+  typedef struct packed {
+    logic tuple_valid;
+    logic default_valid;
+    logic copy;
+    logic epoch;
+    logic [ACL_TUPLE_W-1:0] tuple;
+    acl_tuple_t descriptor;
+    acl_action_t default_action;
+  } acl_reg_write_t;
+
+  // builder bucket access in the slot, one per way bank
+  typedef struct packed {
+    logic valid;
+    logic write;
+    logic [ACL_TUPLE_W-1:0] tuple;
+    logic [ACL_BUCKET_W-1:0] bucket;
+    acl_row_t row;
+  } acl_access_t;
+
+  typedef struct packed {
+    logic valid;
+    logic uncorrectable;
+    acl_row_t row;
+  } acl_return_t;
+
+  localparam int ACL_ADD_WORDS = 12;
+  localparam int ACL_DEL_WORDS = 11;
+  localparam int RANGE_SET_WORDS = 2;
+  localparam int TUPLE_SET_WORDS = 4;
+  localparam int DEFAULT_SET_WORDS = 2;
 
   // slot schedule
   localparam int FRAME_CYCLES = 16;

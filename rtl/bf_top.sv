@@ -60,6 +60,21 @@ module bf_top
   logic [31:0] key_acl_dst_match_c2;
   logic key_mem_enter;
   logic key_mem_enter_epoch;
+  logic init_done;
+
+  // acl stage
+  logic [4:0] build_key_overlap_index;
+  logic [ACL_RANGES-1:0] key_build_overlap_src;
+  logic [ACL_RANGES-1:0] key_build_overlap_dst;
+  acl_reg_write_t build_acl_reg_write;
+  acl_tuple_t [1:0][ACL_TUPLES-1:0] acl_build_tuples;
+  logic acl_init_done;
+  mem_error_t acl_csr_corrected;
+  mem_error_t acl_csr_uncorrectable;
+  logic [ACL_TUPLES-1:0][ACL_ENTRY_COUNT_W-1:0] build_csr_acl_entries;
+  acl_access_t [ACL_WAYS-1:0] build_acl_access;
+  logic [ACL_WAYS-1:0] acl_build_access_done;
+  acl_return_t [ACL_WAYS-1:0] acl_build_return;
 
   // tree and node banks
   logic [LEVELS-1:0] tree_mem_read;
@@ -176,7 +191,7 @@ module bf_top
   bf_key u_key (
     .clk(clk),
     .rst_n(reset_n),
-    .mem_key_init_done(mem_key_init_done),
+    .mem_key_init_done(init_done),
     .tpc_key_epoch(tpc_key_epoch),
     .s_req_tvalid(s_req_tvalid),
     .s_req_tready(s_req_tready),
@@ -184,6 +199,9 @@ module bf_top
     .build_key_probe(build_key_probe),
     .key_build_probe_taken(key_build_probe_taken),
     .build_key_range_write(build_key_range_write),
+    .build_key_overlap_index(build_key_overlap_index),
+    .key_build_overlap_src(key_build_overlap_src),
+    .key_build_overlap_dst(key_build_overlap_dst),
     .key_tree_token_c1(key_tree_token_c1),
     .key_req_c1(key_req_c1),
     .key_acl_src_match_c2(key_acl_src_match_c2),
@@ -245,9 +263,39 @@ module bf_top
     .mem_csr_uncorrectable_count(mem_csr_uncorrectable_count)
   );
 
-  // host tables and acl stage are not built yet
+  // host tables are not built yet
   assign host_nh_result_c25 = '0;
-  assign acl_nh_result_c25 = '0;
+
+  // acl stage, or permit with count 0 in the build without it
+  if (ACL_EN) begin : g_acl
+    bf_acl u_acl (
+      .clk(clk),
+      .rst_n(reset_n),
+      .key_tree_token_c1(key_tree_token_c1),
+      .key_req_c1(key_req_c1),
+      .key_acl_src_match_c2(key_acl_src_match_c2),
+      .key_acl_dst_match_c2(key_acl_dst_match_c2),
+      .build_acl_reg_write(build_acl_reg_write),
+      .acl_build_tuples(acl_build_tuples),
+      .build_acl_access(build_acl_access),
+      .acl_build_access_done(acl_build_access_done),
+      .acl_build_return(acl_build_return),
+      .acl_nh_result_c25(acl_nh_result_c25),
+      .acl_init_done(acl_init_done),
+      .acl_csr_corrected(acl_csr_corrected),
+      .acl_csr_uncorrectable(acl_csr_uncorrectable)
+    );
+  end else begin : g_no_acl
+    assign acl_build_access_done = '0;
+    assign acl_build_return = '0;
+    assign acl_build_tuples = '0;
+    assign acl_nh_result_c25 = '0;
+    assign acl_init_done = 1'b1;
+    assign acl_csr_corrected = '0;
+    assign acl_csr_uncorrectable = '0;
+  end
+
+  assign init_done = mem_key_init_done && acl_init_done;
 
   // merge, member choice and next hop
   bf_nh u_nh (
@@ -290,6 +338,15 @@ module bf_top
     .nh_build_access_done(nh_build_access_done),
     .nh_build_return(nh_build_return),
     .build_key_range_write(build_key_range_write),
+    .build_key_overlap_index(build_key_overlap_index),
+    .key_build_overlap_src(key_build_overlap_src),
+    .key_build_overlap_dst(key_build_overlap_dst),
+    .build_acl_reg_write(build_acl_reg_write),
+    .acl_build_tuples(acl_build_tuples),
+    .build_csr_acl_entries(build_csr_acl_entries),
+    .build_acl_access(build_acl_access),
+    .acl_build_access_done(acl_build_access_done),
+    .acl_build_return(acl_build_return),
     .tpc_build_epoch(tpc_build_epoch),
     .build_tpc_prepared(build_tpc_prepared),
     .build_tpc_failed(build_tpc_failed),
@@ -391,7 +448,8 @@ module bf_top
     unit_csr_irq_event = tpc_csr_irq_event;
     unit_csr_irq_event[IRQ_PREPARED] = build_csr_prepared_event;
     unit_csr_irq_event[IRQ_FAILED] = build_csr_failed_event;
-    unit_csr_irq_event[IRQ_UNCORRECTABLE] = mem_csr_uncorrectable.valid | nh_csr_uncorrectable.valid;
+    unit_csr_irq_event[IRQ_UNCORRECTABLE] = mem_csr_uncorrectable.valid | nh_csr_uncorrectable.valid |
+        acl_csr_uncorrectable.valid;
   end
 
   // registers and change queue
@@ -421,7 +479,7 @@ module bf_top
     .csr_build_word_valid(csr_build_word_valid),
     .csr_build_word(csr_build_word),
     .build_csr_word_pop(build_csr_word_pop),
-    .mem_key_init_done(mem_key_init_done),
+    .mem_key_init_done(init_done),
     .tpc_csr_epoch(tpc_csr_epoch),
     .build_csr_batch_state(build_csr_batch_state),
     .build_csr_fail_reason(build_csr_fail_reason),
@@ -436,6 +494,9 @@ module bf_top
     .nh_csr_corrected(nh_csr_corrected),
     .nh_csr_corrected_count(nh_csr_corrected_count),
     .nh_csr_uncorrectable(nh_csr_uncorrectable),
+    .acl_csr_corrected(acl_csr_corrected),
+    .acl_csr_uncorrectable(acl_csr_uncorrectable),
+    .build_csr_acl_entries(build_csr_acl_entries),
     .frame_csr_crc_error(frame_csr_crc_error),
     .tpc_csr_retransmit(tpc_csr_retransmit),
     .mem_csr_scrub_passes(mem_csr_scrub_passes),

@@ -40,6 +40,10 @@ module tb_build;
   logic nh_build_access_done;
   nh_return_t nh_build_return;
   range_write_t build_key_range_write;
+  logic [4:0] build_key_overlap_index;
+  acl_reg_write_t build_acl_reg_write;
+  logic [ACL_TUPLES-1:0][ACL_ENTRY_COUNT_W-1:0] build_csr_acl_entries;
+  acl_access_t [ACL_WAYS-1:0] build_acl_access;
   logic tpc_build_epoch;
   logic build_tpc_prepared;
   logic build_tpc_failed;
@@ -91,6 +95,15 @@ module tb_build;
     .nh_build_access_done(nh_build_access_done),
     .nh_build_return(nh_build_return),
     .build_key_range_write(build_key_range_write),
+    .build_key_overlap_index(build_key_overlap_index),
+    .key_build_overlap_src('0),
+    .key_build_overlap_dst('0),
+    .build_acl_reg_write(build_acl_reg_write),
+    .acl_build_tuples('0),
+    .build_csr_acl_entries(build_csr_acl_entries),
+    .build_acl_access(build_acl_access),
+    .acl_build_access_done('0),
+    .acl_build_return('0),
     .tpc_build_epoch(tpc_build_epoch),
     .build_tpc_prepared(build_tpc_prepared),
     .build_tpc_failed(build_tpc_failed),

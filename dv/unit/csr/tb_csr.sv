@@ -75,6 +75,8 @@ module tb_csr;
     add_register(16'h007C, RO, 32'hFFFF_FFFF, 0);
     add_register(16'h0080, W1C, IRQ_ALL, 0);
     add_register(16'h0084, RW, IRQ_ALL, 0);
+    // the acl entry counts exist in the full build only, like the coordinator's registers
+    for (int i = 0; i < 8; i++) add_register(16'(16'h00A0 + 4 * i), RO, 32'h07FF_07FF, 1);
     add_register(16'h0100, RW, 32'h0000_FFFF, 1);
     add_register(16'h0104, RW, 32'h0000_FFFF, 1);
     add_register(16'h0108, RW, 32'hFFFF_FFFF, 1);
@@ -145,6 +147,8 @@ module tb_csr;
   assign mem_corrected_count = mem_corrected.valid ? mem_corrected_words : '0;
   assign mem_uncorrectable_count = mem_uncorrectable.valid ? mem_uncorrectable_words : '0;
   assign nh_corrected_count = nh_corrected.valid ? nh_corrected_words : '0;
+  mem_error_t acl_corrected = '0, acl_uncorrectable = '0;
+  logic [ACL_TUPLES-1:0][ACL_ENTRY_COUNT_W-1:0] acl_entries = '0;
   logic crc_error = 0, retransmit = 0;
   logic [  IRQ_W-1:0] irq_event = '0;
   logic [ CARD_W-1:0] card;
@@ -200,6 +204,9 @@ module tb_csr;
       .nh_csr_corrected(nh_corrected),
       .nh_csr_corrected_count(nh_corrected_count),
       .nh_csr_uncorrectable(nh_uncorrectable),
+      .acl_csr_corrected(acl_corrected),
+      .acl_csr_uncorrectable(acl_uncorrectable),
+      .build_csr_acl_entries(acl_entries),
       .frame_csr_crc_error(crc_error),
       .tpc_csr_retransmit(retransmit),
       .mem_csr_scrub_passes(scrub_passes),
@@ -290,6 +297,8 @@ module tb_csr;
       16'h007C: return scrub_passes;
       16'h0080: return 32'(m_irq_status);
       16'h0084: return 32'(m_irq_enable);
+      16'h00A0, 16'h00A4, 16'h00A8, 16'h00AC, 16'h00B0, 16'h00B4, 16'h00B8, 16'h00BC:
+      return {16'(acl_entries[2*((addr-16'h00A0)/4)+1]), 16'(acl_entries[2*((addr-16'h00A0)/4)])};
       16'h0100: return {16'd0, m_coord_batch};
       16'h0104: return {16'd0, m_coord_mask};
       16'h0108: return m_coord_timeout;
@@ -387,20 +396,23 @@ module tb_csr;
 
     // interrupts
     events = irq_event;
-    if (mem_uncorrectable.valid || nh_uncorrectable.valid) events[6] = 1'b1;
+    if (mem_uncorrectable.valid || nh_uncorrectable.valid || acl_uncorrectable.valid) events[6] = 1'b1;
     if ((clear & events) != 0) race_hits++;
     m_irq_status = (m_irq_status & ~clear) | events;
 
     // counters
-    corrected = int'(mem_corrected_count) + int'(nh_corrected_count);
-    uncorrectable = int'(mem_uncorrectable_count) + int'(nh_uncorrectable.valid);
+    corrected = int'(mem_corrected_count) + int'(nh_corrected_count) + int'(acl_corrected.valid);
+    uncorrectable = int'(mem_uncorrectable_count) + int'(nh_uncorrectable.valid) + int'(acl_uncorrectable.valid);
     m_corr_count = saturating_add(m_corr_count, corrected);
     m_uncorr_count = saturating_add(m_uncorr_count, uncorrectable);
     if (nh_corrected.valid) m_corr_where = {nh_corrected.table_id, nh_corrected.addr};
     else if (mem_corrected.valid) m_corr_where = {mem_corrected.table_id, mem_corrected.addr};
+    else if (acl_corrected.valid) m_corr_where = {acl_corrected.table_id, acl_corrected.addr};
     if (nh_uncorrectable.valid) m_uncorr_where = {nh_uncorrectable.table_id, nh_uncorrectable.addr};
     else if (mem_uncorrectable.valid)
       m_uncorr_where = {mem_uncorrectable.table_id, mem_uncorrectable.addr};
+    else if (acl_uncorrectable.valid)
+      m_uncorr_where = {acl_uncorrectable.table_id, acl_uncorrectable.addr};
     m_crc_count  = saturating_add(m_crc_count, int'(crc_error));
     m_retx_count = saturating_add(m_retx_count, int'(retransmit));
   endtask
@@ -590,6 +602,7 @@ module tb_csr;
     records = $urandom;
     cycles = $urandom;
     for (int level = 0; level < LEVELS; level++) free_count[level] = (PTR_W + 1)'($urandom);
+    for (int t = 0; t < ACL_TUPLES; t++) acl_entries[t] = ACL_ENTRY_COUNT_W'($urandom);
     coord_status = $urandom;
     coord_votes = $urandom;
     coord_unacked = CARDS'($urandom);
@@ -608,6 +621,8 @@ module tb_csr;
     mem_corrected_words = MEM_EVENTS_W'($urandom_range(1, LEVELS));
     mem_uncorrectable_words = MEM_EVENTS_W'($urandom_range(1, LEVELS));
     nh_corrected_words = NH_EVENTS_W'($urandom_range(1, 2));
+    acl_corrected = random_error(error_rate);
+    acl_uncorrectable = random_error(error_rate);
     crc_error = $urandom_range(0, 99) < error_rate;
     retransmit = $urandom_range(0, 99) < error_rate;
     irq_event = '0;

@@ -15,6 +15,9 @@ module tb_key;
   probe_t build_key_probe;
   logic key_build_probe_taken;
   range_write_t build_key_range_write;
+  logic [4:0] build_key_overlap_index;
+  logic [31:0] key_build_overlap_src;
+  logic [31:0] key_build_overlap_dst;
   token_t key_tree_token_c1;
   request_t key_req_c1;
   logic [31:0] key_acl_src_match_c2;
@@ -33,6 +36,9 @@ module tb_key;
       .build_key_probe(build_key_probe),
       .key_build_probe_taken(key_build_probe_taken),
       .build_key_range_write(build_key_range_write),
+      .build_key_overlap_index(build_key_overlap_index),
+      .key_build_overlap_src(key_build_overlap_src),
+      .key_build_overlap_dst(key_build_overlap_dst),
       .key_tree_token_c1(key_tree_token_c1),
       .key_req_c1(key_req_c1),
       .key_acl_src_match_c2(key_acl_src_match_c2),
@@ -60,6 +66,8 @@ module tb_key;
   int src_hits = 0;
   int dst_hits = 0;
   int slot_tokens = 0;
+  int overlaps = 0;
+  int copies = 0;
   logic [15:0] low_model[2][2][RANGES];
   logic [15:0] high_model[2][2][RANGES];
   token_t expect_token;
@@ -191,7 +199,30 @@ module tb_key;
         slot_tokens++;
       end
 
-      if (build_key_range_write.valid) begin
+      // overlaps of the indexed shadow range with the other ranges of its port
+      for (int d = 0; d < 2; d++) begin
+        logic [31:0] expect_overlap;
+        logic [15:0] low;
+        logic [15:0] high;
+        low  = low_model[!tpc_key_epoch][d][build_key_overlap_index];
+        high = high_model[!tpc_key_epoch][d][build_key_overlap_index];
+        for (int i = 0; i < RANGES; i++) begin
+          logic [15:0] other_low;
+          logic [15:0] other_high;
+          other_low = low_model[!tpc_key_epoch][d][i];
+          other_high = high_model[!tpc_key_epoch][d][i];
+          expect_overlap[i] = i != int'(build_key_overlap_index) && low <= high && other_low <= other_high &&
+              !(high < other_low || other_high < low);
+        end
+        overlaps += $countones(expect_overlap);
+        check((d ? key_build_overlap_dst : key_build_overlap_src) == expect_overlap, "range overlap row");
+      end
+
+      if (build_key_range_write.copy) begin
+        copies++;
+        low_model[build_key_range_write.epoch] = low_model[!build_key_range_write.epoch];
+        high_model[build_key_range_write.epoch] = high_model[!build_key_range_write.epoch];
+      end else if (build_key_range_write.valid) begin
         low_model[build_key_range_write.epoch][build_key_range_write.dst][build_key_range_write.index] =
             build_key_range_write.low;
         high_model[build_key_range_write.epoch][build_key_range_write.dst][build_key_range_write.index] =
@@ -225,10 +256,18 @@ module tb_key;
         build_key_probe <= random_probe();
       end
 
+      build_key_overlap_index <= 5'($urandom());
       build_key_range_write <= '0;
-      if ($urandom_range(0, 3) == 0) begin
+      if ($urandom_range(0, 99) == 0) begin
+        range_write_t write;
+        write = '0;
+        write.copy = 1'b1;
+        write.epoch = 1'($urandom());
+        build_key_range_write <= write;
+      end else if ($urandom_range(0, 3) == 0) begin
         range_write_t write;
         write.valid = 1'b1;
+        write.copy = 1'b0;
         write.epoch = 1'($urandom());
         write.dst   = 1'($urandom());
         write.index = 5'($urandom());
@@ -247,6 +286,7 @@ module tb_key;
     s_req_tdata = '0;
     build_key_probe = random_probe();
     build_key_range_write = '0;
+    build_key_overlap_index = '0;
     expect_token = '0;
     expect_request = '0;
     expect_match_valid = 1'b0;
@@ -276,6 +316,7 @@ module tb_key;
     check(slot_tokens == CYCLES / FRAME_CYCLES, "slot token count");
     check(first_ready > 0 && first_accept == first_ready && first_tag == first_request.tag,
           $sformatf("request offered after reset accepted in cycle %0d, ready first in cycle %0d", first_accept, first_ready));
+    check(overlaps > 1000 && copies > 50, "too few overlaps or copies");
     $display("accepted %0d, probes %0d, range matches %0d and %0d", accepts, probes_taken,
              src_hits, dst_hits);
     if (errors == 0) begin

@@ -195,6 +195,7 @@ module tb_nh;
   int nh_reads = 0;
   int writes = 0;
   int redirects = 0;
+  int acl_errors = 0;
   int host_hits = 0;
   int both_corrected = 0;
   logic access_seen_done;
@@ -263,7 +264,8 @@ module tb_nh;
     s.length = '0;
     s.ecmp = 1'b0;
     s.index = '0;
-    s.uncorrectable = tree_nh_result_c25.uncorrectable || host_nh_result_c25.uncorrectable;
+    s.uncorrectable = tree_nh_result_c25.uncorrectable || host_nh_result_c25.uncorrectable ||
+        acl_nh_result_c25.uncorrectable;
     s.group_uncorrectable = 1'b0;
     s.group_corrected = 1'b0;
     s.member = '0;
@@ -285,7 +287,7 @@ module tb_nh;
         s.ecmp = tree_nh_result_c25.route.ecmp;
         s.index = tree_nh_result_c25.route.index;
       end
-      if (acl_nh_result_c25.hit && acl_nh_result_c25.action == ACL_REDIRECT) begin
+      if (acl_nh_result_c25.action == ACL_REDIRECT) begin
         s.hit   = 1'b1;
         s.ecmp  = acl_nh_result_c25.redirect_ecmp;
         s.index = acl_nh_result_c25.redirect_index;
@@ -550,8 +552,9 @@ module tb_nh;
         host.uncorrectable = 1'b1;
       end
       acl = '0;
-      if ($urandom_range(0, 4) == 0) begin
-        acl.hit = 1'b1;
+      if ($urandom_range(0, 4) < 2) begin
+        // a miss carries the default action, which can redirect too
+        acl.hit = 1'($urandom());
         acl.action = acl_action_e'($urandom_range(0, 2));
         acl.count = 14'($urandom());
         acl.redirect_ecmp = 1'($urandom());
@@ -559,6 +562,10 @@ module tb_nh;
         if (acl.action == ACL_REDIRECT) begin
           redirects++;
         end
+      end else if ($urandom_range(0, 49) == 0) begin
+        acl.uncorrectable = 1'b1;
+        acl.action = ACL_DENY;
+        acl_errors++;
       end
       if (quiet) begin
         tree = '0;
@@ -664,7 +671,7 @@ module tb_nh;
     check(uncorrectable_results > 100, "too few uncorrectable results");
     check(corrected_events > 100, "too few corrected events");
     check(group_reads > 50 && nh_reads > 50 && writes > 100, "too few builder accesses");
-    check(redirects > 100 && host_hits > 100, "too few redirects or host hits");
+    check(redirects > 100 && host_hits > 100 && acl_errors > 50, "too few redirects, host hits or acl errors");
     check(both_corrected > 2, "too few lookups with two corrected words");
     if (errors == 0) begin
       $display("RESULT: PASS tb_nh");

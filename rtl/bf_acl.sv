@@ -1,0 +1,358 @@
+module bf_acl
+  import bf_pkg::*;
+  import bf_acl_pkg::*;
+(
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    // the stage reads the token's valid, slot and epoch, and the request's key fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  token_t                                          key_tree_token_c1,
+    input  request_t                                        key_req_c1,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic           [ACL_RANGES-1:0]                 key_acl_src_match_c2,
+    input  logic           [ACL_RANGES-1:0]                 key_acl_dst_match_c2,
+    input  acl_reg_write_t                                  build_acl_reg_write,
+    output acl_tuple_t     [1:0][ACL_TUPLES-1:0]            acl_build_tuples,
+    input  acl_access_t    [ACL_WAYS-1:0]                   build_acl_access,
+    output logic           [ACL_WAYS-1:0]                   acl_build_access_done,
+    output acl_return_t    [ACL_WAYS-1:0]                   acl_build_return,
+    output acl_result_t                                     acl_nh_result_c25,
+    output logic                                            acl_init_done,
+    output mem_error_t                                      acl_csr_corrected,
+    output mem_error_t                                      acl_csr_uncorrectable
+);
+
+  localparam logic [3:0] TABLE_ACL = 4'd10;
+  localparam int ERROR_ADDR_W = $bits(acl_csr_corrected.addr);
+
+  typedef logic [ACL_LABEL_W:0] label_t;
+
+  // descriptors and default actions, one copy per epoch
+  acl_tuple_t [1:0][ACL_TUPLES-1:0] tuple_q;
+  acl_action_t [1:0] default_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tuple_q <= '0;
+      default_q <= '0;
+    end else if (build_acl_reg_write.copy) begin
+      tuple_q[build_acl_reg_write.epoch] <= tuple_q[!build_acl_reg_write.epoch];
+      default_q[build_acl_reg_write.epoch] <= default_q[!build_acl_reg_write.epoch];
+    end else begin
+      if (build_acl_reg_write.tuple_valid) begin
+        tuple_q[build_acl_reg_write.epoch][build_acl_reg_write.tuple] <= build_acl_reg_write.descriptor;
+      end
+      if (build_acl_reg_write.default_valid) begin
+        default_q[build_acl_reg_write.epoch] <= build_acl_reg_write.default_action;
+      end
+    end
+  end
+
+  assign acl_build_tuples = tuple_q;
+
+  // reset sweep, every bank in every cycle
+  logic [ACL_BUCKET_W-1:0] clear_index_q;
+  logic init_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_index_q <= '0;
+      init_done_q <= 1'b0;
+    end else if (!init_done_q) begin
+      clear_index_q <= clear_index_q + 1'b1;
+      if (clear_index_q == ACL_BUCKET_W'(ACL_BUCKETS - 1)) begin
+        init_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign acl_init_done = init_done_q;
+
+  // token bits down to cycle 7
+  logic [7:2] valid_q;
+  logic [5:2] slot_q;
+  logic epoch_c2;
+  logic family_c2;
+  acl_key_t raw_c2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      slot_q  <= '0;
+    end else begin
+      valid_q <= {valid_q[6:2], key_tree_token_c1.valid};
+      slot_q  <= {slot_q[4:2], key_tree_token_c1.slot};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (key_tree_token_c1.valid) begin
+      epoch_c2 <= key_tree_token_c1.epoch;
+      family_c2 <= key_req_c1.family;
+      raw_c2.vrf <= key_req_c1.vrf;
+      raw_c2.src_addr <= key_req_c1.src_addr;
+      raw_c2.dst_addr <= key_req_c1.dst_addr;
+      raw_c2.protocol <= key_req_c1.protocol;
+      raw_c2.src_port <= key_req_c1.src_port;
+      raw_c2.dst_port <= key_req_c1.dst_port;
+    end
+  end
+
+  // cycle 2: port labels and masked keys per tuple
+  label_t [ACL_TUPLES-1:0] src_label_c2;
+  label_t [ACL_TUPLES-1:0] dst_label_c2;
+  logic [ACL_TUPLES-1:0] possible_c2;
+  logic [ACL_TUPLES-1:0][HASH_IN_W-1:0] hash_in_c2;
+
+  always_comb begin
+    for (int t = 0; t < ACL_TUPLES; t++) begin
+      acl_tuple_t tuple;
+      tuple = tuple_q[epoch_c2][t];
+      src_label_c2[t] = port_label(key_acl_src_match_c2, tuple.src_ranges);
+      dst_label_c2[t] = port_label(key_acl_dst_match_c2, tuple.dst_ranges);
+      possible_c2[t] = tuple.family == family_c2 &&
+          (tuple.src_port_mode != PORT_RANGE || src_label_c2[t][ACL_LABEL_W]) &&
+          (tuple.dst_port_mode != PORT_RANGE || dst_label_c2[t][ACL_LABEL_W]);
+      hash_in_c2[t] = hash_input(masked_key(raw_c2, tuple, src_label_c2[t][ACL_LABEL_W-1:0],
+                                            dst_label_c2[t][ACL_LABEL_W-1:0]));
+    end
+  end
+
+  // cycles 3 to 6: the request and labels ride along
+  acl_key_t raw_q[3:6];
+  logic [6:3] epoch_q;
+  logic [ACL_TUPLES-1:0] possible_q[3:6];
+  logic [ACL_TUPLES-1:0][2*ACL_LABEL_W-1:0] labels_q[3:6];
+  logic [ACL_TUPLES-1:0][HASH_IN_W-1:0] hash_in_c3;
+  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0][ACL_HASH_W-1:0] hash_c4;
+  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0][ACL_BUCKET_W-1:0] bucket_c5;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[2]) begin
+      raw_q[3] <= raw_c2;
+      epoch_q[3] <= epoch_c2;
+      possible_q[3] <= possible_c2;
+      hash_in_c3 <= hash_in_c2;
+      for (int t = 0; t < ACL_TUPLES; t++) begin
+        labels_q[3][t] <= {dst_label_c2[t][ACL_LABEL_W-1:0], src_label_c2[t][ACL_LABEL_W-1:0]};
+      end
+    end
+    for (int c = 4; c <= 6; c++) begin
+      if (valid_q[c-1]) begin
+        raw_q[c] <= raw_q[c-1];
+        epoch_q[c] <= epoch_q[c-1];
+        possible_q[c] <= possible_q[c-1];
+        labels_q[c] <= labels_q[c-1];
+      end
+    end
+
+    // cycle 3: hashes, cycle 4: bucket indices
+    if (valid_q[3]) begin
+      for (int t = 0; t < ACL_TUPLES; t++) begin
+        hash_c4[t][0] <= crc(hash_in_c3[t], 1'b0);
+        hash_c4[t][1] <= crc(hash_in_c3[t], 1'b1);
+      end
+    end
+    if (valid_q[4]) begin
+      for (int t = 0; t < ACL_TUPLES; t++) begin
+        for (int w = 0; w < ACL_WAYS; w++) begin
+          bucket_c5[t][w] <= bucket_index(hash_c4[t][w]);
+        end
+      end
+    end
+  end
+
+  // cycle 5: bank ports, the reset sweep first, then the builder in the slot, then lookups
+  logic access_c5;
+  logic [ACL_WAYS-1:0][ACL_ROW_CODE_W-1:0] access_code;
+  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0] ram_enable;
+  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0] ram_write;
+  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0][ACL_BUCKET_W-1:0] ram_addr;
+  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0][ACL_ROW_CODE_W-1:0] ram_wdata;
+
+  assign access_c5 = slot_q[5] && init_done_q;
+
+  for (genvar w = 0; w < ACL_WAYS; w++) begin : g_encode
+    for (genvar g = 0; g < ACL_GRANULES; g++) begin : g_granule
+      bf_secded_enc #(
+          .DATA_W(GRANULE_DATA_W)
+      ) u_enc (
+          .data(build_acl_access[w].row[g*GRANULE_DATA_W+:GRANULE_DATA_W]),
+          .code(access_code[w][g*GRANULE_CODE_W+:GRANULE_CODE_W])
+      );
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < ACL_TUPLES; t++) begin
+      for (int w = 0; w < ACL_WAYS; w++) begin
+        ram_enable[t][w] = valid_q[5] && possible_q[5][t];
+        ram_write[t][w] = 1'b0;
+        ram_addr[t][w] = bucket_c5[t][w];
+        ram_wdata[t][w] = access_code[w];
+        if (!init_done_q) begin
+          ram_enable[t][w] = 1'b1;
+          ram_write[t][w] = 1'b1;
+          ram_addr[t][w] = clear_index_q;
+          ram_wdata[t][w] = '0;
+        end else if (access_c5 && build_acl_access[w].valid &&
+                     build_acl_access[w].tuple == ACL_TUPLE_W'(t)) begin
+          ram_enable[t][w] = 1'b1;
+          ram_write[t][w] = build_acl_access[w].write;
+          ram_addr[t][w] = build_acl_access[w].bucket;
+        end
+      end
+    end
+  end
+
+  // cycle 6: masked keys again for the compare, from the same descriptors
+  acl_key_t [ACL_TUPLES-1:0] key_c6;
+  logic [ACL_TUPLES-1:0] lookup_c6;
+
+  always_comb begin
+    for (int t = 0; t < ACL_TUPLES; t++) begin
+      key_c6[t] = masked_key(raw_q[6], tuple_q[epoch_q[6]][t], labels_q[6][t][ACL_LABEL_W-1:0],
+                             labels_q[6][t][2*ACL_LABEL_W-1:ACL_LABEL_W]);
+      lookup_c6[t] = valid_q[6] && possible_q[6][t];
+    end
+  end
+
+  // tuple tables
+  acl_row_t [ACL_TUPLES-1:0][ACL_WAYS-1:0] row_c6;
+  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0] row_uncorrectable_c6;
+  logic [ACL_TUPLES-1:0] hit_c7;
+  acl_half_t [ACL_TUPLES-1:0] half_c7;
+  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0][ACL_BUCKET_W-1:0] addr_c7;
+  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0] corrected_c7;
+  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0] uncorrectable_c7;
+
+  for (genvar t = 0; t < ACL_TUPLES; t++) begin : g_tuple
+    bf_acl_tuple u_tuple (
+        .clk(clk),
+        .rst_n(rst_n),
+        .ram_enable(ram_enable[t]),
+        .ram_write(ram_write[t]),
+        .ram_addr(ram_addr[t]),
+        .ram_wdata(ram_wdata[t]),
+        .lookup_c6(lookup_c6[t]),
+        .epoch_c6(epoch_q[6]),
+        .key_c6(key_c6[t]),
+        .row_c6(row_c6[t]),
+        .row_uncorrectable_c6(row_uncorrectable_c6[t]),
+        .hit_c7(hit_c7[t]),
+        .half_c7(half_c7[t]),
+        .addr_c7(addr_c7[t]),
+        .corrected_c7(corrected_c7[t]),
+        .uncorrectable_c7(uncorrectable_c7[t])
+    );
+  end
+
+  // builder access: done and read rows two cycles after the slot reaches the banks
+  logic [ACL_WAYS-1:0] access_read_c5;
+  logic [ACL_WAYS-1:0] access_c6;
+  logic [ACL_WAYS-1:0] access_c7;
+  logic [ACL_WAYS-1:0] return_valid_c6;
+  logic [ACL_WAYS-1:0] return_valid_q;
+  logic [ACL_WAYS-1:0] return_uncorrectable_q;
+  acl_row_t [ACL_WAYS-1:0] return_row_q;
+
+  always_comb begin
+    for (int w = 0; w < ACL_WAYS; w++) begin
+      access_read_c5[w] = access_c5 && build_acl_access[w].valid && !build_acl_access[w].write;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      access_c6 <= '0;
+      access_c7 <= '0;
+      return_valid_c6 <= '0;
+      return_valid_q <= '0;
+    end else begin
+      for (int w = 0; w < ACL_WAYS; w++) begin
+        access_c6[w] <= access_c5 && build_acl_access[w].valid;
+      end
+      access_c7 <= access_c6;
+      return_valid_c6 <= access_read_c5;
+      return_valid_q <= return_valid_c6;
+    end
+  end
+
+  // the access is held until done, so its tuple still selects the bank here
+  always_ff @(posedge clk) begin
+    for (int w = 0; w < ACL_WAYS; w++) begin
+      if (return_valid_c6[w]) begin
+        return_row_q[w] <= row_c6[build_acl_access[w].tuple][w];
+        return_uncorrectable_q[w] <= row_uncorrectable_c6[build_acl_access[w].tuple][w];
+      end
+    end
+  end
+
+  assign acl_build_access_done = access_c7;
+  always_comb begin
+    for (int w = 0; w < ACL_WAYS; w++) begin
+      acl_build_return[w].valid = return_valid_q[w];
+      acl_build_return[w].uncorrectable = return_uncorrectable_q[w];
+      acl_build_return[w].row = return_row_q[w];
+    end
+  end
+
+  // cycle 7: error events, the lowest tuple and way first
+  mem_error_t corrected_d;
+  mem_error_t uncorrectable_d;
+  mem_error_t corrected_q;
+  mem_error_t uncorrectable_q;
+  logic lookup_uncorrectable_c7;
+
+  always_comb begin
+    corrected_d = '0;
+    uncorrectable_d = '0;
+    for (int t = ACL_TUPLES - 1; t >= 0; t--) begin
+      for (int w = ACL_WAYS - 1; w >= 0; w--) begin
+        if (corrected_c7[t][w]) begin
+          corrected_d = {1'b1, TABLE_ACL, ERROR_ADDR_W'({4'(t), 1'(w), addr_c7[t][w]})};
+        end
+        if (uncorrectable_c7[t][w]) begin
+          uncorrectable_d = {1'b1, TABLE_ACL, ERROR_ADDR_W'({4'(t), 1'(w), addr_c7[t][w]})};
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corrected_q <= '0;
+      uncorrectable_q <= '0;
+    end else begin
+      corrected_q <= corrected_d;
+      uncorrectable_q <= uncorrectable_d;
+    end
+  end
+
+  assign acl_csr_corrected = corrected_q;
+  assign acl_csr_uncorrectable = uncorrectable_q;
+
+  // cycles 7 to 25: reduction, default action and delay
+  logic epoch_c7;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[6]) begin
+      epoch_c7 <= epoch_q[6];
+    end
+  end
+
+  assign lookup_uncorrectable_c7 = |uncorrectable_c7;
+
+  bf_acl_reduce u_reduce (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid_c7(valid_q[7]),
+      .epoch_c7(epoch_c7),
+      .uncorrectable_c7(lookup_uncorrectable_c7),
+      .hit_c7(hit_c7),
+      .half_c7(half_c7),
+      .default_action(default_q),
+      .acl_nh_result_c25(acl_nh_result_c25)
+  );
+
+endmodule
