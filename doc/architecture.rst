@@ -12,9 +12,11 @@ Unit             Contents
 bf_key           request port, frame counter and slot token, key build, epoch sampling, 32 + 32 port-range comparators with a copy per epoch
 bf_tree          six tree levels of four cycles each, 20 comparators of 33 bits a level (15 without IPv6), longest result along the path, probe returns to the builder
 bf_mem           root slots and the level 1 to 5 node banks, SECDED, the slot schedule, free lists with reserves, new-node and replaced-node logs, in-flight counts per epoch, the reset sweep
+bf_acl           16 tuple tables of two-way cuckoo bucket rows with SECDED, tuple descriptors and default action per epoch, port labels, hashing, highest-priority reduction
 bf_nh            merge of tree, host and ACL results, group word read, multiply-shift member choice, next-hop read, result port
 bf_build         record parser, batch control, next-hop and group writes, touched log, discard after failure, replay, probe and write arbitration
 bf_sort          update sorter: 128-cell systolic compare-swap array with group bits, two record banks of 64 routes, sorted-order lists
+bf_build_acl     ACL records, batch-end range check, cuckoo installer for the tuple tables, entry counts, touched-row replay
 bf_build_tree    route engine: endpoint insertion and removal, splits, joins and rebalances, span results under the placement rule, copy-on-write up to the shadow root
 bf_tpc           commit participant, coordinator (build option), link layer with sequence numbers, acknowledgements, retransmission and incarnations, activation timer
 bf_csr           AXI4-Lite registers, change queue, interrupts
@@ -23,12 +25,12 @@ bf_csr_frame     control-frame transmit and receive with CRC-32
 
 Shared pieces have their own files: the package bf_pkg (every type, width and table size), the single-port RAM wrapper bf_ram_sp, the SECDED encoder and decoder, a synchronous FIFO and the reset synchronizer. Each unit has a checker module bound to it that holds its concurrent assertions.
 
-The host tables (bf_host) and the ACL stage (bf_acl) are not built yet. Their inputs to the next-hop stage are tied to "no hit", and every build keeps IPv4 /32 routes in the tree.
+The host tables (bf_host) are not connected yet. Their input to the next-hop stage is tied to "no hit", and every build keeps IPv4 /32 routes in the tree.
 
 Build options
 -------------
 
-``BF_MINIMAL`` removes IPv6, the ACL stage and the coordinator. Without IPv6 a level has 15 comparators and the key field holds 15 keys of 33 bits. ``BF_REDUCED`` shrinks every table for simulation and layout and changes nothing else.
+``BF_MINIMAL`` removes IPv6, the ACL stage and the coordinator. Without the ACL stage bf_top ties the ACL result to permit with count 0, and the parser refuses ACL records. Without IPv6 a level has 15 comparators and the key field holds 15 keys of 33 bits. ``BF_REDUCED`` shrinks every table for simulation and layout and changes nothing else.
 
 Lookup pipeline
 ---------------
@@ -41,6 +43,7 @@ Cycle       Unit          Work
 0           bf_key        transfer on the request port, epoch sampled
 1           bf_key        token register with key, VRF, family, epoch, tag and hash
 1 to 24     bf_tree       levels 0 to 5, four cycles each (below)
+2 to 25     bf_acl        ACL search, result held for the merge (see ACL stage)
 25          bf_nh         merge with host and ACL results, member-word address
 26          bf_nh         group word read
 27          bf_nh         correct the size and all 64 members, multiply in carry-save form
@@ -111,6 +114,7 @@ level 4        16,384         1,512        pool
 level 5        98,304         1,512        pool, every leaf below a root slot
 group words    2 × 4,096      1,421        size and 64 members, each its own codeword
 next hops      2 × 65,536     39           32-bit data
+ACL rows       32 × 160       1,872        one bank per tuple and way, cleared at reset
 ============== ============== ============ ===============================================
 
 Every RAM is a single-port bf_ram_sp. Arrays up to 4,096 bits are flops; larger ones are tiled from the PDK's one-port fakeram macros, which have no write mask, so whole words are written. Synthesis keeps the macros as black boxes, and simulation uses the project's own models of them.
@@ -166,12 +170,35 @@ The last pass writes the chunk's order of event indices into a list per bank. A 
 
 bf_build hands the engine one operation at each low endpoint and drops high endpoints at one a cycle. It flushes the open chunk at the batch end and at any record that is not a route, and holds that record until the sorter is empty, which gives the order rules of the interface document. When a batch fails, the sorter is emptied and the routes waiting in it are not applied.
 
+ACL stage
+---------
+
+Every lookup searches all 16 tuples at once. A tuple's table is two banks, one per way, of bucket rows that are read and written whole.
+
+=========== ===============================================================================
+Cycle       Work
+=========== ===============================================================================
+1           request fields registered from bf_key's request register
+2           per tuple: labels from the range match vectors (lowest enabled match), masked key, addresses folded to 32 bits
+3           per tuple: two 16-bit CRC hashes, each bit the parity of the 116-bit hash input under a fixed mask
+4           per tuple and way: bucket = (hash × buckets) >> 16
+5           bank port: the reset sweep, else the builder in the slot, else the lookup (banks of tuples that cannot match stay idle)
+6           row read, SECDED decode of all 26 granules, masked key formed again and compared with the four entries of each bucket, first hit of the tuple
+7           16 tuple results down to 4 by priority, the lower tuple keeping a tie, row error events
+8           4 down to 1, default action of the epoch on a miss, deny with count 0 on a double-bit error
+9 to 25     result delayed to meet the route in cycle 25
+=========== ===============================================================================
+
+An entry holds the masked key (308 bits) and one half per epoch of 48 bits: valid, 14-bit priority, action, 14-bit count index and the redirect target. Four entries make 1,616 data bits, stored as 26 granules of 72,64 SECDED, 1,872 bits a row. The descriptors and the default action are registers with a copy per epoch, and the 32 + 32 port ranges stay in bf_key, which also gives the builder the overlaps of one shadow range with the others of its port for the batch-end check.
+
+The builder's bank port takes at most one access per way in each slot cycle, aimed at one tuple, and returns the corrected row two cycles later. bf_build_acl runs the project's cuckoo installer (bf_build_cuckoo) for ACL adds and deletes, one rule at a time, with its own copy of the hash two cycles behind the installer's key. It keeps a bit per bucket row for the rows the installer wrote in the batch, and at replay it syncs each marked row once, copying the active halves to the shadow halves in two frames a row. The entry count of a tuple follows every row write: the entries in use in the written row less those in the same row as the installer last read it.
+
 Epochs and recovery
 -------------------
 
-The epoch bit selects one copy of every versioned table: root slots, group words, next hops and, when built, host and ACL entries and the range comparators. Pool nodes are shared, and copy-on-write keeps those reachable from the active roots unchanged.
+The epoch bit selects one copy of every versioned table: root slots, group words, next hops, ACL entry halves, descriptors, default action and range comparators and, when connected, host entries. Pool nodes are shared, and copy-on-write keeps those reachable from the active roots unchanged.
 
-On activation the bit flips in one cycle and nothing else changes then. bf_mem counts the lookups and probes in flight per epoch. Once the old epoch's count is zero, the replaced nodes are freed and bf_build replays the touched log: every touched root slot is read from the new active copy in one slot and written to the new shadow copy in a later one, and every touched next hop and group is copied the same way. On abort or failure the batch's new nodes are freed instead (those taken fresh by lowering the high-water mark again), and the same replay restores the shadow, so every free count returns to its value before the batch. No record of the next batch is taken until the replay ends.
+On activation the bit flips in one cycle and nothing else changes then. bf_mem counts the lookups and probes in flight per epoch. Once the old epoch's count is zero, the replaced nodes are freed and bf_build replays the touched log: every touched root slot is read from the new active copy in one slot and written to the new shadow copy in a later one, and every touched next hop and group is copied the same way. On abort or failure the batch's new nodes are freed instead (those taken fresh by lowering the high-water mark again), and the same replay restores the shadow, so every free count returns to its value before the batch. In the replay's first cycle the ACL descriptors, default action and port ranges of the active epoch are copied whole into the shadow copy, and the ACL rows the batch wrote are synced while the route replay runs. No record of the next batch is taken until the replay ends.
 
 Two-phase commit
 ----------------
@@ -189,4 +216,4 @@ Capacity: at the half fill that deletes guarantee, 256K IPv4 and 64K IPv6 routes
 
 Logic depth: the longest planned cycles are a 33-bit compare, the 16-way count with a 16:1 pointer select, and the final add with the 64:1 member select. A 32-bit add takes 1.1 ns at the slow corner and a 16 × 16 multiply 1.5 ns, so the 32 × 7 member multiply is split over two cycles and the members are corrected before the select.
 
-Memory at default size is about 202 Mbit of node banks and 17 Mbit of group and next-hop tables.
+Memory at default size is about 202 Mbit of node banks, 17 Mbit of group and next-hop tables and 9.6 Mbit of ACL rows.

@@ -41,7 +41,7 @@ Ordinary operation
      - With overlapping port ranges, the lowest-numbered label hides a rule written on the other range.
      - high
      - Labels are computed per tuple over the ranges its descriptor enables, and enabled ranges of one tuple must not overlap (the batch fails).
-     - not yet covered: the ACL stage is not built
+     - ``unit_acl`` (overlapping source ranges enabled in two tuples with rules on both, and the batch-end check failing for overlapping ranges in one tuple and passing otherwise)
 
 Limits, errors and mode changes
 -------------------------------
@@ -117,7 +117,7 @@ Budgets
      - ACL tuples of 1,024 slots for 1,024 rated rules saturate a two-way cuckoo table.
      - high
      - 2 × 160 × 4 slots a tuple, multiply-shift bucket index.
-     - not yet covered: the ACL stage is not built
+     - not yet covered: the 16K-rule test is not written; ``unit_acl`` fills one tuple of the reduced table to 70 %
    * - B4
      - The final add, the 64:1 select and a member decode do not fit one cycle.
      - high

@@ -63,11 +63,12 @@ pool level 1 to 5 nodes      128, 512, 2,048, 16,384, 98,304 8, 8, 16, 64, 512
 next-hop index bits used     16           8
 ECMP group index bits used   12           5
 change queue words           4,096        512
+ACL buckets per way          160          10
 ============================ ============ ============
 
 Where fewer index bits are used than the field carries, the upper bits are ignored, so software must keep VRF, next-hop and group numbers below the table size.
 
-The host tables and the ACL stage are not built yet. Until they are, every build keeps IPv4 /32 routes in the tree, rejects IPv6 routes longer than /64 as malformed, and returns the ACL fields as described under Result.
+The host tables are not built yet. Until they are, every build keeps IPv4 /32 routes in the tree and rejects IPv6 routes longer than /64 as malformed.
 
 Lookup requests
 ---------------
@@ -123,9 +124,40 @@ The route is the longest prefix in the request's VRF and family that contains th
 
 When a word that the lookup uses holds an uncorrectable error, the result has ``uncorrectable`` 1, ``route_hit`` 0, ``source`` 0, and ``prefix_len``, ``ecmp``, ``member``, ``nh_index`` and ``nh_data`` all 0. The words it uses are the root slot and the node words on its path, the group's size and chosen member for an ECMP route, and the next-hop word. ``tag``, ``epoch`` and the ACL fields are the same as without the error, and the reserved bits are 0. A single-bit error anywhere is corrected and the answer is the same as without it. The words each lookup counts are given under Error counters.
 
-Until the ACL stage is built, ``acl_hit`` is 0, ``acl_action`` is permit and ``acl_count`` is 0.
+The ACL fields give the action of the highest-priority ACL rule that matches the request in the epoch sampled at acceptance, or the default action of that epoch when no rule matches (``acl_hit`` 0). A redirect, from a rule or from the default action, replaces the route's next hop or group before the member choice: ``route_hit`` is 1 even without a route, ``ecmp`` and the index come from the redirect, and ``source`` and ``prefix_len`` stay those of the route (0 without one). The matching rules are given under ACL. In the build without the ACL stage, ``acl_hit`` is 0, ``acl_action`` is permit and ``acl_count`` is 0.
+
+When a bucket row read by the lookup's ACL search holds a double-bit error, the result has ``uncorrectable`` 1, ``acl_hit`` 0, ``acl_action`` deny and ``acl_count`` 0, and the route fields are 0 as above, so no redirect applies.
 
 Software must set every next hop and group that a route refers to, in the same batch or an earlier one. The next-hop and group tables are not cleared by reset, so a result through an entry that was never set is undefined.
+
+ACL
+---
+
+The ACL holds 16 tuples. Each tuple has a descriptor, which selects the key fields its rules compare, and a table of rules. The ranges, the descriptors and the default action have one copy per epoch, and a rule is valid in an epoch with a priority and an action of its own in that epoch. After reset every range is empty, every descriptor is IPv4 with every field any and no range enabled, every table is empty, and the default action is permit with count 0 and no redirect.
+
+Descriptor fields:
+
+============= =============================================================
+Field         Meaning
+============= =============================================================
+family        0 IPv4, 1 IPv6; a request of the other family never matches
+vrf exact     1 compares all 12 VRF bits, 0 ignores the VRF
+src length    source prefix length, 0 to 32 (IPv4) or 0 to 128 (IPv6)
+dst length    destination prefix length, as src length
+protocol      1 compares the protocol, 0 ignores it
+src port mode 0 any, 1 exact, 2 range label
+dst port mode as src port mode
+src ranges    32 enable bits, one per source range
+dst ranges    32 enable bits, one per destination range
+============= =============================================================
+
+There are 32 source and 32 destination port ranges, each an inclusive pair (low, high). A range with low above high holds no port. The label of a port in a tuple is the lowest-numbered range that the tuple enables and that holds the port. When the port mode is range and no enabled range holds the port, the tuple cannot match the request.
+
+The key of a request in a tuple is formed field by field. The VRF is kept or set to 0. A prefix of length L keeps the L most significant bits of the address, counted from bit 31 for IPv4 and bit 127 for IPv6, and sets every other bit of the 128-bit field to 0. The protocol is kept or set to 0. A port is set to 0 in mode any, kept in mode exact, and replaced by its label in mode range. A rule matches a request when the tuple's family equals the request's, every range-mode port has a label, and the rule's key equals the request's key. A tuple holds each key at most once.
+
+Among the rules that match in the lookup's epoch, the one with the highest priority wins, and on equal priority the one in the lower-numbered tuple. The result carries its action and count index. An action is permit, deny or redirect, with a 14-bit count index, and a redirect names a next hop or, with its ECMP flag, a group (the low 12 bits of the index), as a route does.
+
+Each tuple stores its rules in two ways of 160 buckets (10 in the reduced build) of four entries. A lookup reads one bucket row in each way of every tuple that can match it, that is every tuple whose family equals the request's and whose range-mode ports have labels. The bucket of way w is ``(h * B) >> 16``, where B is the bucket count and h is a 16-bit CRC of the 116-bit string {VRF, protocol, source port, destination port, source fold, destination fold} of the request's key in the tuple, taken most significant bit first. A fold is the XOR of the four 32-bit words of the address field. The CRC starts from 0 and, for each bit d, shifts the register left by one and XORs in the polynomial when d differs from the bit shifted out, with polynomial 0x8BB7 for way 0 and 0xC867 for way 1. A double-bit error in either row read flags the result as above. A single-bit error is corrected.
 
 Change records
 --------------
@@ -149,11 +181,11 @@ route add    1      6      vrf 11:0, length 20:13, family 21
 route delete 2      6      vrf 11:0, length 20:13, family 21
 next-hop set 3      2      next-hop index 15:0
 group set    4      33     group 11:0, size 18:12 (1 to 64)
-ACL add      5             reserved, malformed until the ACL stage is built
-ACL delete   6             reserved, as above
-range set    7             reserved, as above
-tuple set    8             reserved, as above
-default set  9             reserved, as above
+ACL add      5      12     tuple 3:0, action 5:4, redirect ecmp 6, priority 20:7
+ACL delete   6      11     tuple 3:0
+range set    7      2      range 4:0, port 5 (0 source, 1 destination)
+tuple set    8      4      tuple 3:0
+default set  9      2      action 5:4, redirect ecmp 6
 batch end    15     2      batch number 15:0
 ============ ====== ====== ==============================================
 
@@ -163,7 +195,31 @@ Next-hop set: word 1 is the next-hop data. Group set: words 1 to 32 hold the 64 
 
 Batch end: word 1 is the number of records in the batch, batch end excluded.
 
+ACL add and delete: words 1 to 10 hold the rule's key, as the request's key in the tuple.
+
+====== =============================================================
+Word   Contents
+====== =============================================================
+1      source port 15:0, destination port 31:16 (a label in range mode)
+2      VRF 11:0, protocol 23:16
+3 to 6 source address bits 31:0, 63:32, 95:64 and 127:96
+7 to 10 destination address, as words 3 to 6
+11     redirect index 15:0, count index 29:16 (add only)
+====== =============================================================
+
+Range set: word 1 holds the low port in bits 15:0 and the high port in bits 31:16. Tuple set: word 1 holds family 0, vrf exact 1, protocol exact 2, source port mode 5:4, destination port mode 7:6, source length 15:8 and destination length 23:16; word 2 holds the source range enables and word 3 the destination range enables. Default set: word 1 holds the redirect index in bits 15:0 and the count index in bits 29:16.
+
+An action of 0 is permit, 1 deny and 2 redirect. The redirect index and ECMP flag are stored for every action and used only by a redirect.
+
 A record is malformed when its kind is unknown or reserved, its word count differs from the table, a length is out of range, an address has bits set below the prefix length, an IPv6 route arrives in the build without IPv6, or a group size is 0 or above 64. A batch whose record count differs from the batch end's count is malformed as well.
+
+ACL records are malformed in the build without the ACL stage, and also when:
+
+* an action is 3;
+* a tuple set gives a port mode of 3, a length above 32 for IPv4 or above 128 for IPv6, or IPv6 in the build without IPv6;
+* a tuple set names a tuple that holds an entry in either epoch (its ACL_ENTRIES count is not 0);
+* an ACL add or delete gives a key bit that the tuple's shadow descriptor sets to 0, or a range-mode port above 31;
+* after the batch end, two ranges of one port that a shadow descriptor enables overlap (share a port). This is checked on the batch's final ranges and descriptors, so a batch may pass through overlapping states.
 
 Rules within a batch:
 
@@ -172,11 +228,13 @@ Rules within a batch:
 * A record that is not a route is applied after every route written before it and before every route written after it.
 * Next-hop and group records in a batch change only the shadow copy, so lookups see them with the batch's routes at activation.
 * A delete's cover is trusted. A wrong cover gives wrong answers inside the deleted prefix until that range is changed again.
+* Range, tuple, default and rule records change only the shadow copy. An ACL add of a key that the tuple holds replaces its priority and action in the shadow epoch, and a delete of a key that is not valid in the shadow epoch changes nothing.
+* An ACL add of a new key fails the batch with reason 7 when no free entry is found within 32 bucket reads, and any ACL add or delete fails it with reason 6 when a row it reads holds a double-bit error.
 
 Batches
 -------
 
-Records of a batch are taken by the builder from the change queue and applied to the shadow copy. When the batch end is consumed with a matching count, the batch is prepared and the card votes YES when asked. A batch fails when a pool level is exhausted beyond its reserve, a tree would pass height 5, a record is malformed, the count does not match, a log overflows or a probe meets an uncorrectable error. The failure reason is kept in the batch status register and the batch-failed interrupt is raised. The builder then discards every queued record up to and including that batch's batch end, and the shadow copy is restored from the active copy.
+Records of a batch are taken by the builder from the change queue and applied to the shadow copy. When the batch end is consumed with a matching count, the batch is prepared and the card votes YES when asked. A batch fails when a pool level is exhausted beyond its reserve, a tree would pass height 5, a record is malformed, the count does not match, a log overflows, a probe or an ACL record meets an uncorrectable error, or an ACL add finds no free entry within its bound. The failure reason is kept in the batch status register and the batch-failed interrupt is raised. The builder then discards every queued record up to and including that batch's batch end, and the shadow copy is restored from the active copy.
 
 Records that are rejected or discarded are skipped by the word count of their own head word (a count of 0 is taken as 1), and a batch-end head always ends the batch. While a failed batch is being discarded its state is discarding, until its batch end is consumed. The shadow copy is then restored (state replaying), and the state stays failed until the decision for that batch. BATCH_CYCLES counts from the cycle the batch's first record is taken to the first cycle it is prepared.
 
@@ -225,6 +283,14 @@ Address Name             Type Meaning
 0x007C  SCRUB_PASSES     RO   passes the scrubber has finished, wraps
 0x0080  IRQ_STATUS       W1C  interrupt status
 0x0084  IRQ_ENABLE       RW   interrupt enable, reset 0
+0x00A0  ACL_ENTRIES0     RO   entries of tuples 0 and 1, see below
+0x00A4  ACL_ENTRIES1     RO   tuples 2 and 3
+0x00A8  ACL_ENTRIES2     RO   tuples 4 and 5
+0x00AC  ACL_ENTRIES3     RO   tuples 6 and 7
+0x00B0  ACL_ENTRIES4     RO   tuples 8 and 9
+0x00B4  ACL_ENTRIES5     RO   tuples 10 and 11
+0x00B8  ACL_ENTRIES6     RO   tuples 12 and 13
+0x00BC  ACL_ENTRIES7     RO   tuples 14 and 15
 0x0100  COORD_BATCH      RW   15:0 batch number to commit
 0x0104  COORD_MASK       RW   15:0 participant mask
 0x0108  COORD_TIMEOUT    RW   vote timeout in cycles
@@ -241,7 +307,9 @@ Address Name             Type Meaning
 0x0148  PART_TIME_HI     RO   bits 63:32
 ======= ================ ==== ===================================================
 
-Table codes in CORR_WHERE and UNCORR_WHERE: 0 to 5 node bank of that level (0 is the root slots), 6 group table, 7 next-hop table.
+Table codes in CORR_WHERE and UNCORR_WHERE: 0 to 5 node bank of that level (0 is the root slots), 6 group table, 7 next-hop table, 10 ACL bucket row (address: tuple 12:9, way 8, bucket 7:0).
+
+ACL_ENTRIES0 to ACL_ENTRIES7 (0x00A0 to 0x00BC) hold the entry count of tuple 2k in bits 15:0 and of tuple 2k+1 in bits 31:16 of ACL_ENTRIESk. An entry counts while its rule is valid in either epoch, so once the replay after a commit or an abort has ended, the count is the number of the tuple's rules in the active epoch. These registers answer SLVERR in the build without the ACL stage.
 
 Batch states: 0 idle, 1 building, 2 prepared, 3 failed, 4 discarding, 5 replaying. Failure reasons: 1 pool level exhausted, 2 height, 3 malformed record, 4 count mismatch, 5 log overflow, 6 uncorrectable error, 7 cuckoo bound.
 
@@ -250,7 +318,7 @@ The coordinator registers (0x0100 to 0x011C, 0x0124 and 0x0128) answer SLVERR in
 Error counters
 ~~~~~~~~~~~~~~
 
-CORR_COUNT and UNCORR_COUNT count the words read with an error, and CORR_WHERE and UNCORR_WHERE name the last word counted. A word is a root slot, a pool node, a group entry or a next-hop entry. A read counts as uncorrectable when a SECDED code that it uses holds an uncorrectable error, and as corrected when none does and at least one code was corrected, so a read adds at most one to one of the two counters. A read does not write the corrected word back, so a stored error is counted again at every read until the scrubber or a builder write replaces the word. Both counters saturate at 2^32 − 1.
+CORR_COUNT and UNCORR_COUNT count the words read with an error, and CORR_WHERE and UNCORR_WHERE name the last word counted. A word is a root slot, a pool node, a group entry, a next-hop entry or an ACL bucket row. A read counts as uncorrectable when a SECDED code that it uses holds an uncorrectable error, and as corrected when none does and at least one code was corrected, so a read adds at most one to one of the two counters. A read does not write the corrected word back, so a stored error is counted again at every read until the scrubber or a builder write replaces the word. Both counters saturate at 2^32 − 1.
 
 ============================ ==========================================================================
 Reader                       Words read and counted
@@ -262,11 +330,15 @@ lookup                       the root slot {epoch, VRF, family}, then one node a
 probe of the route engine    the root slot and the nodes on its path, as for a lookup
 builder table read           a group entry (size and all 64 members) or a next-hop entry
 scrubber                     every root slot and every pool node below its level's high-water mark
+ACL search of a lookup       one bucket row in each way of every tuple that can match the request (see
+                             ACL), counted together as one read
+builder ACL row read         a bucket row, read by the installer for an ACL add or delete or by the
+                             replay
 ============================ ==========================================================================
 
-A lookup or probe stops counting at its first uncorrectable word. The words it reads below that node are not counted, because their addresses came from the damaged word, and a lookup whose group entry is uncorrectable reads no next-hop entry. A lookup therefore adds at most one to UNCORR_COUNT. In the build without IPv6, an IPv6 lookup reads and counts nothing.
+A lookup's ACL search adds one to UNCORR_COUNT when any row it reads holds a double-bit error, and otherwise one to CORR_COUNT when any holds a corrected one. Its WHERE names the first such row, in order of tuple and then way. The ACL search and the route path of one lookup are counted apart. A lookup or probe stops counting at its first uncorrectable word. The words it reads below that node are not counted, because their addresses came from the damaged word, and a lookup whose group entry is uncorrectable reads no next-hop entry. A lookup therefore adds at most one to UNCORR_COUNT. In the build without IPv6, an IPv6 lookup reads and counts nothing.
 
-A word read by a lookup accepted in cycle a is counted at the rising edge at the end of cycle a + 4L + 4 for the node at level L (L = 0 for the root slot), and at the end of cycle a + 30 for its group and next-hop entries. A probe is counted in the same way, with a the slot cycle that took it. Several words can be counted at one edge, at most one per node level, one group entry and one next-hop entry, and the counter then rises by their number. The WHERE register then names the one with the highest table code, so a next-hop entry wins over a group entry and a deeper node level over a shallower one.
+A word read by a lookup accepted in cycle a is counted at the rising edge at the end of cycle a + 4L + 4 for the node at level L (L = 0 for the root slot), at the end of cycle a + 8 for its ACL rows, and at the end of cycle a + 30 for its group and next-hop entries. A probe and a builder ACL row read are counted in the same way, with a the slot cycle that took them. Several words can be counted at one edge, at most one per node level, one group entry, one next-hop entry and one ACL read, and the counter then rises by their number. The WHERE register then names the one with the highest table code, so an ACL row wins over a next-hop entry, a next-hop entry over a group entry and a deeper node level over a shallower one.
 
 WHERE holds the table code in bits 31:28 and the address in bits 27:0. The address of a root slot is {epoch, VRF, family}, with the VRF cut to the VRF index bits used. The address of a pool node is its index in the level, the address of a group entry is {epoch, group} and that of a next-hop entry is {epoch, next hop}, each cut to the index bits used.
 
@@ -307,7 +379,7 @@ Ready                                                     First cycle high  Rise
 ``s_req_tready``, reduced size                            33                34th
 ========================================================= ================= ===========================
 
-A write whose address and data are offered in cycle 1, or a read offered in cycle 1, is taken at the end of that cycle and answered by the rules under Registers, with its response valid from cycle 3. The fabric receive port waits for the commit unit, which takes its incarnation from the registered chassis time of cycle 2 and checks every frame against it. From then on ``s_fab_tready`` stays high until the next reset. The request port waits for the root slots to be cleared, one a cycle, and rises in frame cycle 0. Lookups accepted before reset are lost, and no result for them appears after reset. A reset clears the root slots of both epochs, so the card serves every lookup as a miss until its first batch is activated. It empties the change queue, clears every register to its reset value, sets the epoch to 0 and leaves the participant with no open batch.
+A write whose address and data are offered in cycle 1, or a read offered in cycle 1, is taken at the end of that cycle and answered by the rules under Registers, with its response valid from cycle 3. The fabric receive port waits for the commit unit, which takes its incarnation from the registered chassis time of cycle 2 and checks every frame against it. From then on ``s_fab_tready`` stays high until the next reset. The request port waits for the root slots to be cleared, one a cycle, and rises in frame cycle 0. Lookups accepted before reset are lost, and no result for them appears after reset. A reset clears the root slots of both epochs and the ACL bucket rows (one row of every bank a cycle, within the root-slot sweep), so the card serves every lookup as a route miss with the reset default ACL action until its first batch is activated. It empties the change queue, clears every register to its reset value, sets the epoch to 0 and leaves the participant with no open batch.
 
 Commit protocol
 ---------------

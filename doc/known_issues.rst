@@ -6,7 +6,8 @@ Every item is a line and a reason. A failing test written here as ``- test ``NAM
 Not built
 ---------
 
-- The ACL stage (bf_acl) is not built, so every result carries permit with count 0, and ACL, range, tuple and default-action records are rejected as malformed.
+- No top-level test covers the ACL stage, its records or its registers. It is tested by its unit test (``unit_acl``), which drives the lookup side with bf_key and the record side without the parser and the batch control.
+- The design review's ACL capacity test (16K rules, 1,024 in each tuple, all placed) is not written. The unit test fills one tuple of the reduced table to 70 % only.
 - The host tables (bf_host) are not built, so IPv4 /32 routes are held in the tree in every build and IPv6 routes longer than /64 are rejected as malformed.
 - The capacity test (256K IPv4 and 64K IPv6 routes, one VRF and spread over 4,096 VRFs) is not written, so the pool sizing of the design review is argued but not measured.
 - The route engine removes an endpoint that has become a separator in an internal node only when a later join brings it back into a leaf, and a root never shrinks. This costs capacity under churn, not correctness.
@@ -36,6 +37,12 @@ Targets not met
 
 Weaknesses
 ----------
+
+- The ACL stage is large: 471,282 cells at the reduced size (``make synth UNIT=bf_acl``), about half of them in the 832 granule decoders of its 32 banks, which every lookup reads. Its write data reaches all 16 banks of a way from one encoder, a net that only buffering makes meet the clock.
+- The ACL bucket rows have no scrubber. A single-bit error is corrected on every read and stays in the row until the installer next writes it.
+- The ACL stage counts at most one corrected and one uncorrectable row per lookup, although a lookup reads up to 32 rows.
+- A sync in the ACL replay that meets a double-bit error leaves that row's shadow halves as they were, and the replay goes on. Only the error counters show it.
+- ACL adds and deletes go through the installer one at a time, and the parser waits for each, so a batch of ACL rules takes at least two frames a rule and holds route records behind it.
 
 - Every simulation runs at the reduced table size. The full size is linted and read by the synthesis checker, and only the route engine's unit test has been run at full size.
 - The five-card top-level testbench does not build under Verilator on this machine (out of memory), so only the one-card lookup tests have run there. The route engine needs ``-CFLAGS -O0`` to build under Verilator in reasonable time.

@@ -29,6 +29,8 @@
 #define BF_REG_SCRUB_PASSES 0x007Cu
 #define BF_REG_IRQ_STATUS 0x0080u
 #define BF_REG_IRQ_ENABLE 0x0084u
+#define BF_REG_ACL_ENTRIES0 0x00A0u
+#define BF_REG_ACL_ENTRIES(tuple) (BF_REG_ACL_ENTRIES0 + 4u * ((tuple) >> 1))
 #define BF_REG_COORD_BATCH 0x0100u
 #define BF_REG_COORD_MASK 0x0104u
 #define BF_REG_COORD_TIMEOUT 0x0108u
@@ -109,6 +111,15 @@ enum bf_fail_reason {
 #define BF_TABLE_NODE(level) (level)
 #define BF_TABLE_GROUP 6u
 #define BF_TABLE_NEXT_HOP 7u
+#define BF_TABLE_ACL 10u
+
+/* acl entry counts, two tuples a register */
+#define BF_ACL_ENTRIES(value, tuple) ((((value) >> (16u * ((tuple) & 1u))) & 0xFFFFu))
+
+/* acl bucket row address in CORR_WHERE and UNCORR_WHERE */
+#define BF_ACL_WHERE_TUPLE(value) (((value) >> 9) & 0xFu)
+#define BF_ACL_WHERE_WAY(value) (((value) >> 8) & 1u)
+#define BF_ACL_WHERE_BUCKET(value) ((value) & 0xFFu)
 
 /* coordinator */
 #define BF_COORD_START_GO 1u
@@ -189,6 +200,47 @@ enum bf_record_kind {
   (((uint32_t)(group) & BF_GROUP_INDEX_MASK) | (((uint32_t)(size) & BF_GROUP_SIZE_MASK) << BF_GROUP_SIZE_SHIFT))
 #define BF_GROUP_MEMBERS 64u
 #define BF_GROUP_PAIR(even, odd) (((uint32_t)(even) & 0xFFFFu) | (((uint32_t)(odd) & 0xFFFFu) << 16))
+
+/* acl records */
+#define BF_ACL_ADD_WORDS 12u
+#define BF_ACL_DEL_WORDS 11u
+#define BF_RANGE_SET_WORDS 2u
+#define BF_TUPLE_SET_WORDS 4u
+#define BF_DEFAULT_SET_WORDS 2u
+#define BF_ACL_TUPLES 16u
+#define BF_ACL_RANGES 32u
+
+enum bf_acl_action { BF_ACL_PERMIT = 0, BF_ACL_DENY = 1, BF_ACL_REDIRECT = 2 };
+
+enum bf_acl_port_mode { BF_PORT_ANY = 0, BF_PORT_EXACT = 1, BF_PORT_RANGE = 2 };
+
+/* acl add head body; delete uses the tuple field only, default set the action and ecmp fields */
+#define BF_ACL_TUPLE_MASK 0xFu
+#define BF_ACL_ACTION_SHIFT 4
+#define BF_ACL_ECMP (1u << 6)
+#define BF_ACL_PRIORITY_SHIFT 7
+#define BF_ACL_PRIORITY_MASK 0x3FFFu
+#define BF_ACL_BODY(tuple, action, ecmp, priority)                                            \
+  (((uint32_t)(tuple) & BF_ACL_TUPLE_MASK) | (((uint32_t)(action) & 3u) << BF_ACL_ACTION_SHIFT) | \
+   ((ecmp) ? BF_ACL_ECMP : 0u) | (((uint32_t)(priority) & BF_ACL_PRIORITY_MASK) << BF_ACL_PRIORITY_SHIFT))
+
+/* acl key words 1 and 2, then the source and destination addresses, four words each */
+#define BF_ACL_PORTS(src, dst) (((uint32_t)(src) & 0xFFFFu) | (((uint32_t)(dst) & 0xFFFFu) << 16))
+#define BF_ACL_VRF_PROTOCOL(vrf, protocol) (((uint32_t)(vrf) & 0xFFFu) | (((uint32_t)(protocol) & 0xFFu) << 16))
+
+/* acl add word 11 and default set word 1 */
+#define BF_ACL_COUNT_MASK 0x3FFFu
+#define BF_ACL_RESULT(index, count) (((uint32_t)(index) & 0xFFFFu) | (((uint32_t)(count) & BF_ACL_COUNT_MASK) << 16))
+
+/* range set head body and word 1 */
+#define BF_RANGE_BODY(range, destination) (((uint32_t)(range) & 0x1Fu) | ((destination) ? (1u << 5) : 0u))
+#define BF_RANGE_WORD(low, high) (((uint32_t)(low) & 0xFFFFu) | (((uint32_t)(high) & 0xFFFFu) << 16))
+
+/* tuple set word 1; words 2 and 3 are the source and destination range enables */
+#define BF_TUPLE_WORD(family, vrf_exact, protocol_exact, src_mode, dst_mode, src_length, dst_length) \
+  (((uint32_t)(family) & 1u) | (((uint32_t)(vrf_exact) & 1u) << 1) | (((uint32_t)(protocol_exact) & 1u) << 2) | \
+   (((uint32_t)(src_mode) & 3u) << 4) | (((uint32_t)(dst_mode) & 3u) << 6) |                 \
+   (((uint32_t)(src_length) & 0xFFu) << 8) | (((uint32_t)(dst_length) & 0xFFu) << 16))
 
 /* batch end, head body */
 #define BF_BATCH_END_NUMBER_MASK 0xFFFFu
