@@ -59,7 +59,8 @@ module bf_build_acl
   logic default_bad;
   logic rule_bad;
   acl_key_t rule_key;
-  acl_half_t rule_half;
+  logic [ACL_PRIORITY_W-1:0] rule_priority;
+  acl_action_t rule_action;
   acl_tuple_t rule_tuple;
 
   assign tuple_index = record_head.body[ACL_TUPLE_W-1:0];
@@ -91,12 +92,11 @@ module bf_build_acl
     rule_key.protocol = record_body[48+:PROTO_W];
     rule_key.src_addr = record_body[64+:ADDR_W];
     rule_key.dst_addr = record_body[192+:ADDR_W];
-    rule_half.valid = 1'b1;
-    rule_half.rule_priority = record_head.body[7+:ACL_PRIORITY_W];
-    rule_half.action.action = acl_action_e'(record_head.body[5:4]);
-    rule_half.action.redirect_ecmp = record_head.body[6];
-    rule_half.action.redirect_index = record_body[320+:NH_W];
-    rule_half.action.count = record_body[336+:ACL_COUNT_W];
+    rule_priority = record_head.body[7+:ACL_PRIORITY_W];
+    rule_action.action = acl_action_e'(record_head.body[5:4]);
+    rule_action.redirect_ecmp = record_head.body[6];
+    rule_action.redirect_index = record_body[320+:NH_W];
+    rule_action.count = record_body[336+:ACL_COUNT_W];
   end
 
   // rule ops, one at a time through the installer
@@ -134,7 +134,7 @@ module bf_build_acl
       .op_delete(record_head.kind == REC_ACL_DEL),
       .op_tuple(tuple_index),
       .op_key(rule_key),
-      .op_half(rule_half),
+      .op_data({rule_priority, rule_action}),
       .op_done(op_done),
       .op_reason(op_reason),
       .replay_start(replay_start),
@@ -165,7 +165,7 @@ module bf_build_acl
     rule_tuple = acl_build_tuples[shadow_epoch][tuple_index];
     rule_bad = masked_key(rule_key, rule_tuple, rule_key.src_port[ACL_LABEL_W-1:0],
                           rule_key.dst_port[ACL_LABEL_W-1:0]) != rule_key;
-    if (record_head.kind == REC_ACL_ADD && rule_half.action.action == acl_action_e'(2'd3)) begin
+    if (record_head.kind == REC_ACL_ADD && rule_action.action == acl_action_e'(2'd3)) begin
       rule_bad = 1'b1;
     end
   end

@@ -12,10 +12,7 @@ module bf_build_acl_rows
     input  logic                   op_delete,
     input  logic [ACL_TUPLE_W-1:0] op_tuple,
     input  acl_key_t               op_key,
-    // the installer sets the valid bit itself
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  acl_half_t              op_half,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [ACL_PRIORITY_W+$bits(acl_action_t)-1:0] op_data,
     output logic                   op_done,
     output fail_reason_e           op_reason,
 
@@ -124,7 +121,7 @@ module bf_build_acl_rows
       .op_ready(installer_ready),
       .op_kind(installer_kind),
       .op_key(op_key),
-      .op_data(op_half[RULE_DATA_W-1:0]),
+      .op_data(op_data),
       .op_way(bank_q[0]),
       .op_bucket(bucket_q),
       .done(installer_done),
