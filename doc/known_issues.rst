@@ -26,6 +26,7 @@ Deliberate test bugs that survive
 
 - mutant ``26``: the parser's drop flag set during a discard is redundant while the batch's discard signal cannot fall in the middle of a record, so no test of bf_build can see it. An equivalence proof of bf_build with the replay cut out ended with a counterexample that starts from a state the design cannot reach, and was not completed.
 - mutant ``27``: proved equivalent by eqy (``mutants/equiv/27.eqy``), because the widened part-select is truncated to the root index width.
+- mutant ``45``: proved equivalent by eqy (``mutants/equiv/45.eqy``), because the extra granule decoder it adds reads past the end of the row and drives nothing.
 - mutant ``33``: the commit unit's hold flag for its own card's reply is reloaded at the first edge after reset, and the coordinator ignores that input while it is idle, which every reset forces, so its reset value cannot reach a port. This rests on reading the RTL, and no equivalence proof was run.
 
 Targets not met
