@@ -297,7 +297,7 @@ module bf_acl
     end
   end
 
-  // cycle 7: error events, the lowest tuple and way first
+  // cycle 7: error events, the lowest tuple and way first, and one read per lookup
   mem_error_t corrected_d;
   mem_error_t uncorrectable_d;
   mem_error_t corrected_q;
@@ -316,6 +316,9 @@ module bf_acl
           uncorrectable_d = {1'b1, TABLE_ACL, ERROR_ADDR_W'({4'(t), 1'(w), addr_c7[t][w]})};
         end
       end
+    end
+    if (uncorrectable_d.valid) begin
+      corrected_d = '0;
     end
   end
 

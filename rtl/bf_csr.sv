@@ -330,24 +330,24 @@ module bf_csr
             corr_count_q,
             4'(mem_csr_corrected_count) + 4'(nh_csr_corrected_count) + 4'(acl_csr_corrected.valid)
         );
-      if (nh_csr_corrected.valid)
+      if (acl_csr_corrected.valid)
+        corr_where_q <= {acl_csr_corrected.table_id, acl_csr_corrected.addr};
+      else if (nh_csr_corrected.valid)
         corr_where_q <= {nh_csr_corrected.table_id, nh_csr_corrected.addr};
       else if (mem_csr_corrected.valid)
         corr_where_q <= {mem_csr_corrected.table_id, mem_csr_corrected.addr};
-      else if (acl_csr_corrected.valid)
-        corr_where_q <= {acl_csr_corrected.table_id, acl_csr_corrected.addr};
 
       if (mem_csr_uncorrectable.valid || nh_csr_uncorrectable.valid || acl_csr_uncorrectable.valid)
         uncorr_count_q <= add_saturate(
             uncorr_count_q,
             4'(mem_csr_uncorrectable_count) + 4'(nh_csr_uncorrectable.valid) + 4'(acl_csr_uncorrectable.valid)
         );
-      if (nh_csr_uncorrectable.valid)
+      if (acl_csr_uncorrectable.valid)
+        uncorr_where_q <= {acl_csr_uncorrectable.table_id, acl_csr_uncorrectable.addr};
+      else if (nh_csr_uncorrectable.valid)
         uncorr_where_q <= {nh_csr_uncorrectable.table_id, nh_csr_uncorrectable.addr};
       else if (mem_csr_uncorrectable.valid)
         uncorr_where_q <= {mem_csr_uncorrectable.table_id, mem_csr_uncorrectable.addr};
-      else if (acl_csr_uncorrectable.valid)
-        uncorr_where_q <= {acl_csr_uncorrectable.table_id, acl_csr_uncorrectable.addr};
 
       if (frame_csr_crc_error) crc_count_q <= add_saturate(crc_count_q, 4'd1);
       if (tpc_csr_retransmit) retx_count_q <= add_saturate(retx_count_q, 4'd1);

@@ -405,14 +405,13 @@ module tb_csr;
     uncorrectable = int'(mem_uncorrectable_count) + int'(nh_uncorrectable.valid) + int'(acl_uncorrectable.valid);
     m_corr_count = saturating_add(m_corr_count, corrected);
     m_uncorr_count = saturating_add(m_uncorr_count, uncorrectable);
-    if (nh_corrected.valid) m_corr_where = {nh_corrected.table_id, nh_corrected.addr};
+    if (acl_corrected.valid) m_corr_where = {acl_corrected.table_id, acl_corrected.addr};
+    else if (nh_corrected.valid) m_corr_where = {nh_corrected.table_id, nh_corrected.addr};
     else if (mem_corrected.valid) m_corr_where = {mem_corrected.table_id, mem_corrected.addr};
-    else if (acl_corrected.valid) m_corr_where = {acl_corrected.table_id, acl_corrected.addr};
-    if (nh_uncorrectable.valid) m_uncorr_where = {nh_uncorrectable.table_id, nh_uncorrectable.addr};
+    if (acl_uncorrectable.valid) m_uncorr_where = {acl_uncorrectable.table_id, acl_uncorrectable.addr};
+    else if (nh_uncorrectable.valid) m_uncorr_where = {nh_uncorrectable.table_id, nh_uncorrectable.addr};
     else if (mem_uncorrectable.valid)
       m_uncorr_where = {mem_uncorrectable.table_id, mem_uncorrectable.addr};
-    else if (acl_uncorrectable.valid)
-      m_uncorr_where = {acl_uncorrectable.table_id, acl_uncorrectable.addr};
     m_crc_count  = saturating_add(m_crc_count, int'(crc_error));
     m_retx_count = saturating_add(m_retx_count, int'(retransmit));
   endtask
