@@ -42,12 +42,33 @@ module bf_secded_dec #(
   assign overall = ^code;
   assign in_range = syndrome <= CHECK_W'(CODE_W - 1);
 
+  // syndrome predecoded in two parts
+  // Each data bit then takes one line of each part, so no syndrome bit drives every data bit.
+  localparam int LOW_W = 4;
+  localparam int HIGH_W = CHECK_W - LOW_W;
+  localparam int HIGH_LINES = 1 << HIGH_W;
+
+  logic [(1<<LOW_W)-1:0] low_hit;
+  logic [HIGH_LINES-1:0] high_hit;
+
+  for (genvar v = 0; v < (1 << LOW_W); v++) begin : g_low
+    assign low_hit[v] = syndrome[LOW_W-1:0] == LOW_W'(v);
+  end
+
+  if (HIGH_W > 0) begin : g_high
+    for (genvar v = 0; v < HIGH_LINES; v++) begin : g_line
+      assign high_hit[v] = syndrome[CHECK_W-1:LOW_W] == HIGH_W'(v);
+    end
+  end else begin : g_no_high
+    assign high_hit = 1'b1;
+  end
+
   // correct the data bit the syndrome points at
   // The overall parity is left out here to keep it off the data path. A syndrome with even
   // overall parity is a double error and is flagged uncorrectable, so its data does not matter.
   for (genvar i = 0; i < DATA_W; i++) begin : g_data
     localparam int POSITION = data_position(i);
-    assign data[i] = code[POSITION] ^ (syndrome == CHECK_W'(POSITION));
+    assign data[i] = code[POSITION] ^ (high_hit[POSITION>>LOW_W] & low_hit[POSITION%(1<<LOW_W)]);
   end
 
   assign corrected = overall && in_range;
