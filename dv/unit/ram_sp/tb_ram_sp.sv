@@ -1,8 +1,8 @@
 module tb_ram_sp;
 
-  localparam int CASES = 6;
-  localparam int WIDTHS [CASES] = '{64, 1512, 1512, 39, 34, 64};
-  localparam int DEPTHS [CASES] = '{16, 40, 300, 600, 300, 100};
+  localparam int CASES = 7;
+  localparam int WIDTHS [CASES] = '{64, 1512, 1512, 39, 34, 64, 100};
+  localparam int DEPTHS [CASES] = '{16, 40, 300, 600, 300, 100, 2100};
   localparam int CYCLES = 6000;
 
   logic clk = 1'b0;
@@ -16,7 +16,7 @@ module tb_ram_sp;
   // watchdog
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > CYCLES + 1000) begin
+    if (cycle > CYCLES + 3000) begin
       $error("watchdog");
       $finish;
     end
