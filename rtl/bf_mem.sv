@@ -89,7 +89,7 @@ module bf_mem import bf_pkg::*; #(
   logic [LEVEL_W-1:0] scrub_level_q;
   logic [LEVELS-1:0] scrub_bank_q;
   logic [PTR_W-1:0] scrub_addr_q;
-  logic [NODE_DATA_W-1:0] scrub_word_q;
+  logic [NODE_CODE_W-1:0] scrub_code_q;
   logic scrub_inside_q;
   logic scrub_outside_q;
   logic [LEVELS-1:0][PTR_W:0] scrub_mark;
@@ -100,7 +100,7 @@ module bf_mem import bf_pkg::*; #(
   logic [LEVELS-1:0] slot_write;
   logic [LEVELS-1:0] write_held_q;
   logic [LEVELS-1:0][PTR_W-1:0] write_addr_q;
-  node_t [LEVELS-1:0] write_word_q;
+  logic [LEVELS-1:0][NODE_CODE_W-1:0] write_code_q;
 
   // node banks
   logic [LEVELS-1:0] read_s1;
@@ -124,9 +124,9 @@ module bf_mem import bf_pkg::*; #(
     logic enable;
     logic [BANK_ADDR_W-1:0] slot_addr;
     logic [BANK_ADDR_W-1:0] addr;
-    logic [NODE_DATA_W-1:0] slot_data;
+    logic [NODE_CODE_W-1:0] slot_code;
     logic [NODE_CODE_W-1:0] wdata;
-    logic [NODE_CODE_W-1:0] write_code;
+    logic [NODE_CODE_W-1:0] build_code;
     logic [NODE_CODE_W-1:0] rdata;
     logic [NODE_DATA_W-1:0] read_data;
     logic [GRANULES-1:0] granule_corrected;
@@ -137,14 +137,23 @@ module bf_mem import bf_pkg::*; #(
     assign scrub_here = scrub_on && slot_free && scrub_bank_q[level];
     assign scrub_read[level] = scrub_here && scrub_q == SCRUB_READ && scrub_inside_q;
     assign scrub_write[level] = scrub_here && scrub_q == SCRUB_WRITE;
-    assign slot_data = write_held_q[level] ? write_word_q[level] : scrub_word_q;
+    assign slot_code = write_held_q[level] ? write_code_q[level] : scrub_code_q;
     assign slot_addr = write_held_q[level] ? BANK_ADDR_W'(write_addr_q[level]) : BANK_ADDR_W'(scrub_addr_q);
 
-    // builder request, registered
-    // A request is written only once it has been held for a cycle, from the copy taken in that
-    // cycle, so the data select and the encoder start from registers instead of the builder's
-    // logic. The builder keeps a request unchanged until it is done, and a request withdrawn in
-    // the slot cycle leaves the slot unused.
+    // builder request, registered and encoded
+    // A request is written only once it has been held for a cycle, from the codeword taken in
+    // that cycle, so only a select from registers lies between the builder and the RAM. The
+    // builder keeps a request unchanged until it is done, and a request withdrawn in the slot
+    // cycle leaves the slot unused.
+    for (genvar g = 0; g < GRANULES; g++) begin : g_enc
+      bf_secded_enc #(
+        .DATA_W(GRANULE_DATA_W)
+      ) u_enc (
+        .data(build_mem_write[level].word[g*GRANULE_DATA_W+:GRANULE_DATA_W]),
+        .code(build_code[g*GRANULE_CODE_W+:GRANULE_CODE_W])
+      );
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         write_held_q[level] <= 1'b0;
@@ -155,7 +164,7 @@ module bf_mem import bf_pkg::*; #(
 
     always_ff @(posedge clk) begin
       write_addr_q[level] <= build_mem_write[level].addr;
-      write_word_q[level] <= build_mem_write[level].word;
+      write_code_q[level] <= build_code;
     end
 
     // The lookup address and the slot access meet in one mux in front of the RAM. Everything
@@ -165,27 +174,17 @@ module bf_mem import bf_pkg::*; #(
                              init_done_q;
       assign write = slot_write[0] || scrub_write[0] || sweep_write;
       assign addr = tree_mem_read[0] ? BANK_ADDR_W'(tree_mem_addr[0]) : !init_done_q ? sweep_q : slot_addr;
-      assign wdata = init_done_q ? write_code : '0;
+      assign wdata = init_done_q ? slot_code : '0;
     end else begin : g_pool_bank
       assign slot_write[level] = tree_mem_slot[level] && !tree_mem_read[level] && write_held_q[level] &&
                                  build_mem_write[level].valid;
       assign write = slot_write[level] || scrub_write[level];
       assign addr = tree_mem_read[level] ? BANK_ADDR_W'(tree_mem_addr[level]) : slot_addr;
-      assign wdata = write_code;
+      assign wdata = slot_code;
     end
 
     assign enable = tree_mem_read[level] || write || scrub_read[level];
     assign mem_build_write_done[level] = slot_write[level];
-
-    // encode on write
-    for (genvar g = 0; g < GRANULES; g++) begin : g_enc
-      bf_secded_enc #(
-        .DATA_W(GRANULE_DATA_W)
-      ) u_enc (
-        .data(slot_data[g*GRANULE_DATA_W+:GRANULE_DATA_W]),
-        .code(write_code[g*GRANULE_CODE_W+:GRANULE_CODE_W])
-      );
-    end
 
     bf_ram_sp #(
       .WIDTH(NODE_CODE_W),
@@ -235,10 +234,12 @@ module bf_mem import bf_pkg::*; #(
 
     // A scrub read also loads the word register. The tree has no read of its own at s2 in
     // that cycle, so it ignores the word, and the scrubber copies it from there.
+    // The word register takes no enable, to keep a select off the read-and-correct path. The
+    // RAM holds its output between reads, so the word only changes after a read.
     always_ff @(posedge clk) begin
       addr_s1[level] <= PTR_W'(addr);
+      mem_tree_word[level] <= node_t'(read_data);
       if (read_s1[level] || scrub_s1[level]) begin
-        mem_tree_word[level] <= node_t'(read_data);
         addr_s2[level] <= addr_s1[level];
       end
     end
@@ -357,9 +358,24 @@ module bf_mem import bf_pkg::*; #(
     end
   end
 
+  // the corrected word, encoded again for its write-back
+  logic [NODE_DATA_W-1:0] scrub_word;
+  logic [NODE_CODE_W-1:0] scrub_code;
+
+  assign scrub_word = mem_tree_word[scrub_level_q];
+
+  for (genvar g = 0; g < GRANULES; g++) begin : g_scrub_enc
+    bf_secded_enc #(
+      .DATA_W(GRANULE_DATA_W)
+    ) u_enc (
+      .data(scrub_word[g*GRANULE_DATA_W+:GRANULE_DATA_W]),
+      .code(scrub_code[g*GRANULE_CODE_W+:GRANULE_CODE_W])
+    );
+  end
+
   always_ff @(posedge clk) begin
     if (scrub_q == SCRUB_COPY) begin
-      scrub_word_q <= mem_tree_word[scrub_level_q];
+      scrub_code_q <= scrub_code;
     end
   end
 
