@@ -76,6 +76,19 @@ module tb_top;
       .s_axil_rresp(cif.s_axil_rresp),
       .irq(cif.irq)
     );
+
+    // Control outputs are known from the first reset on. A netlist that starts from X shows
+    // here whether reset reaches every register they depend on.
+    bit reset_seen = 1'b0;
+
+    always @(negedge clk) begin
+      if (!cif.rst_n) reset_seen <= 1'b1;
+      if (reset_seen && $isunknown({cif.s_req_tready, cif.m_res_tvalid, cif.m_fab_tvalid, cif.s_fab_tready,
+                                    cif.s_axil_awready, cif.s_axil_wready, cif.s_axil_bvalid, cif.s_axil_arready,
+                                    cif.s_axil_rvalid, cif.irq})) begin
+        $error("card %0d: a control output is unknown", c);
+      end
+    end
   end
 
   bf_card_agent agents[$];
