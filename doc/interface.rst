@@ -140,7 +140,7 @@ Descriptor fields:
 ============= =============================================================
 Field         Meaning
 ============= =============================================================
-family        0 IPv4, 1 IPv6; a request of the other family never matches
+family        0 IPv4, 1 IPv6, and a request of the other family never matches
 vrf exact     1 compares all 12 VRF bits, 0 ignores the VRF
 src length    source prefix length, 0 to 32 (IPv4) or 0 to 128 (IPv6)
 dst length    destination prefix length, as src length
@@ -157,7 +157,7 @@ The key of a request in a tuple is formed field by field. The VRF is kept or set
 
 Among the rules that match in the lookup's epoch, the one with the highest priority wins, and on equal priority the one in the lower-numbered tuple. The result carries its action and count index. An action is permit, deny or redirect, with a 14-bit count index, and a redirect names a next hop or, with its ECMP flag, a group (the low 12 bits of the index), as a route does.
 
-Each tuple stores its rules in two ways of 160 buckets (10 in the reduced build) of four entries. A lookup reads one bucket row in each way of every tuple that can match it, that is every tuple whose family equals the request's and whose range-mode ports have labels. The bucket of way w is ``(h * B) >> 16``, where B is the bucket count and h is a 16-bit CRC of the 116-bit string {VRF, protocol, source port, destination port, source fold, destination fold} of the request's key in the tuple, taken most significant bit first. A fold is the XOR of the four 32-bit words of the address field. The CRC starts from 0 and, for each bit d, shifts the register left by one and XORs in the polynomial when d differs from the bit shifted out, with polynomial 0x8BB7 for way 0 and 0xC867 for way 1. A double-bit error in either row read flags the result as above. A single-bit error is corrected.
+Each tuple stores its rules in two ways of 160 buckets (10 in the reduced build) of four entries. A lookup reads one bucket row in each way of every tuple that can match it, that is every tuple whose family equals the request's and whose range-mode ports have labels. The bucket of way w is ``(h * B) >> 16``, where B is the bucket count and h is a 16-bit CRC of the 116-bit string {VRF, protocol, source port, destination port, source fold, destination fold} of the request's key in the tuple, taken most significant bit first. A fold is the XOR of the four 32-bit words of the address field. The CRC starts from 0 and, for each bit d, shifts the register left by one and XORs in the polynomial when d differs from the bit shifted out, with polynomial 0x8BB7 for way 0 and 0xC867 for way 1. A double-bit error in a row read flags the result as given under Results. A single-bit error is corrected.
 
 Change records
 --------------
@@ -197,17 +197,17 @@ Batch end: word 1 is the number of records in the batch, batch end excluded.
 
 ACL add and delete: words 1 to 10 hold the rule's key, as the request's key in the tuple.
 
-====== =============================================================
-Word   Contents
-====== =============================================================
-1      source port 15:0, destination port 31:16 (a label in range mode)
-2      VRF 11:0, protocol 23:16
-3 to 6 source address bits 31:0, 63:32, 95:64 and 127:96
+======= =============================================================
+Word    Contents
+======= =============================================================
+1       source port 15:0, destination port 31:16 (a label in range mode)
+2       VRF 11:0, protocol 23:16
+3 to 6  source address bits 31:0, 63:32, 95:64 and 127:96
 7 to 10 destination address, as words 3 to 6
-11     redirect index 15:0, count index 29:16 (add only)
-====== =============================================================
+11      redirect index 15:0, count index 29:16 (add only)
+======= =============================================================
 
-Range set: word 1 holds the low port in bits 15:0 and the high port in bits 31:16. Tuple set: word 1 holds family 0, vrf exact 1, protocol exact 2, source port mode 5:4, destination port mode 7:6, source length 15:8 and destination length 23:16; word 2 holds the source range enables and word 3 the destination range enables. Default set: word 1 holds the redirect index in bits 15:0 and the count index in bits 29:16.
+Range set: word 1 holds the low port in bits 15:0 and the high port in bits 31:16. Tuple set: word 1 holds family 0, vrf exact 1, protocol exact 2, source port mode 5:4, destination port mode 7:6, source length 15:8 and destination length 23:16. Word 2 holds the source range enables and word 3 the destination range enables. Default set: word 1 holds the redirect index in bits 15:0 and the count index in bits 29:16.
 
 An action of 0 is permit, 1 deny and 2 redirect. The redirect index and ECMP flag are stored for every action and used only by a redirect.
 
@@ -215,10 +215,10 @@ A record is malformed when its kind is unknown or reserved, its word count diffe
 
 ACL records are malformed in the build without the ACL stage, and also when:
 
-* an action is 3;
-* a tuple set gives a port mode of 3, a length above 32 for IPv4 or above 128 for IPv6, or IPv6 in the build without IPv6;
-* a tuple set names a tuple that holds an entry in either epoch (its ACL_ENTRIES count is not 0);
-* an ACL add or delete gives a key bit that the tuple's shadow descriptor sets to 0, or a range-mode port above 31;
+* an action is 3
+* a tuple set gives a port mode of 3, a length above 32 for IPv4 or above 128 for IPv6, or IPv6 in the build without IPv6
+* a tuple set names a tuple that holds an entry in either epoch (its ACL_ENTRIES count is not 0)
+* an ACL add or delete gives a key bit that the tuple's shadow descriptor sets to 0, or a range-mode port above 31
 * after the batch end, two ranges of one port that a shadow descriptor enables overlap (share a port). This is checked on the batch's final ranges and descriptors, so a batch may pass through overlapping states.
 
 Rules within a batch:
