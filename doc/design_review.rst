@@ -31,7 +31,7 @@ Ordinary operation
      - A cuckoo move that writes a new key over a slot the active epoch still reads makes active lookups miss, and an abort revives the new key.
      - high
      - Each host and ACL entry keeps a valid bit and a result per epoch. A move copies and clears both halves, and a new key takes only a slot invalid in both epochs.
-     - not yet covered: the host and ACL tables are not built
+     - ``unit_acl`` for the ACL tables (adds that move entries, and batches of adds, replacements and deletes under lookups checked in the active epoch every cycle, one batch aborted and its shadow halves checked after the replay)
    * - O4
      - Two adjacent /24 routes with the same next hop have their shared endpoint removed, so a later delete of one leaves its addresses on the other's next hop.
      - high
