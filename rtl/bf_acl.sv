@@ -164,7 +164,10 @@ module bf_acl
 
   // cycle 5: bank ports, the reset sweep first, then the builder in the slot, then lookups
   logic access_c5;
+  logic [ACL_WAYS-1:0] access_take_c5;
   logic [ACL_WAYS-1:0][ACL_ROW_CODE_W-1:0] access_code;
+  logic [ACL_WAYS-1:0][ACL_ROW_CODE_W-1:0] access_code_q;
+  logic [ACL_WAYS-1:0] access_held_q;
   logic [ACL_TUPLES-1:0][ACL_WAYS-1:0] ram_enable;
   logic [ACL_TUPLES-1:0][ACL_WAYS-1:0] ram_write;
   logic [ACL_TUPLES-1:0][ACL_WAYS-1:0][ACL_BUCKET_W-1:0] ram_addr;
@@ -183,20 +186,46 @@ module bf_acl
     end
   end
 
+  // The write code fans out to every tuple's bank, so it is registered a cycle ahead. An access
+  // is taken only when it was already offered in the cycle before, which a new access after done
+  // always is by the next slot.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      access_held_q <= '0;
+    end else begin
+      for (int w = 0; w < ACL_WAYS; w++) begin
+        access_held_q[w] <= build_acl_access[w].valid && !acl_build_access_done[w];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int w = 0; w < ACL_WAYS; w++) begin
+      if (build_acl_access[w].valid) begin
+        access_code_q[w] <= access_code[w];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < ACL_WAYS; w++) begin
+      access_take_c5[w] = access_c5 && build_acl_access[w].valid && access_held_q[w];
+    end
+  end
+
   always_comb begin
     for (int t = 0; t < ACL_TUPLES; t++) begin
       for (int w = 0; w < ACL_WAYS; w++) begin
         ram_enable[t][w] = valid_q[5] && possible_q[5][t];
         ram_write[t][w] = 1'b0;
         ram_addr[t][w] = bucket_c5[t][w];
-        ram_wdata[t][w] = access_code[w];
+        ram_wdata[t][w] = access_code_q[w];
         if (!init_done_q) begin
           ram_enable[t][w] = 1'b1;
           ram_write[t][w] = 1'b1;
           ram_addr[t][w] = clear_index_q;
           ram_wdata[t][w] = '0;
-        end else if (access_c5 && build_acl_access[w].valid &&
-                     build_acl_access[w].tuple == ACL_TUPLE_W'(t)) begin
+        end else if (access_take_c5[w] && build_acl_access[w].tuple == ACL_TUPLE_W'(t)) begin
           ram_enable[t][w] = 1'b1;
           ram_write[t][w] = build_acl_access[w].write;
           ram_addr[t][w] = build_acl_access[w].bucket;
@@ -258,7 +287,7 @@ module bf_acl
 
   always_comb begin
     for (int w = 0; w < ACL_WAYS; w++) begin
-      access_read_c5[w] = access_c5 && build_acl_access[w].valid && !build_acl_access[w].write;
+      access_read_c5[w] = access_take_c5[w] && !build_acl_access[w].write;
     end
   end
 
@@ -270,7 +299,7 @@ module bf_acl
       return_valid_q <= '0;
     end else begin
       for (int w = 0; w < ACL_WAYS; w++) begin
-        access_c6[w] <= access_c5 && build_acl_access[w].valid;
+        access_c6[w] <= access_take_c5[w];
       end
       access_c7 <= access_c6;
       return_valid_c6 <= access_read_c5;
