@@ -9,11 +9,9 @@ module bf_build_acl
 
     // records from the parser
     input  logic         record_valid,
-    // the parser has checked the word count
+    // the parser has checked the word count, and the top bits of word 11 are reserved
     /* verilator lint_off UNUSEDSIGNAL */
     input  record_head_t record_head,
-    /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic         [BODY_W-1:0] record_body,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic         record_done,
