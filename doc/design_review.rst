@@ -79,7 +79,7 @@ Limits, errors and mode changes
      - A double-bit error in a shared node fails every batch that probes through it.
      - high
      - Single-bit errors are corrected and written back so they do not accumulate, and the documented recovery from a double-bit node error is a card reset and reload.
-     - ``unit_mem`` (scrubber clears injected single-bit errors, write-back never overwrites a builder write), ``unit_build_tree`` (a probe meeting a double-bit error fails its batch), ``top_ecc``
+     - ``unit_mem`` (scrubber clears injected single-bit errors, write-back never overwrites a builder write, a probe read of a double-bit word returns the flag and is counted once, nodes of an aborted half-built split are never scrubbed), ``unit_build_tree`` (a probe meeting a double-bit error fails its batch), ``top_ecc``
    * - L6
      - Host entries sharing one result between epochs cannot change in place in a full bucket.
      - medium

@@ -54,17 +54,17 @@ Build options
 
 The default build has IPv6, the ACL stage and the coordinator role. The minimal build (``BF_MINIMAL``) has none of the three. ``BF_REDUCED`` selects small tables for simulation and layout; it changes sizes only.
 
-============================ ============ ============
-Size                         default      reduced
-============================ ============ ============
-VRF index bits used          12           3
-root slots                   16,384       32
-pool level 1 to 5 nodes      128, 512, 2,048, 16,384, 98,304 8, 8, 16, 64, 512
-next-hop index bits used     16           8
-ECMP group index bits used   12           5
-change queue words           4,096        512
-ACL buckets per way          160          10
-============================ ============ ============
+============================ ================================ =================
+Size                         default                          reduced
+============================ ================================ =================
+VRF index bits used          12                               3
+root slots                   16,384                           32
+pool level 1 to 5 nodes      128, 512, 2,048, 16,384, 98,304  8, 8, 16, 64, 512
+next-hop index bits used     16                               8
+ECMP group index bits used   12                               5
+change queue words           4,096                            512
+ACL buckets per way          160                              10
+============================ ================================ =================
 
 Where fewer index bits are used than the field carries, the upper bits are ignored, so software must keep VRF, next-hop and group numbers below the table size.
 
