@@ -15,17 +15,13 @@ module bf_ram_sp #(
   /* verilator lint_on UNUSEDPARAM */
 
   // macro choice
-  // Words over 64 bits tile 256-bit macros, 64 deep for short tables and 256 deep up to 2,047
-  // words. From 2,048 words on they tile the 2048x39 macro, which has about the area per bit of
-  // the 256x256 one and needs an eighth of the rows, so the row select after the macros stays
-  // small (48:1 for the full level-5 node bank). Narrow deep tables take the 2048x39 macro,
-  // other narrow ones 128x64 or 256x32.
+  // Words over 64 bits tile 256-bit macros 64 or 256 deep, and from 2,048 words the 2048x39 one,
+  // which keeps the row select short. Narrow tables take 2048x39 when deep, else 128x64 or 256x32.
   localparam int KIND_64X256 = 0;
   localparam int KIND_256X256 = 1;
   localparam int KIND_128X64 = 2;
   localparam int KIND_256X32 = 3;
   localparam int KIND_2048X39 = 4;
-
   localparam int KIND = (WIDTH > 64) ? ((DEPTH <= 64) ? KIND_64X256 :
                                         (DEPTH >= 2048) ? KIND_2048X39 : KIND_256X256) :
                         (WIDTH <= 39 && DEPTH > 256) ? KIND_2048X39 :
