@@ -336,13 +336,13 @@ builder ACL row read         a bucket row, read by the installer for an ACL add 
                              replay
 ============================ ==========================================================================
 
-A lookup's ACL search adds one to UNCORR_COUNT when any row it reads holds a double-bit error, and otherwise one to CORR_COUNT when any holds a corrected one. Its WHERE names the first such row, in order of tuple and then way. The ACL search and the route path of one lookup are counted apart. A lookup or probe stops counting at its first uncorrectable word. The words it reads below that node are not counted, because their addresses came from the damaged word, and a lookup whose group entry is uncorrectable reads no next-hop entry. A lookup therefore adds at most one to UNCORR_COUNT. In the build without IPv6, an IPv6 lookup reads and counts nothing.
+A lookup's ACL search adds one to UNCORR_COUNT when any row it reads holds a double-bit error, and otherwise one to CORR_COUNT when any holds a corrected one. Its WHERE names the first such row, in order of tuple and then way. The ACL search and the route path of one lookup are counted apart. A lookup or probe stops counting at its first uncorrectable word. The words it reads below that node are not counted, because their addresses came from the damaged word, and a lookup whose group entry is uncorrectable reads no next-hop entry. The route path of a lookup therefore adds at most one to UNCORR_COUNT. In the build without IPv6, an IPv6 lookup reads and counts nothing.
 
 A word read by a lookup accepted in cycle a is counted at the rising edge at the end of cycle a + 4L + 4 for the node at level L (L = 0 for the root slot), at the end of cycle a + 8 for its ACL rows, and at the end of cycle a + 30 for its group and next-hop entries. A probe and a builder ACL row read are counted in the same way, with a the slot cycle that took them. Several words can be counted at one edge, at most one per node level, one group entry, one next-hop entry and one ACL read, and the counter then rises by their number. The WHERE register then names the one with the highest table code, so an ACL row wins over a next-hop entry, a next-hop entry over a group entry and a deeper node level over a shallower one.
 
 WHERE holds the table code in bits 31:28 and the address in bits 27:0. The address of a root slot is {epoch, VRF, family}, with the VRF cut to the VRF index bits used. The address of a pool node is its index in the level, the address of a group entry is {epoch, group} and that of a next-hop entry is {epoch, next hop}, each cut to the index bits used.
 
-The scrubber runs while SCRUB bit 0 is set and bf_mem has no batch open. A batch is open there from the cycle after the builder takes the batch's first record until the batch's replaced nodes (on commit) or new nodes (on abort) have been freed. The scrubber uses the slot cycles of each bank that carry neither a probe nor a builder write. It reads the root slots, then the pool nodes of levels 1 to 5 below each level's high-water mark, and starts again. A word read with a corrected error is written back in a later free slot of its bank, unless a builder write to the word comes first. Scrub reads are counted like any other read, so the scrubber counts a single-bit error once and removes it, and counts a double-bit error once in every pass. SCRUB_PASSES rises by one each time the scrubber finishes level 5. An error stored in a scrubbed word has been read, and written back if correctable, by the time SCRUB_PASSES has risen twice after the error appeared. An open batch or a clear enable bit stops the scrubber, which then starts again with the word it was at. With the enable bit clear, every count comes from lookups, probes and builder reads alone.
+The scrubber runs while SCRUB bit 0 is set and the node banks have no batch open. A batch is open there from the cycle after the builder takes the batch's first record until the batch's replaced nodes (on commit) or new nodes (on abort) have been freed. The scrubber uses the slot cycles of each bank that carry neither a probe nor a builder write. It reads the root slots, then the pool nodes of levels 1 to 5 below each level's high-water mark, and starts again. A word read with a corrected error is written back in a later free slot of its bank, unless a builder write to the word comes first. Scrub reads are counted like any other read, so the scrubber counts a single-bit error once and removes it, and counts a double-bit error once in every pass. SCRUB_PASSES rises by one each time the scrubber finishes level 5. An error stored in a scrubbed word has been read, and written back if correctable, by the time SCRUB_PASSES has risen twice after the error appeared. An open batch or a clear enable bit stops the scrubber, which then starts again with the word it was at. With the enable bit clear, every count comes from lookups, probes and builder reads alone.
 
 A pool node lies below the high-water mark once a batch has allocated it. An aborted batch puts the mark back where the batch found it, so the nodes that it took fresh, and may not have written, are not read.
 
