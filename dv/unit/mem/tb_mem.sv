@@ -80,11 +80,15 @@ module tb_mem;
 
   always #5 clk = !clk;
 
-  // watchdog
+  // watchdog, and an early end once errors pile up, so a broken design fails in minutes
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG) begin
       $error("watchdog");
+      $finish;
+    end
+    if (errors > 200) begin
+      $display("RESULT: FAIL tb_mem (%0d errors, stopped early)", errors);
       $finish;
     end
   end
