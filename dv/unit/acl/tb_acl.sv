@@ -136,7 +136,7 @@ module tb_acl;
   always #1 clk = !clk;
 
   initial begin
-    #(2 * WATCHDOG_CYCLES);
+    #(2 * WATCHDOG_CYCLES * ($test$plusargs("capacity_only") ? 10 : 1));
     $error("watchdog");
     $finish;
   end
@@ -463,15 +463,10 @@ module tb_acl;
 
   // entries in use: keys valid in either epoch
   function automatic int in_use(input int t);
-    int count;
-    count = rules[0][t].size();
-    foreach (rules[1][t][i]) begin
-      logic shared;
-      shared = 1'b0;
-      foreach (rules[0][t][j]) if (rules[0][t][j].key == rules[1][t][i].key) shared = 1'b1;
-      if (!shared) count++;
-    end
-    return count;
+    bit seen[logic [$bits(acl_key_t)-1:0]];
+    foreach (rules[0][t][i]) seen[rules[0][t][i].key] = 1'b1;
+    foreach (rules[1][t][i]) seen[rules[1][t][i].key] = 1'b1;
+    return seen.num();
   endfunction
 
   // the shadow copy of each register after the replay
@@ -941,6 +936,62 @@ module tb_acl;
     check_registers(1'b1);
   endtask
 
+  int capacity_lookups = 3000;
+
+  // every tuple emptied through deletes, made an exact 5-tuple, and filled to 80 % of its
+  // entries in one batch, 1,024 rules in all at the reduced size
+  task automatic capacity();
+    fail_reason_e reason;
+    acl_tuple_t d;
+    int target;
+    int placed;
+    int moved_before;
+    for (int t = 0; t < ACL_TUPLES; t++) begin
+      acl_key_t keys[$];
+      foreach (rules[!tpc_key_epoch][t][i]) keys.push_back(rules[!tpc_key_epoch][t][i].key);
+      foreach (keys[i]) begin
+        rule_delete(t, keys[i], reason);
+        check(reason == FAIL_NONE, "emptying delete failed");
+      end
+    end
+    activate();
+    check_registers(1'b1);
+    d = '0;
+    d.vrf_exact = 1'b1;
+    d.protocol_exact = 1'b1;
+    d.src_length = 8'd32;
+    d.dst_length = 8'd32;
+    d.src_port_mode = PORT_EXACT;
+    d.dst_port_mode = PORT_EXACT;
+    for (int t = 0; t < ACL_TUPLES; t++) set_tuple(t, d, 1'b0);
+    activate();
+    rules_requests.delete();
+    target = ACL_WAYS * ACL_BUCKETS * ACL_SLOTS * 8 / 10;
+    placed = 0;
+    moved_before = moved;
+    for (int t = 0; t < ACL_TUPLES; t++) begin
+      for (int n = 0; n < target; n++) begin
+        acl_key_t key;
+        request_t q;
+        key = random_key(t, !tpc_key_epoch);
+        if (find_rule(!tpc_key_epoch, t, key) >= 0) continue;
+        rule_add(t, key, random_half(), 1'b0, reason);
+        check(reason == FAIL_NONE, $sformatf("capacity add %0d in tuple %0d failed with %0d", n, t, reason));
+        if (reason != FAIL_NONE) break;
+        placed++;
+        q = request_for(t, !tpc_key_epoch, key, 1'b0);
+        q.tag = {11'd0, !tpc_key_epoch, 4'(t)};
+        rules_requests.push_back(q);
+      end
+    end
+    $display("capacity: %0d rules placed at %0d a tuple, %0d adds moved entries", placed, target, moved - moved_before);
+    check(placed == ACL_TUPLES * target, "capacity fill short");
+    check_registers(1'b1);
+    activate();
+    check_registers(1'b1);
+    lookups(capacity_lookups, 1'b1);
+  endtask
+
   task automatic clear_rows();
     for (int t = 0; t < ACL_TUPLES; t++) begin
       for (int w = 0; w < ACL_WAYS; w++) begin
@@ -1211,6 +1262,16 @@ module tb_acl;
     wait (acl_init_done);
 
     // empty tables after the reset sweep: every lookup takes the reset default
+    // the design review's capacity case alone, for a run at the full size
+    if ($test$plusargs("capacity_only")) begin
+      capacity_lookups = 300;
+      tb_owns_rows = 1'b0;
+      capacity();
+      if (errors == 0) $display("RESULT: PASS tb_acl capacity");
+      else $display("RESULT: FAIL tb_acl capacity (%0d errors)", errors);
+      $finish;
+    end
+
     read_back(40);
     lookups(300, 1'b1);
 
@@ -1302,6 +1363,7 @@ module tb_acl;
     lookups(2000, 1'b1);
     rule_limits();
     lookups(1500, 1'b1);
+    capacity();
     $display("rule records %0d, replaced %0d, deleted %0d, absent deletes %0d, adds with moves %0d", rule_ops,
              replaced, deleted, absent, moved);
     check(rule_ops > 300 && replaced > 20 && deleted > 20 && absent > 5 && moved > 0,
