@@ -117,7 +117,7 @@ Budgets
      - ACL tuples of 1,024 slots for 1,024 rated rules saturate a two-way cuckoo table.
      - high
      - 2 × 160 × 4 slots a tuple, multiply-shift bucket index.
-     - not yet covered: the 16K-rule test is not written; ``unit_acl`` fills one tuple of the reduced table to 70 %
+     - ``unit_acl_capacity`` (full size: 16,384 random exact 5-tuple rules through the installer, 1,024 in each tuple, all placed), and ``unit_acl`` at the reduced size (1,024 rules, every tuple at 80 %)
    * - B4
      - The final add, the 64:1 select and a member decode do not fit one cycle.
      - high
