@@ -33,7 +33,7 @@ Targets not met
 
 - The route engine (bf_build_tree) misses 1.739 ns by about 0.39 ns on the synthesis estimate at the reduced size (``make synth UNIT=bf_build_tree``), in the three-way split, the slot compares, the span length logic and the sibling shift. One restructuring (registers ahead of each level's compares) was made, and the last engine commit was not synthesized again.
 - bf_mem meets 1.739 ns on the synthesis estimate, by 5.0 ps at the reduced size (``make synth UNIT=bf_mem``) and by 15.5 ps at the full size (``make synth UNIT=bf_mem SIZE=full``). Its netlist slack with ideal clocks and unbuffered nets is still negative on the widest nets, which the estimate buffers: the read strobe and the scrubber enable into the enables of every macro of a bank (−1,661 ps reduced, −4,958 ps full) and the syndrome of the read-and-correct stage (−75 ps reduced).
-- The whole block, as it was before the ACL stage joined the top level, misses 1.739 ns by 313 ps on the synthesis estimate at the reduced size (``make synth``), in the route engine's sibling shift (bf_build_shift into the engine's node registers). The tool then relaxes the other paths, so the figures of the units alone stand for them.
+- The whole block misses 1.739 ns by 274 ps on the synthesis estimate at the reduced size (``make synth``), in the route engine's slot unit (from its level register to the span compare), with paths of the engine's path cache close behind. The tool then relaxes the other paths, so the figures of the units alone stand for them.
 - The whole block has not been synthesized at the full size. Three runs of ``make synth`` were stopped by the machine running out of memory (the synthesis tool held 3.5 GB when the system, shared with other jobs, ran out). The route engine holds a register bit for every pool node (117,376 bits at the full size) and is the largest part of that run. The full-size units that were synthesized alone are listed in the README.
 - No unit has been placed and routed.
 
