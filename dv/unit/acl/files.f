@@ -13,3 +13,5 @@ rtl/bf_build_cuckoo.sv
 rtl/bf_build_cuckoo_chk.sv
 rtl/bf_build_acl_rows.sv
 rtl/bf_build_acl.sv
+rtl/bf_build_acl_rows_chk.sv
+rtl/bf_build_acl_chk.sv

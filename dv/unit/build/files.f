@@ -13,3 +13,5 @@ rtl/bf_build.sv
 rtl/bf_sort_array_chk.sv
 rtl/bf_sort_chk.sv
 rtl/bf_build_chk.sv
+rtl/bf_build_acl_chk.sv
+rtl/bf_build_acl_rows_chk.sv
