@@ -93,7 +93,7 @@ Limits
 * A coordinator reset forgets which cards lag. Recovery finishes only the latest batch that any card reports, so a lagging card that is not reset and owes an older decision never gets it, and software must reset that card.
 * COORD_UNACKED does not tell which batch each lagging card owes. Software can read the batch number from COORD_STATUS when interrupt 8 is raised.
 * A held ABORT whose batch number the builder never shows stays held until the next decision replaces it.
-* A decision that reached no card can be replaced after a coordinator reset. An ABORT lost on every link, followed by a recovery that finds nothing, lets the same batch number commit later. The same holds for an ABORT that the coordinator finished by COORD_ACK_WAIT while no card had taken it. Cards never disagree, but software must not treat an ABORT as final until COORD_STATUS shows the decision finished and no card in the mask is in COORD_UNACKED.
+* A decision that reached no card, or only cards that are reset before recovery hears from them, can be replaced after a coordinator reset, because those cards lost it with their tables. An ABORT lost on every link, followed by a recovery that finds nothing, lets the same batch number commit later. The same holds for an ABORT that the coordinator finished by COORD_ACK_WAIT while no card had taken it. Cards never disagree, but software must not treat an ABORT as final until COORD_STATUS shows the decision finished and no card in the mask is in COORD_UNACKED.
 * PART_STATUS does not show the asked batch number. Its bits 15:8 read 0.
 
 Model
@@ -103,10 +103,10 @@ Model
 
 The message model checks that:
 
-* no card activates a batch that the coordinator or another card aborted,
+* no card activates a batch that the coordinator or another card aborted, except that after a coordinator reset a batch activated only by cards that have been reset since can be aborted (see Limits),
 * every card that activates a batch activates it at the same time,
 * no message is delivered twice from one sender incarnation,
-* a decision is acknowledged only by a card that delivered it,
+* a decision is acknowledged only by a card that delivered it, also a decision that a lagging card acknowledges late,
 * no state but the finished one (every batch decided, nothing in flight or outstanding) is without a next step,
 * a frame that a role or state does not expect is an error.
 
@@ -124,24 +124,38 @@ dup_reset   one coordinator reset, one duplicated            duplicated VOTE, ST
 part_reset  one participant reset, one failed build          losses, duplicates, coordinator resets
 loss_dup    one lost and one duplicated frame of any kind,   coordinator and participant resets
             one failed build
+down_fail   one participant held in reset for a while, one   losses, duplicates, coordinator resets
+            failed build, the acknowledgement wait, which
+            may end for a live card too
+down_reset  one coordinator reset, one participant held in   losses, duplicates, failed builds, a wait that ends
+            reset for a while, the acknowledgement wait,     for a live card, a card going down outside the
+            the recovery timeout                             deciding state or returning before it lags, a
+                                                             coordinator reset while no card lags
 =========== ================================================ ======================================================
 
-The check that a decision is acknowledged only by a card that delivered it runs in part_reset alone. The delivery history of a sender's older incarnations is not kept, because the link drops every frame of an older incarnation before delivery.
+The runs without the acknowledgement wait model COORD_ACK_WAIT at 0. The recovery timeout of down_reset ends recovery only without the reports of cards that were reset and have nothing left to send, because a timeout that passes over a live card can split the chassis (see the known issues). Without it, a participant reset during recovery loses the STATUS reply, the coordinator's request has already been acknowledged, and recovery waits for ever, which is why the earlier configurations never combined the two resets.
 
-Two variants must fail. ``loss_reset`` without the split status (the last decision reported only while no batch is open) must reach the chassis split of the review's case 2. The shortest trace found: COMMIT 1 reaches card 1 but not card 2, the coordinator resets, card 1 activates 1, prepares 2 and reports only 2, card 2 reports its YES vote on 1, and recovery sends ABORT 1 while card 1 has activated it. ``part_reset`` without the peer incarnation check must reach the review's case 6, a decision acknowledged by a card that never delivered it.
+The check that a decision is acknowledged only by a card that delivered it runs in part_reset, down_fail and down_reset. The delivery history of a sender's older incarnations is not kept, because the link drops every frame of an older incarnation before delivery.
 
-One run of ``model/run.sh`` on this machine gave:
+Three variants must fail. ``loss_reset`` without the split status (the last decision reported only while no batch is open) must reach the chassis split of the review's case 2. The shortest trace found: COMMIT 1 reaches card 1 but not card 2, the coordinator resets, card 1 activates 1, prepares 2 and reports only 2, card 2 reports its YES vote on 1, and recovery sends ABORT 1 while card 1 has activated it. ``part_reset`` without the peer incarnation check must reach the review's case 6, a decision acknowledged by a card that never delivered it. ``down_fail`` with a lagging card sent new frames like any other must fail, because a new frame replaces the card's decision on the link. The run stops at the first violation it meets, a late decision acknowledged but never delivered or an ABORT for a batch the card does not hold.
 
-====================================== ======================================= ========
-Run                                    Result                                  Time (s)
-====================================== ======================================= ========
-loss_reset                             no error, 10,659,028 states             103
-loss_reset without the split status    ABORT of a batch a card committed       
-dup_reset                              no error, 14,058,774 states             133
-part_reset                             no error, 2,215,210 states              16
-part_reset without the peer check      decision acknowledged, never delivered  
-loss_dup                               no error, 6,606,162 states              64
-====================================== ======================================= ========
+One run of ``make model`` on this machine, shared with other jobs at a load average near 40, gave:
+
+========================================== ======================================= ========
+Run                                        Result                                  Time (s)
+========================================== ======================================= ========
+loss_reset                                 no error, 10,659,028 states             211
+loss_reset without the split status        ABORT of a batch a card committed
+dup_reset                                  no error, 14,058,774 states             201
+part_reset                                 no error, 2,215,210 states              25
+part_reset without the peer check          decision acknowledged, never delivered
+loss_dup                                   no error, 6,606,162 states              115
+down_fail                                  no error, 8,292,270 states              195
+down_fail with new frames to lagging cards ABORT for another batch
+down_reset                                 no error, 3,737,943 states              63
+========================================== ======================================= ========
+
+The times depend on the load. In an earlier run at a load near 55, loss_dup and down_fail did not finish within the five minutes, with the same state counts as above.
 
 The pipeline model steps the epoch flip, drain, retirement and replay cycle by cycle against lookups in flight. It shows that retirement is safe from the first cycle after the activation cycle, and that a retirement that does not wait for the old epoch's count frees a node an old-epoch lookup still reads.
 

@@ -55,7 +55,7 @@ Weaknesses
 - A lagging card that is not reset never gets the decision of a batch that aborted while it lagged, and after a coordinator reset it never gets an older decision it owes. If it already holds such a batch, its builder waits on it until software resets the card.
 - Recovery that ends by COORD_TIMEOUT takes a card that has not reported as reporting nothing. If that card is alive but cut off and has activated the open batch while every card that reported only voted, recovery aborts a batch that card committed. The message model lets this timeout fire only for cards that were reset and can no longer answer.
 - An ABORT lost on every link followed by a coordinator reset lets the same batch number commit later. Cards never disagree, but software must not take an ABORT as final before COORD_STATUS shows the decision finished and COORD_UNACKED is clear.
-- The message model checks for stuck states instead of liveness, runs two participants and two batches, and never combines a coordinator and a participant reset in one configuration.
+- The message model checks for stuck states instead of liveness and runs two participants and two batches. Only its down_reset configuration combines a coordinator reset with a participant reset, and only with the cuts listed in the Commit protocol document. A participant reset during recovery there shows that recovery needs its timeout to end at all.
 - The top-level ``ecc`` test bounds the error counts loosely, and no top-level test exhausts a pool level (the route engine's unit test does).
 - The testbench accepts either epoch for up to 256 cycles around a COMMIT that arrives less than 256 cycles before its activation time or after it.
 - Dropped receive frames are counted only by the simulation checker, not in a register.

@@ -12,6 +12,16 @@ const
   MAX_DUPS: 0;
   MAX_LOSSES: 1;
   MAX_FAILS: 0;
+  -- a participant held in reset for a while, and whether the coordinator stops waiting for acknowledgements
+  MAX_DOWNS: 0;
+  ACK_WAIT: false;
+  -- false: the acknowledgement wait ends only for cards that are held down, as with a long wait
+  ACK_WAIT_LIVE: true;
+  -- true: a participant goes down only while the coordinator waits for acknowledgements and returns only once
+  -- the coordinator has given up on it or finished, and the coordinator resets only while a card lags
+  LAG_FOCUS: false;
+  -- recovery ends without the reports of cards that were reset and will never answer
+  RECOVERY_TIMEOUT: false;
   -- false: only the coordinator's data frames are lost or duplicated
   LOSE_ANY: true;
   DUP_ANY: true;
@@ -21,6 +31,8 @@ const
   -- cases from the second review, true for the protocol as specified
   SPLIT_STATUS: true;
   PEER_INC_CHECK: true;
+  -- false: a lagging card is sent new frames like any other, which replace its decision on the link
+  LAG_HOLD: true;
 
 type
   pid: 1..NP;
@@ -75,6 +87,8 @@ type
     rec_commit_tm: time_t;
     rec_abort: batch_t;
     rec_vote: batch_t;
+    lag: array [pid] of boolean;
+    sent: array [pid] of boolean;
     lk: array [pid] of link_t;
   end;
 
@@ -88,6 +102,7 @@ type
     ldec: dec_t;
     ltm: time_t;
     defer: boolean;
+    down: boolean;
     lk: link_t;
   end;
 
@@ -97,12 +112,15 @@ var
   net: array [1..NET] of msg_t;
   net_used: 0..NET;
   part_resets: 0..MAX_PART_RESETS;
+  downs: 0..MAX_DOWNS;
   dups: 0..MAX_DUPS;
   losses: 0..MAX_LOSSES;
   fails: 0..MAX_FAILS;
   -- ghosts for the checks
   g_coord_dec: array [batch_t] of dec_t;
   g_act_tm: array [batch_t] of time_t;
+  -- cards that activated a batch and still hold it, not reset since
+  g_holds: array [batch_t] of array [pid] of boolean;
   g_part_abort: array [batch_t] of boolean;
   g_got: array [pid] of array [batch_t] of boolean;
   g_reset: array [pid] of boolean;
@@ -364,12 +382,14 @@ begin
   assert !g_part_abort[b] "card activates a batch another card aborted";
   assert g_act_tm[b] = 0 | g_act_tm[b] = t "cards activate one batch at different times";
   g_act_tm[b] := t;
+  g_holds[b][p] := true;
   builder_next(p);
 end;
 
 procedure part_abort(p: pid; b: batch_t);
 begin
-  assert g_act_tm[b] = 0 "card aborts a batch another card activated";
+  -- once the coordinator has been reset, a COMMIT known only to cards that were reset since is lost with them
+  assert (co.resets > 0 | g_act_tm[b] = 0) & !exists q: pid do g_holds[b][q] end "card aborts a batch another card activated";
   g_part_abort[b] := true;
   builder_next(p);
 end;
@@ -383,7 +403,7 @@ begin
     case STATUS_REQ:
       link_send(pa[p].lk, part_report(p, STATUS));
     case COMMIT:
-      if MAX_PART_RESETS > 0 then g_got[p][m.batch] := true; end;
+      if MAX_PART_RESETS + MAX_DOWNS > 0 then g_got[p][m.batch] := true; end;
       if pa[p].ldec = D_COMMIT & pa[p].lbatch = m.batch then
         -- duplicate after activation, nothing changes
       elsif pa[p].ldec = D_ABORT & pa[p].lbatch = m.batch then
@@ -399,7 +419,7 @@ begin
         assert g_reset[p] "COMMIT for a batch this card does not hold";
       end;
     case ABORT:
-      if MAX_PART_RESETS > 0 then g_got[p][m.batch] := true; end;
+      if MAX_PART_RESETS + MAX_DOWNS > 0 then g_got[p][m.batch] := true; end;
       if pa[p].ldec = D_COMMIT & pa[p].lbatch = m.batch then
         error "ABORT of a committed batch";
       elsif pa[p].ldec = D_ABORT & pa[p].lbatch = m.batch then
@@ -426,18 +446,21 @@ end;
 
 -- coordinator
 
+-- a lagging card keeps its decision on the link and gets nothing else
 procedure coord_broadcast(kind: kind_t);
 var m: msg_t;
 begin
   for p: pid do
-    m := blank(kind, 0, p);
-    if kind != STATUS_REQ then
-      m.batch := co.batch;
+    if !LAG_HOLD | !co.lag[p] then
+      m := blank(kind, 0, p);
+      if kind != STATUS_REQ then
+        m.batch := co.batch;
+      end;
+      if kind = COMMIT then
+        m.tm := co.tm;
+      end;
+      link_send(co.lk[p], m);
     end;
-    if kind = COMMIT then
-      m.tm := co.tm;
-    end;
-    link_send(co.lk[p], m);
   end;
 end;
 
@@ -447,11 +470,15 @@ begin
   if d = D_COMMIT then
     assert !exists p: pid do pa[p].ldec = D_ABORT & pa[p].lbatch = co.batch end "COMMIT of a batch a card aborted";
   else
-    assert g_act_tm[co.batch] = 0 & !exists p: pid do pa[p].ldec = D_COMMIT & pa[p].lbatch = co.batch end "ABORT of a batch a card committed";
+    assert (co.resets > 0 | g_act_tm[co.batch] = 0) & !exists p: pid do g_holds[co.batch][p] end
+           & !exists p: pid do pa[p].ldec = D_COMMIT & pa[p].lbatch = co.batch end "ABORT of a batch a card committed";
   end;
   g_coord_dec[co.batch] := d;
   co.dec := d;
   co.phase := DECIDE;
+  for p: pid do
+    co.sent[p] := !co.lag[p];
+  end;
   undefine co.yes;
   undefine co.nack;
   if d = D_COMMIT then
@@ -475,6 +502,7 @@ begin
   undefine co.rec_commit_tm;
   undefine co.rec_abort;
   undefine co.rec_vote;
+  undefine co.sent;
   if co.next > NB then
     co.phase := FINISHED;
   end;
@@ -543,6 +571,7 @@ begin
   co.resets := co.resets + 1;
   for p: pid do
     link_reset(co.lk[p]);
+    co.lag[p] := false;
   end;
   co.next := 0;
   coord_idle();
@@ -565,6 +594,7 @@ begin
   co.next := 1;
   for p: pid do
     link_reset(co.lk[p]);
+    co.lag[p] := false;
   end;
   coord_idle();
   for p: pid do
@@ -577,6 +607,7 @@ begin
     pa[p].ldec := D_NONE;
     pa[p].ltm := 0;
     pa[p].defer := false;
+    pa[p].down := false;
     link_reset(pa[p].lk);
     g_reset[p] := false;
     for b: batch_t do
@@ -586,14 +617,37 @@ begin
   undefine net;
   net_used := 0;
   part_resets := 0;
+  downs := 0;
   dups := 0;
   losses := 0;
   fails := 0;
   for b: batch_t do
     g_coord_dec[b] := D_NONE;
     g_act_tm[b] := 0;
+    for p: pid do
+      g_holds[b][p] := false;
+    end;
     g_part_abort[b] := false;
   end;
+end;
+
+-- a card that lost its state in a reset and has nothing left to report
+function silent(p: pid): boolean;
+begin
+  if !g_reset[p] then
+    return false;
+  end;
+  if pa[p].down then
+    return true;
+  end;
+  for i: 1..NET do
+    if i <= net_used then
+      if net[i].src = p | net[i].dst = p then
+        return false;
+      end;
+    end;
+  end;
+  return !co.lk[p].pending & !pa[p].lk.pending;
 end;
 
 -- coordinator rules
@@ -606,7 +660,7 @@ begin
   co.phase := PREP;
   for p: pid do
     co.yes[p] := false;
-    co.nack[p] := false;
+    co.nack[p] := co.lag[p];
   end;
   coord_broadcast(PREPARE);
 end;
@@ -631,21 +685,43 @@ begin
 end;
 
 rule "decision acknowledged by every card"
-  co.phase = DECIDE & forall p: pid do !co.lk[p].pending end
+  co.phase = DECIDE & forall p: pid do !co.lk[p].pending | co.lag[p] end
 ==>
 begin
   -- only a participant reset can separate acknowledgement from delivery
-  if MAX_PART_RESETS > 0 then
+  if MAX_PART_RESETS + MAX_DOWNS > 0 then
     for p: pid do
-      assert g_got[p][co.batch] "decision acknowledged but never delivered";
+      assert !co.sent[p] | g_got[p][co.batch] "decision acknowledged but never delivered";
     end;
   end;
   co.next := co.batch + 1;
   coord_idle();
 end;
 
+rule "decision acknowledgement timeout"
+  ACK_WAIT & co.phase = DECIDE & exists p: pid do co.lk[p].pending & !co.lag[p] end
+  & forall p: pid do !co.lk[p].pending | co.lag[p] | ACK_WAIT_LIVE | pa[p].down end
+==>
+begin
+  for p: pid do
+    if co.lk[p].pending then
+      co.lag[p] := true;
+    end;
+  end;
+  co.next := co.batch + 1;
+  coord_idle();
+end;
+
+rule "recovery timeout"
+  RECOVERY_TIMEOUT & co.phase = RECOVER & exists p: pid do !co.got[p] end
+  & forall p: pid do co.got[p] | silent(p) end
+==>
+begin
+  coord_recover_done();
+end;
+
 rule "coordinator reset"
-  co.resets < MAX_COORD_RESETS
+  co.resets < MAX_COORD_RESETS & (!LAG_FOCUS | exists p: pid do co.lag[p] end)
 ==>
 begin
   coord_reset();
@@ -660,11 +736,31 @@ ruleset p: pid do
   end;
 end;
 
+-- a participant leaves reset with a new incarnation, no batch open and nothing on its link
+procedure part_lose_state(p: pid);
+begin
+  g_reset[p] := true;
+  for b: batch_t do
+    g_holds[b][p] := false;
+  end;
+  pa[p].inc := pa[p].inc + 1;
+  if pa[p].bst != DONE then
+    pa[p].bst := BUILDING;
+  end;
+  pa[p].ask := 0;
+  pa[p].vote := V_NONE;
+  pa[p].lbatch := 0;
+  pa[p].ldec := D_NONE;
+  pa[p].ltm := 0;
+  pa[p].defer := false;
+  link_reset(pa[p].lk);
+end;
+
 -- participant rules
 
 ruleset p: pid do
   rule "builder finishes"
-    pa[p].bst = BUILDING
+    pa[p].bst = BUILDING & !pa[p].down
   ==>
   begin
     pa[p].bst := PREPARED;
@@ -675,7 +771,7 @@ ruleset p: pid do
   end;
 
   rule "builder fails"
-    pa[p].bst = BUILDING & fails < MAX_FAILS & p = FAIL_CARD
+    pa[p].bst = BUILDING & fails < MAX_FAILS & p = FAIL_CARD & !pa[p].down
   ==>
   begin
     fails := fails + 1;
@@ -687,7 +783,7 @@ ruleset p: pid do
   end;
 
   rule "participant votes"
-    pa[p].ask != 0 & pa[p].vote = V_NONE & (pa[p].bst = PREPARED | pa[p].bst = FAILED | pa[p].bst = DONE)
+    pa[p].ask != 0 & pa[p].vote = V_NONE & (pa[p].bst = PREPARED | pa[p].bst = FAILED | pa[p].bst = DONE) & !pa[p].down
   ==>
   begin
     if pa[p].bst = PREPARED & pa[p].bnum = pa[p].ask then
@@ -699,7 +795,7 @@ ruleset p: pid do
   end;
 
   rule "participant transmits"
-    pa[p].lk.pending & net_used < NET & !in_flight(p, 0, pa[p].lk.tx_seq)
+    pa[p].lk.pending & net_used < NET & !in_flight(p, 0, pa[p].lk.tx_seq) & !pa[p].down
   ==>
   begin
     link_transmit(pa[p].lk, pa[p].inc);
@@ -710,18 +806,24 @@ ruleset p: pid do
   ==>
   begin
     part_resets := part_resets + 1;
-    g_reset[p] := true;
-    pa[p].inc := pa[p].inc + 1;
-    if pa[p].bst != DONE then
-      pa[p].bst := BUILDING;
-    end;
-    pa[p].ask := 0;
-    pa[p].vote := V_NONE;
-    pa[p].lbatch := 0;
-    pa[p].ldec := D_NONE;
-    pa[p].ltm := 0;
-    pa[p].defer := false;
-    link_reset(pa[p].lk);
+    part_lose_state(p);
+  end;
+
+  -- held in reset: frames to the card are lost until it returns with its new incarnation
+  rule "participant goes down"
+    downs < MAX_DOWNS & p = RESET_CARD & !pa[p].down & (!LAG_FOCUS | co.phase = DECIDE)
+  ==>
+  begin
+    downs := downs + 1;
+    pa[p].down := true;
+    part_lose_state(p);
+  end;
+
+  rule "participant returns"
+    pa[p].down & (!LAG_FOCUS | co.lag[p] | co.phase = FINISHED)
+  ==>
+  begin
+    pa[p].down := false;
   end;
 end;
 
@@ -733,15 +835,27 @@ ruleset i: 1..NET do
   ==>
   var m: msg_t;
       ok: boolean;
+      owed: batch_t;
   begin
     m := net[i];
     net_remove(i);
     if m.dst = 0 then
+      owed := 0;
+      if co.lag[m.src] then
+        owed := co.lk[m.src].msg.batch;
+      end;
       ok := link_receive(co.lk[m.src], m, 0, co.inc);
       if ok then
         coord_deliver(m.src, m);
       end;
-    else
+      -- the lagging card's acknowledgement ends its lag
+      if co.lag[m.src] & !co.lk[m.src].pending then
+        if MAX_PART_RESETS + MAX_DOWNS > 0 then
+          assert g_got[m.src][owed] "late decision acknowledged but never delivered";
+        end;
+        co.lag[m.src] := false;
+      end;
+    elsif !pa[m.dst].down then
       ok := link_receive(pa[m.dst].lk, m, m.dst, pa[m.dst].inc);
       if ok then
         part_deliver(m.dst, m);

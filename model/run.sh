@@ -66,16 +66,25 @@ faults() {
   printf 's/^  MAX_DUPS: .*/  MAX_DUPS: %s;/;' "$4"
   printf 's/^  MAX_FAILS: .*/  MAX_FAILS: %s;/;' "$5"
   printf 's/^  LOSE_ANY: .*/  LOSE_ANY: %s;/;' "$6"
-  printf 's/^  DUP_ANY: .*/  DUP_ANY: %s;/' "$7"
+  printf 's/^  DUP_ANY: .*/  DUP_ANY: %s;/;' "$7"
+  printf 's/^  MAX_DOWNS: .*/  MAX_DOWNS: %s;/' "${8:-0}"
 }
 single_status='s/^  SPLIT_STATUS: true;/  SPLIT_STATUS: false;/'
 no_peer_check='s/^  PEER_INC_CHECK: true;/  PEER_INC_CHECK: false;/'
+ack_wait='s/^  ACK_WAIT: false;/  ACK_WAIT: true;/'
+no_lag_hold='s/^  LAG_HOLD: true;/  LAG_HOLD: false;/'
+recovery_timeout='s/^  RECOVERY_TIMEOUT: false;/  RECOVERY_TIMEOUT: true;/'
+down_only='s/^  ACK_WAIT_LIVE: true;/  ACK_WAIT_LIVE: false;/'
+lag_focus='s/^  LAG_FOCUS: false;/  LAG_FOCUS: true;/'
 
-# coordinator resets, participant resets, losses, duplicates, failed builds, any frame lost, any frame duplicated
+# coordinator resets, participant resets, losses, duplicates, failed builds, any frame lost, any frame duplicated,
+# participants held down
 loss_reset=$(faults 1 0 1 0 0 false true)
 dup_reset=$(faults 1 0 0 1 0 true false)
 part_reset=$(faults 0 1 0 0 1 true true)
 loss_dup=$(faults 0 0 1 1 1 true true)
+down_fail=$(faults 0 0 0 0 1 true true 1)
+down_reset=$(faults 1 0 0 0 0 true true 1)
 
 check messages_loss_reset "$messages" pass "$loss_reset"
 check messages_loss_reset_single_status "$messages" fail "$loss_reset" "$single_status"
@@ -83,6 +92,9 @@ check messages_dup_reset "$messages" pass "$dup_reset"
 check messages_part_reset "$messages" pass "$part_reset"
 check messages_part_reset_no_peer_incarnation "$messages" fail "$part_reset" "$no_peer_check"
 check messages_loss_dup "$messages" pass "$loss_dup"
+check messages_down_fail "$messages" pass "$down_fail" "$ack_wait"
+check messages_down_fail_no_lag_hold "$messages" fail "$down_fail" "$ack_wait" "$no_lag_hold"
+check messages_down_reset "$messages" pass "$down_reset" "$ack_wait" "$down_only" "$lag_focus" "$recovery_timeout"
 check commit_pipeline "$pipeline" pass
 check commit_pipeline_earliest_retire "$pipeline" pass 's/^  RETIRE_FROM: 2;/  RETIRE_FROM: 0;/'
 check commit_pipeline_no_drain "$pipeline" fail 's/^  WAIT_FOR_DRAIN: true;/  WAIT_FOR_DRAIN: false;/'
