@@ -40,6 +40,12 @@ package bf_model_pkg;
     foreach (cover_hits[name]) $display("COVER %s %0d", name, cover_hits[name]);
   endfunction
 
+  // port timing of the interface specification, kept apart from the design package
+  localparam int SPEC_LATENCY = 30;
+  localparam int SPEC_FRAME_CYCLES = 16;
+  localparam int SPEC_SLOT_CYCLE = 15;
+  localparam int SPEC_ROOT_SLOTS = REDUCED ? 32 : 16384;
+
   // index masks of the build
   localparam int VRF_MASK = (1 << VRF_IDX_W) - 1;
   localparam int NH_MASK = (1 << NH_IDX_W) - 1;

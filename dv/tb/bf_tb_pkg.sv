@@ -262,15 +262,15 @@ package bf_tb_pkg;
         if (ready_rise < 0) begin
           if (vif.s_req_tready) begin
             ready_rise = c;
-            check(c % FRAME_CYCLES == 0, $sformatf("card %0d: TREADY rose in frame cycle %0d", id, c % FRAME_CYCLES));
-            check(c <= ROOT_SLOTS + FRAME_CYCLES, $sformatf("card %0d: TREADY rose %0d cycles after reset", id, c));
-          end else if (c > ROOT_SLOTS + FRAME_CYCLES && !ready_late_reported) begin
+            check(c % SPEC_FRAME_CYCLES == 0, $sformatf("card %0d: TREADY rose in frame cycle %0d", id, c % SPEC_FRAME_CYCLES));
+            check(c <= SPEC_ROOT_SLOTS + SPEC_FRAME_CYCLES, $sformatf("card %0d: TREADY rose %0d cycles after reset", id, c));
+          end else if (c > SPEC_ROOT_SLOTS + SPEC_FRAME_CYCLES && !ready_late_reported) begin
             ready_late_reported = 1'b1;
             check(1'b0, $sformatf("card %0d: TREADY still low %0d cycles after reset", id, c));
           end
         end else begin
-          cycle_check(vif.s_req_tready == (c % FRAME_CYCLES != SLOT_CYCLE),
-                $sformatf("card %0d edge %0d: TREADY %b in frame cycle %0d", id, k, vif.s_req_tready, c % FRAME_CYCLES));
+          cycle_check(vif.s_req_tready == (c % SPEC_FRAME_CYCLES != SPEC_SLOT_CYCLE),
+                $sformatf("card %0d edge %0d: TREADY %b in frame cycle %0d", id, k, vif.s_req_tready, c % SPEC_FRAME_CYCLES));
         end
 
         update_epoch(k);
@@ -280,7 +280,7 @@ package bf_tb_pkg;
         if (accepted) begin
           expect_s e;
           e.request = request_t'(vif.s_req_tdata);
-          e.due = k + LATENCY;
+          e.due = k + SPEC_LATENCY;
           e.expected = model.answer(e.request, model.active);
           e.ambiguous = window;
           e.alternate = window ? model.answer(e.request, !model.active) : e.expected;
