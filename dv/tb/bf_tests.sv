@@ -1068,9 +1068,14 @@ package bf_test_pkg;
         if (n == 1) b = first_batch(stim, 16'(n));
         else b = stim.random_batch(agents[0].model.shadow(), vrfs, 40, stim.group_entries, IPV6_EN, 16'(n));
         commit_round(mask, b, lead, 1'b1);
-        for (int c = 0; c < cards; c++) check_reachable(c);
+        for (int c = 0; c < cards; c++) audit_batch(c);
       end
       traffic_off(mask);
+    endtask
+
+    // walk and free counts after a batch, extended by derived classes
+    virtual task audit_batch(int card);
+      check_reachable(card);
     endtask
 
     task test_update_rate();
@@ -1086,7 +1091,13 @@ package bf_test_pkg;
       stim = front_door_stimulus();
       start_cards(1, 1'b0);
       tables_vrfs(vrfs, request_vrfs);
-      traffic_on(1, stim, request_vrfs);
+
+      // full load, with no idle stretches
+      feed_stop = 1'b0;
+      a.gap_percent = 0;
+      fork
+        feed(0, stim, 1 << 30, request_vrfs);
+      join_none
       commit_round(1, first_batch(stim, 16'd1), 20000, 1'b1);
       b = new(16'd2);
       begin
@@ -1101,7 +1112,6 @@ package bf_test_pkg;
           b.records.push_back(stim.route_add(p));
         end
       end
-      a.gap_percent = 0;
       deliver_batch(1, b, BATCH_PREPARED);
       a.reg_read(REG_BATCH_CYCLES, cycles);
       $display("MEASURE update_rate BATCH_CYCLES %0d for %0d routes (requirement 150000)", cycles, b.routes());
@@ -1419,9 +1429,14 @@ package bf_test_pkg;
         "duplicate_commit": test_duplicate_commit();
         "late_commit": test_late_commit();
         "supervisor_reset": test_supervisor_reset();
-        default: check(1'b0, $sformatf("unknown test %s", test_name));
+        default: run_more();
       endcase
       finish();
+    endtask
+
+    // tests of derived classes
+    virtual task run_more();
+      check(1'b0, $sformatf("unknown test %s", test_name));
     endtask
   endclass
 

@@ -3,6 +3,7 @@ module tb_top;
   import bf_model_pkg::*;
   import bf_tb_pkg::*;
   import bf_test_pkg::*;
+  import bf_update_test_pkg::*;
 
   // one card builds faster for the lookup tests
 `ifdef BF_TB_ONE_CARD
@@ -93,7 +94,7 @@ module tb_top;
 
   bf_card_agent agents[$];
   bf_fabric fabric;
-  bf_tests tests;
+  bf_update_tests tests;
 
 `ifndef BF_TB_NETLIST
   // backdoor into the tables
