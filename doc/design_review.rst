@@ -21,12 +21,12 @@ Ordinary operation
      - Two routes in one VRF land in different leaves. The second route's probe reads the shadow root before the first route's new root is written, so the second root write is built from a stale copy, the first route is lost and its leaf is freed while reachable.
      - high
      - The builder keeps the current root-to-leaf path and its writes that have not landed, and uses them over probe returns for the same address.
-     - ``unit_build_tree`` (adjacent routes in one VRF back to back, every key checked and a reachability walk against the free list after each operation), ``top_churn`` and ``top_update_rate``
+     - ``unit_build_tree`` (adjacent routes in one VRF back to back, every key checked and a reachability walk against the free list after each operation), ``top_adjacent_batch`` (consecutive records of one VRF in leaves half a tree apart and under different parents, walked while prepared and after the commit), ``top_churn`` and ``top_update_rate``
    * - O2
      - A /8 stored in span slots over four leaves leaves a copy in an inner leaf when a /16 inside it is deleted. A later delete of the /8 visits only its boundary paths, so the inner copy survives.
      - high
      - The exact placement rule, lift on split, push-down on join only when the result does not cover the merged span, donor push on rebalance, delete writes the cover or clears.
-     - ``unit_build_tree`` (nested adds and deletes with splits, joins and rebalances between them), ``top_churn``
+     - ``unit_build_tree`` (nested adds and deletes with splits, joins and rebalances between them), ``top_nested_routes`` (the same through the ports, each split, join and rebalance seen in the walk, and every stored result checked against the live prefixes), ``top_churn``
    * - O3
      - A cuckoo move that writes a new key over a slot the active epoch still reads makes active lookups miss, and an abort revives the new key.
      - high
@@ -36,7 +36,7 @@ Ordinary operation
      - Two adjacent /24 routes with the same next hop have their shared endpoint removed, so a later delete of one leaves its addresses on the other's next hop.
      - high
      - An endpoint is removed only when both sides are the same prefix (same result and length l, endpoint not a multiple of 2^(W − l)).
-     - ``unit_build_tree`` (adjacent /24 routes with one next hop, then a delete of one)
+     - ``unit_build_tree`` (adjacent /24 routes with one next hop, then a delete of one), ``top_equal_neighbours`` (60 such pairs, some on a leaf boundary), ``top_leaf_join`` (deletes that join ranges across leaf and parent boundaries, the requirements' corner case)
    * - O5
      - With overlapping port ranges, the lowest-numbered label hides a rule written on the other range.
      - high
@@ -74,7 +74,7 @@ Limits, errors and mode changes
      - With a pool level at zero free nodes, a batch of deletes also needs copy-on-write nodes and fails, and nothing frees nodes without a commit.
      - high
      - A reserve per level that only a batch whose node count there does not grow may use.
-     - ``unit_mem`` (reserve rule), ``unit_build_tree`` (a level filled to exhaustion, then deletes that prepare through the reserve)
+     - ``unit_mem`` (reserve rule), ``unit_build_tree`` (a level filled to exhaustion, then deletes that prepare through the reserve), ``top_pool_exhaust`` (level 4 of one card exhausted through the ports, the NACK and abort, then deletes that need every free node of the level)
    * - L5
      - A double-bit error in a shared node fails every batch that probes through it.
      - high

@@ -13,7 +13,6 @@ Not built
 - The route engine removes an endpoint that has become a separator in an internal node only when a later join brings it back into a leaf, and a root never shrinks. This costs capacity under churn, not correctness.
 - The route engine tries only one sibling (the right one where it exists) before splitting or joining.
 - Line and branch coverage, formal proofs and layout (``make pnr``) have not been run.
-- The directed update-path cases (adjacent routes in one VRF, nested adds and deletes, adjacent equal-length routes, a delete joining ranges across a leaf boundary, a level filled to exhaustion followed by deletes) run in the route engine's unit test only, not yet through the ports.
 - No top-level test resets a line card alone in mid-batch, makes a card vote NACK from pool exhaustion, or leaves a stale duplicate COMMIT in the fabric across a supervisor reset. The commit unit's unit test covers the last.
 
 Failing tests
@@ -55,7 +54,8 @@ Weaknesses
 - Recovery that ends by COORD_TIMEOUT takes a card that has not reported as reporting nothing. If that card is alive but cut off and has activated the open batch while every card that reported only voted, recovery aborts a batch that card committed. The message model lets this timeout fire only for cards that were reset and can no longer answer.
 - An ABORT lost on every link followed by a coordinator reset lets the same batch number commit later. Cards never disagree, but software must not take an ABORT as final before COORD_STATUS shows the decision finished and COORD_UNACKED is clear.
 - The message model checks for stuck states instead of liveness, runs two participants and two batches, and never combines a coordinator and a participant reset in one configuration.
-- The top-level ``ecc`` test bounds the error counts loosely, and no top-level test exhausts a pool level (the route engine's unit test does).
+- The top-level ``ecc`` test bounds the error counts loosely.
+- The interface specification gives no reserve size per pool level, so ``top_pool_exhaust`` requires only that a batch of deletes needing every free node of the exhausted level prepares. A batch of deletes that needs more copies at a level than the level has free nodes fails with reason 1 (seen with 9 copies at level 4 against 8 free nodes), although the architecture says that a batch of deletes can always prepare.
 - The testbench accepts either epoch for up to 256 cycles around a COMMIT that arrives less than 256 cycles before its activation time or after it.
 - Dropped receive frames are counted only by the simulation checker, not in a register.
 - Routes are sorted only within a chunk of 64, and a next-hop or group record between routes ends the chunk and waits until the sorter is empty, so batches that interleave the two gain little from sorting.
