@@ -9,6 +9,7 @@ package bf_update_test_pkg;
   localparam int STATE_PREPARED = 2;
   localparam int STATE_FAILED = 3;
   localparam int REASON_POOL = 1;
+  localparam int REASON_MALFORMED = 3;
 
   localparam int IRQ_BIT_PREPARED = 0;
   localparam int UPDATE_RATE_LIMIT = 150000;
@@ -717,6 +718,33 @@ package bf_update_test_pkg;
       check(events.joins > 0, "no leaf join under the /8");
       check(events.moves > 0, "no rebalance under the /8");
 
+      // the same kind of round, aborted because card 1 finds an unknown record kind in it
+      begin
+        bf_batch batches[CARDS];
+        bf_batch bad;
+        bf_record r;
+        bit committed;
+        int failed_mask;
+        int first;
+        earlier = after[1];
+        batches[0] = new_batch();
+        inner_routes(vrfs[0], inner);
+        first = $urandom_range(inner.size() - inner.size() / 4);
+        for (int i = first; i < first + inner.size() / 4; i++) delete_both(batches[0], inner[i], vrfs[1]);
+        for (int i = 0; i < 20; i++) add_both(batches[0], nested_route(vrfs[0]), vrfs[1]);
+        batches[0].fill_covers(agents[0].model.shadow());
+        bad = new(batches[0].number);
+        bad.records = batches[0].records;
+        r = new(REC_BATCH_END);
+        r.raw_kind = 10;
+        r.raw_words = 2;
+        bad.records.insert(bad.records.size() / 2, r);
+        batches[1] = bad;
+        try_batch(mask, batches, "after an aborted round", committed, failed_mask, REASON_MALFORMED);
+        check(!committed && failed_mask == 2, $sformatf("the round with an unknown record failed on cards %b", failed_mask));
+        after[1] = census_walk(1, 3, "after an aborted round");
+      end
+
       // the /8 goes, its copies with it
       b = new_batch();
       delete_both(b, outer, vrfs[1]);
@@ -818,33 +846,55 @@ package bf_update_test_pkg;
       traffic_off(mask);
     endtask
 
-    // records of one VRF alternate between leaves far apart
-    function void scatter(bf_batch b, bf_tree_shape t, int vrf, bit family, int count, ref int far, ref int other_parent);
-      int n;
-      int last_leaf;
-      int last_parent;
-      n = t.leaves.size();
-      last_leaf = -1;
-      last_parent = -1;
-      for (int i = 0; i < count; i++) begin
-        int j;
-        bf_leaf l;
-        bit [65:0] key;
-        prefix_s p;
-        j = (i % 2 == 0) ? (i / 2) % n : (i / 2 + n / 2) % n;
-        l = t.leaves[j];
-        key = l.low + ({$urandom, $urandom, $urandom} % (l.high - l.low));
-        if (family) p = route6(vrf, key[63:0], 48 + $urandom_range(16), 1 + $urandom_range(stim.nh_entries - 2));
-        else begin
-          if (key > 66'hFFFF_FFFF) key = 66'hFFFF_FFFF;
-          p = route4(vrf, key[31:0], 24 + $urandom_range(8), 1 + $urandom_range(stim.nh_entries - 2));
+    // route records in the order the interface applies them, chunks of 64 sorted by VRF, family and first address
+    function void applied_order(bf_batch b, ref prefix_s order[$]);
+      prefix_s chunk[$];
+      order.delete();
+      foreach (b.records[i]) begin
+        bit route;
+        route = b.records[i].kind == REC_ROUTE_ADD || b.records[i].kind == REC_ROUTE_DEL;
+        if (route) chunk.push_back(b.records[i].prefix());
+        if (!route || chunk.size() == 64 || i == b.records.size() - 1) begin
+          chunk.sort() with ({item.vrf & VRF_MASK, item.family, prefix_low(item)});
+          foreach (chunk[k]) order.push_back(chunk[k]);
+          chunk.delete();
         end
-        j = t.leaf_at(prefix_low(p));
+      end
+    endfunction
+
+    // a route or two in every leaf of the tree
+    function void scatter(bf_batch b, bf_tree_shape t, int vrf, bit family);
+      foreach (t.leaves[j]) begin
+        bf_leaf l;
+        l = t.leaves[j];
+        for (int n = 0; n < 1 + j % 2; n++) begin
+          bit [65:0] key;
+          prefix_s p;
+          key = l.low + ({$urandom, $urandom, $urandom} % (l.high - l.low));
+          if (family) p = route6(vrf, key[63:0], 48 + $urandom_range(16), 1 + $urandom_range(stim.nh_entries - 2));
+          else begin
+            if (key > 66'hFFFF_FFFF) key = 66'hFFFF_FFFF;
+            p = route4(vrf, key[31:0], 24 + $urandom_range(8), 1 + $urandom_range(stim.nh_entries - 2));
+          end
+          add_route(b, p);
+        end
+      end
+    endfunction
+
+    // neighbours in the applied order of one tree that land in different leaves, and under different parents
+    function void neighbours(bf_batch b, bf_tree_shape t, ref int far, ref int other_parent);
+      prefix_s order[$];
+      int last_leaf;
+      applied_order(b, order);
+      last_leaf = -1;
+      foreach (order[i]) begin
+        int j;
+        if ((order[i].vrf & VRF_MASK) != t.vrf || order[i].family != t.family) continue;
+        j = t.leaf_at(prefix_low(order[i]));
+        if (j < 0) continue;
         if (last_leaf >= 0 && j != last_leaf) far++;
-        if (last_leaf >= 0 && j >= 0 && t.leaves[j].parent != last_parent) other_parent++;
+        if (last_leaf >= 0 && t.leaves[j].parent != t.leaves[last_leaf].parent) other_parent++;
         last_leaf = j;
-        last_parent = (j >= 0) ? t.leaves[j].parent : -1;
-        add_route(b, p);
       end
     endfunction
 
@@ -867,10 +917,10 @@ package bf_update_test_pkg;
       for (int round = 0; round < 3; round++) begin
         int far;
         int other_parent;
-        int wanted;
+        int leaves;
         far = 0;
         other_parent = 0;
-        wanted = 0;
+        leaves = 0;
         b = new_batch();
         for (int f = 0; f < (IPV6_EN ? 2 : 1); f++) begin
           bf_tree_shape t;
@@ -878,8 +928,8 @@ package bf_update_test_pkg;
           show_tree($sformatf("round %0d", round), t);
           check(t != null && t.height >= 2, $sformatf("vrf %0d: tree of height %0d, 2 wanted", vrfs[f], t == null ? 0 : t.height));
           if (t == null) continue;
-          scatter(b, t, vrfs[f], f[0], 40, far, other_parent);
-          wanted += 39;
+          scatter(b, t, vrfs[f], f[0]);
+          leaves += t.leaves.size();
           // deletes and changes of loaded routes, alternating ends of the tree
           if (round > 0) begin
             prefix_s live[$];
@@ -896,8 +946,16 @@ package bf_update_test_pkg;
             end
           end
         end
-        check(far == wanted, $sformatf("round %0d: %0d of %0d neighbouring records in different leaves", round, far, wanted));
-        check(other_parent > 0, $sformatf("round %0d: no neighbouring records under different parents", round));
+        for (int f = 0; f < (IPV6_EN ? 2 : 1); f++) begin
+          bf_tree_shape t;
+          t = after[1].tree(agents[1].model.active, vrfs[f], f[0]);
+          if (t != null) neighbours(b, t, far, other_parent);
+        end
+        note($sformatf("round %0d: %0d applied neighbours in different leaves, %0d under different parents", round, far,
+                       other_parent));
+        check(far >= leaves - 2 * (IPV6_EN ? 2 : 1),
+              $sformatf("round %0d: %0d applied neighbours in different leaves of %0d", round, far, leaves));
+        check(other_parent > 0, $sformatf("round %0d: no applied neighbours under different parents", round));
         b.fill_covers(agents[0].model.shadow());
         deliver_batch(mask, b, STATE_PREPARED);
         for (int c = 0; c < 2; c++) audit_prepared(c, $sformatf("round %0d prepared", round), shadow_walk);
@@ -935,7 +993,8 @@ package bf_update_test_pkg;
     endtask
 
     // a batch to each card of the mask, committed when every card prepares and aborted when one fails
-    task try_batch(int mask, bf_batch batches[CARDS], string where, output bit committed, output int failed_mask);
+    task try_batch(int mask, bf_batch batches[CARDS], string where, output bit committed, output int failed_mask,
+                   input int reason = REASON_POOL);
       int free_before[CARDS][POOL_LEVELS+1];
       bit [31:0] status[CARDS];
       bit [31:0] outcome[CARDS];
@@ -960,13 +1019,20 @@ package bf_update_test_pkg;
       failed_mask = 0;
       for (int c = 0; c < card_count; c++) begin
         if (!mask[c]) continue;
-        agents[c].wait_batch_state(STATE_PREPARED, 800000, status[c]);
+        agents[c].wait_batch_state(STATE_PREPARED, 200000, status[c]);
         check(status[c][31:16] == number, $sformatf("card %0d %s: status names batch %0d, expected %0d", c, where,
                                                     status[c][31:16], number));
+
+        // a card that neither prepares nor fails leaves nothing further to test
+        if (status[c][2:0] != STATE_PREPARED && status[c][2:0] != STATE_FAILED) begin
+          check(1'b0, $sformatf("card %0d %s: batch %0d still in state %0d (reason %0d) after 200,000 cycles", c, where,
+                                number, status[c][2:0], status[c][7:4]));
+          finish();
+        end
         if (status[c][2:0] == STATE_FAILED) begin
           failed_mask |= 1 << c;
-          check(status[c][7:4] == REASON_POOL, $sformatf("card %0d %s: failure reason %0d, expected %0d", c, where,
-                                                         status[c][7:4], REASON_POOL));
+          check(status[c][7:4] == reason, $sformatf("card %0d %s: failure reason %0d, expected %0d", c, where,
+                                                    status[c][7:4], reason));
           agents[c].reg_expect(REG_IRQ_STATUS, 32'(1 << IRQ_FAILED), 32'(1 << IRQ_FAILED), "IRQ_STATUS batch failed");
         end else begin
           check(status[c][2:0] == STATE_PREPARED, $sformatf("card %0d %s: batch state %0d", c, where, status[c][2:0]));
