@@ -74,7 +74,7 @@ Limits, errors and mode changes
      - With a pool level at zero free nodes, a batch of deletes also needs copy-on-write nodes and fails, and nothing frees nodes without a commit.
      - high
      - A reserve per level that only a batch whose node count there does not grow may use.
-     - ``unit_mem`` (reserve rule), ``unit_build_tree`` (a level filled to exhaustion, then deletes that prepare through the reserve), ``top_pool_exhaust`` (level 4 of one card exhausted through the ports, the NACK and abort, then deletes that need every free node of the level)
+     - ``unit_mem`` (reserve rule), ``unit_build_tree`` (a level filled to exhaustion, then deletes that prepare through the reserve), ``top_pool_exhaust`` (level 4 of one card exhausted through the ports, the NACK and abort, then deletes that need every free node of the level), which fails at present (see the known issues)
    * - L5
      - A double-bit error in a shared node fails every batch that probes through it.
      - high

@@ -18,7 +18,7 @@ Not built
 Failing tests
 -------------
 
-None at the time of writing.
+- test ``top_pool_exhaust``: a card whose batch fails with reason 1 before its last record stops taking the change queue. Card 1 fails its fifth batch (400 IPv6 routes) after 385 records, then stays in state 4 (discarding) with BATCH_RECORDS at 385 and CQ_FREE at 420, so the 15 remaining records and the batch end are never taken, the card never votes, and the shadow is not restored. The deletes on an exhausted level (design review L4) are therefore not reached through the ports.
 
 Deliberate test bugs that survive
 ---------------------------------
