@@ -12,13 +12,12 @@ Not built
 - The route engine removes an endpoint that has become a separator in an internal node only when a later join brings it back into a leaf, and a root never shrinks. This costs capacity under churn, not correctness.
 - The route engine tries only one sibling (the right one where it exists) before splitting or joining.
 - Line and branch coverage, formal proofs and layout (``make pnr``) have not been run.
-- The directed update-path cases (adjacent routes in one VRF, nested adds and deletes, adjacent equal-length routes, a delete joining ranges across a leaf boundary, a level filled to exhaustion followed by deletes) run in the route engine's unit test only, not yet through the ports.
 - No top-level test resets a line card alone in mid-batch, makes a card vote NACK from pool exhaustion, or leaves a stale duplicate COMMIT in the fabric across a supervisor reset. The commit unit's unit test covers the last.
 
 Failing tests
 -------------
 
-None at the time of writing.
+- test ``top_pool_exhaust``: a card whose batch fails with reason 1 before its last record stops taking the change queue. Card 1 fails its fifth batch (400 IPv6 routes) after 385 records, then stays in state 4 (discarding) with BATCH_RECORDS at 385 and CQ_FREE at 420, so the 15 remaining records and the batch end are never taken, the card never votes, and the shadow is not restored. The deletes on an exhausted level (design review L4) are therefore not reached through the ports.
 
 Deliberate test bugs that survive
 ---------------------------------
@@ -56,7 +55,8 @@ Weaknesses
 - Recovery that ends by COORD_TIMEOUT takes a card that has not reported as reporting nothing. If that card is alive but cut off and has activated the open batch while every card that reported only voted, recovery aborts a batch that card committed. The message model lets this timeout fire only for cards that were reset and can no longer answer.
 - An ABORT lost on every link followed by a coordinator reset lets the same batch number commit later. Cards never disagree, but software must not take an ABORT as final before COORD_STATUS shows the decision finished and COORD_UNACKED is clear.
 - The message model checks for stuck states instead of liveness and runs two participants and two batches. Only its down_reset configuration combines a coordinator reset with a participant reset, and only with the cuts listed in the Commit protocol document. A participant reset during recovery there shows that recovery needs its timeout to end at all.
-- The top-level ``ecc`` test bounds the error counts loosely, and no top-level test exhausts a pool level (the route engine's unit test does).
+- The top-level ``ecc`` test bounds the error counts loosely.
+- The interface specification gives no reserve size per pool level, so ``top_pool_exhaust`` requires only that a batch of deletes needing every free node of the exhausted level prepares. A batch of deletes that needs more copies at a level than the level has free nodes fails with reason 1 (seen with 9 copies at level 4 against 8 free nodes), although the architecture says that a batch of deletes can always prepare.
 - The testbench accepts either epoch for up to 256 cycles around a COMMIT that arrives less than 256 cycles before its activation time or after it.
 - Dropped receive frames are counted only by the simulation checker, not in a register.
 - Routes are sorted only within a chunk of 64, and a next-hop or group record between routes ends the chunk and waits until the sorter is empty, so batches that interleave the two gain little from sorting.
