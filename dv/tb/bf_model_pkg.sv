@@ -774,10 +774,116 @@ package bf_model_pkg;
     endfunction
   endclass
 
+  // receive rules of one card's link layer
+  class bf_link_model;
+    int number;
+    longint unsigned incarnation;
+    longint unsigned peer_incarnation[CARDS];
+    bit [SEQ_W-1:0] delivered[CARDS];
+    int stale_drops;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      number = 0;
+      incarnation = 0;
+      stale_drops = 0;
+      for (int c = 0; c < CARDS; c++) begin
+        peer_incarnation[c] = 0;
+        delivered[c] = '0;
+      end
+    endfunction
+
+    static function bit newer(bit [SEQ_W-1:0] a, bit [SEQ_W-1:0] b);
+      bit [SEQ_W-1:0] diff;
+      diff = a - b;
+      return diff != 0 && !diff[SEQ_W-1];
+    endfunction
+
+    // 1 when the frame reaches the participant
+    function bit receive(frame_t f);
+      int peer;
+      peer = int'(f.header.src);
+      if (incarnation == 0) return 1'b0;
+      if (int'(f.header.dst) != number || peer == number || f.incarnation == 0) return 1'b0;
+      if (f.incarnation < peer_incarnation[peer]) begin
+        stale_drops++;
+        return 1'b0;
+      end
+      if (f.incarnation > peer_incarnation[peer]) begin
+        peer_incarnation[peer] = f.incarnation;
+        delivered[peer] = '0;
+      end
+      if (f.peer_incarnation != incarnation) return 1'b0;
+      if (f.header.kind == FRM_ACK) return 1'b0;
+      if (!newer(f.header.seq, delivered[peer])) return 1'b0;
+      delivered[peer] = f.header.seq;
+      return 1'b1;
+    endfunction
+  endclass
+
+  typedef enum int {
+    TAKE_ARM,
+    TAKE_DISCARD,
+    TAKE_REPEAT,
+    TAKE_ERROR
+  } take_e;
+
+  // participant decision table
+  // a written batch is taken as shown by the builder, because every test decides only once the batch has prepared or
+  // failed, so the held ABORT of a batch still building is not modelled
+  class bf_participant_model;
+    bit open;
+    bit [BATCH_W-1:0] open_batch;
+    decision_e last_decision;
+    bit [BATCH_W-1:0] last_batch;
+    int errors;
+    int repeats;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      open = 1'b0;
+      open_batch = '0;
+      last_decision = DECISION_NONE;
+      last_batch = '0;
+      errors = 0;
+      repeats = 0;
+    endfunction
+
+    function void written(bit [BATCH_W-1:0] batch);
+      open = 1'b1;
+      open_batch = batch;
+    endfunction
+
+    function take_e decide(frame_kind_e kind, bit [BATCH_W-1:0] batch);
+      decision_e decision;
+      decision = (kind == FRM_COMMIT) ? DECISION_COMMIT : DECISION_ABORT;
+      if (last_decision == decision && last_batch == batch) begin
+        repeats++;
+        return TAKE_REPEAT;
+      end
+      if (open && open_batch == batch) begin
+        open = 1'b0;
+        last_decision = decision;
+        last_batch = batch;
+        return (kind == FRM_COMMIT) ? TAKE_ARM : TAKE_DISCARD;
+      end
+      errors++;
+      return TAKE_ERROR;
+    endfunction
+  endclass
+
   // reference model of one card
   class bf_card_model;
     bf_tables tables[2];
     bit active;
+    bf_link_model link;
+    bf_participant_model part;
     bf_tree_image image;
     bit bad_node[longint];
     bit bad_nh[int];
@@ -791,6 +897,8 @@ package bf_model_pkg;
       active = 1'b0;
       image = null;
       undefined_count = 0;
+      link = new();
+      part = new();
     endfunction
 
     // reset clears the routes, the next hops and groups stay
@@ -800,6 +908,8 @@ package bf_model_pkg;
       active = 1'b0;
       bad_node.delete();
       image = null;
+      link.reset();
+      part.reset();
     endfunction
 
     function bf_tables shadow();

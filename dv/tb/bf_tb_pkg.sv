@@ -87,6 +87,12 @@ package bf_tb_pkg;
     int flips;
     int windows;
 
+    // batches written behind the open one
+    bf_batch queued[$];
+
+    // the link model takes the incarnation from the card's first frame, this is what the reset rule gives
+    longint unsigned rule_incarnation;
+
     semaphore axil_lock;
 
     function new(int index, virtual bf_card_if card_if);
@@ -156,6 +162,24 @@ package bf_tb_pkg;
       pending = 1'b0;
       window = 1'b0;
       delivered_edge = -1;
+      queued.delete();
+    endfunction
+
+    function void open_batch_model(bf_batch b);
+      model.apply_batch(b);
+      model.part.written(b.number);
+      batch_open = 1'b1;
+      open_batch = b.number;
+    endfunction
+
+    // the builder takes no record of the next batch before the decision
+    function void open_or_queue(bf_batch b);
+      if (batch_open) queued.push_back(b);
+      else open_batch_model(b);
+    endfunction
+
+    function void open_queued();
+      if (queued.size() > 0) open_batch_model(queued.pop_front());
     endfunction
 
     function void flip(longint k);
@@ -168,6 +192,7 @@ package bf_tb_pkg;
       flips++;
       flip_edge = k;
       if (last_accept_edge == k - 1) cover_hit("accept_one_cycle_before_tick");
+      open_queued();
     endfunction
 
     // the cycle accepted at now k started at now k - 1
@@ -194,23 +219,27 @@ package bf_tb_pkg;
     endfunction
 
     function void commit_delivered(bit [BATCH_W-1:0] batch, longint unsigned activation, longint k);
-      if (!batch_open || batch != open_batch) return;
-      if (!pending) begin
-        pending = 1'b1;
-        pending_time = activation;
-      end
-      if (delivered_edge < 0) begin
-        delivered_edge = k;
-        late_expected = chassis_time_at(k) >= activation;
-      end
+      if (model.part.decide(FRM_COMMIT, batch) != TAKE_ARM) return;
+      pending = 1'b1;
+      pending_time = activation;
+      delivered_edge = k;
+      late_expected = chassis_time_at(k) >= activation;
     endfunction
 
     function void abort_delivered(bit [BATCH_W-1:0] batch);
-      if (!batch_open || batch != open_batch || pending) return;
+      if (model.part.decide(FRM_ABORT, batch) != TAKE_DISCARD) return;
       model.discard();
       batch_open = 1'b0;
       delivered_edge = -1;
       cover_hit("abort_seen");
+      open_queued();
+    endfunction
+
+    // a frame entering the fabric port, through the link rules to the participant
+    function void frame_in(frame_t f, longint k);
+      if (!model.link.receive(f)) return;
+      if (f.header.kind == FRM_COMMIT) commit_delivered(f.info.batch, f.time_ns, k);
+      else if (f.header.kind == FRM_ABORT) abort_delivered(f.info.batch);
     endfunction
 
     function void check_result(expect_s e, result_t observed, longint k);
@@ -238,6 +267,9 @@ package bf_tb_pkg;
       if (!vif.rst_n) since_rise = 0;
       else if (since_rise < 32'h7fff_ffff) since_rise++;
 
+      // registered chassis time of cycle 2 out of reset, bit 0 set
+      if (since_rise == 3) rule_incarnation = chassis_time_at(k) | 64'd1;
+
       // a design started from a random state whose reset is already low holds until the first clock edge
       if (k == 0) begin
         now++;
@@ -258,12 +290,17 @@ package bf_tb_pkg;
         int c;
         c = cycle();
 
-        // request ready pattern
+        // the fabric port waits for the incarnation, then stays ready
+        cycle_check(vif.s_fab_tready == (c >= 2),
+                    $sformatf("card %0d edge %0d: s_fab_tready %b in cycle %0d out of reset", id, k, vif.s_fab_tready, c + 1));
+
+        // request ready pattern, cycles counted from 0 here and from 1 in the reset rules
         if (ready_rise < 0) begin
           if (vif.s_req_tready) begin
             ready_rise = c;
             check(c % FRAME_CYCLES == 0, $sformatf("card %0d: TREADY rose in frame cycle %0d", id, c % FRAME_CYCLES));
-            check(c <= ROOT_SLOTS + FRAME_CYCLES, $sformatf("card %0d: TREADY rose %0d cycles after reset", id, c));
+            check(c == ROOT_SLOTS, $sformatf("card %0d: TREADY rose in cycle %0d out of reset, expected %0d", id, c + 1,
+                                             ROOT_SLOTS + 1));
           end else if (c > ROOT_SLOTS + FRAME_CYCLES && !ready_late_reported) begin
             ready_late_reported = 1'b1;
             check(1'b0, $sformatf("card %0d: TREADY still low %0d cycles after reset", id, c));
@@ -385,6 +422,8 @@ package bf_tb_pkg;
         if (vif.s_axil_bvalid && vif.s_axil_bready) begin
           check(aw_done && w_done, $sformatf("card %0d: write response before address and data", id));
           resp = vif.s_axil_bresp;
+          if (addr == REG_CARD && strb == 4'hf && resp == RESP_OKAY) model.link.number = int'(data[CARD_W-1:0]);
+          if (addr == REG_IRQ_STATUS && strb == 4'hf && resp == RESP_OKAY && data[IRQ_PROTOCOL]) model.part.errors = 0;
           break;
         end
         if (vif.s_axil_awvalid && vif.s_axil_awready) aw_done = 1'b1;
@@ -489,9 +528,7 @@ package bf_tb_pkg;
 
     task send_batch(bf_batch b);
       bit [31:0] words[$];
-      model.apply_batch(b);
-      batch_open = 1'b1;
-      open_batch = b.number;
+      open_or_queue(b);
       b.encode(words);
       write_words(words);
     endtask
@@ -556,8 +593,9 @@ package bf_tb_pkg;
     function string text();
       frame_t f;
       f = body();
-      return $sformatf("%s %0d->%0d seq %0d ack %0d batch %0d time %0d", f.header.kind.name(), f.header.src,
-                       f.header.dst, f.header.seq, f.header.ack_seq, f.info.batch, f.time_ns);
+      return $sformatf("%s %0d->%0d seq %0d ack %0d batch %0d state %0d vote %0d reason %0d last %0d/%0d time %0d",
+                       f.header.kind.name(), f.header.src, f.header.dst, f.header.seq, f.header.ack_seq, f.info.batch,
+                       f.info.state, f.info.vote, f.info.reason, f.info.last_batch, f.info.last_decision, f.time_ns);
     endfunction
   endclass
 
@@ -581,6 +619,9 @@ package bf_tb_pkg;
     int echo_cycles;
     int mute_source;
     longint mute_until;
+    int cut_kind;
+    int cut_mask;
+    bit closed[CARDS];
 
     // counts
     int sent;
@@ -620,6 +661,9 @@ package bf_tb_pkg;
       echo_cycles = 0;
       mute_source = -1;
       mute_until = 0;
+      cut_kind = -1;
+      cut_mask = 0;
+      foreach (closed[c]) closed[c] = 1'b0;
       sent = 0;
       dropped = 0;
       delivered = 0;
@@ -705,6 +749,13 @@ package bf_tb_pkg;
       log.push_back(f);
       sent++;
       if (trace) $display("FRAME %0d sent by card %0d: %s", now, f.source, f.text());
+      if (f.source >= 0) begin
+        bf_link_model link;
+        link = cards[f.source].model.link;
+        if (link.incarnation == 0) link.incarnation = body.incarnation;
+        else check(body.incarnation == link.incarnation, $sformatf("card %0d: incarnation %0d changed to %0d without a reset",
+                                                                  f.source, link.incarnation, body.incarnation));
+      end
       observe(f, now);
       f.target = target_of[body.header.dst];
       if (coordinator != null && int'(body.header.dst) == coordinator_number) f.target = CARDS - 1;
@@ -715,6 +766,11 @@ package bf_tb_pkg;
       if (f.source == mute_source && now < mute_until) begin
         dropped++;
         cover_hit("frame_muted");
+        return;
+      end
+      if (int'(body.header.kind) == cut_kind && cut_mask[f.target]) begin
+        dropped++;
+        cover_hit("frame_cut");
         return;
       end
       if ($urandom_range(99) < drop_percent) begin
@@ -761,19 +817,13 @@ package bf_tb_pkg;
       if (trace) $display("FRAME %0d starts into card %0d: %s", now, f.target, f.text());
       if (f.corrupt) return;
       body = f.body();
-      if (body.header.kind == FRM_COMMIT) cards[f.target].commit_delivered(body.info.batch, body.time_ns, now);
+      cards[f.target].frame_in(body, now);
     endfunction
 
     function void arrived(bf_frame f, longint now);
-      frame_t body;
       delivered++;
       if (trace) $display("FRAME %0d delivered to card %0d%s: %s", now, f.target, f.corrupt ? " corrupt" : "", f.text());
-      if (f.corrupt) begin
-        corrupted_to[f.target]++;
-        return;
-      end
-      body = f.body();
-      if (body.header.kind == FRM_ABORT) cards[f.target].abort_delivered(body.info.batch);
+      if (f.corrupt) corrupted_to[f.target]++;
     endfunction
 
     task run_transmit(int c);
@@ -835,7 +885,7 @@ package bf_tb_pkg;
       forever begin
         @(negedge a.vif.clk);
         if (manual[c]) continue;
-        if (current == null && inbox[c].size() > 0 && inbox[c][0].due <= a.now) begin
+        if (current == null && !closed[c] && inbox[c].size() > 0 && inbox[c][0].due <= a.now) begin
           current = inbox[c].pop_front();
           beat = 0;
         end
