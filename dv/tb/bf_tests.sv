@@ -1154,6 +1154,7 @@ package bf_test_pkg;
       bit [31:0] status;
       bf_batch good;
       bf_batch bad;
+      bf_batch retry;
       cards = 4;
       mask = (1 << cards) - 1;
       min_results = 10000;
@@ -1197,6 +1198,8 @@ package bf_test_pkg;
       clear_irqs(mask);
 
       // lost vote
+      for (int c = 0; c < cards; c++)
+        for (int l = 1; l <= POOL_LEVELS; l++) agents[c].reg_read(REG_POOL_FREE1 + 16'(4 * (l - 1)), pools_before[c][l]);
       good = stim.random_batch(agents[0].model.shadow(), vrfs, 30, stim.group_entries, IPV6_EN, 16'd3);
       deliver_batch(mask, good, BATCH_PREPARED);
       fabric.mute_source = 3;
@@ -1205,14 +1208,22 @@ package bf_test_pkg;
       for (int c = 0; c < cards; c++)
         check(outcome[c][IRQ_ABORT] && !outcome[c][IRQ_COMMIT], $sformatf("card %0d: outcome %h, expected abort", c, outcome[c]));
       check(outcome[0][IRQ_VOTE_TIMEOUT], "supervisor did not raise the vote timeout");
+      if (COORD_EN)
+        agents[0].reg_expect(REG_COORD_STATUS, (32'd3 << 16) | 32'h0000_00A0, 32'hFFFF_00B0, "COORD_STATUS after the vote timeout");
       fabric.mute_source = -1;
       settle(mask, 100000);
+      repeat (4000) @(negedge clock_if.clk);
+      for (int c = 0; c < cards; c++)
+        for (int l = 1; l <= POOL_LEVELS; l++)
+          agents[c].reg_expect(REG_POOL_FREE1 + 16'(4 * (l - 1)), pools_before[c][l], 32'hFFFF_FFFF,
+                               $sformatf("POOL_FREE%0d after the vote timeout", l));
       check_epochs(mask);
       clear_irqs(mask);
 
-      // the next batch commits
-      commit_round(mask, stim.random_batch(agents[0].model.shadow(), vrfs, 30, stim.group_entries, IPV6_EN, 16'd4),
-                   30000, 1'b1);
+      // the retry of the lost batch commits
+      retry = new(16'd4);
+      retry.records = good.records;
+      commit_round(mask, retry, 30000, 1'b1);
       for (int c = 0; c < cards; c++) check_reachable(c);
       traffic_off(mask);
     endtask
@@ -1419,9 +1430,14 @@ package bf_test_pkg;
         "duplicate_commit": test_duplicate_commit();
         "late_commit": test_late_commit();
         "supervisor_reset": test_supervisor_reset();
-        default: check(1'b0, $sformatf("unknown test %s", test_name));
+        default: run_named(test_name);
       endcase
       finish();
+    endtask
+
+    // tests of a derived class
+    virtual task run_named(string name);
+      check(1'b0, $sformatf("unknown test %s", name));
     endtask
   endclass
 
