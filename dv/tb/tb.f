@@ -2,4 +2,5 @@ dv/tb/bf_model_pkg.sv
 dv/tb/bf_card_if.sv
 dv/tb/bf_tb_pkg.sv
 dv/tb/bf_tests.sv
+dv/tb/bf_recovery_tests.sv
 dv/tb/tb_top.sv

@@ -3,6 +3,7 @@ module tb_top;
   import bf_model_pkg::*;
   import bf_tb_pkg::*;
   import bf_test_pkg::*;
+  import bf_recovery_pkg::*;
 
   // one card builds faster for the lookup tests
 `ifdef BF_TB_ONE_CARD
@@ -80,7 +81,7 @@ module tb_top;
 
   bf_card_agent agents[$];
   bf_fabric fabric;
-  bf_tests tests;
+  bf_recovery_tests tests;
 
 `ifndef BF_TB_NETLIST
   // backdoor into the tables

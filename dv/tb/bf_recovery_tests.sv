@@ -1,0 +1,788 @@
+package bf_recovery_pkg;
+  import bf_pkg::*;
+  import bf_model_pkg::*;
+  import bf_tb_pkg::*;
+  import bf_test_pkg::*;
+
+  class bf_recovery_tests extends bf_tests;
+    bf_stimulus stim;
+    int vrfs[$];
+    int request_vrfs[$];
+    longint lead;
+    int all_cards;
+
+    function new(bf_card_agent cards[$], bf_fabric network, bf_backdoor tables, string name);
+      super.new(cards, network, tables, name);
+      lead = 12000;
+    endfunction
+
+    virtual task run_named(string name);
+      case (name)
+        "card_reset": test_card_reset();
+        "nack_pool": test_nack_pool();
+        "stale_commit": test_stale_commit();
+        "partial_commit": test_partial_commit();
+        default: super.run_named(name);
+      endcase
+    endtask
+
+    // every card up with next hops, groups and a first set of routes
+    // routes stay in three VRFs, so that a full reload with every next hop and group fits the touched-entry log
+    task chassis_start();
+      int unused[$];
+      all_cards = (1 << card_count) - 1;
+      stim = front_door_stimulus();
+      start_cards(card_count, 1'b1);
+      tables_vrfs(unused, request_vrfs);
+      vrfs = '{0, 1, 2};
+      traffic_on(all_cards, stim, request_vrfs);
+      commit_round(all_cards, first_batch(stim, 16'd1), lead, 1'b1);
+      commit_round(all_cards, stim.random_batch(agents[1].model.shadow(), vrfs, 30, stim.group_entries, IPV6_EN, 16'd2),
+                   lead, 1'b1);
+    endtask
+
+    // the fabric holds frames for the card until software has set its number again, and the caller reopens it
+    task reset_card(int card);
+      bf_card_agent a;
+      a = agents[card];
+      fabric.closed[card] = 1'b1;
+      @(negedge clock_if.clk);
+      a.vif.rst_n = 1'b0;
+      repeat ($urandom_range(6, 2)) @(negedge clock_if.clk);
+      a.vif.rst_n = 1'b1;
+      a.reg_write(REG_CARD, 32'(card));
+      a.reg_write(REG_LINK_TIMEOUT, 32'd1500);
+      a.wait_ready();
+      cover_hit(card == SUPERVISOR ? "supervisor_reset_alone" : "line_card_reset_alone");
+    endtask
+
+    task check_empty(int card);
+      bf_card_agent a;
+      a = agents[card];
+      a.reg_expect(REG_STATUS, 32'h1, 32'h3, "STATUS after reset");
+      a.reg_expect(REG_BATCH_STATUS, 32'h0, 32'hFFFF_FFFF, "BATCH_STATUS after reset");
+      a.reg_expect(REG_CQ_FREE, 32'(CQ_DEPTH), 32'hFFFF_FFFF, "CQ_FREE after reset");
+      a.reg_expect(REG_PART_STATUS, 32'h0, 32'hFFFF_FFFF, "PART_STATUS after reset");
+      a.reg_expect(REG_IRQ_STATUS, 32'h0, 32'hFFFF_FFFF, "IRQ_STATUS after reset");
+      for (int l = 1; l <= POOL_LEVELS; l++)
+        a.reg_expect(REG_POOL_FREE1 + 16'(4 * (l - 1)), 32'(level_nodes(l)), 32'hFFFF_FFFF,
+                     $sformatf("POOL_FREE%0d after reset", l));
+    endtask
+
+    // the first part of a batch's words, the rest never arrives
+    task send_part(int card, bf_batch b, int percent);
+      bit [31:0] words[$];
+      bit [31:0] head[$];
+      agents[card].open_or_queue(b);
+      b.encode(words);
+      for (int i = 0; i < (words.size() * percent) / 100; i++) head.push_back(words[i]);
+      agents[card].write_words(head);
+    endtask
+
+    task send_all(int mask, bf_batch b);
+      fork
+        begin
+          for (int c = 0; c < card_count; c++) begin
+            if (mask[c]) begin
+              fork
+                automatic int card = c;
+                agents[card].send_batch(b);
+              join_none
+            end
+          end
+          wait fork;
+        end
+      join
+    endtask
+
+    function bf_batch renumber(bf_batch b, bit [BATCH_W-1:0] number);
+      bf_batch copy;
+      copy = new(number);
+      copy.records = b.records;
+      return copy;
+    endfunction
+
+    function bf_tables after(bf_tables shadow, bf_batch b);
+      bf_tables t;
+      t = shadow.copy();
+      b.apply(t);
+      return t;
+    endfunction
+
+    // every next hop, group and route of a state, for a card that lost its tables
+    function bf_batch reload_batch(bf_tables state, bit [BATCH_W-1:0] number);
+      bf_batch b;
+      b = new(number);
+      foreach (state.nh[i]) begin
+        bf_record r;
+        r = new(REC_NH_SET);
+        r.nh_index = NH_W'(i);
+        r.nh_data = state.nh[i];
+        b.records.push_back(r);
+      end
+      foreach (state.groups[g]) begin
+        bf_record r;
+        r = new(REC_GROUP_SET);
+        r.group = GROUP_W'(g);
+        r.size = int'(state.groups[g].size);
+        r.members = state.groups[g].members;
+        b.records.push_back(r);
+      end
+      foreach (state.prefixes[i]) b.records.push_back(stim.route_add(state.prefixes[i]));
+      return b;
+    endfunction
+
+    function void same_tables(int card, int other);
+      bf_tables mine;
+      bf_tables theirs;
+      mine = agents[card].model.tables[agents[card].model.active];
+      theirs = agents[other].model.tables[agents[other].model.active];
+      check(mine.prefixes.size() == theirs.prefixes.size(),
+            $sformatf("model: card %0d holds %0d routes, card %0d %0d", card, mine.prefixes.size(), other,
+                      theirs.prefixes.size()));
+      foreach (theirs.prefixes[i]) begin
+        prefix_s p;
+        p = theirs.prefixes[i];
+        check(mine.find(p.vrf, p.family, p.addr, p.len) >= 0,
+              $sformatf("model: card %0d lacks %s after its reload", card, prefix_text(p)));
+      end
+    endfunction
+
+    task start_commit(int mask, bit [BATCH_W-1:0] number, int timeout_cycles);
+      bf_card_agent s;
+      s = agents[SUPERVISOR];
+      fabric.clear_decisions();
+      s.reg_write(REG_COORD_BATCH, 32'(number));
+      s.reg_write(REG_COORD_MASK, 32'(mask));
+      s.reg_write(REG_COORD_TIMEOUT, 32'(timeout_cycles));
+      s.reg_write(REG_COORD_LEAD_LO, lead[31:0]);
+      s.reg_write(REG_COORD_LEAD_HI, lead[63:32]);
+      s.reg_write(REG_COORD_START, 32'd1);
+    endtask
+
+    // like coordinate, but waits for an outcome only on the cards of wait_mask
+    task decide(int mask, int wait_mask, bit [BATCH_W-1:0] number, int timeout_cycles, output bit [31:0] outcome[CARDS]);
+      int limit;
+      limit = 600000;
+      for (int c = 0; c < CARDS; c++) outcome[c] = '0;
+      if (!COORD_EN) begin
+        decision_e decision;
+        fabric.clear_decisions();
+        if (fabric.coordinator == null) begin
+          fabric.coordinator = new(fabric, CARDS - 1);
+          fabric.coordinator_number = CARDS - 1;
+          fork
+            fabric.coordinator.run(clock_if, agents[0]);
+          join_none
+        end
+        fabric.coordinator.commit(clock_if, agents[0], number, mask, timeout_cycles, lead, limit, decision);
+      end else begin
+        longint unsigned start_time;
+        start_time = chassis_time_at(agents[SUPERVISOR].now);
+        start_commit(mask, number, timeout_cycles);
+        if (mask[SUPERVISOR] && wait_mask[SUPERVISOR]) watch_own_commit(number, lead, start_time, limit);
+      end
+      for (int c = 0; c < card_count; c++) begin
+        if (wait_mask[c]) begin
+          agents[c].wait_irq((1 << IRQ_COMMIT) | (1 << IRQ_ABORT), limit, outcome[c]);
+          check((outcome[c] & ((1 << IRQ_COMMIT) | (1 << IRQ_ABORT))) != 0,
+                $sformatf("card %0d: batch %0d neither committed nor aborted", c, number));
+        end
+      end
+    endtask
+
+    task expect_outcome(int mask, bit [31:0] outcome[CARDS], bit commit, bit [BATCH_W-1:0] number);
+      for (int c = 0; c < card_count; c++)
+        if (mask[c])
+          check(outcome[c][commit ? IRQ_COMMIT : IRQ_ABORT] && !outcome[c][commit ? IRQ_ABORT : IRQ_COMMIT],
+                $sformatf("card %0d: batch %0d outcome %h, expected %s", c, number, outcome[c], commit ? "commit" : "abort"));
+    endtask
+
+    // the protocol-error interrupt against the model's decision table
+    // the supervisor's own decisions take the internal path, which the model does not see
+    task check_protocol(int mask, string when);
+      for (int c = 0; c < card_count; c++) begin
+        bit [31:0] status;
+        if (!mask[c] || (COORD_EN && c == SUPERVISOR)) continue;
+        agents[c].reg_read(REG_IRQ_STATUS, status);
+        check(status[IRQ_PROTOCOL] == (agents[c].model.part.errors > 0),
+              $sformatf("card %0d %s: protocol-error interrupt %0d, the model counts %0d decisions for a batch the card does not hold",
+                        c, when, status[IRQ_PROTOCOL], agents[c].model.part.errors));
+        if (status[IRQ_PROTOCOL]) agents[c].reg_write(REG_IRQ_STATUS, 32'(1 << IRQ_PROTOCOL));
+      end
+    endtask
+
+    task read_pools(int card, output bit [31:0] pools[POOL_LEVELS+1]);
+      pools[0] = '0;
+      for (int l = 1; l <= POOL_LEVELS; l++) agents[card].reg_read(REG_POOL_FREE1 + 16'(4 * (l - 1)), pools[l]);
+    endtask
+
+    // freed nodes come back after the replay, so the counts are polled for a while
+    task expect_pools(int card, bit [31:0] expected[POOL_LEVELS+1], string when);
+      bit [31:0] now_free[POOL_LEVELS+1];
+      bit equal;
+      bit [31:0] status;
+      agents[card].wait_batch_state(BATCH_IDLE, 200000, status);
+      for (int n = 0; n < 100; n++) begin
+        read_pools(card, now_free);
+        equal = 1'b1;
+        for (int l = 1; l <= POOL_LEVELS; l++) if (now_free[l] != expected[l]) equal = 1'b0;
+        if (equal) break;
+        agents[card].wait_cycles(500);
+      end
+      for (int l = 1; l <= POOL_LEVELS; l++)
+        check(now_free[l] == expected[l], $sformatf("card %0d %s: POOL_FREE%0d %0d, expected %0d", card, when, l, now_free[l],
+                                                    expected[l]));
+    endtask
+
+    task wait_coordinator_idle();
+      bit [31:0] status;
+      if (!COORD_EN) return;
+      for (int n = 0; n < 2000; n++) begin
+        agents[SUPERVISOR].reg_read(REG_COORD_STATUS, status);
+        if (status[2:0] == 3'd0) break;
+        agents[SUPERVISOR].wait_cycles(64);
+      end
+      check(status[2:0] == 3'd0, $sformatf("coordinator state %0d long after its decision", status[2:0]));
+    endtask
+
+    // a line card reset alone, first with a batch queued or being built, then between its YES vote and the decision
+    task test_card_reset();
+      int victim;
+      int others;
+      bit [31:0] outcome[CARDS];
+      bit [31:0] status;
+      bit [31:0] part_status;
+      victim = 2;
+      min_results = 40000;
+      chassis_start();
+      others = all_cards & ~(1 << victim);
+
+      for (int round = 0; round < 2; round++) begin
+        bit [BATCH_W-1:0] number;
+        bf_batch delta;
+        bf_batch reload;
+        int flips_before;
+        number = 16'(3 + 2 * round);
+        delta = stim.random_batch(agents[1].model.shadow(), vrfs, 25, stim.group_entries, IPV6_EN, number);
+        flips_before = agents[victim].flips;
+        if (round == 0) begin
+          fork
+            deliver_batch(others, delta, BATCH_PREPARED);
+            begin
+              send_part(victim, delta, $urandom_range(90, 30));
+              repeat ($urandom_range(300, 0)) @(negedge clock_if.clk);
+              agents[victim].reg_read(REG_BATCH_STATUS, status);
+              cover_hit($sformatf("card_reset_in_batch_state_%0d", status[2:0]));
+              if (agents[victim].expected.size() > 0) cover_hit("card_reset_with_lookups_in_flight");
+              reset_card(victim);
+            end
+          join
+          check_empty(victim);
+          fabric.closed[victim] = 1'b0;
+
+          note("line card reset with its batch queued or being built");
+          // the card never votes, so the vote timeout aborts the batch everywhere
+          decide(all_cards, others, number, 8000, outcome);
+          expect_outcome(others, outcome, 1'b0, number);
+          if (COORD_EN) check(outcome[SUPERVISOR][IRQ_VOTE_TIMEOUT], "no vote timeout with a card reset in mid-batch");
+        end else begin
+          deliver_batch(all_cards, delta, BATCH_PREPARED);
+          fabric.clear_decisions();
+          fabric.mute_source = 3;
+          fabric.mute_until = 64'h7FFF_FFFF_FFFF_FFFF;
+          fork
+            decide(all_cards, others, number, 400000, outcome);
+            begin
+              int n;
+              n = 0;
+              while (fabric.votes_yes[victim] == 0 && n < 200000) begin
+                @(negedge clock_if.clk);
+                n++;
+              end
+              check(fabric.votes_yes[victim] > 0, $sformatf("card %0d never voted on batch %0d", victim, number));
+              repeat (fabric.max_delay + 50) @(negedge clock_if.clk);
+              if (agents[victim].expected.size() > 0) cover_hit("card_reset_with_lookups_in_flight");
+              reset_card(victim);
+              check_empty(victim);
+              fabric.closed[victim] = 1'b0;
+              fabric.mute_source = -1;
+            end
+          join
+
+          note("line card reset between its vote and the decision");
+          // the coordinator has the card's YES, so the others commit and the card cannot
+          expect_outcome(others, outcome, 1'b1, number);
+        end
+        settle(all_cards, 400000);
+        begin
+          int n;
+          n = 0;
+          while (agents[victim].model.part.errors == 0 && n < 100000) begin
+            @(negedge clock_if.clk);
+            n++;
+          end
+          check(agents[victim].model.part.errors > 0,
+                $sformatf("model: card %0d saw no decision for batch %0d after its reset", victim, number));
+          repeat (200) @(negedge clock_if.clk);
+        end
+        agents[victim].reg_read(REG_IRQ_STATUS, status);
+        agents[victim].reg_read(REG_PART_STATUS, part_status);
+        check(agents[victim].flips == flips_before, $sformatf("card %0d activated batch %0d after its reset", victim, number));
+        check(status[IRQ_COMMIT] == 1'b0 && status[IRQ_ABORT] == 1'b0,
+              $sformatf("card %0d: IRQ_STATUS %h, a decision for a lost batch took effect", victim, status));
+        if (round == 0) begin
+          // the card was asked about the batch after its reset, and whether it then holds the ABORT or refuses it is
+          // not settled by the commit protocol, so either answer passes as long as nothing changes
+          check(status[IRQ_PROTOCOL] || part_status[6],
+                $sformatf("card %0d: ABORT of batch %0d after its reset neither held nor refused (IRQ_STATUS %h PART_STATUS %h)",
+                          victim, number, status, part_status));
+          cover_hit(status[IRQ_PROTOCOL] ? "abort_after_card_reset_refused" : "abort_after_card_reset_held");
+          check_protocol(others, "after the decision");
+        end else begin
+          check_protocol(all_cards, "after the decision");
+        end
+        check_epochs(all_cards);
+        wait_coordinator_idle();
+        clear_irqs(all_cards);
+
+        note("decision taken without the reset card");
+        // software reloads the card, which then votes and activates with the others
+        number++;
+        delta = stim.random_batch(agents[1].model.shadow(), vrfs, 30, stim.group_entries, IPV6_EN, number);
+        reload = reload_batch(after(agents[1].model.shadow(), delta), number);
+        fork
+          deliver_batch(others, delta, BATCH_PREPARED);
+          deliver_batch(1 << victim, reload, BATCH_PREPARED);
+        join
+        for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b1;
+        coordinate(all_cards, number, lead, 400000, 600000, outcome);
+        expect_outcome(all_cards, outcome, 1'b1, number);
+        settle(all_cards, 400000);
+        for (int c = 0; c < card_count; c++) begin
+          agents[c].strict_activation = 1'b0;
+          check(agents[c].flip_edge == agents[1].flip_edge,
+                $sformatf("card %0d activated batch %0d at edge %0d, card 1 at %0d", c, number, agents[c].flip_edge,
+                          agents[1].flip_edge));
+        end
+        same_tables(victim, 1);
+        check_epochs(all_cards);
+        check_protocol(all_cards, "after the reload");
+        clear_irqs(all_cards);
+        for (int c = 0; c < card_count; c++) check_reachable(c);
+      end
+      traffic_off(all_cards);
+      check(cover_count("line_card_reset_alone") == 2, "line card not reset twice");
+    endtask
+
+    // grows a batch until the card's pool runs out, then ends it
+    // the routes ascend, so that every leaf left behind a split stays at two thirds and fewer routes are needed
+    task exhaust(int card, bf_batch base, output bf_batch grown);
+      bf_card_agent a;
+      bit [31:0] words[$];
+      bit [31:0] status;
+      bit [65:0] key;
+      bit family;
+      bit failed;
+      int added;
+      int width;
+      bf_record last;
+      a = agents[card];
+      grown = new(base.number);
+      foreach (base.records[i]) begin
+        grown.records.push_back(base.records[i]);
+        base.records[i].encode(words);
+      end
+      a.write_words(words);
+      family = IPV6_EN;
+      width = family_width(family);
+      key = 66'd1 << (width - 2);
+      failed = 1'b0;
+      added = 0;
+      while (!failed && added < 6000) begin
+        words.delete();
+        for (int k = 0; k < 32; k++) begin
+          prefix_s p;
+          bf_record r;
+          key += 66'($urandom_range(1000, 2));
+          p.vrf = VRF_W'(vrfs[vrfs.size() - 1]);
+          p.family = family;
+          p.len = width;
+          p.addr = key_address(family, key);
+          p.ecmp = 1'b0;
+          p.index = NH_W'($urandom_range(stim.nh_entries - 1));
+          r = stim.route_add(p);
+          grown.records.push_back(r);
+          r.encode(words);
+          added++;
+        end
+        a.write_words(words);
+        a.reg_read(REG_BATCH_STATUS, status);
+        failed = status[2:0] == BATCH_DISCARDING || status[2:0] == BATCH_FAILED;
+      end
+      check(failed, $sformatf("card %0d: no pool level ran out after %0d extra routes", card, added));
+      note($sformatf("card %0d: batch %0d failed after about %0d extra routes", card, base.number, added));
+      last = new(REC_BATCH_END);
+      last.batch = base.number;
+      last.count = grown.records.size();
+      words.delete();
+      last.encode(words);
+      a.write_words(words);
+      a.open_or_queue(grown);
+    endtask
+
+    // lookups at routes that only a discarded batch held
+    task probe(int card, bf_batch grown, int count);
+      for (int i = 0; i < count; i++) begin
+        bf_record r;
+        request_t q;
+        int vrf_list[$];
+        r = grown.records[$urandom_range(grown.records.size() - 1)];
+        if (r.kind != REC_ROUTE_ADD) continue;
+        vrf_list = '{r.vrf};
+        q = stim.random_request(agents[card].model.tables[0], vrf_list, 1'b0);
+        q.family = r.family;
+        q.dst_addr = r.addr;
+        agents[card].requests.push_back(q);
+      end
+      cover_hit("discarded_route_probed");
+    endtask
+
+    task expect_nack_reason(int card, bit [BATCH_W-1:0] number, int reason);
+      bit seen;
+      seen = 1'b0;
+      foreach (fabric.log[i]) begin
+        frame_t f;
+        f = fabric.log[i].body();
+        if (fabric.log[i].source == card && f.header.kind == FRM_VOTE && f.info.batch == number && f.info.vote == VOTE_NACK) begin
+          seen = 1'b1;
+          check(int'(f.info.reason) == reason, $sformatf("card %0d: NACK of batch %0d gives reason %0d, expected %0d", card,
+                                                      number, f.info.reason, reason));
+        end
+      end
+      check(seen, $sformatf("card %0d sent no NACK for batch %0d", card, number));
+    endtask
+
+    // one card votes NACK because a pool level ran out, and the retry of the batch commits
+    task test_nack_pool();
+      int victim;
+      int others;
+      bit [31:0] outcome[CARDS];
+      bit [31:0] status;
+      bit [31:0] pools[CARDS][POOL_LEVELS+1];
+      bit [31:0] peer_records;
+      bit [31:0] victim_records;
+      bf_batch delta;
+      bf_batch grown;
+      victim = 2;
+      min_results = 20000;
+      chassis_start();
+      others = all_cards & ~(1 << victim);
+
+      for (int c = 0; c < card_count; c++) read_pools(c, pools[c]);
+      delta = stim.random_batch(agents[1].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd3);
+      fork
+        deliver_batch(others, delta, BATCH_PREPARED);
+        exhaust(victim, delta, grown);
+      join
+      note("pool ran out on the failing card");
+      agents[victim].wait_batch_state(BATCH_FAILED, 800000, status);
+      check(status[2:0] == BATCH_FAILED && status[7:4] == FAIL_POOL && status[31:16] == 16'd3,
+            $sformatf("card %0d: BATCH_STATUS %h, expected batch 3 failed with reason %0d", victim, status, FAIL_POOL));
+      agents[victim].reg_expect(REG_IRQ_STATUS, 32'(1 << IRQ_FAILED), 32'(1 << IRQ_FAILED), "IRQ_STATUS batch failed");
+      decide(all_cards, all_cards, 16'd3, 400000, outcome);
+      expect_outcome(all_cards, outcome, 1'b0, 16'd3);
+      expect_nack_reason(victim, 16'd3, FAIL_POOL);
+      if (COORD_EN)
+        agents[SUPERVISOR].reg_expect(REG_COORD_VOTES, {16'(1 << victim), 16'(others)}, 32'hFFFF_FFFF, "COORD_VOTES");
+      settle(all_cards, 100000);
+      for (int c = 0; c < card_count; c++) expect_pools(c, pools[c], "after the abort of batch 3");
+      check_epochs(all_cards);
+      check_protocol(all_cards, "after the abort of batch 3");
+      probe(victim, grown, 100);
+      wait_coordinator_idle();
+      clear_irqs(all_cards);
+
+      note("batch 3 aborted");
+      // the retry holds exactly the records the others prepared, so the failed batch's tail must be gone
+      delta = renumber(delta, 16'd4);
+      deliver_batch(all_cards, delta, BATCH_PREPARED);
+      agents[1].reg_read(REG_BATCH_RECORDS, peer_records);
+      agents[victim].reg_read(REG_BATCH_RECORDS, victim_records);
+      check(victim_records == peer_records, $sformatf("card %0d consumed %0d records in the retry, card 1 %0d", victim,
+                                                      victim_records, peer_records));
+      coordinate(all_cards, 16'd4, lead, 400000, 600000, outcome);
+      expect_outcome(all_cards, outcome, 1'b1, 16'd4);
+      settle(all_cards, 400000);
+      check_epochs(all_cards);
+      probe(victim, grown, 100);
+      check_protocol(all_cards, "after the retry");
+      clear_irqs(all_cards);
+      for (int c = 0; c < card_count; c++) check_reachable(c);
+      traffic_off(all_cards);
+    endtask
+
+    // copies of a decision, sent again at once to the card they were addressed to
+    function void replay(bf_frame frames[$]);
+      foreach (frames[i]) begin
+        bf_frame again;
+        again = frames[i].clone();
+        again.due = agents[0].now;
+        again.duplicate = 1'b1;
+        fabric.enqueue(again);
+        cover_hit("stale_frame_replayed");
+      end
+    endfunction
+
+    function void decision_frames(frame_kind_e kind, bit [BATCH_W-1:0] number, ref bf_frame frames[$]);
+      frames.delete();
+      foreach (fabric.log[i]) begin
+        frame_t f;
+        f = fabric.log[i].body();
+        if (fabric.log[i].source == SUPERVISOR && f.header.kind == kind && f.info.batch == number)
+          frames.push_back(fabric.log[i]);
+      end
+    endfunction
+
+    task quiet_checks(int mask, int flips_before[CARDS], string when);
+      repeat (fabric.max_delay + 200) @(negedge clock_if.clk);
+      for (int c = 0; c < card_count; c++) begin
+        bit [31:0] status;
+        if (!mask[c]) continue;
+        check(agents[c].flips == flips_before[c], $sformatf("card %0d activated %s", c, when));
+        agents[c].reg_read(REG_IRQ_STATUS, status);
+        check(!status[IRQ_COMMIT] && !status[IRQ_LATE], $sformatf("card %0d %s: IRQ_STATUS %h", c, when, status));
+      end
+      check_protocol(mask, when);
+      check_epochs(mask);
+    endtask
+
+    // a COMMIT from before a supervisor reset, delivered once the next batch has started and again after its ABORT
+    task test_stale_commit();
+      bf_frame stale[$];
+      bf_frame recovery[$];
+      bf_batch delta;
+      bf_batch bad;
+      bf_batch reload;
+      bit [31:0] outcome[CARDS];
+      bit [31:0] status;
+      int flips_before[CARDS];
+      int lines;
+      if (!COORD_EN) begin
+        check(1'b0, "stale_commit needs the coordinator build");
+        return;
+      end
+      min_results = 30000;
+      chassis_start();
+      lines = all_cards & ~(1 << SUPERVISOR);
+
+      delta = stim.random_batch(agents[1].model.shadow(), vrfs, 30, stim.group_entries, IPV6_EN, 16'd3);
+      commit_round(all_cards, delta, lead, 1'b1);
+      decision_frames(FRM_COMMIT, 16'd3, stale);
+      check(stale.size() >= card_count - 1, $sformatf("only %0d COMMIT frames of batch 3 kept", stale.size()));
+      for (int c = 0; c < card_count; c++) flips_before[c] = agents[c].flips;
+
+      // supervisor reset, then batch 4 fails on card 1, and card 4 prepares it late so the decision waits
+      reset_card(SUPERVISOR);
+      check_empty(SUPERVISOR);
+      fabric.closed[SUPERVISOR] = 1'b0;
+      delta = stim.random_batch(agents[2].model.shadow(), vrfs, 30, stim.group_entries, IPV6_EN, 16'd4);
+      bad = new(16'd4);
+      foreach (delta.records[i]) begin
+        bad.records.push_back(delta.records[i]);
+        if (i == delta.records.size() / 2) begin
+          bf_record r;
+          r = new(REC_BATCH_END);
+          r.raw_kind = REC_ACL_ADD;
+          r.raw_words = 2;
+          bad.records.push_back(r);
+        end
+      end
+      fork
+        deliver_batch(lines & ~(1 << 1) & ~(1 << 4), delta, BATCH_PREPARED);
+        deliver_batch(1 << 1, bad, BATCH_FAILED);
+      join
+      start_commit(lines, 16'd4, 400000);
+      begin
+        int n;
+        n = 0;
+        while ((fabric.votes_nack[1] == 0 || fabric.votes_yes[2] == 0 || fabric.votes_yes[3] == 0) && n < 200000) begin
+          @(negedge clock_if.clk);
+          n++;
+        end
+        check(n < 200000, "cards 1 to 3 did not vote on batch 4");
+      end
+      decision_frames(FRM_COMMIT, 16'd3, recovery);
+      recovery = recovery.find(f) with (f.body().incarnation == agents[SUPERVISOR].model.link.incarnation);
+      cover_hit(recovery.size() > 0 ? "recovery_commit_repeated" : "recovery_without_commit");
+      note("cards 1 to 3 voted on batch 4, stale COMMITs replayed");
+      replay(stale);
+      replay(recovery);
+      quiet_checks(lines, flips_before, "on a stale COMMIT while batch 4 is open");
+
+      agents[4].send_batch(delta);
+      for (int c = 1; c < card_count; c++) begin
+        agents[c].wait_irq(1 << IRQ_ABORT, 600000, outcome[c]);
+        check(outcome[c][IRQ_ABORT], $sformatf("card %0d: batch 4 not aborted", c));
+      end
+      replay(stale);
+      quiet_checks(lines, flips_before, "on a stale COMMIT after the ABORT of batch 4");
+      for (int c = 1; c < card_count; c++)
+        check(agents[c].model.link.stale_drops > 0, $sformatf("model: card %0d dropped no frame of an old incarnation", c));
+      settle(lines, 100000);
+      agents[SUPERVISOR].reg_read(REG_COORD_STATUS, status);
+      check(status[6] && status[5:4] == DECISION_ABORT && status[31:16] == 16'd4,
+            $sformatf("COORD_STATUS %h after recovery and the abort of batch 4", status));
+      wait_coordinator_idle();
+      clear_irqs(all_cards);
+
+      note("batch 4 aborted, stale COMMITs replayed again");
+      // the retry commits everywhere, the supervisor reloaded
+      delta = renumber(delta, 16'd5);
+      reload = reload_batch(after(agents[2].model.shadow(), delta), 16'd5);
+      fork
+        deliver_batch(lines, delta, BATCH_PREPARED);
+        deliver_batch(1 << SUPERVISOR, reload, BATCH_PREPARED);
+      join
+      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b1;
+      coordinate(all_cards, 16'd5, lead, 400000, 600000, outcome);
+      expect_outcome(all_cards, outcome, 1'b1, 16'd5);
+      settle(all_cards, 400000);
+      for (int c = 0; c < card_count; c++) begin
+        agents[c].strict_activation = 1'b0;
+        check(agents[c].flips == flips_before[c] + 1, $sformatf("card %0d flipped %0d times since batch 3", c,
+                                                             agents[c].flips - flips_before[c]));
+      end
+      same_tables(SUPERVISOR, 1);
+      check_epochs(all_cards);
+      check_protocol(all_cards, "after the retry");
+      for (int c = 0; c < card_count; c++) check_reachable(c);
+      traffic_off(all_cards);
+    endtask
+
+    // COMMIT 3 reaches cards 1 and 2 only before the supervisor resets, recovery must finish it on the others in time
+    task test_partial_commit();
+      bf_batch delta;
+      bf_batch reload;
+      bit [31:0] outcome[CARDS];
+      bit [31:0] status;
+      int flips_before[CARDS];
+      int lines;
+      longint unsigned activation;
+      if (!COORD_EN) begin
+        check(1'b0, "partial_commit needs the coordinator build");
+        return;
+      end
+      min_results = 30000;
+      chassis_start();
+      lines = all_cards & ~(1 << SUPERVISOR);
+      for (int c = 0; c < card_count; c++) flips_before[c] = agents[c].flips;
+
+      delta = stim.random_batch(agents[1].model.shadow(), vrfs, 30, stim.group_entries, IPV6_EN, 16'd3);
+      deliver_batch(all_cards, delta, BATCH_PREPARED);
+      fabric.cut_kind = FRM_COMMIT;
+      fabric.cut_mask = (1 << 3) | (1 << 4);
+      for (int c = 1; c < card_count; c++) agents[c].strict_activation = 1'b1;
+      start_commit(all_cards, 16'd3, 400000);
+      begin
+        int n;
+        n = 0;
+        while (!(agents[1].pending && agents[2].pending) && n < 200000) begin
+          @(negedge clock_if.clk);
+          n++;
+        end
+        check(agents[1].pending && agents[2].pending, "COMMIT of batch 3 did not reach cards 1 and 2");
+      end
+      activation = agents[1].pending_time;
+      check(chassis_time_at(agents[0].now) + 5000 < activation, "supervisor reset too close to the activation time");
+      note($sformatf("COMMIT of batch 3 reached cards 1 and 2, activation at %0d", activation));
+      reset_card(SUPERVISOR);
+      fabric.cut_kind = -1;
+      check_empty(SUPERVISOR);
+      fabric.closed[SUPERVISOR] = 1'b0;
+      check(!agents[3].pending && !agents[4].pending, "COMMIT of batch 3 reached cards 3 or 4");
+
+      // batch 4 waits behind batch 3 on every line card, and the first start after the reset runs recovery
+      delta = stim.random_batch(agents[1].model.shadow(), vrfs, 30, stim.group_entries, IPV6_EN, 16'd4);
+      send_all(lines, delta);
+      note("batch 4 written behind batch 3, first start after the supervisor reset");
+      start_commit(lines, 16'd4, 200000);
+      begin
+        int n;
+        bit done;
+        n = 0;
+        do begin
+          done = 1'b1;
+          for (int c = 1; c < card_count; c++) if (agents[c].flips < flips_before[c] + 1) done = 1'b0;
+          if (!done) @(negedge clock_if.clk);
+          n++;
+        end while (!done && n < 200000);
+        check(done, "batch 3 not activated on every line card after recovery");
+      end
+      for (int c = 1; c < card_count; c++) begin
+        bit [31:0] low;
+        bit [31:0] high;
+        check(agents[c].flip_edge == agents[1].flip_edge,
+              $sformatf("card %0d activated batch 3 at edge %0d, card 1 at %0d", c, agents[c].flip_edge, agents[1].flip_edge));
+        agents[c].reg_read(REG_PART_TIME_LO, low);
+        agents[c].reg_read(REG_PART_TIME_HI, high);
+        check({high, low} == activation, $sformatf("card %0d: PART_TIME %0d, the first COMMIT carried %0d", c, {high, low},
+                                                   activation));
+        agents[c].reg_read(REG_IRQ_STATUS, status);
+        check(status[IRQ_COMMIT] && !status[IRQ_LATE] && !status[IRQ_ABORT],
+              $sformatf("card %0d: IRQ_STATUS %h after batch 3", c, status));
+      end
+      note("batch 3 activated on every line card");
+      cover_hit("partial_commit_finished");
+
+      // the PREPARE of batch 4 arrived while batch 3 was armed, so each card answers it once its builder shows batch 4
+      begin
+        int n;
+        bit done;
+        n = 0;
+        do begin
+          done = 1'b1;
+          for (int c = 1; c < card_count; c++) if (agents[c].batch_open || agents[c].pending) done = 1'b0;
+          if (!done) @(negedge clock_if.clk);
+          n++;
+        end while (!done && n < 200000);
+        check(done, "batch 4 not decided on every line card");
+        for (int c = 1; c < card_count; c++)
+          check(agents[c].flips == flips_before[c] + 2, $sformatf("card %0d: batch 4 not activated (aborted %0d)", c,
+                                                                agents[c].model.part.last_decision == DECISION_ABORT));
+      end
+      for (int c = 1; c < card_count; c++) begin
+        agents[c].strict_activation = 1'b0;
+        check(agents[c].flip_edge == agents[1].flip_edge,
+              $sformatf("card %0d activated batch 4 at edge %0d, card 1 at %0d", c, agents[c].flip_edge, agents[1].flip_edge));
+      end
+      settle(lines, 100000);
+      agents[SUPERVISOR].reg_read(REG_COORD_STATUS, status);
+      check(status[6] && status[5:4] == DECISION_COMMIT && status[31:16] == 16'd4 && !status[7],
+            $sformatf("COORD_STATUS %h after recovery and batch 4", status));
+      check_protocol(lines, "after recovery");
+      check_epochs(all_cards);
+      wait_coordinator_idle();
+      clear_irqs(all_cards);
+
+      note("batch 4 activated on every line card");
+      // the supervisor rejoins
+      delta = stim.random_batch(agents[1].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd5);
+      reload = reload_batch(after(agents[1].model.shadow(), delta), 16'd5);
+      fork
+        deliver_batch(lines, delta, BATCH_PREPARED);
+        deliver_batch(1 << SUPERVISOR, reload, BATCH_PREPARED);
+      join
+      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b1;
+      coordinate(all_cards, 16'd5, lead, 400000, 600000, outcome);
+      expect_outcome(all_cards, outcome, 1'b1, 16'd5);
+      settle(all_cards, 400000);
+      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b0;
+      same_tables(SUPERVISOR, 1);
+      check_epochs(all_cards);
+      for (int c = 0; c < card_count; c++) check_reachable(c);
+      traffic_off(all_cards);
+    endtask
+  endclass
+
+endpackage
