@@ -22,6 +22,7 @@ package bf_recovery_pkg;
         "nack_pool": test_nack_pool();
         "stale_commit": test_stale_commit();
         "partial_commit": test_partial_commit();
+        "first_cycle_after_reset": test_first_cycle_after_reset();
         default: super.run_named(name);
       endcase
     endtask
@@ -386,6 +387,7 @@ package bf_recovery_pkg;
       bit failed;
       int added;
       int width;
+      int unsigned errors_before;
       bf_record last;
       a = agents[card];
       grown = new(base.number);
@@ -416,9 +418,21 @@ package bf_recovery_pkg;
           r.encode(words);
           added++;
         end
+        errors_before = error_count;
         a.write_words(words);
         a.reg_read(REG_BATCH_STATUS, status);
         failed = status[2:0] == BATCH_DISCARDING || status[2:0] == BATCH_FAILED;
+        if (added % 256 == 0 || error_count != errors_before) begin
+          bit [31:0] records;
+          bit [31:0] free_words;
+          bit [31:0] pools[POOL_LEVELS+1];
+          a.reg_read(REG_BATCH_RECORDS, records);
+          a.reg_read(REG_CQ_FREE, free_words);
+          read_pools(card, pools);
+          note($sformatf("card %0d: %0d extra routes written, BATCH_STATUS %h, %0d records taken, CQ_FREE %0d, POOL_FREE %0d %0d %0d %0d %0d",
+                         card, added, status, records, free_words, pools[1], pools[2], pools[3], pools[4], pools[5]));
+        end
+        if (error_count != errors_before) break;
       end
       check(failed, $sformatf("card %0d: no pool level ran out after %0d extra routes", card, added));
       note($sformatf("card %0d: batch %0d failed after about %0d extra routes", card, base.number, added));
@@ -658,6 +672,7 @@ package bf_recovery_pkg;
       check_protocol(all_cards, "after the retry");
       for (int c = 0; c < card_count; c++) check_reachable(c);
       traffic_off(all_cards);
+      check(cover_count("stale_frame_replayed") > 0, "no stale frame replayed");
     endtask
 
     // COMMIT 3 reaches cards 1 and 2 only before the supervisor resets, recovery must finish it on the others in time
@@ -734,6 +749,7 @@ package bf_recovery_pkg;
       end
       note("batch 3 activated on every line card");
       cover_hit("partial_commit_finished");
+      clear_irqs(lines);
 
       // the PREPARE of batch 4 arrived while batch 3 was armed, so each card answers it once its builder shows batch 4
       begin
@@ -747,9 +763,12 @@ package bf_recovery_pkg;
           n++;
         end while (!done && n < 200000);
         check(done, "batch 4 not decided on every line card");
-        for (int c = 1; c < card_count; c++)
+        for (int c = 1; c < card_count; c++) begin
+          bit [31:0] outcome_irq;
           check(agents[c].flips == flips_before[c] + 2, $sformatf("card %0d: batch 4 not activated (aborted %0d)", c,
                                                                 agents[c].model.part.last_decision == DECISION_ABORT));
+          agents[c].wait_irq((1 << IRQ_COMMIT) | (1 << IRQ_ABORT), 20000, outcome_irq);
+        end
       end
       for (int c = 1; c < card_count; c++) begin
         agents[c].strict_activation = 1'b0;
@@ -782,6 +801,240 @@ package bf_recovery_pkg;
       check_epochs(all_cards);
       for (int c = 0; c < card_count; c++) check_reachable(c);
       traffic_off(all_cards);
+      check(cover_count("frame_cut") > 0, "no COMMIT kept from cards 3 and 4");
+    endtask
+    // a card number no card of the testbench uses, as the source of test frames
+    localparam int STRANGER = CARDS - 2;
+
+    function void stranger_frame(int card, frame_kind_e kind, bit [SEQ_W-1:0] seq, bit [SEQ_W-1:0] ack_seq,
+                                 longint unsigned peer_incarnation, output beats_t beats);
+      frame_t f;
+      f = '0;
+      f.header.kind = kind;
+      f.header.src = CARD_W'(STRANGER);
+      f.header.dst = CARD_W'(card);
+      f.header.seq = seq;
+      f.header.ack_seq = ack_seq;
+      f.incarnation = 64'd1_000_001;
+      f.peer_incarnation = peer_incarnation;
+      frame_pack(f, beats);
+    endfunction
+
+    // a reset with a transfer on every input port, offered while reset is asserted or first in cycle 1 out of reset
+    // edge n after rst_n rises ends cycle n - 2, as the reset rules count
+    task reset_with_offers(int card, bit during);
+      bf_card_agent a;
+      beats_t beats;
+      int edge_count;
+      int beat;
+      int aw_cycle;
+      int w_cycle;
+      int ar_cycle;
+      int b_cycle;
+      int r_cycle;
+      int fab_cycle;
+      bit offered;
+      bit second;
+      bit second_done;
+      a = agents[card];
+      a.axil_lock.get();
+      fabric.manual[card] = 1'b1;
+      a.paused = 1'b1;
+      stranger_frame(card, FRM_STATUS_REQ, 16'd1, 16'd0, 64'd0, beats);
+      aw_cycle = -1;
+      w_cycle = -1;
+      ar_cycle = -1;
+      b_cycle = -1;
+      r_cycle = -1;
+      fab_cycle = -1;
+      beat = 0;
+      offered = 1'b0;
+      @(negedge clock_if.clk);
+      a.vif.s_fab_tvalid = 1'b0;
+      a.vif.rst_n = 1'b0;
+      repeat (2) @(negedge clock_if.clk);
+      if (during) offer_all(a, card, beats, offered);
+      repeat ($urandom_range(5, 1)) @(negedge clock_if.clk);
+      a.vif.rst_n = 1'b1;
+      edge_count = 0;
+      second = 1'b0;
+      second_done = 1'b0;
+      while (edge_count < 60) begin
+        bit aw_now;
+        bit w_now;
+        bit ar_now;
+        bit b_now;
+        bit r_now;
+        @(posedge clock_if.clk);
+        edge_count++;
+        aw_now = a.vif.s_axil_awvalid && a.vif.s_axil_awready;
+        w_now = a.vif.s_axil_wvalid && a.vif.s_axil_wready;
+        ar_now = a.vif.s_axil_arvalid && a.vif.s_axil_arready;
+        b_now = a.vif.s_axil_bvalid && a.vif.s_axil_bready;
+        r_now = a.vif.s_axil_rvalid && a.vif.s_axil_rready;
+        if (aw_now && aw_cycle < 0) aw_cycle = edge_count - 2;
+        if (w_now && w_cycle < 0) w_cycle = edge_count - 2;
+        if (ar_now) ar_cycle = edge_count - 2;
+        if (a.vif.s_axil_bvalid && b_cycle < 0) begin
+          b_cycle = edge_count - 2;
+          check(a.vif.s_axil_bresp == RESP_OKAY, $sformatf("card %0d: CARD write after reset answered %0d", card,
+                                                          a.vif.s_axil_bresp));
+        end
+        if (b_now && second) second_done = 1'b1;
+        if (a.vif.s_axil_rvalid && r_cycle < 0) begin
+          r_cycle = edge_count - 2;
+          check(a.vif.s_axil_rresp == RESP_OKAY && a.vif.s_axil_rdata == 32'h0,
+                $sformatf("card %0d: STATUS read after reset gives %h resp %0d, expected 0", card, a.vif.s_axil_rdata,
+                          a.vif.s_axil_rresp));
+        end
+        if (a.vif.s_fab_tvalid && a.vif.s_fab_tready) begin
+          if (beat == 0) fab_cycle = edge_count - 2;
+          beat++;
+        end
+        @(negedge clock_if.clk);
+        if (!offered && edge_count == 2) offer_all(a, card, beats, offered);
+
+        // the frame names the card's incarnation, known once cycle 2 has started
+        if (edge_count == 3) stranger_frame(card, FRM_STATUS_REQ, 16'd1, 16'd0, a.rule_incarnation, beats);
+        if (aw_now) a.vif.s_axil_awvalid = 1'b0;
+        if (w_now) a.vif.s_axil_wvalid = 1'b0;
+        if (ar_now) a.vif.s_axil_arvalid = 1'b0;
+        if (b_now) a.vif.s_axil_bready = 1'b0;
+        if (r_now) a.vif.s_axil_rready = 1'b0;
+
+        // LINK_TIMEOUT resets to 0, so it is set before the card answers the frame
+        if (b_now && !second) begin
+          second = 1'b1;
+          a.vif.s_axil_awvalid = 1'b1;
+          a.vif.s_axil_awaddr = REG_LINK_TIMEOUT;
+          a.vif.s_axil_wvalid = 1'b1;
+          a.vif.s_axil_wdata = 32'd1500;
+          a.vif.s_axil_bready = 1'b1;
+        end
+        a.vif.s_fab_tvalid = beat <= FRAME_BEATS;
+        a.vif.s_fab_tdata = beats[beat > FRAME_BEATS ? FRAME_BEATS : beat];
+        a.vif.s_fab_tlast = beat == FRAME_BEATS;
+      end
+      a.vif.s_fab_tvalid = 1'b0;
+      a.vif.s_fab_tlast = 1'b0;
+      check(aw_cycle == 1 && w_cycle == 1 && ar_cycle == 1,
+            $sformatf("card %0d: write address, data and read address taken in cycles %0d %0d %0d, expected 1", card, aw_cycle,
+                      w_cycle, ar_cycle));
+      check(b_cycle == 3 && r_cycle == 3,
+            $sformatf("card %0d: write response in cycle %0d, read data in cycle %0d, expected 3", card, b_cycle, r_cycle));
+      check(fab_cycle == 3 && beat == FRAME_BEATS + 1,
+            $sformatf("card %0d: frame's first beat taken in cycle %0d, expected 3, %0d beats taken", card, fab_cycle, beat));
+      check(second_done, $sformatf("card %0d: LINK_TIMEOUT write after reset not answered", card));
+      a.model.link.number = card;
+      fabric.manual[card] = 1'b0;
+      a.axil_lock.put();
+      a.wait_ready();
+      repeat (4) @(negedge clock_if.clk);
+      check(a.first_accept_cycle == a.ready_rise && a.ready_rise == ROOT_SLOTS,
+            $sformatf("card %0d: waiting lookup taken in cycle %0d, TREADY rose in cycle %0d", card, a.first_accept_cycle + 1,
+                      a.ready_rise + 1));
+      cover_hit(during ? "offers_during_reset" : "offers_in_cycle_1");
+    endtask
+
+    // a CARD write, a STATUS read, a STATUS request from a stranger and the next lookup
+    task offer_all(bf_card_agent a, int card, beats_t beats, output bit offered);
+      a.vif.s_axil_awvalid = 1'b1;
+      a.vif.s_axil_awaddr = REG_CARD;
+      a.vif.s_axil_wvalid = 1'b1;
+      a.vif.s_axil_wdata = 32'(card);
+      a.vif.s_axil_wstrb = 4'hF;
+      a.vif.s_axil_bready = 1'b1;
+      a.vif.s_axil_arvalid = 1'b1;
+      a.vif.s_axil_araddr = REG_STATUS;
+      a.vif.s_axil_rready = 1'b1;
+      a.vif.s_fab_tvalid = 1'b1;
+      a.vif.s_fab_tdata = beats[0];
+      a.vif.s_fab_tlast = 1'b0;
+      a.paused = 1'b0;
+      if (a.requests.size() > 0) begin
+        a.vif.s_req_tvalid = 1'b1;
+        a.vif.s_req_tdata = a.requests.pop_front();
+      end
+      offered = 1'b1;
+    endtask
+
+    // the card answers the stranger's STATUS request exactly once: one ACK and one STATUS, not sent again once acknowledged
+    task expect_status_answer(int card, int log_start);
+      int acks;
+      int reports;
+      frame_t report;
+      beats_t beats;
+      repeat (400) @(negedge clock_if.clk);
+      acks = 0;
+      reports = 0;
+      for (int i = log_start; i < fabric.log.size(); i++) begin
+        frame_t f;
+        f = fabric.log[i].body();
+        if (fabric.log[i].source != card || int'(f.header.dst) != STRANGER) continue;
+        if (f.header.kind == FRM_ACK && f.header.ack_seq == 16'd1) acks++;
+        if (f.header.kind == FRM_STATUS) begin
+          reports++;
+          report = f;
+        end
+      end
+      check(acks == 1 && reports == 1, $sformatf("card %0d answered the STATUS request with %0d ACKs and %0d STATUS frames",
+                                                 card, acks, reports));
+      if (reports == 0) return;
+      check(report.info.last_decision == DECISION_NONE && report.info.last_batch == '0 && report.info.state == BATCH_IDLE &&
+            report.info.vote == VOTE_NONE,
+            $sformatf("card %0d: STATUS after reset reports state %0d vote %0d last %0d/%0d", card, report.info.state,
+                      report.info.vote, report.info.last_batch, report.info.last_decision));
+      stranger_frame(card, FRM_ACK, 16'd0, report.header.seq, report.incarnation, beats);
+      fabric.inject(card, beats, 1'b0, agents[card].now);
+      repeat (4000) @(negedge clock_if.clk);
+      reports = 0;
+      for (int i = log_start; i < fabric.log.size(); i++) begin
+        frame_t f;
+        f = fabric.log[i].body();
+        if (fabric.log[i].source == card && int'(f.header.dst) == STRANGER && f.header.kind == FRM_STATUS) reports++;
+      end
+      check(reports == 1, $sformatf("card %0d sent its STATUS %0d times though it was acknowledged", card, reports));
+    endtask
+
+    // every input port offered a transfer across a reset of a line card and of the supervisor, then both rejoin
+    task test_first_cycle_after_reset();
+      int targets[$];
+      int others;
+      bit [31:0] outcome[CARDS];
+      bf_batch delta;
+      bf_batch reload;
+      min_results = 10000;
+      chassis_start();
+      targets = '{3, SUPERVISOR};
+      foreach (targets[i]) begin
+        for (int during = 0; during < 2; during++) begin
+          int log_start;
+          log_start = fabric.log.size();
+          reset_with_offers(targets[i], during[0]);
+          expect_status_answer(targets[i], log_start);
+          check_empty(targets[i]);
+        end
+      end
+
+      // both reset cards reload and activate with the others
+      others = all_cards & ~(1 << 3) & ~(1 << SUPERVISOR);
+      delta = stim.random_batch(agents[1].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd3);
+      reload = reload_batch(after(agents[1].model.shadow(), delta), 16'd3);
+      fork
+        deliver_batch(others, delta, BATCH_PREPARED);
+        deliver_batch(all_cards & ~others, reload, BATCH_PREPARED);
+      join
+      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b1;
+      coordinate(all_cards, 16'd3, lead, 400000, 600000, outcome);
+      expect_outcome(all_cards, outcome, 1'b1, 16'd3);
+      settle(all_cards, 400000);
+      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b0;
+      same_tables(3, 1);
+      same_tables(SUPERVISOR, 1);
+      check_epochs(all_cards);
+      for (int c = 0; c < card_count; c++) check_reachable(c);
+      traffic_off(all_cards);
+      check(cover_count("offers_during_reset") == 2 && cover_count("offers_in_cycle_1") == 2, "not every reset was offered transfers");
     endtask
   endclass
 

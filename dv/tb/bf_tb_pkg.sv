@@ -90,8 +90,11 @@ package bf_tb_pkg;
     // batches written behind the open one
     bf_batch queued[$];
 
-    // the link model takes the incarnation from the card's first frame, this is what the reset rule gives
+    // the link model takes the incarnation from the card's first frame and checks it against this
     longint unsigned rule_incarnation;
+
+    // holds the lookup driver idle, requests stay queued
+    bit paused;
 
     semaphore axil_lock;
 
@@ -360,6 +363,10 @@ package bf_tb_pkg;
     task run_lookup_driver();
       forever begin
         @(negedge vif.clk);
+        if (paused) begin
+          vif.s_req_tvalid = 1'b0;
+          continue;
+        end
         if (vif.s_req_tvalid && !accepted) continue;
         if (requests.size() > 0 && $urandom_range(99) >= gap_percent) begin
           vif.s_req_tvalid = 1'b1;
@@ -752,8 +759,12 @@ package bf_tb_pkg;
       if (f.source >= 0) begin
         bf_link_model link;
         link = cards[f.source].model.link;
-        if (link.incarnation == 0) link.incarnation = body.incarnation;
-        else check(body.incarnation == link.incarnation, $sformatf("card %0d: incarnation %0d changed to %0d without a reset",
+        if (link.incarnation == 0) begin
+          link.incarnation = body.incarnation;
+          check(body.incarnation == cards[f.source].rule_incarnation,
+                $sformatf("card %0d: incarnation %0d, the registered chassis time of cycle 2 out of reset gives %0d", f.source,
+                          body.incarnation, cards[f.source].rule_incarnation));
+        end else check(body.incarnation == link.incarnation, $sformatf("card %0d: incarnation %0d changed to %0d without a reset",
                                                                   f.source, link.incarnation, body.incarnation));
       end
       observe(f, now);
