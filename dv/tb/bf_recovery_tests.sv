@@ -419,7 +419,7 @@ package bf_recovery_pkg;
           added++;
         end
         errors_before = error_count;
-        a.write_words(words);
+        a.write_words(words, 4000);
         a.reg_read(REG_BATCH_STATUS, status);
         failed = status[2:0] == BATCH_DISCARDING || status[2:0] == BATCH_FAILED;
         if (added % 256 == 0 || error_count != errors_before) begin
@@ -432,7 +432,11 @@ package bf_recovery_pkg;
           note($sformatf("card %0d: %0d extra routes written, BATCH_STATUS %h, %0d records taken, CQ_FREE %0d, POOL_FREE %0d %0d %0d %0d %0d",
                          card, added, status, records, free_words, pools[1], pools[2], pools[3], pools[4], pools[5]));
         end
-        if (error_count != errors_before) break;
+        // a builder that stops taking records would hold the rest of the test for hours
+        if (error_count != errors_before) begin
+          check(1'b0, $sformatf("card %0d: builder stopped after a pool level ran low", card));
+          finish();
+        end
       end
       check(failed, $sformatf("card %0d: no pool level ran out after %0d extra routes", card, added));
       note($sformatf("card %0d: batch %0d failed after about %0d extra routes", card, base.number, added));

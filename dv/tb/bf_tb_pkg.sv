@@ -513,7 +513,7 @@ package bf_tb_pkg;
     // change queue
     int window_retries;
 
-    task write_words(bit [31:0] words[$]);
+    task write_words(bit [31:0] words[$], int patience = 20000);
       foreach (words[i]) begin
         bit [1:0] resp;
         int tries;
@@ -524,9 +524,9 @@ package bf_tb_pkg;
           check(resp == RESP_SLVERR, $sformatf("card %0d: change-queue write answered %0d", id, resp));
           window_retries++;
           tries++;
-          if (tries > 20000) begin
-            check(1'b0, $sformatf("card %0d: change queue never drained", id));
-            break;
+          if (tries > patience) begin
+            check(1'b0, $sformatf("card %0d: change queue never drained, %0d of %0d words written", id, i, words.size()));
+            return;
           end
           wait_cycles(8);
         end
@@ -774,7 +774,7 @@ package bf_tb_pkg;
         note($sformatf("fabric: no card numbered %0d for %s", body.header.dst, f.text()));
         return;
       end
-      if (f.source == mute_source && now < mute_until) begin
+      if (mute_source >= 0 && f.source == mute_source && now < mute_until) begin
         dropped++;
         cover_hit("frame_muted");
         return;
