@@ -59,17 +59,17 @@ Limits, errors and mode changes
      - A delayed duplicate COMMIT from before a supervisor reset carries the sequence number of a new ABORT and no batch number, so one card activates an aborted batch.
      - high
      - Every vote, decision and status frame carries the batch number, every frame carries the sender's incarnation, and a decision for another batch changes nothing.
-     - ``make model`` (message model with a coordinator reset and duplicates), ``unit_tpc`` (stale duplicate COMMIT after a coordinator reset, decision for another batch), ``top_supervisor_reset``
+     - ``make model`` (message model with a coordinator reset and duplicates), ``unit_tpc`` (stale duplicate COMMIT after a coordinator reset, decision for another batch), ``top_supervisor_reset``, ``top_stale_commit`` (COMMIT frames from before a supervisor reset delivered again while the next batch is open and after its ABORT)
    * - L2
      - A supervisor reset after COMMIT reached only some cards leaves the others waiting for ever.
      - high
      - Participants keep their batch status, and a coordinator leaving reset asks every card and finishes open batches.
-     - ``make model``, ``unit_tpc`` (coordinator reset in mid-batch), ``top_supervisor_reset``
+     - ``make model``, ``unit_tpc`` (coordinator reset in mid-batch), ``top_supervisor_reset``, ``top_partial_commit`` (COMMIT reaches two of four line cards before the supervisor reset, and recovery must activate the batch on all four in one cycle)
    * - L3
      - After a failed batch the rest of its records stay in the change queue and are taken as the next batch.
      - high
      - Records are discarded through the failed batch's batch end, and the batch end carries a record count that is checked.
-     - ``unit_build`` (every failure reason followed by a retry already queued), ``top_failed_batch``
+     - ``unit_build`` (every failure reason followed by a retry already queued), ``top_failed_batch`` (malformed record, lost vote, each followed by a batch that commits), ``top_nack_pool`` (one card runs out of pool nodes, and the same records then commit with the same record count on every card)
    * - L4
      - With a pool level at zero free nodes, a batch of deletes also needs copy-on-write nodes and fails, and nothing frees nodes without a commit.
      - high
@@ -89,7 +89,7 @@ Limits, errors and mode changes
      - The fabric receive port is ready during reset.
      - medium
      - Ready only out of reset.
-     - ``unit_frame`` (frames offered during and right after reset), ``unit_tpc`` (a request offered in the first cycle out of reset is taken when the unit is ready and answered once), ``top_reset_mid_traffic``
+     - ``unit_frame`` (frames offered during and right after reset), ``unit_tpc`` (a request offered in the first cycle out of reset is taken when the unit is ready and answered once), ``top_reset_mid_traffic``, ``top_first_cycle_after_reset`` (a frame offered in reset and one offered in cycle 1 are first taken in cycle 3 and answered once, on the supervisor and on a line card)
 
 Budgets
 -------

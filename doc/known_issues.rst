@@ -14,12 +14,12 @@ Not built
 - The route engine tries only one sibling (the right one where it exists) before splitting or joining.
 - Line and branch coverage, formal proofs and layout (``make pnr``) have not been run.
 - The directed update-path cases (adjacent routes in one VRF, nested adds and deletes, adjacent equal-length routes, a delete joining ranges across a leaf boundary, a level filled to exhaustion followed by deletes) run in the route engine's unit test only, not yet through the ports.
-- No top-level test resets a line card alone in mid-batch, makes a card vote NACK from pool exhaustion, or leaves a stale duplicate COMMIT in the fabric across a supervisor reset. The commit unit's unit test covers the last.
 
 Failing tests
 -------------
 
-None at the time of writing.
+- test ``nack_pool``: line card 2's batch 3 runs pool level 4 down to two free nodes (seed 1, about 1,680 records taken). BATCH_STATUS then shows the batch failed with reason 1 and in state discarding, but the builder takes no further record, so CQ_FREE stays 0 and the batch end is never consumed, where the builder must discard every queued record through the batch end. Before the route engine was split into its units, the same batch reached the failed state, and its NACK frame carried reason 0 instead of 1.
+- test ``partial_commit``: the PREPARE of batch 4 reaches every line card while the COMMIT of batch 3 is armed, and each card answers it 12 to 27 cycles after the flip with a NACK (state 1, reason 0) while its builder is still building batch 4, so batch 4 aborts (seed 1). The participant must wait while the builder is building and answer such a PREPARE once the builder shows the next batch.
 
 Deliberate test bugs that survive
 ---------------------------------
