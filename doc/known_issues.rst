@@ -12,12 +12,13 @@ Not built
 - The route engine removes an endpoint that has become a separator in an internal node only when a later join brings it back into a leaf, and a root never shrinks. This costs capacity under churn, not correctness.
 - The route engine tries only one sibling (the right one where it exists) before splitting or joining.
 - Line and branch coverage, formal proofs and layout (``make pnr``) have not been run.
-- No top-level test resets a line card alone in mid-batch, makes a card vote NACK from pool exhaustion, or leaves a stale duplicate COMMIT in the fabric across a supervisor reset. The commit unit's unit test covers the last.
 
 Failing tests
 -------------
 
 - test ``top_pool_exhaust``: a card whose batch fails with reason 1 before its last record stops taking the change queue. Card 1 fails its fifth batch (400 IPv6 routes) after 385 records, then stays in state 4 (discarding) with BATCH_RECORDS at 385 and CQ_FREE at 420, so the 15 remaining records and the batch end are never taken, the card never votes, and the shadow is not restored. The deletes on an exhausted level (design review L4) are therefore not reached through the ports.
+- test ``top_nack_pool``: line card 2's batch 3 runs pool level 4 down to two free nodes (seed 1, about 1,680 records taken). BATCH_STATUS then shows the batch failed with reason 1 and in state discarding, but the builder takes no further record, so CQ_FREE stays 0 and the batch end is never consumed, where the builder must discard every queued record through the batch end. Before the route engine was split into its units, the same batch reached the failed state, and its NACK frame carried reason 0 instead of 1.
+- test ``top_partial_commit``: the PREPARE of batch 4 reaches every line card while the COMMIT of batch 3 is armed, and each card answers it 12 to 27 cycles after the flip with a NACK (state 1, reason 0) while its builder is still building batch 4, so batch 4 aborts (seed 1). The participant must wait while the builder is building and answer such a PREPARE once the builder shows the next batch.
 
 Deliberate test bugs that survive
 ---------------------------------
