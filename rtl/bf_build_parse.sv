@@ -194,7 +194,7 @@ module bf_build_parse import bf_pkg::*; (
       P_ADD_LOW: state_d = discard ? P_HEAD : P_ADD_HIGH;
       P_ADD_HIGH: state_d = discard ? P_HEAD : P_ISSUE;
       P_ISSUE: begin
-        if (op_ready) begin
+        if (op_ready || discard) begin
           state_d = P_HEAD;
         end
       end
@@ -308,7 +308,7 @@ module bf_build_parse import bf_pkg::*; (
     end
   end
 
-  assign op_valid = state_q == P_ISSUE;
+  assign op_valid = state_q == P_ISSUE && !discard;
 
   // shadow table write
   always_comb begin
