@@ -7,7 +7,7 @@ Not built
 ---------
 
 - No top-level test covers the ACL stage, its records or its registers. It is tested by its unit test (``unit_acl``), which drives the lookup side with bf_key and the record side without the parser and the batch control.
-- The host tables (bf_host) are not built, so IPv4 /32 routes are held in the tree in every build and IPv6 routes longer than /64 are rejected as malformed.
+- The host tables (bf_host) and the cuckoo installer are built and tested by their unit tests, but host routes are not yet sent to them, so IPv4 /32 routes are held in the tree in every build and IPv6 routes longer than /64 are rejected as malformed.
 - The capacity test (256K IPv4 and 64K IPv6 routes, one VRF and spread over 4,096 VRFs) is not written, so the pool sizing of the design review is argued but not measured.
 - The route engine removes an endpoint that has become a separator in an internal node only when a later join brings it back into a leaf, and a root never shrinks. This costs capacity under churn, not correctness.
 - The route engine tries only one sibling (the right one where it exists) before splitting or joining.
@@ -31,7 +31,7 @@ Deliberate test bugs that survive
 Targets not met
 ---------------
 
-- The route engine (bf_build_tree) misses 1.739 ns by about 0.39 ns on the synthesis estimate at the reduced size (``make synth UNIT=bf_build_tree``), in the three-way split, the slot compares, the span length logic and the sibling shift. One restructuring (registers ahead of each level's compares) was made, and the last engine commit was not synthesized again.
+- The route engine, now split into its units, misses 1.739 ns. The whole-block estimate (``make synth``) puts the worst path in its slot unit, from the level register to the span compare, 274 ps short, and the units have not been synthesized alone since the split.
 - bf_mem meets 1.739 ns on the synthesis estimate, by 5.0 ps at the reduced size (``make synth UNIT=bf_mem``) and by 15.5 ps at the full size (``make synth UNIT=bf_mem SIZE=full``). Its netlist slack with ideal clocks and unbuffered nets is still negative on the widest nets, which the estimate buffers: the read strobe and the scrubber enable into the enables of every macro of a bank (−1,661 ps reduced, −4,958 ps full) and the syndrome of the read-and-correct stage (−75 ps reduced).
 - The whole block misses 1.739 ns by 274 ps on the synthesis estimate at the reduced size (``make synth``), in the route engine's slot unit (from its level register to the span compare), with paths of the engine's path cache close behind. The tool then relaxes the other paths, so the figures of the units alone stand for them.
 - The whole block has not been synthesized at the full size. Three runs of ``make synth`` were stopped by the machine running out of memory (the synthesis tool held 3.5 GB when the system, shared with other jobs, ran out). The route engine holds a register bit for every pool node (117,376 bits at the full size) and is the largest part of that run. The full-size units that were synthesized alone are listed in the README.
