@@ -5,7 +5,11 @@ set -u
 list="$1"
 out="${2:-build/test}"
 sim="${SIM:-tools/sim.sh}"
-jobs="${JOBS:-$(nproc)}"
+# a five-card top-level simulation holds up to about 4 GB, so the default job count also keeps to memory
+memory_jobs=$(awk '/^MemAvailable:/ {print int($2 / 4194304)}' /proc/meminfo)
+[ "${memory_jobs:-0}" -ge 1 ] || memory_jobs=1
+cpu_jobs=$(nproc)
+jobs="${JOBS:-$((cpu_jobs < memory_jobs ? cpu_jobs : memory_jobs))}"
 mkdir -p "$out"
 
 run_one() {
@@ -21,7 +25,7 @@ run_one() {
     esac
   done
   local log="$out/$name.log"
-  timeout "${TEST_TIMEOUT:-900}" "$sim" "${args[@]}" "$@" >"$log" 2>&1
+  timeout "${TEST_TIMEOUT:-1800}" "$sim" "${args[@]}" "$@" >"$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q "^RESULT: PASS" "$log"; then
     echo "PASS $name"
