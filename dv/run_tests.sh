@@ -5,8 +5,8 @@ set -u
 list="$1"
 out="${2:-build/test}"
 sim="${SIM:-tools/sim.sh}"
-# a five-card top-level simulation holds up to about 4 GB, so the default job count also keeps to memory
-memory_jobs=$(awk '/^MemAvailable:/ {print int($2 / 4194304)}' /proc/meminfo)
+# a five-card top-level simulation holds up to about 5 GB, so the default job count also keeps to memory
+memory_jobs=$(awk '/^MemAvailable:/ {print int($2 / 5242880)}' /proc/meminfo)
 [ "${memory_jobs:-0}" -ge 1 ] || memory_jobs=1
 cpu_jobs=$(nproc)
 jobs="${JOBS:-$((cpu_jobs < memory_jobs ? cpu_jobs : memory_jobs))}"
