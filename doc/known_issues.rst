@@ -16,9 +16,9 @@ Not built
 Failing tests
 -------------
 
-- test ``top_pool_exhaust``: a card whose batch fails with reason 1 before its last record stops taking the change queue. Card 1 fails its fifth batch (400 IPv6 routes) after 385 records, then stays in state 4 (discarding) with BATCH_RECORDS at 385 and CQ_FREE at 420, so the 15 remaining records and the batch end are never taken, the card never votes, and the shadow is not restored. The deletes on an exhausted level (design review L4) are therefore not reached through the ports.
-- test ``top_nack_pool``: line card 2's batch 3 runs pool level 4 down to two free nodes (seed 1, about 1,680 records taken). BATCH_STATUS then shows the batch failed with reason 1 and in state discarding, but the builder takes no further record, so CQ_FREE stays 0 and the batch end is never consumed, where the builder must discard every queued record through the batch end. Before the route engine was split into its units, the same batch reached the failed state, and its NACK frame carried reason 0 instead of 1.
+- test ``top_nack_pool``: line card 2's batch 3 runs pool level 4 down to two free nodes (seed 1). The batch fails, its records are discarded through the batch end and the card votes NACK, but the NACK frame carries reason 0 where BATCH_STATUS shows reason 1.
 - test ``top_partial_commit``: the PREPARE of batch 4 reaches every line card while the COMMIT of batch 3 is armed, and each card answers it 12 to 27 cycles after the flip with a NACK (state 1, reason 0) while its builder is still building batch 4, so batch 4 aborts (seed 1). The participant must wait while the builder is building and answer such a PREPARE once the builder shows the next batch.
+- test ``top_update_rate_loaded``: the measured batch prepares in 111,626 cycles (BATCH_CYCLES, seed 1), but once it is committed the supervisor card keeps answering with epoch 0 and the old routes where the model has activated the batch, so about 376,000 results are wrong. The cause has not been analysed.
 
 Deliberate test bugs that survive
 ---------------------------------
