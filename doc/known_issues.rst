@@ -18,7 +18,6 @@ Failing tests
 
 - test ``top_nack_pool``: line card 2's batch 3 runs pool level 4 down to two free nodes (seed 1). The batch fails, its records are discarded through the batch end and the card votes NACK, but the NACK frame carries reason 0 where BATCH_STATUS shows reason 1.
 - test ``top_partial_commit``: the PREPARE of batch 4 reaches every line card while the COMMIT of batch 3 is armed, and each card answers it 12 to 27 cycles after the flip with a NACK (state 1, reason 0) while its builder is still building batch 4, so batch 4 aborts (seed 1). The participant must wait while the builder is building and answer such a PREPARE once the builder shows the next batch.
-- test ``top_update_rate_loaded``: the measured batch prepares in 111,626 cycles (BATCH_CYCLES, seed 1), but once it is committed the supervisor card keeps answering with epoch 0 and the old routes where the model has activated the batch, so about 376,000 results are wrong. The cause has not been analysed.
 
 Deliberate test bugs that survive
 ---------------------------------

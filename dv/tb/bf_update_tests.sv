@@ -1457,9 +1457,7 @@ package bf_update_test_pkg;
       b = random_adds(0, vrfs, 1024);
       a.reg_write(REG_IRQ_STATUS, 32'hFF);
       a.reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_BIT_PREPARED));
-      a.model.apply_batch(b);
-      a.batch_open = 1'b1;
-      a.open_batch = b.number;
+      a.open_or_queue(b);
       b.encode(words);
       fork
         watch_prepared(0);
