@@ -833,20 +833,24 @@ package bf_model_pkg;
   typedef enum int {
     TAKE_ARM,
     TAKE_DISCARD,
+    TAKE_HOLD,
     TAKE_REPEAT,
     TAKE_ERROR
   } take_e;
 
   // participant decision table
   // a written batch is taken as shown by the builder, because every test decides only once the batch has prepared or
-  // failed, so the held ABORT of a batch still building is not modelled
+  // failed, so only the ABORT held by a card without a batch is modelled, and never applied later
   class bf_participant_model;
     bit open;
     bit [BATCH_W-1:0] open_batch;
     decision_e last_decision;
     bit [BATCH_W-1:0] last_batch;
+    bit held;
+    bit [BATCH_W-1:0] held_batch;
     int errors;
     int repeats;
+    int holds;
 
     function new();
       reset();
@@ -857,8 +861,11 @@ package bf_model_pkg;
       open_batch = '0;
       last_decision = DECISION_NONE;
       last_batch = '0;
+      held = 1'b0;
+      held_batch = '0;
       errors = 0;
       repeats = 0;
+      holds = 0;
     endfunction
 
     function void written(bit [BATCH_W-1:0] batch);
@@ -875,9 +882,16 @@ package bf_model_pkg;
       end
       if (open && open_batch == batch) begin
         open = 1'b0;
+        held = 1'b0;
         last_decision = decision;
         last_batch = batch;
         return (kind == FRM_COMMIT) ? TAKE_ARM : TAKE_DISCARD;
+      end
+      if (kind == FRM_ABORT && !open && !(last_decision == DECISION_COMMIT && last_batch == batch)) begin
+        held = 1'b1;
+        held_batch = batch;
+        holds++;
+        return TAKE_HOLD;
       end
       errors++;
       return TAKE_ERROR;

@@ -24,6 +24,7 @@ package bf_recovery_pkg;
         "stale_commit": test_stale_commit();
         "partial_commit": test_partial_commit();
         "first_cycle_after_reset": test_first_cycle_after_reset();
+        "silent_card": test_silent_card();
         default: super.run_more();
       endcase
     endtask
@@ -317,15 +318,16 @@ package bf_recovery_pkg;
           expect_outcome(others, outcome, 1'b1, number);
         end
         settle(all_cards, 400000);
+
+        // the card holds no batch after its reset, so it holds the ABORT and refuses the COMMIT
         begin
           int n;
           n = 0;
-          while (agents[victim].model.part.errors == 0 && n < 100000) begin
+          while (agents[victim].model.part.errors + agents[victim].model.part.holds == 0 && n < 100000) begin
             @(negedge clock_if.clk);
             n++;
           end
-          check(agents[victim].model.part.errors > 0,
-                $sformatf("model: card %0d saw no decision for batch %0d after its reset", victim, number));
+          check(n < 100000, $sformatf("model: card %0d saw no decision for batch %0d after its reset", victim, number));
           repeat (200) @(negedge clock_if.clk);
         end
         agents[victim].reg_read(REG_IRQ_STATUS, status);
@@ -333,17 +335,10 @@ package bf_recovery_pkg;
         check(agents[victim].flips == flips_before, $sformatf("card %0d activated batch %0d after its reset", victim, number));
         check(status[IRQ_COMMIT] == 1'b0 && status[IRQ_ABORT] == 1'b0,
               $sformatf("card %0d: IRQ_STATUS %h, a decision for a lost batch took effect", victim, status));
-        if (round == 0) begin
-          // the card was asked about the batch after its reset, and whether it then holds the ABORT or refuses it is
-          // not settled by the commit protocol, so either answer passes as long as nothing changes
-          check(status[IRQ_PROTOCOL] || part_status[6],
-                $sformatf("card %0d: ABORT of batch %0d after its reset neither held nor refused (IRQ_STATUS %h PART_STATUS %h)",
-                          victim, number, status, part_status));
-          cover_hit(status[IRQ_PROTOCOL] ? "abort_after_card_reset_refused" : "abort_after_card_reset_held");
-          check_protocol(others, "after the decision");
-        end else begin
-          check_protocol(all_cards, "after the decision");
-        end
+        check(part_status[6] == agents[victim].model.part.held,
+              $sformatf("card %0d: PART_STATUS %h, the model %s an ABORT", victim, part_status,
+                        agents[victim].model.part.held ? "holds" : "holds no"));
+        check_protocol(all_cards, "after the decision");
         check_epochs(all_cards);
         wait_coordinator_idle();
         clear_irqs(all_cards);
@@ -1040,6 +1035,131 @@ package bf_recovery_pkg;
       for (int c = 0; c < card_count; c++) check_reachable(c);
       traffic_off(all_cards);
       check(cover_count("offers_during_reset") == 2 && cover_count("offers_in_cycle_1") == 2, "not every reset was offered transfers");
+    endtask
+    localparam bit [15:0] REG_COORD_ACK_WAIT = 16'h0124;
+    localparam bit [15:0] REG_COORD_UNACKED = 16'h0128;
+    localparam int IRQ_LAGGING = 8;
+
+    // line card 3 held in reset across a COMMIT, so the coordinator finishes without its acknowledgement
+    task test_silent_card();
+      int silent;
+      int others;
+      int flips_before[CARDS];
+      bit [31:0] outcome[CARDS];
+      bit [31:0] status;
+      bf_batch delta;
+      bf_batch reload;
+      longint unsigned ack_wait;
+      if (!COORD_EN) begin
+        check(1'b0, "silent_card needs the coordinator build");
+        return;
+      end
+      silent = 3;
+      ack_wait = 4000;
+      min_results = 20000;
+      chassis_start();
+      others = all_cards & ~(1 << silent);
+      agents[SUPERVISOR].reg_write(REG_COORD_ACK_WAIT, 32'(ack_wait));
+      for (int c = 0; c < card_count; c++) flips_before[c] = agents[c].flips;
+
+      // the card votes YES and goes into reset before the COMMIT reaches it
+      delta = stim.random_batch(agents[1].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd3);
+      deliver_batch(all_cards, delta, BATCH_PREPARED);
+      fabric.clear_decisions();
+      fork
+        decide(all_cards, others, 16'd3, 400000, outcome);
+        begin
+          int n;
+          n = 0;
+          while (fabric.votes_yes[silent] == 0 && n < 200000) begin
+            @(negedge clock_if.clk);
+            n++;
+          end
+          check(fabric.votes_yes[silent] > 0, $sformatf("card %0d never voted on batch 3", silent));
+          agents[silent].vif.rst_n = 1'b0;
+        end
+      join
+      expect_outcome(others, outcome, 1'b1, 16'd3);
+      begin
+        int n;
+        n = 0;
+        do begin
+          agents[SUPERVISOR].reg_read(REG_COORD_STATUS, status);
+          if (status[2:0] != 3'd0) agents[SUPERVISOR].wait_cycles(256);
+          n += 256;
+        end while (status[2:0] != 3'd0 && n < 4 * int'(ack_wait) + 20000);
+      end
+      check(status[2:0] == 3'd0 && status[8] && status[5:4] == DECISION_COMMIT && status[31:16] == 16'd3,
+            $sformatf("COORD_STATUS %h, expected batch 3 committed without every acknowledgement", status));
+      agents[SUPERVISOR].reg_expect(REG_COORD_UNACKED, 32'(1 << silent), 32'hFFFF_FFFF, "COORD_UNACKED");
+      agents[SUPERVISOR].reg_expect(REG_IRQ_STATUS, 32'(1 << IRQ_LAGGING), 32'(1 << IRQ_LAGGING), "IRQ_STATUS lagging card");
+      settle(others, 100000);
+      note("batch 3 finished without card 3");
+
+      // the next batch starts while the card is down, first without it, then with it counted as a NACK
+      delta = stim.random_batch(agents[1].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd4);
+      clear_irqs(others);
+      commit_round(others, delta, lead, 1'b1);
+      delta = stim.random_batch(agents[1].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd5);
+      deliver_batch(others, delta, BATCH_PREPARED);
+      decide(all_cards, others, 16'd5, 400000, outcome);
+      expect_outcome(others, outcome, 1'b0, 16'd5);
+      agents[SUPERVISOR].reg_expect(REG_COORD_VOTES, {16'(1 << silent), 16'(others)}, 32'hFFFF_FFFF,
+                                    "COORD_VOTES with a lagging card");
+      foreach (fabric.log[i]) begin
+        frame_t f;
+        f = fabric.log[i].body();
+        if (int'(f.header.dst) == silent && f.info.batch == 16'd5 && f.header.kind != FRM_ACK)
+          check(1'b0, $sformatf("lagging card %0d was sent %s", silent, fabric.log[i].text()));
+      end
+      settle(others, 100000);
+      wait_coordinator_idle();
+
+      // the card returns, acknowledges COMMIT 3 with the protocol-error interrupt and leaves COORD_UNACKED
+      agents[silent].vif.rst_n = 1'b1;
+      fabric.closed[silent] = 1'b1;
+      agents[silent].reg_write(REG_CARD, 32'(silent));
+      agents[silent].reg_write(REG_LINK_TIMEOUT, 32'd1500);
+      agents[silent].wait_ready();
+      check_empty(silent);
+      fabric.closed[silent] = 1'b0;
+      begin
+        int n;
+        n = 0;
+        do begin
+          agents[SUPERVISOR].reg_read(REG_COORD_UNACKED, status);
+          if (status != 0) agents[SUPERVISOR].wait_cycles(256);
+          n += 256;
+        end while (status != 0 && n < 40000);
+        check(status == 0, $sformatf("COORD_UNACKED %h after card %0d returned", status, silent));
+      end
+      repeat (200) @(negedge clock_if.clk);
+      check(agents[silent].flips == flips_before[silent], $sformatf("card %0d activated batch 3 after its reset", silent));
+      check(agents[silent].model.part.errors > 0, $sformatf("model: card %0d never took COMMIT 3", silent));
+      check_protocol(all_cards, "after the lagging card returned");
+      check_epochs(all_cards);
+      for (int c = 0; c < card_count; c++) agents[c].reg_write(REG_IRQ_STATUS, 32'h1FF);
+
+      // reloaded, the card activates the next batch with the others
+      delta = stim.random_batch(agents[1].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd6);
+      reload = reload_batch(after(agents[1].model.shadow(), delta), 16'd6);
+      fork
+        deliver_batch(others, delta, BATCH_PREPARED);
+        deliver_batch(1 << silent, reload, BATCH_PREPARED);
+      join
+      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b1;
+      coordinate(all_cards, 16'd6, lead, 400000, 600000, outcome);
+      expect_outcome(all_cards, outcome, 1'b1, 16'd6);
+      settle(all_cards, 400000);
+      for (int c = 0; c < card_count; c++) begin
+        agents[c].strict_activation = 1'b0;
+        check(agents[c].flip_edge == agents[1].flip_edge,
+              $sformatf("card %0d activated batch 6 at edge %0d, card 1 at %0d", c, agents[c].flip_edge, agents[1].flip_edge));
+      end
+      same_tables(silent, 1);
+      check_epochs(all_cards);
+      for (int c = 0; c < card_count; c++) check_reachable(c);
+      traffic_off(all_cards);
     endtask
   endclass
 
