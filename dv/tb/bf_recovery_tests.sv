@@ -29,7 +29,7 @@ package bf_recovery_pkg;
       endcase
     endtask
 
-    // every card up with next hops, groups and a first set of routes
+    // chassis up with two batches
     // routes stay in three VRFs, so that a full reload with every next hop and group fits the touched-entry log
     task chassis_start();
       int unused[$];
@@ -44,7 +44,7 @@ package bf_recovery_pkg;
                    lead, 1'b1);
     endtask
 
-    // the fabric holds frames for the card until software has set its number again, and the caller reopens it
+    // reset alone, fabric closed until the caller reopens it
     task reset_card(int card);
       bf_card_agent a;
       a = agents[card];
@@ -72,7 +72,7 @@ package bf_recovery_pkg;
                      $sformatf("POOL_FREE%0d after reset", l));
     endtask
 
-    // the first part of a batch's words, the rest never arrives
+    // batch cut short
     task send_part(int card, bf_batch b, int percent);
       bit [31:0] words[$];
       bit [31:0] head[$];
@@ -112,7 +112,7 @@ package bf_recovery_pkg;
       return t;
     endfunction
 
-    // every next hop, group and route of a state, for a card that lost its tables
+    // full reload of a state
     function bf_batch reload_batch(bf_tables state, bit [BATCH_W-1:0] number);
       bf_batch b;
       b = new(number);
@@ -163,7 +163,7 @@ package bf_recovery_pkg;
       s.reg_write(REG_COORD_START, 32'd1);
     endtask
 
-    // like coordinate, but waits for an outcome only on the cards of wait_mask
+    // decision awaited on some cards
     task decide(int mask, int wait_mask, bit [BATCH_W-1:0] number, int timeout_cycles, output bit [31:0] outcome[CARDS]);
       int limit;
       limit = 600000;
@@ -201,7 +201,7 @@ package bf_recovery_pkg;
                 $sformatf("card %0d: batch %0d outcome %h, expected %s", c, number, outcome[c], commit ? "commit" : "abort"));
     endtask
 
-    // the protocol-error interrupt against the model's decision table
+    // protocol errors against the model
     // the supervisor's own decisions take the internal path, which the model does not see
     task check_protocol(int mask, string when);
       for (int c = 0; c < card_count; c++) begin
@@ -220,7 +220,7 @@ package bf_recovery_pkg;
       for (int l = 1; l <= POOL_LEVELS; l++) agents[card].reg_read(REG_POOL_FREE1 + 16'(4 * (l - 1)), pools[l]);
     endtask
 
-    // freed nodes come back after the replay, so the counts are polled for a while
+    // freed nodes return after the replay, so the counts are polled
     task expect_pools(int card, bit [31:0] expected[POOL_LEVELS+1], string when);
       bit [31:0] now_free[POOL_LEVELS+1];
       bit equal;
@@ -249,7 +249,7 @@ package bf_recovery_pkg;
       check(status[2:0] == 3'd0, $sformatf("coordinator state %0d long after its decision", status[2:0]));
     endtask
 
-    // a line card reset alone, first with a batch queued or being built, then between its YES vote and the decision
+    // line card reset in mid-batch
     task test_card_reset();
       int victim;
       int others;
@@ -285,7 +285,7 @@ package bf_recovery_pkg;
           fabric.closed[victim] = 1'b0;
 
           note("line card reset with its batch queued or being built");
-          // the card never votes, so the vote timeout aborts the batch everywhere
+          // vote timeout aborts everywhere
           decide(all_cards, others, number, 8000, outcome);
           expect_outcome(others, outcome, 1'b0, number);
           if (COORD_EN) check(outcome[SUPERVISOR][IRQ_VOTE_TIMEOUT], "no vote timeout with a card reset in mid-batch");
@@ -314,12 +314,12 @@ package bf_recovery_pkg;
           join
 
           note("line card reset between its vote and the decision");
-          // the coordinator has the card's YES, so the others commit and the card cannot
+          // commit without the reset card
           expect_outcome(others, outcome, 1'b1, number);
         end
         settle(all_cards, 400000);
 
-        // the card holds no batch after its reset, so it holds the ABORT and refuses the COMMIT
+        // ABORT held, COMMIT refused
         begin
           int n;
           n = 0;
@@ -344,7 +344,7 @@ package bf_recovery_pkg;
         clear_irqs(all_cards);
 
         note("decision taken without the reset card");
-        // software reloads the card, which then votes and activates with the others
+        // reload and rejoin
         number++;
         delta = stim.random_batch(agents[1].model.shadow(), vrfs, 30, stim.group_entries, IPV6_EN, number);
         reload = reload_batch(after(agents[1].model.shadow(), delta), number);
@@ -372,7 +372,7 @@ package bf_recovery_pkg;
       check(cover_count("line_card_reset_alone") == 2, "line card not reset twice");
     endtask
 
-    // grows a batch until the card's pool runs out, then ends it
+    // batch grown until a pool runs out
     // the routes ascend, so that every leaf left behind a split stays at two thirds and fewer routes are needed
     task exhaust(int card, bf_batch base, output bf_batch grown);
       bf_card_agent a;
@@ -445,7 +445,7 @@ package bf_recovery_pkg;
       a.open_or_queue(grown);
     endtask
 
-    // lookups at routes that only a discarded batch held
+    // lookups at discarded routes
     task probe(int card, bf_batch grown, int count);
       for (int i = 0; i < count; i++) begin
         bf_record r;
@@ -477,7 +477,7 @@ package bf_recovery_pkg;
       check(seen, $sformatf("card %0d sent no NACK for batch %0d", card, number));
     endtask
 
-    // one card votes NACK because a pool level ran out, and the retry of the batch commits
+    // NACK from pool exhaustion
     task test_nack_pool();
       int victim;
       int others;
@@ -518,7 +518,7 @@ package bf_recovery_pkg;
       clear_irqs(all_cards);
 
       note("batch 3 aborted");
-      // the retry holds exactly the records the others prepared, so the failed batch's tail must be gone
+      // retry of the same records
       delta = renumber(delta, 16'd4);
       deliver_batch(all_cards, delta, BATCH_PREPARED);
       agents[1].reg_read(REG_BATCH_RECORDS, peer_records);
@@ -536,7 +536,7 @@ package bf_recovery_pkg;
       traffic_off(all_cards);
     endtask
 
-    // copies of a decision, sent again at once to the card they were addressed to
+    // stale copies sent again
     function void replay(bf_frame frames[$]);
       foreach (frames[i]) begin
         bf_frame again;
@@ -571,7 +571,7 @@ package bf_recovery_pkg;
       check_epochs(mask);
     endtask
 
-    // a COMMIT from before a supervisor reset, delivered once the next batch has started and again after its ABORT
+    // stale COMMIT across a supervisor reset
     task test_stale_commit();
       bf_frame stale[$];
       bf_frame recovery[$];
@@ -596,7 +596,7 @@ package bf_recovery_pkg;
       check(stale.size() >= card_count - 1, $sformatf("only %0d COMMIT frames of batch 3 kept", stale.size()));
       for (int c = 0; c < card_count; c++) flips_before[c] = agents[c].flips;
 
-      // supervisor reset, then batch 4 fails on card 1, and card 4 prepares it late so the decision waits
+      // card 4 prepares batch 4 late, so the decision waits
       reset_card(SUPERVISOR);
       check_empty(SUPERVISOR);
       fabric.closed[SUPERVISOR] = 1'b0;
@@ -651,7 +651,7 @@ package bf_recovery_pkg;
       clear_irqs(all_cards);
 
       note("batch 4 aborted, stale COMMITs replayed again");
-      // the retry commits everywhere, the supervisor reloaded
+      // retry with the supervisor reloaded
       delta = renumber(delta, 16'd5);
       reload = reload_batch(after(agents[2].model.shadow(), delta), 16'd5);
       fork
@@ -675,7 +675,7 @@ package bf_recovery_pkg;
       check(cover_count("stale_frame_replayed") > 0, "no stale frame replayed");
     endtask
 
-    // COMMIT 3 reaches cards 1 and 2 only before the supervisor resets, recovery must finish it on the others in time
+    // COMMIT reaching cards 1 and 2 only
     task test_partial_commit();
       bf_batch delta;
       bf_batch reload;
@@ -717,7 +717,7 @@ package bf_recovery_pkg;
       fabric.closed[SUPERVISOR] = 1'b0;
       check(!agents[3].pending && !agents[4].pending, "COMMIT of batch 3 reached cards 3 or 4");
 
-      // batch 4 waits behind batch 3 on every line card, and the first start after the reset runs recovery
+      // batch 4 queued behind batch 3
       delta = stim.random_batch(agents[1].model.shadow(), vrfs, 30, stim.group_entries, IPV6_EN, 16'd4);
       send_all(lines, delta);
       note("batch 4 written behind batch 3, first start after the supervisor reset");
@@ -751,7 +751,7 @@ package bf_recovery_pkg;
       cover_hit("partial_commit_finished");
       clear_irqs(lines);
 
-      // the PREPARE of batch 4 arrived while batch 3 was armed, so each card answers it once its builder shows batch 4
+      // a PREPARE taken while armed is answered once the builder shows the next batch
       begin
         int n;
         bit done;
@@ -785,7 +785,7 @@ package bf_recovery_pkg;
       clear_irqs(all_cards);
 
       note("batch 4 activated on every line card");
-      // the supervisor rejoins
+      // supervisor rejoins
       delta = stim.random_batch(agents[1].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd5);
       reload = reload_batch(after(agents[1].model.shadow(), delta), 16'd5);
       fork
@@ -803,7 +803,7 @@ package bf_recovery_pkg;
       traffic_off(all_cards);
       check(cover_count("frame_cut") > 0, "no COMMIT kept from cards 3 and 4");
     endtask
-    // a card number no card of the testbench uses, as the source of test frames
+    // source of test frames
     localparam int STRANGER = CARDS - 2;
 
     function void stranger_frame(int card, frame_kind_e kind, bit [SEQ_W-1:0] seq, bit [SEQ_W-1:0] ack_seq,
@@ -820,7 +820,7 @@ package bf_recovery_pkg;
       frame_pack(f, beats);
     endfunction
 
-    // a reset with a transfer on every input port, offered while reset is asserted or first in cycle 1 out of reset
+    // transfers offered across a reset
     // edge n after rst_n rises ends cycle n - 2, as the reset rules count
     task reset_with_offers(int card, bit during);
       bf_card_agent a;
@@ -936,7 +936,7 @@ package bf_recovery_pkg;
       cover_hit(during ? "offers_during_reset" : "offers_in_cycle_1");
     endtask
 
-    // a CARD write, a STATUS read, a STATUS request from a stranger and the next lookup
+    // one transfer on every input port
     task offer_all(bf_card_agent a, int card, beats_t beats, output bit offered);
       a.vif.s_axil_awvalid = 1'b1;
       a.vif.s_axil_awaddr = REG_CARD;
@@ -958,7 +958,7 @@ package bf_recovery_pkg;
       offered = 1'b1;
     endtask
 
-    // the card answers the stranger's STATUS request exactly once: one ACK and one STATUS, not sent again once acknowledged
+    // one answer to the STATUS request
     task expect_status_answer(int card, int log_start);
       int acks;
       int reports;
@@ -996,7 +996,7 @@ package bf_recovery_pkg;
       check(reports == 1, $sformatf("card %0d sent its STATUS %0d times though it was acknowledged", card, reports));
     endtask
 
-    // every input port offered a transfer across a reset of a line card and of the supervisor, then both rejoin
+    // transfers across resets of two cards
     task test_first_cycle_after_reset();
       int targets[$];
       int others;
@@ -1016,7 +1016,7 @@ package bf_recovery_pkg;
         end
       end
 
-      // both reset cards reload and activate with the others
+      // both cards rejoin
       others = all_cards & ~(1 << 3) & ~(1 << SUPERVISOR);
       delta = stim.random_batch(agents[1].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd3);
       reload = reload_batch(after(agents[1].model.shadow(), delta), 16'd3);
@@ -1040,7 +1040,7 @@ package bf_recovery_pkg;
     localparam bit [15:0] REG_COORD_UNACKED = 16'h0128;
     localparam int IRQ_LAGGING = 8;
 
-    // line card 3 held in reset across a COMMIT, so the coordinator finishes without its acknowledgement
+    // card held in reset across a COMMIT
     task test_silent_card();
       int silent;
       int others;
@@ -1062,7 +1062,7 @@ package bf_recovery_pkg;
       agents[SUPERVISOR].reg_write(REG_COORD_ACK_WAIT, 32'(ack_wait));
       for (int c = 0; c < card_count; c++) flips_before[c] = agents[c].flips;
 
-      // the card votes YES and goes into reset before the COMMIT reaches it
+      // reset after the YES vote
       delta = stim.random_batch(agents[1].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd3);
       deliver_batch(all_cards, delta, BATCH_PREPARED);
       fabric.clear_decisions();
@@ -1096,7 +1096,7 @@ package bf_recovery_pkg;
       settle(others, 100000);
       note("batch 3 finished without card 3");
 
-      // the next batch starts while the card is down, first without it, then with it counted as a NACK
+      // next batches while the card is down
       delta = stim.random_batch(agents[1].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd4);
       clear_irqs(others);
       commit_round(others, delta, lead, 1'b1);
@@ -1115,7 +1115,7 @@ package bf_recovery_pkg;
       settle(others, 100000);
       wait_coordinator_idle();
 
-      // the card returns, acknowledges COMMIT 3 with the protocol-error interrupt and leaves COORD_UNACKED
+      // card returns and acknowledges
       agents[silent].vif.rst_n = 1'b1;
       fabric.closed[silent] = 1'b1;
       agents[silent].reg_write(REG_CARD, 32'(silent));
@@ -1140,7 +1140,7 @@ package bf_recovery_pkg;
       check_epochs(all_cards);
       for (int c = 0; c < card_count; c++) agents[c].reg_write(REG_IRQ_STATUS, 32'h1FF);
 
-      // reloaded, the card activates the next batch with the others
+      // reload and rejoin
       delta = stim.random_batch(agents[1].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd6);
       reload = reload_batch(after(agents[1].model.shadow(), delta), 16'd6);
       fork

@@ -238,7 +238,7 @@ package bf_tb_pkg;
       open_queued();
     endfunction
 
-    // a frame entering the fabric port, through the link rules to the participant
+    // link rules, then the decision table
     function void frame_in(frame_t f, longint k);
       if (!model.link.receive(f)) return;
       if (f.header.kind == FRM_COMMIT) commit_delivered(f.info.batch, f.time_ns, k);
