@@ -16,8 +16,8 @@ Not built
 Failing tests
 -------------
 
-- test ``top_nack_pool``: line card 2's batch 3 runs pool level 4 down to two free nodes (seed 1). The batch fails, its records are discarded through the batch end and the card votes NACK, but the NACK frame carries reason 0 where BATCH_STATUS shows reason 1.
-- test ``top_partial_commit``: the PREPARE of batch 4 reaches every line card while the COMMIT of batch 3 is armed, and each card answers it 12 to 27 cycles after the flip with a NACK (state 1, reason 0) while its builder is still building batch 4, so batch 4 aborts (seed 1). The participant must wait while the builder is building and answer such a PREPARE once the builder shows the next batch.
+- test ``top_nack_pool``: line card 2's batch 3 runs pool level 4 down to two free nodes (seed 1). The batch fails, its records are discarded through the batch end and the card votes NACK, but the NACK frame carries reason 0 where BATCH_STATUS shows reason 1 (first seen at t=745348, edge 186,337).
+- test ``top_partial_commit``: the PREPARE of batch 4 reaches every line card while the COMMIT of batch 3 is armed, and each card answers it 12 to 27 cycles after the flip with a NACK (state 1, reason 0) while its builder is still building batch 4, so batch 4 aborts (seed 1). The first failed check is at t=113012 (edge 28,253), where the model has committed batch 4 on card 1 and the card has aborted it, and COORD_STATUS then reads 0x00040060 (batch 4 aborted). The participant must wait while the builder is building and answer such a PREPARE once the builder shows the next batch.
 
 Deliberate test bugs that survive
 ---------------------------------
