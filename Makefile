@@ -9,7 +9,7 @@ SIZE ?= reduced
 size_define = $(if $(filter full,$(1)),,BF_REDUCED)
 size_suffix = $(if $(filter full,$(1)),_full)
 
-.PHONY: ci lint test elab synth gls model mutants clean
+.PHONY: ci lint test elab synth gls model mutants capacity clean
 
 ci: lint elab mutants test
 
@@ -64,6 +64,18 @@ gls: $(BUILD)/synth/bf_top/bf_top.v
 
 $(BUILD)/synth/bf_top/bf_top.v:
 	$(call synth_unit,bf_top,rtl/bf_default.f,$(BUILD)/synth/bf_top,BF_REDUCED)
+
+# the route engine at the full table size loaded to the rated route count, outside CI
+CAPACITY_CASES ?= vrfs one4 one6
+
+capacity:
+	@mkdir -p $(BUILD)/capacity
+	@status=0; for c in $(CAPACITY_CASES); do \
+	  $(SIM) -t tb_build_tree -s $${SEED:-1} -r bf_build_tree -f dv/unit/build_tree/files.f \
+	    dv/unit/build_tree/tb_build_tree.sv +capacity=$$c $(CAPACITY_ARGS) > $(BUILD)/capacity/$$c.log 2>&1; \
+	  grep -iE "^(MEASURE|RESULT)|error" $(BUILD)/capacity/$$c.log | head -40; \
+	  grep -q "^RESULT: PASS" $(BUILD)/capacity/$$c.log || status=1; \
+	done; exit $$status
 
 # protocol models, outside CI
 model:

@@ -93,6 +93,7 @@ module tb_build_tree;
   prefix_t saved_q[$];
 
   longint cycle;
+  longint watchdog_at;
   int ops_failed;
   bit batch_failed;
   int errors;
@@ -516,7 +517,7 @@ module tb_build_tree;
         end
       end
 
-      if (cycle > WATCHDOG_CYCLES) begin
+      if (cycle > watchdog_at) begin
         $error("watchdog");
         $finish;
       end
@@ -1353,6 +1354,388 @@ module tb_build_tree;
     check_all(10, 1'b0, 1024, "rate");
   endtask
 
+  // capacity: an independent longest-match model of the routes, keyed by prefix
+  typedef bit [VRF_W+1+PLEN_W+KEY_W-1:0] model_key_t;
+  typedef bit [VRF_W+1+KEY_W-1:0] endpoint_key_t;
+  route_t capacity_model [model_key_t];
+  int endpoint_refs [endpoint_key_t];
+  prefix_t capacity_routes [$];
+  int capacity_batch;
+  int capacity_vrfs;
+  bit capacity_stop;
+
+  function automatic logic [KEY_W-1:0] prefix_mask(input bit family, input int length);
+    return ~((KEY_W'(1) << (width_of(family) - length)) - KEY_W'(1));
+  endfunction
+
+  function automatic model_key_t model_key(input int vrf, input bit family, input int length,
+                                           input logic [KEY_W-1:0] key);
+    return {VRF_W'(vrf), family, PLEN_W'(length), key & prefix_mask(family, length)};
+  endfunction
+
+  function automatic route_t model_lookup(input int vrf, input bit family, input logic [KEY_W-1:0] k);
+    for (int length = width_of(family); length >= 0; length--) begin
+      model_key_t mk;
+      mk = model_key(vrf, family, length, k);
+      if (capacity_model.exists(mk)) return capacity_model[mk];
+    end
+    return '0;
+  endfunction
+
+  // longest route strictly shorter than p that contains it
+  function automatic route_t model_cover(input prefix_t p);
+    for (int length = int'(p.length) - 1; length >= 0; length--) begin
+      model_key_t mk;
+      mk = model_key(int'(p.vrf), p.family, length, p.low);
+      if (capacity_model.exists(mk)) return capacity_model[mk];
+    end
+    return '0;
+  endfunction
+
+  function automatic bit model_holds(input prefix_t p);
+    return capacity_model.exists(model_key(int'(p.vrf), p.family, int'(p.length), p.low));
+  endfunction
+
+  function automatic void count_endpoint(input prefix_t p, input logic [KEY_W-1:0] k, input int step);
+    endpoint_key_t e;
+    e = {p.vrf, p.family, k};
+    if (!endpoint_refs.exists(e)) endpoint_refs[e] = 0;
+    endpoint_refs[e] += step;
+    if (endpoint_refs[e] == 0) endpoint_refs.delete(e);
+  endfunction
+
+  function automatic void model_add(input prefix_t p);
+    capacity_model[model_key(int'(p.vrf), p.family, int'(p.length), p.low)] = p.result;
+    count_endpoint(p, p.low, 1);
+    count_endpoint(p, p.high, 1);
+  endfunction
+
+  function automatic void model_remove(input prefix_t p);
+    capacity_model.delete(model_key(int'(p.vrf), p.family, int'(p.length), p.low));
+    count_endpoint(p, p.low, -1);
+    count_endpoint(p, p.high, -1);
+  endfunction
+
+  // lengths /20 to /32 and /32 to /64 keep shared endpoints rare, so nearly every route adds two keys
+  function automatic prefix_t capacity_prefix(input int vrf, input bit family);
+    prefix_t p;
+    do begin
+      int length;
+      logic [63:0] addr;
+      length = family ? 32 + $urandom() % 33 : 20 + $urandom() % 13;
+      addr = {$urandom(), $urandom()};
+      p = make_prefix(vrf, family, addr, length, NH_W'($urandom()));
+    end while (model_holds(p));
+    return p;
+  endfunction
+
+  task automatic capacity_op(input prefix_t p, input bit remove, input route_t cover_route,
+                             output fail_reason_e fail);
+    apply(p, remove, cover_route, fail);
+    watchdog_at = cycle + 64'd1000000;
+  endtask
+
+  // one committed batch of new routes; a failed op aborts it and stops the case
+  task automatic capacity_adds(input prefix_t routes[$], input string where);
+    fail_reason_e fail;
+    begin_batch();
+    foreach (routes[i]) model_add(routes[i]);
+    foreach (routes[i]) begin
+      capacity_op(routes[i], 1'b0, '0, fail);
+      if (fail != FAIL_NONE) begin
+        errors++;
+        $error("%s: add %0d of %0d (vrf %0d family %0d %h/%0d) failed with %s, %0d routes held", where, i + 1,
+               routes.size(), routes[i].vrf, routes[i].family, routes[i].low, routes[i].length, fail.name(),
+               capacity_routes.size());
+        foreach (routes[j]) model_remove(routes[j]);
+        end_batch(1'b0, where);
+        capacity_stop = 1'b1;
+        return;
+      end
+    end
+    end_batch(1'b1, where);
+    foreach (routes[i]) capacity_routes.push_back(routes[i]);
+  endtask
+
+  // one committed batch of deletes, each with its cover in the batch's final state
+  task automatic capacity_deletes(input prefix_t routes[$], input string where);
+    fail_reason_e fail;
+    route_t covers[$];
+    begin_batch();
+    foreach (routes[i]) model_remove(routes[i]);
+    foreach (routes[i]) covers.push_back(model_cover(routes[i]));
+    foreach (routes[i]) begin
+      capacity_op(routes[i], 1'b1, covers[i], fail);
+      if (fail != FAIL_NONE) begin
+        errors++;
+        $error("%s: delete %0d of %0d (vrf %0d family %0d %h/%0d) failed with %s", where, i + 1, routes.size(),
+               routes[i].vrf, routes[i].family, routes[i].low, routes[i].length, fail.name());
+        foreach (routes[j]) model_add(routes[j]);
+        foreach (routes[j]) capacity_routes.push_back(routes[j]);
+        end_batch(1'b0, where);
+        capacity_stop = 1'b1;
+        return;
+      end
+    end
+    end_batch(1'b1, where);
+  endtask
+
+  // the deletes of a round take routes of one region and its adds go to the other: the upper or lower half of
+  // the VRFs, or of the address space when there is one VRF
+  function automatic int capacity_region(input prefix_t p);
+    if (capacity_vrfs > 1) return int'(p.vrf) >= capacity_vrfs / 2;
+    return int'(p.low[width_of(p.family)-1]);
+  endfunction
+
+  function automatic prefix_t capacity_new(input bit family, input int region);
+    prefix_t p;
+    do begin
+      int vrf;
+      vrf = (capacity_vrfs == 1) ? 0 : int'($urandom() % capacity_vrfs);
+      p = capacity_prefix(vrf, family);
+    end while (region >= 0 && capacity_region(p) != region);
+    return p;
+  endfunction
+
+  // new routes up to the given counts, in batches
+  task automatic capacity_fill(input int target4, input int target6, input int region, input string where);
+    int have4;
+    int have6;
+    have4 = 0;
+    have6 = 0;
+    foreach (capacity_routes[i]) if (capacity_routes[i].family) have6++; else have4++;
+    while (!capacity_stop && (have4 < target4 || have6 < target6)) begin
+      prefix_t routes[$];
+      while (routes.size() < capacity_batch && (have4 < target4 || have6 < target6)) begin
+        bit family;
+        prefix_t p;
+        if (have4 >= target4) family = 1'b1;
+        else if (have6 >= target6) family = 1'b0;
+        else family = ($urandom() % (target4 - have4 + target6 - have6)) >= (target4 - have4);
+        p = capacity_new(family, region);
+        model_add(p);
+        routes.push_back(p);
+        if (family) have6++; else have4++;
+      end
+      foreach (routes[i]) model_remove(routes[i]);
+      capacity_adds(routes, where);
+    end
+  endtask
+
+  // random routes of one region out, in batches
+  task automatic capacity_remove(input int count, input int region, input string where);
+    int candidates[$];
+    foreach (capacity_routes[i]) if (capacity_region(capacity_routes[i]) == region) candidates.push_back(i);
+    candidates.shuffle();
+    if (candidates.size() < count) count = candidates.size();
+    candidates = candidates[0:count-1];
+    candidates.rsort();
+    while (!capacity_stop && candidates.size() > 0) begin
+      prefix_t routes[$];
+      while (routes.size() < capacity_batch && candidates.size() > 0) begin
+        int at;
+        at = candidates.pop_front();
+        routes.push_back(capacity_routes[at]);
+        capacity_routes[at] = capacity_routes[capacity_routes.size() - 1];
+        void'(capacity_routes.pop_back());
+      end
+      capacity_deletes(routes, where);
+    end
+  endtask
+
+  task automatic capacity_key(input int vrf, input bit family, input logic [KEY_W-1:0] k, input string where);
+    route_t got;
+    route_t want;
+    if (k >= (KEY_W'(1) << width_of(family))) return;
+    got = tree_lookup(active_epoch, vrf, family, k);
+    want = model_lookup(vrf, family, k);
+    checks++;
+    if (!same_route(got, want)) begin
+      errors++;
+      $error("%s: vrf %0d family %0d key %h: tree %0d/%h/%0d, model %0d/%h/%0d", where, vrf, family, k, got.valid,
+             got.index, got.length, want.valid, want.index, want.length);
+      if (errors > 200) $fatal(1, "%s: more than 200 errors, stopping", where);
+    end
+  endtask
+
+  // every route at both ends and just outside them, random keys, then a walk of every tree from both epochs
+  task automatic capacity_census(input string where, input int random_keys);
+    int reached [LEVELS];
+    int leaves [2];
+    int keys [2];
+    int trees [2];
+    int heights [2][MAX_HEIGHT+1];
+    bit seen [LEVELS][int];
+    node_t roots [int];
+    int tree_vrf[$];
+    bit tree_family[$];
+
+    foreach (capacity_routes[i]) begin
+      prefix_t p;
+      p = capacity_routes[i];
+      capacity_key(int'(p.vrf), p.family, p.low, where);
+      capacity_key(int'(p.vrf), p.family, p.high - 1, where);
+      if (p.low != 0) capacity_key(int'(p.vrf), p.family, p.low - 1, where);
+      capacity_key(int'(p.vrf), p.family, p.high, where);
+    end
+
+    for (int l = 0; l < LEVELS; l++) reached[l] = 0;
+    for (int f = 0; f < 2; f++) begin
+      leaves[f] = 0;
+      keys[f] = 0;
+      trees[f] = 0;
+      for (int h = 0; h <= MAX_HEIGHT; h++) heights[f][h] = 0;
+    end
+    roots = bank[0];
+    foreach (roots[addr]) begin
+      int stack_level[$];
+      int stack_addr[$];
+      bit epoch;
+      bit family;
+      int vrf;
+      int height;
+      bit seen_here [LEVELS][int];
+      for (int l = 0; l < LEVELS; l++) seen_here[l].delete();
+      epoch = ((addr >> (VRF_IDX_W + 1)) & 1) != 0;
+      family = (addr & 1) != 0;
+      vrf = (addr >> 1) & ((1 << VRF_IDX_W) - 1);
+      if (roots[addr] != read_node(0, addr ^ (1 << (VRF_IDX_W + 1)))) begin
+        errors++;
+        $error("%s: the two root slots of vrf %0d family %0d differ after the replay", where, vrf, family);
+      end
+      height = int'(roots[addr].header.height);
+      if (epoch == active_epoch && (height != 0 || roots[addr].header.count != 0)) begin
+        trees[family]++;
+        if (height <= MAX_HEIGHT) heights[family][height]++;
+        tree_vrf.push_back(vrf);
+        tree_family.push_back(family);
+      end
+      if (height == 0) continue;
+      for (int i = 0; i <= int'(roots[addr].header.count); i++) begin
+        stack_level.push_back(LEVELS - height);
+        stack_addr.push_back(int'(roots[addr].child[i]));
+      end
+      while (stack_level.size() > 0) begin
+        int level;
+        int a;
+        node_t n;
+        level = stack_level.pop_back();
+        a = stack_addr.pop_back();
+        if (level >= LEVELS) continue;
+        if (seen_here[level].exists(a)) begin
+          errors++;
+          $error("%s: level %0d node %0d reached twice from epoch %0d", where, level, a, epoch);
+          continue;
+        end
+        seen_here[level][a] = 1'b1;
+        if (!used[level].exists(a)) begin
+          errors++;
+          $error("%s: level %0d node %0d reachable from vrf %0d family %0d but free", where, level, a, vrf, family);
+        end
+        n = read_node(level, a);
+        if (epoch == active_epoch && level == LEVELS - 1) begin
+          leaves[family]++;
+          keys[family] += int'(n.header.count);
+        end
+        if (!seen[level].exists(a)) begin
+          seen[level][a] = 1'b1;
+          reached[level]++;
+        end
+        if (level < LEVELS - 1) begin
+          for (int i = 0; i <= int'(n.header.count); i++) begin
+            stack_level.push_back(level + 1);
+            stack_addr.push_back(int'(n.child[i]));
+          end
+        end
+      end
+    end
+
+    // a node in use that no root reaches is lost to the pool
+    for (int l = 1; l < LEVELS; l++) begin
+      if (reached[l] != used_count[l]) begin
+        errors++;
+        $error("%s: level %0d has %0d nodes in use and %0d reachable", where, l, used_count[l], reached[l]);
+      end
+    end
+    foreach (tree_vrf[i]) check_tree(active_epoch, tree_vrf[i], tree_family[i], 1'b0, where);
+    for (int i = 0; i < random_keys && tree_vrf.size() > 0; i++) begin
+      int t;
+      t = $urandom() % tree_vrf.size();
+      capacity_key(tree_vrf[t], tree_family[t], random_key(tree_family[t]), where);
+    end
+
+    begin
+      int count4;
+      count4 = 0;
+      foreach (capacity_routes[i]) if (!capacity_routes[i].family) count4++;
+      $display("MEASURE capacity %s: %0d IPv4 and %0d IPv6 routes, %0d distinct endpoints, %0d trees", where, count4,
+               capacity_routes.size() - count4, endpoint_refs.num(), trees[0] + trees[1]);
+    end
+    $display("MEASURE capacity %s: pool use level 1 %0d/%0d, level 2 %0d/%0d, level 3 %0d/%0d, level 4 %0d/%0d, level 5 %0d/%0d (%0d%%)",
+             where, used_count[1], limit[1], used_count[2], limit[2], used_count[3], limit[3], used_count[4], limit[4],
+             used_count[5], limit[5], (100 * used_count[5]) / limit[5]);
+    for (int f = 0; f < 2; f++) begin
+      if (trees[f] == 0) continue;
+      $display("MEASURE capacity %s: %s %0d trees, %0d leaves, %0d keys in leaves, leaf fill %0d%%, heights 0 to 5: %0d %0d %0d %0d %0d %0d",
+               where, f ? "IPv6" : "IPv4", trees[f], leaves[f], keys[f],
+               leaves[f] == 0 ? 0 : (100 * keys[f]) / (leaves[f] * (f ? KEYS6 : KEYS4)), heights[f][0], heights[f][1],
+               heights[f][2], heights[f][3], heights[f][4], heights[f][5]);
+    end
+  endtask
+
+  // load to the rating, then delete a share of the routes and add new ones back to the rating
+  task automatic test_capacity(input string name);
+    int routes4;
+    int routes6;
+    int rounds;
+    int percent;
+    if (REDUCED) $fatal(1, "the capacity test runs at the full table size only");
+    case (name)
+      "vrfs": begin
+        routes4 = 262144;
+        routes6 = 65536;
+        capacity_vrfs = 4096;
+      end
+      "one4": begin
+        routes4 = 262144;
+        routes6 = 0;
+        capacity_vrfs = 1;
+      end
+      "one6": begin
+        routes4 = 0;
+        routes6 = 65536;
+        capacity_vrfs = 1;
+      end
+      default: $fatal(1, "unknown capacity case %s", name);
+    endcase
+    if (!$value$plusargs("capacity_batch=%d", capacity_batch)) capacity_batch = 1024;
+    if (!$value$plusargs("capacity_rounds=%d", rounds)) rounds = 2;
+    if (!$value$plusargs("capacity_percent=%d", percent)) percent = 33;
+    begin
+      int divisor;
+      if ($value$plusargs("capacity_divisor=%d", divisor)) begin
+        routes4 /= divisor;
+        routes6 /= divisor;
+      end
+    end
+    clear_world();
+    capacity_stop = 1'b0;
+    watchdog_at = cycle + 64'd1000000;
+
+    capacity_fill(routes4, routes6, -1, $sformatf("%s load", name));
+    capacity_census($sformatf("%s loaded", name), 65536);
+    for (int round = 0; round < rounds && !capacity_stop; round++) begin
+      capacity_remove((capacity_routes.size() * percent) / 100, round % 2, $sformatf("%s round %0d deletes", name,
+                                                                                     round));
+      capacity_census($sformatf("%s round %0d after deletes", name, round), 16384);
+      capacity_fill(routes4, routes6, 1 - round % 2, $sformatf("%s round %0d adds", name, round));
+      capacity_census($sformatf("%s round %0d at the rating", name, round), 65536);
+    end
+    $display("MEASURE capacity %s: %0d cycles", name, cycle);
+  endtask
+
+  string capacity_name;
+
   initial begin
     errors = 0;
     checks = 0;
@@ -1376,9 +1759,18 @@ module tb_build_tree;
       high_water[l] = 0;
       used_count[l] = 0;
     end
+    watchdog_at = WATCHDOG_CYCLES;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
+
+    if ($value$plusargs("capacity=%s", capacity_name)) begin
+      test_capacity(capacity_name);
+      $display("%0d keys checked, %0d errors", checks, errors);
+      if (errors == 0) $display("RESULT: PASS tb_build_tree capacity %s", capacity_name);
+      else $display("RESULT: FAIL tb_build_tree capacity %s", capacity_name);
+      $finish;
+    end
 
     test_adjacent();
     $display("adjacent done, %0d errors", errors);
