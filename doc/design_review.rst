@@ -107,12 +107,12 @@ Budgets
      - 256K IPv4 and 64K IPv6 routes need about 77,000 leaves at the fill a B+ tree keeps under random inserts, more than a 64K-node pool.
      - high
      - A larger leaf level and inserts that redistribute before splitting. Level 5 was later enlarged again (R4).
-     - not yet covered: needs the capacity test
+     - ``make capacity`` at the full size, outside CI: 262,144 IPv4 and 65,536 IPv6 random routes in 4,096 VRFs take 54,517 leaves (82 % and 80 % full), and 262,144 IPv4 routes in one VRF take 39,067
    * - B2
      - One VRF cannot hold 64K IPv6 routes in six levels with 7-key nodes.
      - high
      - 10-key IPv6 nodes on 20 comparators of 33 bits.
-     - not yet covered: needs the capacity test
+     - ``make capacity`` (one6): 65,536 random IPv6 routes in one VRF fit in a tree of height 5 with leaves 81 % full, and 72 % after the rounds of R4. Random routes do not bring every node down to half fill.
    * - B3
      - ACL tuples of 1,024 slots for 1,024 rated rules saturate a two-way cuckoo table.
      - high
@@ -160,7 +160,7 @@ Second reading
      - Deletes keep leaves only half full. Loading the rated routes, deleting a third of them so that leaves fall to half, and adding as many in other VRFs needs 80,782 leaves against 65,536.
      - high
      - Level 5 has 98,304 nodes and child pointers are 17 bits, sized for half-full leaves plus a batch's copies.
-     - not yet covered: needs the capacity test. One VRF holding all 64K IPv6 routes at half fill still needs a seventh level.
+     - ``make capacity``: after two rounds that each delete a third of the routes in one half of the VRFs (or of the address space) and add as many in the other, the rated routes in 4,096 VRFs take 63,218 leaves (71 % and 72 % full). One VRF holding all 64K IPv6 routes at half fill still needs a seventh level.
    * - R5
      - An incarnation cut to the 36 bits left in the header beat wraps every 68.7 s, so a card reset after a wrap looks older than before and its frames are dropped.
      - high

@@ -8,7 +8,6 @@ Not built
 
 - No top-level test covers the ACL stage, its records or its registers. It is tested by its unit test (``unit_acl``), which drives the lookup side with bf_key and the record side without the parser and the batch control.
 - The host tables (bf_host) and the cuckoo installer are built and tested by their unit tests, but host routes are not yet sent to them, so IPv4 /32 routes are held in the tree in every build and IPv6 routes longer than /64 are rejected as malformed.
-- The capacity test (256K IPv4 and 64K IPv6 routes, one VRF and spread over 4,096 VRFs) is not written, so the pool sizing of the design review is argued but not measured.
 - The route engine removes an endpoint that has become a separator in an internal node only when a later join brings it back into a leaf, and a root never shrinks. This costs capacity under churn, not correctness.
 - The route engine tries only one sibling (the right one where it exists) before splitting or joining.
 - Line and branch coverage, formal proofs and layout (``make pnr``) have not been run.
@@ -45,7 +44,7 @@ Weaknesses
 - A sync in the ACL replay that meets a double-bit error leaves that row's shadow halves as they were, and the replay goes on. Only the error counters show it.
 - ACL adds and deletes go through the installer one at a time, and the parser waits for each, so a batch of ACL rules takes at least two frames a rule and holds route records behind it.
 
-- Every simulation runs at the reduced table size. The full size is linted and read by the synthesis checker, and only the route engine's unit test and the ACL capacity test (``unit_acl_capacity``) have been run at full size.
+- Every simulation runs at the reduced table size. The full size is linted and read by the synthesis checker, and only the route engine's unit test, its capacity run (``make capacity``) and the ACL capacity test (``unit_acl_capacity``) have been run at full size.
 - The five-card top-level testbench does not build under Verilator on this machine (out of memory), so only the one-card lookup tests have run there. The route engine needs ``-CFLAGS -O0`` to build under Verilator in reasonable time.
 - A touched-log overflow (2,048 entries at the default size) fails the batch, so one batch cannot set more than about 2,000 next hops and groups.
 - The replay copies one touched entry at a time, two slots each, and copies an uncorrectable word as read without reporting it.
