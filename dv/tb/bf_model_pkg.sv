@@ -246,10 +246,33 @@ package bf_model_pkg;
   function automatic bit [127:0] prefix_clean(bit family, bit [127:0] addr, int len);
     bit [65:0] key;
     bit [65:0] span;
+    bit [128:0] keep;
+    if (family && len > 64) begin
+      keep = ~((129'd1 << (128 - len)) - 1);
+      return addr & keep[127:0];
+    end
     key = address_key(family, addr);
     span = (66'd1 << (family_width(family) - len)) - 1;
     key &= ~span;
     return key_address(family, key);
+  endfunction
+
+  function automatic bit prefix_holds(prefix_s p, bit [127:0] addr);
+    bit [128:0] differ;
+    if (!p.family) differ = {97'b0, addr[31:0] ^ p.addr[31:0]} >> (32 - p.len);
+    else differ = {1'b0, addr ^ p.addr} >> (128 - p.len);
+    return differ == '0;
+  endfunction
+
+  // IPv4 /32 and IPv6 /65 to /128 are held in the host tables where the build has them
+  function automatic bit is_host_route(prefix_s p);
+    return HOST_EN && (p.family ? p.len > 64 : p.len == 32);
+  endfunction
+
+  // result source: 1 tree, 2 host table A, 3 host table B
+  function automatic int route_source(prefix_s p);
+    if (!is_host_route(p)) return 1;
+    return (p.family && p.len < 128) ? 3 : 2;
   endfunction
 
   function automatic bit prefix_contains(prefix_s outer, prefix_s inner);
@@ -259,30 +282,267 @@ package bf_model_pkg;
 
   function automatic string prefix_text(prefix_s p);
     return $sformatf("vrf %0d %s %h/%0d -> %s %0d", p.vrf, p.family ? "v6" : "v4",
-                     p.family ? p.addr[127:64] : {32'b0, p.addr[31:0]}, p.len, p.ecmp ? "group" : "nh", p.index);
+                     p.family ? p.addr : {96'b0, p.addr[31:0]}, p.len, p.ecmp ? "group" : "nh", p.index);
   endfunction
+
+  // acl rules, ranges, descriptors and default action of one epoch
+  localparam int TUPLES = 16;
+  localparam int PORT_RANGES = 32;
+  localparam int RULE_WAYS = 2;
+  localparam int RULE_BUCKET_ENTRIES = 4;
+  localparam int RULE_BUCKETS = REDUCED ? 10 : 160;
+  localparam int ACL_PORT_ANY = 0;
+  localparam int ACL_PORT_EXACT = 1;
+  localparam int ACL_PORT_RANGE = 2;
+  localparam int ACL_DO_PERMIT = 0;
+  localparam int ACL_DO_DENY = 1;
+  localparam int ACL_DO_REDIRECT = 2;
+  localparam bit [15:0] ACL_POLY[RULE_WAYS] = '{16'h8BB7, 16'hC867};
+
+  typedef struct {
+    bit family;
+    bit vrf_exact;
+    bit protocol_exact;
+    int src_mode;
+    int dst_mode;
+    int src_len;
+    int dst_len;
+    bit [31:0] src_enable;
+    bit [31:0] dst_enable;
+  } acl_tuple_s;
+
+  typedef struct {
+    int action;
+    bit ecmp;
+    bit [15:0] index;
+    bit [13:0] count;
+  } acl_action_s;
+
+  typedef struct packed {
+    bit [11:0] vrf;
+    bit [7:0] protocol;
+    bit [15:0] src_port;
+    bit [15:0] dst_port;
+    bit [127:0] src_addr;
+    bit [127:0] dst_addr;
+  } acl_key_s;
+
+  typedef struct {
+    acl_key_s key;
+    int rank;
+    acl_action_s action;
+  } acl_rule_s;
+
+  // the len most significant bits of the family's address, every other bit 0
+  function automatic bit [127:0] acl_prefix(bit family, bit [127:0] addr, int len);
+    bit [128:0] keep;
+    if (!family) begin
+      keep = ~((129'd1 << (32 - len)) - 1);
+      return {96'b0, addr[31:0] & keep[31:0]};
+    end
+    keep = ~((129'd1 << (128 - len)) - 1);
+    return addr & keep[127:0];
+  endfunction
+
+  function automatic bit [31:0] acl_fold(bit [127:0] addr);
+    return addr[31:0] ^ addr[63:32] ^ addr[95:64] ^ addr[127:96];
+  endfunction
+
+  function automatic bit [15:0] acl_crc(bit [115:0] text, bit [15:0] poly);
+    bit [15:0] crc;
+    crc = '0;
+    for (int i = 115; i >= 0; i--) begin
+      bit out;
+      out = crc[15];
+      crc = crc << 1;
+      if (text[i] != out) crc ^= poly;
+    end
+    return crc;
+  endfunction
+
+  function automatic int acl_bucket(acl_key_s key, int way);
+    bit [115:0] text;
+    bit [31:0] product;
+    text = {key.vrf, key.protocol, key.src_port, key.dst_port, acl_fold(key.src_addr), acl_fold(key.dst_addr)};
+    product = 32'(acl_crc(text, ACL_POLY[way])) * 32'(RULE_BUCKETS);
+    return int'(product >> 16);
+  endfunction
+
+  function automatic string acl_key_text(acl_key_s k);
+    return $sformatf("vrf %0d proto %0d ports %0d/%0d src %h dst %h", k.vrf, k.protocol, k.src_port, k.dst_port,
+                     k.src_addr, k.dst_addr);
+  endfunction
+
+  // the address ACL rows have in CORR_WHERE
+  function automatic int acl_row_id(int tuple, int way, int bucket);
+    return (tuple << 9) | (way << 8) | bucket;
+  endfunction
+
+  class bf_acl;
+    bit [15:0] range_low[2][PORT_RANGES];
+    bit [15:0] range_high[2][PORT_RANGES];
+    acl_tuple_s tuples[TUPLES];
+    acl_action_s default_action;
+    acl_rule_s rules[TUPLES][$];
+
+    // state after reset
+    function new();
+      for (int side = 0; side < 2; side++)
+        for (int r = 0; r < PORT_RANGES; r++) begin
+          range_low[side][r] = 16'hFFFF;
+          range_high[side][r] = 16'h0;
+        end
+      foreach (tuples[t]) tuples[t] = '{default: 0};
+      default_action = '{default: 0};
+    endfunction
+
+    function bf_acl copy();
+      bf_acl other;
+      other = new();
+      other.range_low = range_low;
+      other.range_high = range_high;
+      other.tuples = tuples;
+      other.default_action = default_action;
+      foreach (rules[t]) other.rules[t] = rules[t];
+      return other;
+    endfunction
+
+    // side 0 source, 1 destination
+    function int label(int side, bit [31:0] enable, bit [15:0] port);
+      for (int r = 0; r < PORT_RANGES; r++)
+        if (enable[r] && range_low[side][r] <= port && port <= range_high[side][r]) return r;
+      return -1;
+    endfunction
+
+    function bit port_key(int side, int mode, bit [31:0] enable, bit [15:0] port, output bit [15:0] value);
+      int found;
+      value = '0;
+      if (mode == ACL_PORT_EXACT) value = port;
+      if (mode == ACL_PORT_RANGE) begin
+        found = label(side, enable, port);
+        if (found < 0) return 1'b0;
+        value = 16'(found);
+      end
+      return 1'b1;
+    endfunction
+
+    // a request's key in a tuple, 0 where the tuple cannot match it
+    function bit request_key(int t, request_t q, output acl_key_s key);
+      acl_tuple_s d;
+      d = tuples[t];
+      key = '{default: 0};
+      if (q.family != d.family) return 1'b0;
+      if (!port_key(0, d.src_mode, d.src_enable, q.src_port, key.src_port)) return 1'b0;
+      if (!port_key(1, d.dst_mode, d.dst_enable, q.dst_port, key.dst_port)) return 1'b0;
+      key.vrf = d.vrf_exact ? 12'(q.vrf) : 12'b0;
+      key.protocol = d.protocol_exact ? q.protocol : 8'b0;
+      key.src_addr = acl_prefix(d.family, q.src_addr, d.src_len);
+      key.dst_addr = acl_prefix(d.family, q.dst_addr, d.dst_len);
+      return 1'b1;
+    endfunction
+
+    function int find(int t, acl_key_s key);
+      for (int i = 0; i < rules[t].size(); i++) if (rules[t][i].key == key) return i;
+      return -1;
+    endfunction
+
+    // linear search, highest priority first and the lower tuple on a tie
+    function bit search(request_t q, output acl_action_s action, output int tuple);
+      int best;
+      best = -1;
+      tuple = -1;
+      action = default_action;
+      for (int t = 0; t < TUPLES; t++) begin
+        acl_key_s key;
+        int at;
+        if (rules[t].size() == 0 || !request_key(t, q, key)) continue;
+        at = find(t, key);
+        if (at >= 0 && rules[t][at].rank > best) begin
+          best = rules[t][at].rank;
+          action = rules[t][at].action;
+          tuple = t;
+        end
+      end
+      return tuple >= 0;
+    endfunction
+
+    function void add(int t, acl_rule_s rule);
+      int at;
+      at = find(t, rule.key);
+      if (at >= 0) rules[t][at] = rule;
+      else rules[t].push_back(rule);
+    endfunction
+
+    function void remove(int t, acl_key_s key);
+      int at;
+      at = find(t, key);
+      if (at >= 0) rules[t].delete(at);
+    endfunction
+
+    // two enabled ranges of one port that share a port
+    function bit overlapping();
+      foreach (tuples[t])
+        for (int side = 0; side < 2; side++) begin
+          bit [31:0] enable;
+          enable = side ? tuples[t].dst_enable : tuples[t].src_enable;
+          for (int a = 0; a < PORT_RANGES; a++)
+            for (int b = a + 1; b < PORT_RANGES; b++)
+              if (enable[a] && enable[b] && range_low[side][a] <= range_high[side][a] &&
+                  range_low[side][b] <= range_high[side][b] && range_low[side][a] <= range_high[side][b] &&
+                  range_low[side][b] <= range_high[side][a])
+                return 1'b1;
+        end
+      return 1'b0;
+    endfunction
+
+    // the rows a lookup reads, as tuple, way and bucket
+    function void rows_read(request_t q, ref int rows[$]);
+      rows.delete();
+      for (int t = 0; t < TUPLES; t++) begin
+        acl_key_s key;
+        if (!request_key(t, q, key)) continue;
+        for (int w = 0; w < RULE_WAYS; w++) rows.push_back(acl_row_id(t, w, acl_bucket(key, w)));
+      end
+    endfunction
+  endclass
 
   // tables of one epoch
   class bf_tables;
     prefix_s prefixes[$];
     bit [31:0] nh[int];
     group_s groups[int];
+    bf_acl acl;
+
+    // prefixes held, so that a bulk load need not scan the list for every new prefix
+    bit held[string];
+
+    function new();
+      acl = new();
+    endfunction
 
     function bf_tables copy();
       bf_tables other;
       other = new();
       other.prefixes = prefixes;
+      other.held = held;
+      other.acl = acl.copy();
       foreach (nh[i]) other.nh[i] = nh[i];
       foreach (groups[i]) other.groups[i] = groups[i];
       return other;
     endfunction
 
+    static function string held_key(bit [VRF_W-1:0] vrf, bit family, bit [127:0] addr, int len);
+      return $sformatf("%0d %0d %0d %h", vrf & VRF_MASK, family, len, prefix_clean(family, addr, len));
+    endfunction
+
     function int find(bit [VRF_W-1:0] vrf, bit family, bit [127:0] addr, int len);
       bit [VRF_W-1:0] index;
       index = vrf & VRF_MASK;
+      // the list may have been changed around add and remove, so trust the index only while the sizes agree
+      if (held.num() == prefixes.size() && !held.exists(held_key(vrf, family, addr, len))) return -1;
       foreach (prefixes[i])
         if (prefixes[i].vrf == index && prefixes[i].family == family && prefixes[i].len == len &&
-            address_key(family, prefixes[i].addr) == address_key(family, addr))
+            prefix_clean(family, prefixes[i].addr, len) == prefix_clean(family, addr, len))
           return i;
       return -1;
     endfunction
@@ -293,13 +553,19 @@ package bf_model_pkg;
       p.addr = prefix_clean(p.family, p.addr, p.len);
       at = find(p.vrf, p.family, p.addr, p.len);
       if (at >= 0) prefixes[at] = p;
-      else prefixes.push_back(p);
+      else begin
+        if (held.num() == prefixes.size()) held[held_key(p.vrf, p.family, p.addr, p.len)] = 1'b1;
+        prefixes.push_back(p);
+      end
     endfunction
 
     function void remove(bit [VRF_W-1:0] vrf, bit family, bit [127:0] addr, int len);
       int at;
       at = find(vrf, family, addr, len);
-      if (at >= 0) prefixes.delete(at);
+      if (at >= 0) begin
+        if (held.num() == prefixes.size()) held.delete(held_key(vrf, family, addr, len));
+        prefixes.delete(at);
+      end
     endfunction
 
     // linear longest match
@@ -312,6 +578,20 @@ package bf_model_pkg;
         if (prefixes[i].vrf == index && prefixes[i].family == family &&
             prefix_low(prefixes[i]) <= key && key < prefix_high(prefixes[i]) &&
             (best < 0 || prefixes[i].len > prefixes[best].len))
+          best = i;
+      end
+      return best;
+    endfunction
+
+    // linear longest match on the whole address, host routes included
+    function int longest(bit [VRF_W-1:0] vrf, bit family, bit [127:0] addr);
+      int best;
+      bit [VRF_W-1:0] index;
+      best = -1;
+      index = vrf & VRF_MASK;
+      foreach (prefixes[i]) begin
+        if (prefixes[i].vrf == index && prefixes[i].family == family &&
+            (best < 0 || prefixes[i].len > prefixes[best].len) && prefix_holds(prefixes[i], addr))
           best = i;
       end
       return best;
@@ -647,6 +927,15 @@ package bf_model_pkg;
     int count;
     int raw_kind;
     int raw_words;
+    int tuple;
+    acl_key_s acl_key;
+    int rank;
+    acl_action_s acl_action;
+    int range_side;
+    int range_number;
+    bit [15:0] range_low;
+    bit [15:0] range_high;
+    acl_tuple_s descriptor;
 
     function new(record_kind_e k = REC_BATCH_END);
       kind = k;
@@ -670,6 +959,10 @@ package bf_model_pkg;
         REC_ROUTE_ADD, REC_ROUTE_DEL: return ROUTE_WORDS;
         REC_NH_SET: return NH_SET_WORDS;
         REC_GROUP_SET: return GROUP_SET_WORDS;
+        REC_ACL_ADD: return 12;
+        REC_ACL_DEL: return 11;
+        REC_RANGE_SET, REC_DEFAULT_SET: return 2;
+        REC_TUPLE_SET: return 4;
         default: return BATCH_END_WORDS;
       endcase
     endfunction
@@ -707,6 +1000,41 @@ package bf_model_pkg;
           words.push_back(head);
           for (int k = 0; k < MEMBERS / 2; k++) words.push_back({members[2*k+1], members[2*k]});
         end
+        REC_ACL_ADD, REC_ACL_DEL: begin
+          head[3:0] = 4'(tuple);
+          if (kind == REC_ACL_ADD) begin
+            head[5:4] = 2'(acl_action.action);
+            head[6] = acl_action.ecmp;
+            head[20:7] = 14'(rank);
+          end
+          words.push_back(head);
+          words.push_back({acl_key.dst_port, acl_key.src_port});
+          words.push_back({8'b0, acl_key.protocol, 4'b0, acl_key.vrf});
+          for (int k = 0; k < 4; k++) words.push_back(acl_key.src_addr[32*k +: 32]);
+          for (int k = 0; k < 4; k++) words.push_back(acl_key.dst_addr[32*k +: 32]);
+          if (kind == REC_ACL_ADD) words.push_back({2'b0, acl_action.count, acl_action.index});
+        end
+        REC_RANGE_SET: begin
+          head[4:0] = 5'(range_number);
+          head[5] = range_side[0];
+          words.push_back(head);
+          words.push_back({range_high, range_low});
+        end
+        REC_TUPLE_SET: begin
+          head[3:0] = 4'(tuple);
+          words.push_back(head);
+          words.push_back({8'b0, 8'(descriptor.dst_len), 8'(descriptor.src_len), 2'(descriptor.dst_mode),
+                           2'(descriptor.src_mode), 1'b0, descriptor.protocol_exact, descriptor.vrf_exact,
+                           descriptor.family});
+          words.push_back(descriptor.src_enable);
+          words.push_back(descriptor.dst_enable);
+        end
+        REC_DEFAULT_SET: begin
+          head[5:4] = 2'(acl_action.action);
+          head[6] = acl_action.ecmp;
+          words.push_back(head);
+          words.push_back({2'b0, acl_action.count, acl_action.index});
+        end
         default: begin
           head[15:0] = batch;
           words.push_back(head);
@@ -741,6 +1069,14 @@ package bf_model_pkg;
             g.members = r.members;
             t.groups[r.group & GROUP_MASK] = g;
           end
+          REC_ACL_ADD: t.acl.add(r.tuple, '{key: r.acl_key, rank: r.rank, action: r.acl_action});
+          REC_ACL_DEL: t.acl.remove(r.tuple, r.acl_key);
+          REC_RANGE_SET: begin
+            t.acl.range_low[r.range_side][r.range_number] = r.range_low;
+            t.acl.range_high[r.range_side][r.range_number] = r.range_high;
+          end
+          REC_TUPLE_SET: t.acl.tuples[r.tuple] = r.descriptor;
+          REC_DEFAULT_SET: t.acl.default_action = r.acl_action;
           default: ;
         endcase
       end
@@ -898,6 +1234,12 @@ package bf_model_pkg;
     endfunction
   endclass
 
+  // the host rows a lookup reads depend on its VRF and address, and for table B on bits 127:64 alone
+  function automatic string host_read_key(bit table_b, bit [VRF_W-1:0] vrf, bit family, bit [127:0] addr);
+    if (table_b) return $sformatf("B %0d %h", vrf & VRF_MASK, addr[127:64]);
+    return $sformatf("A %0d %0d %h", vrf & VRF_MASK, family, family ? addr : {96'b0, addr[31:0]});
+  endfunction
+
   // reference model of one card
   class bf_card_model;
     bf_tables tables[2];
@@ -909,7 +1251,14 @@ package bf_model_pkg;
     bit bad_nh[int];
     bit bad_group_size[int];
     bit bad_member[longint];
+    bit bad_acl_row[int];
+    bit bad_host_lookup[string];
     int undefined_count;
+
+    // group entry, member and next-hop entry the last answer read, -1 where none
+    int read_group;
+    int read_member;
+    int read_nh;
 
     function new();
       tables[0] = new();
@@ -925,6 +1274,10 @@ package bf_model_pkg;
     function void reset();
       tables[0].prefixes.delete();
       tables[1].prefixes.delete();
+      tables[0].held.delete();
+      tables[1].held.delete();
+      tables[0].acl = new();
+      tables[1].acl = new();
       active = 1'b0;
       bad_node.delete();
       image = null;
@@ -964,28 +1317,67 @@ package bf_model_pkg;
       int member;
       bit [31:0] data;
       prefix_s p;
+      acl_action_s action;
+      bit acl_hit;
+      bit acl_bad;
+      bit redirect;
+      bit target_ecmp;
+      bit [NH_W-1:0] target_index;
       result = '0;
       result.tag = request.tag;
       result.epoch = epoch;
+      read_group = -1;
+      read_member = -1;
+      read_nh = -1;
       if (request.family && !IPV6_EN) return result;
       t = tables[epoch];
       key = address_key(request.family, request.dst_addr);
-      best = t.match(request.vrf, request.family, key);
+      best = t.longest(request.vrf, request.family, request.dst_addr);
       uncorrectable = 1'b0;
       if (image != null && bad_node.num() > 0) begin
         longint path[$];
         void'(image.walk(epoch, request.vrf & VRF_MASK, request.family, key, path));
         foreach (path[i]) if (bad_node.exists(path[i])) uncorrectable = 1'b1;
       end
+      if (bad_host_lookup.exists(host_read_key(1'b0, request.vrf, request.family, request.dst_addr)) ||
+          (request.family && bad_host_lookup.exists(host_read_key(1'b1, request.vrf, request.family, request.dst_addr))))
+        uncorrectable = 1'b1;
+
+      // acl
+      action = '{default: 0};
+      acl_hit = 1'b0;
+      acl_bad = 1'b0;
+      if (ACL_EN) begin
+        int tuple;
+        int rows[$];
+        acl_hit = t.acl.search(request, action, tuple);
+        if (bad_acl_row.num() > 0) begin
+          t.acl.rows_read(request, rows);
+          foreach (rows[i]) if (bad_acl_row.exists(rows[i])) acl_bad = 1'b1;
+        end
+      end
+      if (acl_bad) begin
+        result.uncorrectable = 1'b1;
+        result.acl_action = acl_action_e'(ACL_DO_DENY);
+        return result;
+      end
+      result.acl_hit = acl_hit;
+      result.acl_action = acl_action_e'(action.action);
+      result.acl_count = action.count;
+      redirect = ACL_EN && action.action == ACL_DO_REDIRECT;
+
+      // next hop of the route or of the redirect
       member = 0;
       nh_index = '0;
       data = '0;
-      if (best >= 0) begin
-        p = t.prefixes[best];
-        if (p.ecmp) begin
+      if (best >= 0) p = t.prefixes[best];
+      target_ecmp = redirect ? action.ecmp : p.ecmp;
+      target_index = redirect ? action.index : p.index;
+      if (best >= 0 || redirect) begin
+        if (target_ecmp) begin
           int group;
           int address;
-          group = p.index[GROUP_W-1:0] & GROUP_MASK;
+          group = target_index[GROUP_W-1:0] & GROUP_MASK;
           address = (int'(epoch) << GROUP_IDX_W) | group;
           if (!t.groups.exists(group)) undefined_count++;
           else begin
@@ -994,22 +1386,27 @@ package bf_model_pkg;
             member = int'(product >> 32);
             nh_index = t.groups[group].members[member];
           end
+          read_group = address;
+          read_member = member;
           if (bad_group_size.exists(address)) uncorrectable = 1'b1;
           if (bad_member.exists((longint'(address) << 8) | member)) uncorrectable = 1'b1;
-        end else nh_index = p.index;
+        end else nh_index = target_index;
         if (!t.nh.exists(nh_index & NH_MASK)) undefined_count++;
         else data = t.nh[nh_index & NH_MASK];
+        read_nh = (int'(epoch) << NH_IDX_W) | (nh_index & NH_MASK);
         if (bad_nh.exists((int'(epoch) << NH_IDX_W) | (nh_index & NH_MASK))) uncorrectable = 1'b1;
       end
       if (uncorrectable) begin
         result.uncorrectable = 1'b1;
         return result;
       end
-      if (best < 0) return result;
+      if (best < 0 && !redirect) return result;
       result.route_hit = 1'b1;
-      result.source = SRC_TREE;
-      result.prefix_len = 8'(p.len);
-      result.ecmp = p.ecmp;
+      if (best >= 0) begin
+        result.source = route_source_e'(route_source(p));
+        result.prefix_len = 8'(p.len);
+      end
+      result.ecmp = target_ecmp;
       result.member = MEMBER_IDX_W'(member);
       result.nh_index = nh_index;
       result.nh_data = data;
@@ -1051,7 +1448,7 @@ package bf_model_pkg;
       return {$urandom, $urandom, $urandom, $urandom};
     endfunction
 
-    function int random_length(bit family);
+    virtual function int random_length(bit family);
       int roll;
       roll = $urandom_range(99);
       if (!family) begin
@@ -1065,7 +1462,7 @@ package bf_model_pkg;
       return $urandom_range(63, 1);
     endfunction
 
-    function prefix_s random_prefix(bit [VRF_W-1:0] vrf, bit family, int groups_set);
+    virtual function prefix_s random_prefix(bit [VRF_W-1:0] vrf, bit family, int groups_set);
       prefix_s p;
       bit [127:0] base;
       bit [127:0] noise;
@@ -1091,7 +1488,7 @@ package bf_model_pkg;
       return p;
     endfunction
 
-    function bit [127:0] random_key(bf_tables t, bit [VRF_W-1:0] vrf, bit family);
+    virtual function bit [127:0] random_key(bf_tables t, bit [VRF_W-1:0] vrf, bit family);
       int roll;
       bit [65:0] key;
       bit [127:0] noise;

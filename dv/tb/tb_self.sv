@@ -150,11 +150,66 @@ module tb_self;
     check(t.match(11, 0, 34'h0A01_0203) >= 0, "reduced vrf aliasing in the model");
   endtask
 
+  // acl search against hand-worked cases
+  task automatic check_acl();
+    bf_acl acl;
+    request_t q;
+    acl_key_s key;
+    acl_action_s action;
+    int tuple;
+    acl = new();
+    check(acl_crc(116'h1, 16'h8BB7) == 16'h8BB7 && acl_crc(116'h2, 16'h8BB7) == 16'h9CD9 && acl_crc('0, 16'hC867) == 16'h0,
+          "acl crc of one bit");
+    check(acl_prefix(1'b0, {96'hF, 32'h0A0B_0C0D}, 24) == 128'h0A0B_0C00 && acl_prefix(1'b0, 128'h1234, 0) == 128'h0 &&
+          acl_prefix(1'b1, {16'h2001, 112'hFFFF}, 16) == {16'h2001, 112'h0}, "acl prefixes");
+
+    // overlapping ranges label the lower one, empty ranges hold nothing
+    acl.range_low[0][3] = 10;
+    acl.range_high[0][3] = 20;
+    acl.range_low[0][1] = 15;
+    acl.range_high[0][1] = 30;
+    acl.range_low[0][2] = 9;
+    acl.range_high[0][2] = 8;
+    check(acl.label(0, 32'hE, 16) == 1 && acl.label(0, 32'h8, 16) == 3 && acl.label(0, 32'hC, 31) == -1 &&
+          acl.label(0, 32'h4, 9) == -1 && acl.overlapping() == 1'b0, "acl labels");
+    acl.tuples[0].src_enable = 32'hA;
+    check(acl.overlapping(), "acl overlap of enabled ranges");
+    acl.tuples[0].src_enable = 32'h0;
+
+    // equal priority in tuples 4 and 9, the lower tuple wins; a higher priority in 12 wins over both
+    acl.tuples[4] = '{family: 0, vrf_exact: 1, protocol_exact: 0, src_mode: 0, dst_mode: 0, src_len: 0, dst_len: 24,
+                      src_enable: 0, dst_enable: 0};
+    acl.tuples[9] = '{family: 0, vrf_exact: 0, protocol_exact: 1, src_mode: 2, dst_mode: 1, src_len: 0, dst_len: 0,
+                      src_enable: 32'h8, dst_enable: 0};
+    q = '0;
+    q.vrf = 12'd5;
+    q.protocol = 8'd6;
+    q.src_port = 16'd12;
+    q.dst_port = 16'd80;
+    q.dst_addr = {96'hFFFF, 32'h0A00_0177};
+    check(acl.request_key(9, q, key) && key.src_port == 3 && key.dst_port == 80 && key.protocol == 6 && key.vrf == 0,
+          "acl key with a range label");
+    acl.add(9, '{key: key, rank: 300, action: '{action: 2, ecmp: 1, index: 16'd7, count: 14'd9}});
+    check(acl.request_key(4, q, key) && key.dst_addr == 128'h0A00_0100 && key.vrf == 5, "acl key with a prefix");
+    acl.add(4, '{key: key, rank: 300, action: '{action: 1, ecmp: 0, index: 16'd0, count: 14'd4}});
+    check(acl.search(q, action, tuple) && tuple == 4 && action.action == 1 && action.count == 4, "acl tie to the lower tuple");
+    q.src_port = 16'd21;
+    check(acl.search(q, action, tuple) && tuple == 4, "acl port outside every range");
+    q.src_port = 16'd20;
+    void'(acl.request_key(9, q, key));
+    acl.add(9, '{key: key, rank: 301, action: '{action: 2, ecmp: 1, index: 16'd7, count: 14'd9}});
+    check(acl.rules[9].size() == 1 && acl.search(q, action, tuple) && tuple == 9 && action.action == 2 && action.index == 7,
+          "acl higher priority");
+    q.family = 1'b1;
+    check(!acl.search(q, action, tuple) && action == acl.default_action, "acl family");
+  endtask
+
   initial begin
     check_crc();
     check_secded();
     check_images();
     check_records();
+    check_acl();
     cover_report();
     if (error_count == 0 && check_count > 1000) $display("RESULT: PASS model_selftest (%0d checks)", check_count);
     else begin
