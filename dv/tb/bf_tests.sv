@@ -11,6 +11,14 @@ package bf_test_pkg;
     pure virtual function void group(int card, int addr, bit write, inout bit [GROUP_WORD_W-1:0] code);
     pure virtual function void nh(int card, int addr, bit write, inout bit [NH_CODE_W-1:0] code);
     pure virtual function bit is_free(int card, int level, int index);
+
+    // ACL bucket rows of card 0, in builds with the ACL stage
+    virtual function void acl_row(int card, int tuple, int way, int bucket, bit write, inout bit [4095:0] code);
+    endfunction
+
+    virtual function int acl_row_width();
+      return 0;
+    endfunction
   endclass
 
   class bf_tests;
@@ -519,219 +527,6 @@ package bf_test_pkg;
         a.drain();
       end
     endtask
-
-    // flips bits of a stored word, returns the clean word
-    task corrupt_node(int card, longint key, int bits, output bit [NODE_CODE_W-1:0] clean);
-      bit [NODE_CODE_W-1:0] code;
-      int granule;
-      int first;
-      int second;
-      backdoor.node(card, int'(key >> 32), int'(key & 64'hFFFF_FFFF), 1'b0, code);
-      clean = code;
-      granule = $urandom_range(GRANULES - 1);
-      first = $urandom_range(71);
-      second = (first + $urandom_range(70, 1)) % 72;
-      code[72*granule + first] ^= 1'b1;
-      if (bits == 2) code[72*granule + second] ^= 1'b1;
-      backdoor.node(card, int'(key >> 32), int'(key & 64'hFFFF_FFFF), 1'b1, code);
-    endtask
-
-    task ecc_counts(bf_card_agent a, bit uncorrectable, int count_before, int lookups, int table_id, int addr);
-      // words read but not used (other group members) may be counted too, so the bound is every lookup of the trial
-      bit [31:0] count;
-      bit [31:0] where;
-      a.reg_read(uncorrectable ? REG_UNCORR_COUNT : REG_CORR_COUNT, count);
-      a.reg_read(uncorrectable ? REG_UNCORR_WHERE : REG_CORR_WHERE, where);
-      check(int'(count) > count_before && int'(count) <= count_before + lookups + 1,
-            $sformatf("%s count %0d after %0d lookups through the word, was %0d", uncorrectable ? "UNCORR" : "CORR",
-                      count, lookups, count_before));
-      check(where == {4'(table_id), 28'(addr)},
-            $sformatf("%s_WHERE %h, expected table %0d address %0d", uncorrectable ? "UNCORR" : "CORR", where, table_id, addr));
-    endtask
-
-    task test_ecc();
-      bf_card_agent a;
-      bf_stimulus stim;
-      bf_tables t;
-      bf_tree_image image;
-      int vrfs[$];
-      longint node_keys[$];
-      a = agents[0];
-      stim = new();
-      min_results = 1500;
-      reset_cards(1, 1'b0);
-      a.wait_ready();
-      vrfs = '{0, 1};
-      t = random_tables(stim, vrfs, 20, 40);
-      for (int i = 0; i < NH_ENTRIES && i < 4096; i++) if (!t.nh.exists(i)) t.nh[i] = $urandom;
-      image = new();
-      image.placed = 1'b1;
-      if (!image.build(t)) check(1'b0, $sformatf("image build failed: %s", image.error));
-      load_tables(0, image, t);
-      a.model.image = image;
-      foreach (image.nodes[key]) if ((key >> 32) != 0 || (key & (1 << (VRF_IDX_W + 1))) == 0) node_keys.push_back(key);
-      feed_stop = 1'b0;
-      feed(0, stim, 200, vrfs);
-      a.drain();
-      a.reg_write(REG_IRQ_ENABLE, 32'h0);
-
-      for (int bits = 1; bits <= 2; bits++) begin
-        for (int trial = 0; trial < 9; trial++) begin
-          int kind;
-          int table_id;
-          int addr;
-          int through;
-          bit [31:0] count_before;
-          bit [NODE_CODE_W-1:0] clean_node;
-          bit [NH_CODE_W-1:0] clean_nh;
-          bit [NH_CODE_W-1:0] nh_code;
-          bit [GROUP_WORD_W-1:0] clean_group;
-          bit [GROUP_WORD_W-1:0] group_code;
-          longint key;
-          int group;
-          int member;
-          bit member_in_size;
-          kind = trial % 3;
-          member_in_size = 1'b0;
-          through = 0;
-          a.drain();
-          a.reg_read(bits == 1 ? REG_CORR_COUNT : REG_UNCORR_COUNT, count_before);
-
-          // inject
-          if (kind == 0) begin
-            key = node_keys[$urandom_range(node_keys.size() - 1)];
-            table_id = int'(key >> 32);
-            addr = int'(key & 64'hFFFF_FFFF);
-            corrupt_node(0, key, bits, clean_node);
-            if (bits == 2) a.model.bad_node[key] = 1'b1;
-          end else begin
-            prefix_s p;
-            int tries;
-            tries = 0;
-            do begin
-              p = t.prefixes[$urandom_range(t.prefixes.size() - 1)];
-              tries++;
-            end while (p.ecmp != (kind == 2) && tries < 1000);
-            if (kind == 1) begin
-              table_id = 7;
-              addr = p.index & NH_MASK;
-              if (p.ecmp) addr = t.groups[p.index & GROUP_MASK].members[0] & NH_MASK;
-              backdoor.nh(0, addr, 1'b0, clean_nh);
-              nh_code = clean_nh;
-              nh_code[$urandom_range(NH_CODE_W - 1)] ^= 1'b1;
-              if (bits == 2) begin
-                int second;
-                do second = $urandom_range(NH_CODE_W - 1); while (nh_code[second] != clean_nh[second]);
-                nh_code[second] ^= 1'b1;
-                a.model.bad_nh[addr] = 1'b1;
-              end
-              backdoor.nh(0, addr, 1'b1, nh_code);
-            end else begin
-              int base;
-              int width;
-              table_id = 6;
-              group = p.index & GROUP_MASK;
-              addr = group;
-              member = $urandom_range(t.groups[group].size - 1);
-              if ($urandom_range(1) == 0) begin
-                base = 0;
-                width = SIZE_CODE_W;
-                member_in_size = 1'b1;
-                if (bits == 2) a.model.bad_group_size[addr] = 1'b1;
-              end else begin
-                base = 13 + 22 * member;
-                width = MEMBER_CODE_W;
-                if (bits == 2) a.model.bad_member[(longint'(addr) << 8) | member] = 1'b1;
-              end
-              backdoor.group(0, addr, 1'b0, clean_group);
-              group_code = clean_group;
-              begin
-                int first;
-                first = $urandom_range(width - 1);
-                group_code[base + first] ^= 1'b1;
-                if (bits == 2) group_code[base + (first + $urandom_range(width - 1, 1)) % width] ^= 1'b1;
-              end
-              backdoor.group(0, addr, 1'b1, group_code);
-            end
-          end
-
-          // lookups through the word and elsewhere
-          for (int n = 0; n < 120; n++) begin
-            request_t q;
-            bit hit;
-            int tries;
-            tries = 0;
-            do begin
-              longint path[$];
-              result_t clean;
-              q = stim.random_request(t, vrfs, IPV6_EN);
-              hit = 1'b0;
-              if (kind == 0) begin
-                void'(image.walk(1'b0, q.vrf & VRF_MASK, q.family, address_key(q.family, q.dst_addr), path));
-                foreach (path[i]) if (path[i] == key) hit = 1'b1;
-              end else begin
-                bad_free_answer(a.model, q, clean);
-                if (kind == 1) hit = clean.route_hit && clean.nh_index == 16'(addr);
-                else hit = clean.route_hit && clean.ecmp && (t.match(q.vrf, q.family, address_key(q.family, q.dst_addr)) >= 0) &&
-                           ((t.prefixes[t.match(q.vrf, q.family, address_key(q.family, q.dst_addr))].index & GROUP_MASK) == group);
-              end
-              tries++;
-              if (hit && kind == 2 && !member_in_size && $urandom_range(3) != 0) begin
-                // steer the hash onto the damaged member
-                bit [63:0] low;
-                int size;
-                size = t.groups[group].size;
-                low = ((64'(member) << 32) + 64'(size) - 1) / 64'(size);
-                q.flow_hash = 32'(low);
-              end
-              if (kind == 2 && hit) begin
-                result_t steered;
-                bad_free_answer(a.model, q, steered);
-                hit = steered.member == 6'(member) || member_in_size;
-              end
-            end while (!hit && n % 2 == 0 && tries < 300);
-            if (hit) through++;
-            a.requests.push_back(q);
-          end
-          a.drain();
-          check(through > 0, $sformatf("ecc trial %0d: no lookup read the damaged word", trial));
-          if (through > 0) begin
-            cover_hit($sformatf("ecc_%0d_bit_table_%0d", bits, kind == 0 ? 0 : table_id));
-            ecc_counts(a, bits == 2, int'(count_before), 120, table_id, addr);
-          end
-
-          // restore
-          if (kind == 0) backdoor.node(0, int'(key >> 32), int'(key & 64'hFFFF_FFFF), 1'b1, clean_node);
-          else if (kind == 1) backdoor.nh(0, addr, 1'b1, clean_nh);
-          else backdoor.group(0, addr, 1'b1, clean_group);
-          a.model.bad_node.delete();
-          a.model.bad_nh.delete();
-          a.model.bad_group_size.delete();
-          a.model.bad_member.delete();
-        end
-      end
-      a.reg_expect(REG_IRQ_STATUS, 32'(1 << IRQ_UNCORRECTABLE), 32'(1 << IRQ_UNCORRECTABLE), "IRQ_STATUS uncorrectable");
-    endtask
-
-    function void bad_free_answer(bf_card_model model, request_t q, output result_t clean);
-      bit saved_node[longint];
-      bit saved_nh[int];
-      bit saved_size[int];
-      bit saved_member[longint];
-      saved_node = model.bad_node;
-      saved_nh = model.bad_nh;
-      saved_size = model.bad_group_size;
-      saved_member = model.bad_member;
-      model.bad_node.delete();
-      model.bad_nh.delete();
-      model.bad_group_size.delete();
-      model.bad_member.delete();
-      clean = model.answer(q, model.active);
-      model.bad_node = saved_node;
-      model.bad_nh = saved_nh;
-      model.bad_group_size = saved_size;
-      model.bad_member = saved_member;
-    endfunction
 
     task test_reset_mid_traffic();
       bf_card_agent a;
@@ -1430,7 +1225,6 @@ package bf_test_pkg;
         "lookup_random": test_lookup_random();
         "default_route_max": test_default_route_max();
         "first_lookup_after_init": test_first_lookup_after_init();
-        "ecc": test_ecc();
         "reset_mid_traffic": test_reset_mid_traffic();
         "registers": test_registers();
         "churn": test_churn();

@@ -5,6 +5,7 @@ module tb_top;
   import bf_test_pkg::*;
   import bf_update_test_pkg::*;
   import bf_recovery_pkg::*;
+  import bf_table_test_pkg::*;
 
   // one card builds faster for the lookup tests
 `ifdef BF_TB_ONE_CARD
@@ -95,7 +96,7 @@ module tb_top;
 
   bf_card_agent agents[$];
   bf_fabric fabric;
-  bf_recovery_tests tests;
+  bf_table_tests tests;
 
 `ifndef BF_TB_NETLIST
   // backdoor into the tables
@@ -114,6 +115,12 @@ module tb_top;
     endcase
 `define BF_TABLE_CARD(C, RAM) \
     C: if (write) g_card[C].dut.u_nh.RAM.mem_q[addr] = code; else code = g_card[C].dut.u_nh.RAM.mem_q[addr];
+`define BF_ACL_ROW(T, W) \
+    if (tuple == T && way == W) begin \
+      if (write) g_card[0].dut.g_acl.u_acl.g_tuple[T].u_tuple.g_way[W].u_ram.mem_q[bucket] = code[ACL_ROW_CODE_W-1:0]; \
+      else code = 4096'(g_card[0].dut.g_acl.u_acl.g_tuple[T].u_tuple.g_way[W].u_ram.mem_q[bucket]); \
+    end
+`define BF_ACL_TUPLE(T) `BF_ACL_ROW(T, 0) `BF_ACL_ROW(T, 1)
 `define BF_FREE_CARD(C) \
     C: result = g_card[C].dut.u_mem.u_chk.free_map[level][index];
 
@@ -173,6 +180,21 @@ module tb_top;
       endcase
 `endif
       return result;
+    endfunction
+
+    // acl rows of the supervisor
+    virtual function void acl_row(int card, int tuple, int way, int bucket, bit write, inout bit [4095:0] code);
+`ifndef BF_MINIMAL
+      if (card != 0) return;
+      `BF_ACL_TUPLE(0) `BF_ACL_TUPLE(1) `BF_ACL_TUPLE(2) `BF_ACL_TUPLE(3)
+      `BF_ACL_TUPLE(4) `BF_ACL_TUPLE(5) `BF_ACL_TUPLE(6) `BF_ACL_TUPLE(7)
+      `BF_ACL_TUPLE(8) `BF_ACL_TUPLE(9) `BF_ACL_TUPLE(10) `BF_ACL_TUPLE(11)
+      `BF_ACL_TUPLE(12) `BF_ACL_TUPLE(13) `BF_ACL_TUPLE(14) `BF_ACL_TUPLE(15)
+`endif
+    endfunction
+
+    virtual function int acl_row_width();
+      return ACL_EN ? ACL_ROW_CODE_W : 0;
     endfunction
   endclass
 `else
