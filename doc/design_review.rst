@@ -41,7 +41,7 @@ Ordinary operation
      - With overlapping port ranges, the lowest-numbered label hides a rule written on the other range.
      - high
      - Labels are computed per tuple over the ranges its descriptor enables, and enabled ranges of one tuple must not overlap (the batch fails).
-     - ``unit_acl`` (overlapping source ranges enabled in two tuples with rules on both, and the batch-end check failing for overlapping ranges in one tuple and passing otherwise)
+     - ``unit_acl`` (overlapping source ranges enabled in two tuples with rules on both, and the batch-end check failing for overlapping ranges in one tuple and passing otherwise), ``top_acl_directed`` (the same through the ports, with lookups at both ends of each range)
 
 Limits, errors and mode changes
 -------------------------------
@@ -117,7 +117,7 @@ Budgets
      - ACL tuples of 1,024 slots for 1,024 rated rules saturate a two-way cuckoo table.
      - high
      - 2 × 160 × 4 slots a tuple, multiply-shift bucket index.
-     - ``unit_acl_capacity`` (full size: 16,384 random exact 5-tuple rules through the installer, 1,024 in each tuple, all placed), and ``unit_acl`` at the reduced size (1,024 rules, every tuple at 80 %)
+     - ``unit_acl_capacity`` (full size: 16,384 random exact 5-tuple rules through the installer, 1,024 in each tuple, all placed), and ``unit_acl`` and ``top_acl_capacity`` at the reduced size (1,024 rules, every tuple at 80 %, the latter through the record port with random descriptors)
    * - B4
      - The final add, the 64:1 select and a member decode do not fit one cycle.
      - high

@@ -6,7 +6,6 @@ Every item is a line and a reason. A failing test written here as ``- test ``NAM
 Not built
 ---------
 
-- No top-level test covers the ACL stage, its records or its registers. It is tested by its unit test (``unit_acl``), which drives the lookup side with bf_key and the record side without the parser and the batch control.
 - The host tables (bf_host) and the cuckoo installer are built and tested by their unit tests, but host routes are not yet sent to them, so IPv4 /32 routes are held in the tree in every build and IPv6 routes longer than /64 are rejected as malformed.
 - The route engine removes an endpoint that has become a separator in an internal node only when a later join brings it back into a leaf, and a root never shrinks. This costs capacity under churn, not correctness.
 - The route engine tries only one sibling (the right one where it exists) before splitting or joining.
@@ -17,6 +16,7 @@ Failing tests
 
 - test ``top_nack_pool``: line card 2's batch 3 runs pool level 4 down to two free nodes (seed 1). The batch fails, its records are discarded through the batch end and the card votes NACK, but the NACK frame carries reason 0 where BATCH_STATUS shows reason 1 (first seen at t=745348, edge 186,337).
 - test ``top_partial_commit``: the PREPARE of batch 4 reaches every line card while the COMMIT of batch 3 is armed, and each card answers it 12 to 27 cycles after the flip with a NACK (state 1, reason 0) while its builder is still building batch 4, so batch 4 aborts (seed 1). The first failed check is at t=113012 (edge 28,253), where the model has committed batch 4 on card 1 and the card has aborted it, and COORD_STATUS then reads 0x00040060 (batch 4 aborted). The participant must wait while the builder is building and answer such a PREPARE once the builder shows the next batch.
+- test ``top_ecc``: CORR_WHERE and UNCORR_WHERE give an ACL row's address with the bucket in bits 3:0, the way in bit 4 and the tuple in bits 8:5 at the reduced size, where the interface specification places the tuple in bits 12:9, the way in bit 8 and the bucket in bits 7:0. The first wrong value (seed 1, t=134848, edge 33,712) is CORR_WHERE 0xA0000107 for a single-bit error in the row of tuple 8, way 0, bucket 7, which the specification gives as 0xA0001007. Every count of the test is exact.
 
 Deliberate test bugs that survive
 ---------------------------------
@@ -54,7 +54,6 @@ Weaknesses
 - Recovery that ends by COORD_TIMEOUT takes a card that has not reported as reporting nothing. If that card is alive but cut off and has activated the open batch while every card that reported only voted, recovery aborts a batch that card committed. The message model lets this timeout fire only for cards that were reset and can no longer answer.
 - An ABORT lost on every link followed by a coordinator reset lets the same batch number commit later. Cards never disagree, but software must not take an ABORT as final before COORD_STATUS shows the decision finished and COORD_UNACKED is clear.
 - The message model checks for stuck states instead of liveness and runs two participants and two batches. Only its down_reset configuration combines a coordinator reset with a participant reset, and only with the cuts listed in the Commit protocol document. A participant reset during recovery there shows that recovery needs its timeout to end at all.
-- The top-level ``ecc`` test bounds the error counts loosely.
 - The interface specification gives no reserve size per pool level, so ``top_pool_exhaust`` requires only that a batch of deletes needing every free node of the exhausted level prepares. A batch of deletes that needs more copies at a level than the level has free nodes fails with reason 1 (seen with 9 copies at level 4 against 8 free nodes), although the architecture says that a batch of deletes can always prepare.
 - The testbench accepts either epoch for up to 256 cycles around a COMMIT that arrives less than 256 cycles before its activation time or after it.
 - Dropped receive frames are counted only by the simulation checker, not in a register.
