@@ -877,7 +877,7 @@ package bf_recovery_pkg;
         if (ar_now) ar_cycle = edge_count - 2;
         if (a.vif.s_axil_bvalid && b_cycle < 0) begin
           b_cycle = edge_count - 2;
-          check(a.vif.s_axil_bresp == RESP_OKAY, $sformatf("card %0d: CARD write after reset answered %0d", card,
+          check(a.vif.s_axil_bresp == RESP_OKAY, $sformatf("card %0d: write after reset answered %0d", card,
                                                           a.vif.s_axil_bresp));
         end
         if (b_now && second) second_done = 1'b1;
@@ -906,9 +906,9 @@ package bf_recovery_pkg;
         if (b_now && !second) begin
           second = 1'b1;
           a.vif.s_axil_awvalid = 1'b1;
-          a.vif.s_axil_awaddr = REG_LINK_TIMEOUT;
+          a.vif.s_axil_awaddr = (card == SUPERVISOR) ? REG_CARD : REG_LINK_TIMEOUT;
           a.vif.s_axil_wvalid = 1'b1;
-          a.vif.s_axil_wdata = 32'd1500;
+          a.vif.s_axil_wdata = (card == SUPERVISOR) ? 32'd0 : 32'd1500;
           a.vif.s_axil_bready = 1'b1;
         end
         a.vif.s_fab_tvalid = beat <= FRAME_BEATS;
@@ -924,10 +924,12 @@ package bf_recovery_pkg;
             $sformatf("card %0d: write response in cycle %0d, read data in cycle %0d, expected 3", card, b_cycle, r_cycle));
       check(fab_cycle == 3 && beat == FRAME_BEATS + 1,
             $sformatf("card %0d: frame's first beat taken in cycle %0d, expected 3, %0d beats taken", card, fab_cycle, beat));
-      check(second_done, $sformatf("card %0d: LINK_TIMEOUT write after reset not answered", card));
+      check(second_done, $sformatf("card %0d: second write after reset not answered", card));
       a.model.link.number = card;
       fabric.manual[card] = 1'b0;
       a.axil_lock.put();
+      a.reg_expect(REG_CARD, 32'(card), 32'hFFFF_FFFF, "CARD after reset");
+      a.reg_expect(REG_LINK_TIMEOUT, 32'd1500, 32'hFFFF_FFFF, "LINK_TIMEOUT after reset");
       a.wait_ready();
       repeat (4) @(negedge clock_if.clk);
       check(a.first_accept_cycle == a.ready_rise && a.ready_rise == ROOT_SLOTS,
@@ -937,11 +939,12 @@ package bf_recovery_pkg;
     endtask
 
     // one transfer on every input port
+    // the supervisor's card number is the reset value, so its first write goes to LINK_TIMEOUT to be seen
     task offer_all(bf_card_agent a, int card, beats_t beats, output bit offered);
       a.vif.s_axil_awvalid = 1'b1;
-      a.vif.s_axil_awaddr = REG_CARD;
+      a.vif.s_axil_awaddr = (card == SUPERVISOR) ? REG_LINK_TIMEOUT : REG_CARD;
       a.vif.s_axil_wvalid = 1'b1;
-      a.vif.s_axil_wdata = 32'(card);
+      a.vif.s_axil_wdata = (card == SUPERVISOR) ? 32'd1500 : 32'(card);
       a.vif.s_axil_wstrb = 4'hF;
       a.vif.s_axil_bready = 1'b1;
       a.vif.s_axil_arvalid = 1'b1;
