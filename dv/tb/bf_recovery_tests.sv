@@ -25,6 +25,9 @@ package bf_recovery_pkg;
         "partial_commit": test_partial_commit();
         "first_cycle_after_reset": test_first_cycle_after_reset();
         "silent_card": test_silent_card();
+        "armed_prepare": test_armed_prepare(1'b0);
+        "armed_prepare_queued": test_armed_prepare(1'b1);
+        "lossy_commit": test_lossy_commit();
         default: super.run_more();
       endcase
     endtask
@@ -33,7 +36,13 @@ package bf_recovery_pkg;
     // routes stay in three VRFs, so that a full reload with every next hop and group fits the touched-entry log
     task chassis_start();
       int unused[$];
+      int loss;
       all_cards = (1 << card_count) - 1;
+      if ($value$plusargs("fabric_loss=%d", loss)) begin
+        fabric.drop_percent = loss;
+        fabric.duplicate_percent = loss;
+        fabric.max_delay = 200;
+      end
       stim = front_door_stimulus();
       start_cards(card_count, 1'b1);
       tables_vrfs(unused, request_vrfs);
@@ -1163,6 +1172,298 @@ package bf_recovery_pkg;
       check_epochs(all_cards);
       for (int c = 0; c < card_count; c++) check_reachable(c);
       traffic_off(all_cards);
+    endtask
+    function bit all_flipped(int mask, int flips_before[CARDS]);
+      for (int c = 0; c < card_count; c++) if (mask[c] && agents[c].flips <= flips_before[c]) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function void same_flip_edge(int mask, bit [BATCH_W-1:0] number);
+      for (int c = 0; c < card_count; c++)
+        if (mask[c])
+          check(agents[c].flip_edge == agents[SUPERVISOR].flip_edge,
+                $sformatf("card %0d activated batch %0d at edge %0d, the supervisor at %0d", c, number, agents[c].flip_edge,
+                          agents[SUPERVISOR].flip_edge));
+    endfunction
+
+    // PREPARE of the next batch while a COMMIT is armed
+    // with queued clear, nothing of the next batch is written until after the flip, so the builder is idle when asked
+    task test_armed_prepare(bit queued);
+      bf_batch delta;
+      bf_batch next;
+      bit [31:0] outcome[CARDS];
+      bit [31:0] status;
+      int flips_before[CARDS];
+      int votes[CARDS];
+      longint unsigned start_time;
+      if (!COORD_EN) begin
+        check(1'b0, "armed_prepare needs the coordinator build");
+        return;
+      end
+      min_results = 20000;
+      chassis_start();
+      for (int c = 0; c < card_count; c++) flips_before[c] = agents[c].flips;
+
+      // batch 3 armed on every card
+      delta = stim.random_batch(agents[1].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd3);
+      next = stim.random_batch(after(agents[1].model.shadow(), delta), vrfs, 20, stim.group_entries, IPV6_EN, 16'd4);
+      deliver_batch(all_cards, delta, BATCH_PREPARED);
+      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b1;
+      lead = 20000;
+      start_time = chassis_time_at(agents[SUPERVISOR].now);
+      start_commit(all_cards, 16'd3, 400000);
+      watch_own_commit(16'd3, lead, start_time, 200000);
+      begin
+        int n;
+        bit armed;
+        n = 0;
+        do begin
+          armed = 1'b1;
+          for (int c = 1; c < card_count; c++) if (!agents[c].pending) armed = 1'b0;
+          if (!armed) @(negedge clock_if.clk);
+          n++;
+        end while (!armed && n < 200000);
+        check(armed, "COMMIT of batch 3 did not reach every line card");
+      end
+      wait_coordinator_idle();
+      for (int c = 0; c < card_count; c++)
+        check(agents[c].pending, $sformatf("card %0d activated batch 3 before the coordinator was idle", c));
+      if (queued) send_all(all_cards, next);
+
+      // PREPARE of batch 4 before the flip
+      lead = 12000;
+      start_time = chassis_time_at(agents[SUPERVISOR].now);
+      start_commit(all_cards, 16'd4, 400000);
+      for (int c = 0; c < card_count; c++) begin
+        int n;
+        n = 0;
+        do begin
+          agents[c].reg_read(REG_PART_STATUS, status);
+          n++;
+        end while (!status[3] && agents[c].pending && n < 4000);
+        check(status[3] && status[2] && status[1:0] == DECISION_COMMIT && status[31:16] == 16'd3,
+              $sformatf("card %0d: PART_STATUS %h, expected batch 3 armed and the PREPARE of batch 4 open", c, status));
+        check(agents[c].pending, $sformatf("card %0d activated batch 3 before the PREPARE of batch 4 was open", c));
+      end
+      note("PREPARE of batch 4 open on every card while batch 3 is armed");
+
+      begin
+        int n;
+        n = 0;
+        while (!all_flipped(all_cards, flips_before) && n < int'(lead_cycles(20000)) + 20000) begin
+          @(negedge clock_if.clk);
+          n++;
+        end
+        check(all_flipped(all_cards, flips_before), "batch 3 not activated on every card");
+      end
+      same_flip_edge(all_cards, 16'd3);
+      note($sformatf("batch 3 activated at edge %0d", agents[SUPERVISOR].flip_edge));
+      repeat (50) @(negedge clock_if.clk);
+      for (int c = 0; c < card_count; c++) begin
+        agents[c].reg_read(REG_IRQ_STATUS, status);
+        check(status[IRQ_COMMIT] && !status[IRQ_LATE] && !status[IRQ_ABORT],
+              $sformatf("card %0d: IRQ_STATUS %h after batch 3", c, status));
+      end
+      check_protocol(all_cards, "after batch 3");
+      clear_irqs(all_cards);
+
+      // batch 4 written only now, on an idle builder
+      if (!queued) begin
+        repeat ($urandom_range(2000, 0)) @(negedge clock_if.clk);
+        foreach (fabric.log[i]) begin
+          frame_t f;
+          f = fabric.log[i].body();
+          if (f.header.kind == FRM_VOTE && f.info.batch == 16'd4)
+            check(1'b0, $sformatf("card %0d voted on batch 4 at edge %0d, before any record of it was written: %s",
+                                  fabric.log[i].source, fabric.log[i].sent, fabric.log[i].text()));
+        end
+      end
+      fork
+        watch_own_commit(16'd4, lead, start_time, 400000);
+        if (!queued) send_all(all_cards, next);
+      join
+      for (int c = 0; c < card_count; c++) begin
+        agents[c].wait_irq((1 << IRQ_COMMIT) | (1 << IRQ_ABORT), 400000, outcome[c]);
+        check((outcome[c] & ((1 << IRQ_COMMIT) | (1 << IRQ_ABORT))) != 0, $sformatf("card %0d: batch 4 not decided", c));
+      end
+      expect_outcome(all_cards, outcome, 1'b1, 16'd4);
+      settle(all_cards, 400000);
+      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b0;
+      same_flip_edge(all_cards, 16'd4);
+
+      // votes given only on the prepared batch
+      for (int c = 0; c < CARDS; c++) votes[c] = 0;
+      foreach (fabric.log[i]) begin
+        frame_t f;
+        f = fabric.log[i].body();
+        if (f.header.kind != FRM_VOTE || f.info.batch != 16'd4) continue;
+        votes[fabric.log[i].source]++;
+        check(f.info.vote == VOTE_YES, $sformatf("card %0d answered the PREPARE of batch 4 at edge %0d with %s",
+                                                 fabric.log[i].source, fabric.log[i].sent, fabric.log[i].text()));
+      end
+      for (int c = 1; c < card_count; c++) check(votes[c] > 0, $sformatf("card %0d sent no vote on batch 4", c));
+      agents[SUPERVISOR].reg_expect(REG_COORD_VOTES, {16'h0, 16'(all_cards)}, 32'hFFFF_FFFF, "COORD_VOTES of batch 4");
+      agents[SUPERVISOR].reg_read(REG_COORD_STATUS, status);
+      check(status[5:4] == DECISION_COMMIT && status[31:16] == 16'd4 && !status[7],
+            $sformatf("COORD_STATUS %h after batch 4", status));
+      check_protocol(all_cards, "after batch 4");
+      check_epochs(all_cards);
+      wait_coordinator_idle();
+      for (int c = 0; c < card_count; c++) begin
+        bf_census census;
+        audit(c, "after batch 4", census);
+      end
+      traffic_off(all_cards);
+    endtask
+    // frames of one link delivered out of their send order
+    function int reordered_frames();
+      int count;
+      count = 0;
+      for (int i = 0; i < fabric.log.size(); i++)
+        for (int j = i + 1; j < fabric.log.size() && fabric.log[j].sent < fabric.log[i].sent + fabric.max_delay; j++)
+          if (fabric.log[j].source == fabric.log[i].source && fabric.log[j].target == fabric.log[i].target &&
+              fabric.log[j].due < fabric.log[i].due)
+            count++;
+      return count;
+    endfunction
+
+    task audit_all(string where);
+      for (int c = 0; c < card_count; c++) begin
+        bf_census census;
+        audit(c, where, census);
+      end
+    endtask
+
+    // commit cases on a fabric that drops, duplicates, delays and reorders every kind of frame
+    task test_lossy_commit();
+      int victim;
+      int others;
+      int flips_before[CARDS];
+      bit [31:0] outcome[CARDS];
+      bit [31:0] status;
+      bit [31:0] pools[CARDS][POOL_LEVELS+1];
+      bf_batch delta;
+      bf_batch grown;
+      if (!COORD_EN) begin
+        check(1'b0, "lossy_commit needs the coordinator build");
+        return;
+      end
+      victim = 2;
+      min_results = 40000;
+      fabric.drop_percent = 5;
+      fabric.duplicate_percent = 5;
+      fabric.max_delay = 200;
+      chassis_start();
+      others = all_cards & ~(1 << victim);
+      lead = 30000;
+
+      // exact activation
+      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b1;
+      delta = stim.random_batch(agents[1].model.shadow(), vrfs, 30, stim.group_entries, IPV6_EN, 16'd3);
+      commit_round(all_cards, delta, lead, 1'b1);
+      same_flip_edge(all_cards, 16'd3);
+      note("batch 3 activated in one cycle on every card");
+
+      // duplicate COMMIT after the activation
+      for (int c = 0; c < card_count; c++) flips_before[c] = agents[c].flips;
+      fabric.echo_kind = FRM_COMMIT;
+      fabric.echo_cycles = int'(lead_cycles(lead)) + 2000;
+      delta = stim.random_batch(agents[1].model.shadow(), vrfs, 30, stim.group_entries, IPV6_EN, 16'd4);
+      commit_round(all_cards, delta, lead, 1'b1);
+      same_flip_edge(all_cards, 16'd4);
+      repeat (fabric.echo_cycles + 2000) @(negedge clock_if.clk);
+      fabric.echo_kind = -1;
+      for (int c = 0; c < card_count; c++) begin
+        check(agents[c].flips == flips_before[c] + 1, $sformatf("card %0d flipped %0d times on batch 4", c,
+                                                             agents[c].flips - flips_before[c]));
+        agents[c].reg_read(REG_IRQ_STATUS, status);
+        check(!status[IRQ_COMMIT] && !status[IRQ_PROTOCOL] && !status[IRQ_LATE],
+              $sformatf("card %0d: IRQ_STATUS %h after a duplicate COMMIT of batch 4", c, status));
+      end
+      check(fabric.echoes > 0, "no COMMIT of batch 4 sent again");
+      check_epochs(all_cards);
+      note("duplicate COMMITs of batch 4 changed nothing");
+
+      // COMMIT reaching one card after its time
+      agents[victim].strict_activation = 1'b0;
+      fabric.hold_kind = FRM_COMMIT;
+      fabric.hold_target = victim;
+      fabric.hold_cycles = int'(lead_cycles(lead)) + 3000;
+      delta = stim.random_batch(agents[1].model.shadow(), vrfs, 30, stim.group_entries, IPV6_EN, 16'd5);
+      deliver_batch(all_cards, delta, BATCH_PREPARED);
+      coordinate(all_cards, 16'd5, lead, 400000, 600000, outcome);
+      expect_outcome(all_cards, outcome, 1'b1, 16'd5);
+      settle(all_cards, 600000);
+      fabric.hold_kind = -1;
+      same_flip_edge(others, 16'd5);
+      check(agents[victim].late_expected, $sformatf("card %0d received the COMMIT of batch 5 before its time", victim));
+      for (int c = 0; c < card_count; c++) begin
+        agents[c].reg_read(REG_IRQ_STATUS, status);
+        check(status[IRQ_LATE] == (c == victim), $sformatf("card %0d: late-activation interrupt %0d", c, status[IRQ_LATE]));
+      end
+      check_protocol(all_cards, "after the late COMMIT");
+      check_epochs(all_cards);
+      wait_coordinator_idle();
+      clear_irqs(all_cards);
+      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b0;
+      note("late COMMIT of batch 5 activated at once");
+
+      // NACK from an exhausted pool
+      for (int c = 0; c < card_count; c++) read_pools(c, pools[c]);
+      delta = stim.random_batch(agents[1].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd6);
+      fork
+        deliver_batch(others, delta, BATCH_PREPARED);
+        exhaust(victim, delta, grown);
+      join
+      agents[victim].wait_batch_state(BATCH_FAILED, 800000, status);
+      check(status[2:0] == BATCH_FAILED && status[7:4] == FAIL_POOL && status[31:16] == 16'd6,
+            $sformatf("card %0d: BATCH_STATUS %h, expected batch 6 failed with reason %0d", victim, status, FAIL_POOL));
+      decide(all_cards, all_cards, 16'd6, 400000, outcome);
+      expect_outcome(all_cards, outcome, 1'b0, 16'd6);
+      expect_nack_reason(victim, 16'd6, FAIL_POOL);
+      agents[SUPERVISOR].reg_expect(REG_COORD_VOTES, {16'(1 << victim), 16'(others)}, 32'hFFFF_FFFF, "COORD_VOTES of batch 6");
+      settle(all_cards, 100000);
+      for (int c = 0; c < card_count; c++) expect_pools(c, pools[c], "after the abort of batch 6");
+      audit_all("after the abort of batch 6");
+      check_epochs(all_cards);
+      check_protocol(all_cards, "after the abort of batch 6");
+      wait_coordinator_idle();
+      clear_irqs(all_cards);
+      note("batch 6 aborted on a NACK");
+
+      // vote lost until the timeout
+      delta = renumber(delta, 16'd7);
+      deliver_batch(all_cards, delta, BATCH_PREPARED);
+      fabric.mute_source = 3;
+      fabric.mute_until = agents[0].now + 30000;
+      decide(all_cards, all_cards, 16'd7, 20000, outcome);
+      expect_outcome(all_cards, outcome, 1'b0, 16'd7);
+      check(outcome[SUPERVISOR][IRQ_VOTE_TIMEOUT], "no vote timeout with the vote of card 3 lost");
+      settle(all_cards, 100000);
+      for (int c = 0; c < card_count; c++) expect_pools(c, pools[c], "after the abort of batch 7");
+      audit_all("after the abort of batch 7");
+      check_epochs(all_cards);
+      wait_coordinator_idle();
+      fabric.mute_source = -1;
+      agents[SUPERVISOR].reg_read(REG_COORD_STATUS, status);
+      check(status[7] && status[5:4] == DECISION_ABORT && status[31:16] == 16'd7,
+            $sformatf("COORD_STATUS %h after the vote timeout of batch 7", status));
+      check_protocol(all_cards, "after the abort of batch 7");
+      clear_irqs(all_cards);
+      note("batch 7 aborted by the vote timeout");
+
+      // retry commits
+      delta = renumber(delta, 16'd8);
+      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b1;
+      commit_round(all_cards, delta, lead, 1'b1);
+      same_flip_edge(all_cards, 16'd8);
+      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b0;
+      probe(victim, grown, 100);
+      audit_all("after the retry");
+      check_protocol(all_cards, "after the retry");
+      traffic_off(all_cards);
+      check(cover_count("frame_dropped") > 0 && cover_count("frame_duplicated") > 0, "the fabric dropped or duplicated nothing");
+      check(reordered_frames() > 0, "the fabric reordered no frames on a link");
     endtask
   endclass
 
