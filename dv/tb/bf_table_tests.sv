@@ -121,7 +121,7 @@ package bf_table_test_pkg;
       roll = $urandom_range(99);
       if (candidates.size() == 0 || roll < 12) return noise;
       p = t.prefixes[candidates[$urandom_range(candidates.size() - 1)]];
-      width = family_mask(family, 0);
+      width = family_mask(family, family ? 128 : 32);
       mask = family_mask(family, p.len);
       first = p.addr & mask;
       if (roll < 22) key = first;
@@ -681,15 +681,41 @@ package bf_table_test_pkg;
       for (int round = 0; round < 2; round++) begin
         // both, then one of them deleted, then both again
         commit_round(1, routes_batch(pairs, none, agents[0].model.shadow(), 16'(number++)), table_lead, 1'b1);
-        hold_traffic(3000);
+        probe_pairs(pairs);
         commit_round(1, routes_batch(none, round == 0 ? hosts : trees, agents[0].model.shadow(), 16'(number++)), table_lead, 1'b1);
-        hold_traffic(3000);
+        probe_pairs(pairs);
         expect_table_counts(0);
       end
       commit_round(1, routes_batch(pairs, none, agents[0].model.shadow(), 16'(number++)), table_lead, 1'b1);
-      hold_traffic(3000);
+      probe_pairs(pairs);
       expect_table_counts(0);
       traffic_off(1);
+      for (int source = 1; source <= (HOST_EN ? 3 : 1); source++)
+        check(cover_count($sformatf("result_source_%0d", source)) >= 20,
+              $sformatf("only %0d results from route source %0d", cover_count($sformatf("result_source_%0d", source)), source));
+    endtask
+
+    // lookups at the ends of every prefix of the pairs, mixed into the running traffic
+    task probe_pairs(prefix_s pairs[$]);
+      bf_card_agent a;
+      a = agents[0];
+      repeat (4) begin
+        foreach (pairs[i]) begin
+          request_t q;
+          bit [127:0] mask;
+          bit [127:0] width;
+          q = table_stim.random_request(a.model.tables[a.model.active], lookup_vrfs, 1'b1);
+          q.vrf = pairs[i].vrf;
+          q.family = pairs[i].family;
+          mask = family_mask(pairs[i].family, pairs[i].len);
+          width = family_mask(pairs[i].family, pairs[i].family ? 128 : 32);
+          q.dst_addr = pairs[i].addr & mask;
+          if ($urandom_range(1)) q.dst_addr |= width & ~mask;
+          if (!pairs[i].family) q.dst_addr[127:32] = {$urandom, $urandom, $urandom};
+          a.requests.push_back(q);
+        end
+      end
+      hold_traffic(3000);
     endtask
 
     task hold_traffic(int cycles);
