@@ -1176,7 +1176,7 @@ package bf_model_pkg;
 
   // participant decision table
   // a written batch is taken as shown by the builder, because every test decides only once the batch has prepared or
-  // failed, so only the ABORT held by a card without a batch is modelled, and never applied later
+  // failed, so an ABORT is held only by a card without a batch and is taken when its batch is written
   class bf_participant_model;
     bit open;
     bit [BATCH_W-1:0] open_batch;
@@ -1204,9 +1204,17 @@ package bf_model_pkg;
       holds = 0;
     endfunction
 
-    function void written(bit [BATCH_W-1:0] batch);
+    // 1 when a held ABORT names the batch, so the builder discards it as soon as it shows it
+    function bit written(bit [BATCH_W-1:0] batch);
+      if (held && held_batch == batch) begin
+        held = 1'b0;
+        last_decision = DECISION_ABORT;
+        last_batch = batch;
+        return 1'b1;
+      end
       open = 1'b1;
       open_batch = batch;
+      return 1'b0;
     endfunction
 
     function take_e decide(frame_kind_e kind, bit [BATCH_W-1:0] batch);

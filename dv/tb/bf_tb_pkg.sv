@@ -170,7 +170,11 @@ package bf_tb_pkg;
 
     function void open_batch_model(bf_batch b);
       model.apply_batch(b);
-      model.part.written(b.number);
+      if (model.part.written(b.number)) begin
+        model.discard();
+        cover_hit("held_abort_taken");
+        return;
+      end
       batch_open = 1'b1;
       open_batch = b.number;
     endfunction
