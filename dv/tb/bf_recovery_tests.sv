@@ -1052,6 +1052,31 @@ package bf_recovery_pkg;
     localparam bit [15:0] REG_COORD_UNACKED = 16'h0128;
     localparam int IRQ_LAGGING = 8;
 
+    // the fabric's first COMMIT after a start can be a copy of COMMIT 3 to the lagging card, so the time is looked up by batch
+    task expect_part_time(int mask, bit [BATCH_W-1:0] number);
+      longint unsigned activation;
+      bit found;
+      found = 1'b0;
+      foreach (fabric.log[i]) begin
+        frame_t f;
+        f = fabric.log[i].body();
+        if (!found && f.header.kind == FRM_COMMIT && f.info.batch == number) begin
+          activation = f.time_ns;
+          found = 1'b1;
+        end
+      end
+      check(found, $sformatf("no COMMIT of batch %0d sent", number));
+      for (int c = 0; c < card_count; c++) begin
+        bit [31:0] low;
+        bit [31:0] high;
+        if (!mask[c] || !found) continue;
+        agents[c].reg_read(REG_PART_TIME_LO, low);
+        agents[c].reg_read(REG_PART_TIME_HI, high);
+        check({high, low} == activation, $sformatf("card %0d: PART_TIME %0d, COMMIT %0d carried %0d", c, {high, low}, number,
+                                                   activation));
+      end
+    endtask
+
     // card held in reset across a COMMIT
     task test_silent_card();
       int silent;
@@ -1111,7 +1136,13 @@ package bf_recovery_pkg;
       // next batches while the card is down
       delta = stim.random_batch(agents[1].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd4);
       clear_irqs(others);
-      commit_round(others, delta, lead, 1'b1);
+      deliver_batch(others, delta, BATCH_PREPARED);
+      coordinate(others, 16'd4, lead, 400000, 600000, outcome);
+      expect_outcome(others, outcome, 1'b1, 16'd4);
+      settle(others, 400000);
+      expect_part_time(others, 16'd4);
+      check_epochs(others);
+      clear_irqs(others);
       delta = stim.random_batch(agents[1].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd5);
       deliver_batch(others, delta, BATCH_PREPARED);
       decide(all_cards, others, 16'd5, 400000, outcome);
