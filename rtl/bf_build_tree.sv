@@ -38,9 +38,7 @@ module bf_build_tree
     ST_SLOT,
     ST_PASS_END,
     ST_UNDERFLOW,
-    ST_NEXT_PASS,
     ST_FLUSH,
-    ST_DONE,
     ST_FAIL
   } state_e;
 
@@ -95,7 +93,7 @@ module bf_build_tree
 
   // unit wiring
   logic abort;
-  logic path_seq_leaf_cached;
+  logic path_seq_walk_skip;
   logic path_seq_walk_done;
   logic path_seq_present;
   logic [WIDE_KEYS-1:0] path_slot_le;
@@ -117,7 +115,8 @@ module bf_build_tree
   logic shift_path_drain;
   logic [KEY_W-1:0] shift_path_probe_key;
   logic path_shift_probe_done;
-  logic [LEVELS-1:0] wq_path_hit;
+  logic [LEVELS-1:0][WQ_DEPTH-1:0] wq_path_match;
+  logic [LEVELS-1:0][WQ_DEPTH-1:0] path_wq_select;
   node_t [LEVELS-1:0] wq_path_word;
   logic [LEVELS-1:0] path_units_ret_valid;
   logic [LEVELS-1:0][PTR_W-1:0] path_units_ret_addr;
@@ -191,9 +190,9 @@ module bf_build_tree
 
   assign abort = state_q == ST_FAIL;
 
-  // a pass with nothing to do: an insert of key 0, or a second slot pass that ends in the leaf just visited
+  // endpoint 0 is never stored, so its insert or removal has nothing to do
   logic pass_skip;
-  assign pass_skip = ((pass_kind != PASS_SLOT) && (pass_key == '0)) || (second_slot_pass && path_seq_leaf_cached);
+  assign pass_skip = (pass_kind != PASS_SLOT) && (pass_key == '0);
 
   // walk, path cache, probes and copy on write
   bf_build_tree_path u_path (
@@ -206,7 +205,8 @@ module bf_build_tree
     .seq_path_key(pass_key),
     .seq_path_abort(abort),
     .seq_path_walk_start((state_q == ST_PASS) && !pass_skip),
-    .path_seq_leaf_cached(path_seq_leaf_cached),
+    .seq_path_skip_cached_leaf(second_slot_pass),
+    .path_seq_walk_skip(path_seq_walk_skip),
     .path_seq_walk_done(path_seq_walk_done),
     .path_seq_present(path_seq_present),
     .path_slot_le(path_slot_le),
@@ -235,7 +235,8 @@ module bf_build_tree
     .probe(probe),
     .probe_taken(probe_taken),
     .probe_return(probe_return),
-    .wq_path_hit(wq_path_hit),
+    .wq_path_match(wq_path_match),
+    .path_wq_select(path_wq_select),
     .wq_path_word(wq_path_word),
     .path_units_ret_valid(path_units_ret_valid),
     .path_units_ret_addr(path_units_ret_addr),
@@ -430,7 +431,8 @@ module bf_build_tree
     .write(write),
     .write_done(write_done),
     .probe_return(probe_return),
-    .wq_path_hit(wq_path_hit),
+    .wq_path_match(wq_path_match),
+    .path_wq_select(path_wq_select),
     .wq_path_word(wq_path_word)
   );
 
@@ -469,6 +471,11 @@ module bf_build_tree
   end
 
   // sequencer
+  logic [1:0] pass_next;
+  state_e pass_end_state;
+  assign pass_next = pass_q + 1'b1;
+  assign pass_end_state = (pass_q == 2'd3) ? ST_FLUSH : ST_PASS;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ST_IDLE;
@@ -495,33 +502,44 @@ module bf_build_tree
           end
 
           ST_PASS: begin
-            state_q <= pass_skip ? ST_NEXT_PASS : ST_WALK;
+            if (pass_skip) begin
+              pass_q <= pass_next;
+              state_q <= pass_end_state;
+            end else begin
+              state_q <= ST_WALK;
+            end
           end
 
           ST_WALK: begin
-            if (path_seq_walk_done) state_q <= ST_ACTION;
+            if (path_seq_walk_skip) begin
+              pass_q <= pass_next;
+              state_q <= pass_end_state;
+            end else if (path_seq_walk_done) begin
+              state_q <= ST_ACTION;
+            end
           end
 
           ST_ACTION: begin
-            case (pass_kind)
-              PASS_INSERT: begin
-                if (path_seq_present) begin
-                  state_q <= ST_NEXT_PASS;
-                end else begin
-                  cow_return_q <= ST_INSERT;
-                  state_q <= ST_COW;
-                end
-              end
-              default: state_q <= ST_SLOT;
-            endcase
+            if (pass_kind != PASS_INSERT) begin
+              state_q <= ST_SLOT;
+            end else if (path_seq_present) begin
+              pass_q <= pass_next;
+              state_q <= pass_end_state;
+            end else begin
+              cow_return_q <= ST_INSERT;
+              state_q <= ST_COW;
+            end
           end
 
           ST_COW: begin
-            if (path_seq_cow_done) state_q <= cow_return_q;
-          end
-
-          ST_INSERT: begin
-            if (split_seq_done) state_q <= ST_NEXT_PASS;
+            if (path_seq_cow_done) begin
+              if (cow_return_q == ST_PASS) begin
+                pass_q <= pass_next;
+                state_q <= pass_end_state;
+              end else begin
+                state_q <= cow_return_q;
+              end
+            end
           end
 
           ST_SLOT: begin
@@ -529,31 +547,31 @@ module bf_build_tree
           end
 
           ST_PASS_END: begin
-            cow_return_q <= ((pass_kind == PASS_REMOVE) && slot_seq_removed) ? ST_UNDERFLOW : ST_NEXT_PASS;
+            cow_return_q <= ((pass_kind == PASS_REMOVE) && slot_seq_removed) ? ST_UNDERFLOW : ST_PASS;
             state_q <= ST_COW;
           end
 
-          ST_UNDERFLOW: begin
-            if (join_seq_done) state_q <= ST_NEXT_PASS;
-          end
-
-          ST_NEXT_PASS: begin
-            if (pass_q == 2'd3) begin
-              state_q <= ST_FLUSH;
-            end else begin
-              pass_q <= pass_q + 1'b1;
-              state_q <= ST_PASS;
+          ST_INSERT: begin
+            if (split_seq_done) begin
+              pass_q <= pass_next;
+              state_q <= pass_end_state;
             end
           end
 
-          ST_FLUSH: begin
-            if (path_seq_flush_ready) state_q <= ST_DONE;
+          ST_UNDERFLOW: begin
+            if (join_seq_done) begin
+              pass_q <= pass_next;
+              state_q <= pass_end_state;
+            end
           end
 
-          ST_DONE: begin
-            op_done_q <= 1'b1;
-            op_fail_q <= FAIL_NONE;
-            state_q <= ST_IDLE;
+          // the op ends when every dirty cached node is queued
+          ST_FLUSH: begin
+            if (path_seq_flush_ready) begin
+              op_done_q <= 1'b1;
+              op_fail_q <= FAIL_NONE;
+              state_q <= ST_IDLE;
+            end
           end
 
           ST_FAIL: begin

@@ -13,7 +13,8 @@ module bf_build_tree_path
 
   // walk of the pass key
   input  logic seq_path_walk_start,
-  output logic path_seq_leaf_cached,
+  input  logic seq_path_skip_cached_leaf,
+  output logic path_seq_walk_skip,
   output logic path_seq_walk_done,
   output logic path_seq_present,
   output logic [WIDE_KEYS-1:0] path_slot_le,
@@ -47,7 +48,8 @@ module bf_build_tree_path
   output probe_t probe,
   input  logic probe_taken,
   input  probe_return_t [LEVELS-1:0] probe_return,
-  input  logic [LEVELS-1:0] wq_path_hit,
+  input  logic [LEVELS-1:0][WQ_DEPTH-1:0] wq_path_match,
+  output logic [LEVELS-1:0][WQ_DEPTH-1:0] path_wq_select,
   input  node_t [LEVELS-1:0] wq_path_word,
   output logic [LEVELS-1:0] path_units_ret_valid,
   output logic [LEVELS-1:0][PTR_W-1:0] path_units_ret_addr,
@@ -77,11 +79,11 @@ module bf_build_tree_path
   typedef enum logic [2:0] {
     W_IDLE,
     W_EVICT,
-    W_PROBE,
-    W_LOAD,
     W_SEL,
+    W_LOAD,
     W_CMP,
-    W_IDX
+    W_IDX,
+    W_STALE
   } walk_state_e;
 
   typedef enum logic [2:0] {
@@ -89,7 +91,8 @@ module bf_build_tree_path
     P_PUSH,
     P_EMPTY,
     P_ISSUED,
-    P_WAIT
+    P_WAIT,
+    P_LAST
   } probe_state_e;
 
   typedef enum logic [1:0] {
@@ -116,19 +119,30 @@ module bf_build_tree_path
   logic [VRF_W-1:0] tag_vrf_q;
   logic tag_family_q;
 
-  // walk
+  // walk, one level at a time
   logic [LEVEL_W-1:0] deepest_q;
   logic deepest_none_q;
   logic [LEVEL_W-1:0] walk_q;
+  wide_node_t walk_node_q;
+  logic [SPAN_W-1:0] walk_lo_q;
+  logic [SPAN_W-1:0] walk_hi_q;
   logic [WIDE_KEYS-1:0] le_q;
   logic [WIDE_KEYS-1:0] eq_q;
   logic lo_eq_q;
+  span_diff_t diff_q;
   logic present_q;
-  wide_node_t walk_node_q;
+  logic skip_q;
+  logic [PTR_W-1:0] expect_q;
+  logic [SPAN_W-1:0] child_lo_q;
+  logic [SPAN_W-1:0] child_hi_q;
 
-  // probe and its returns
+  // probe and its returns, each checked against the write queue in the cycle it arrives
   probe_t probe_q;
   logic [KEY_W-1:0] probe_key_q;
+  logic [LEVELS-1:0] raw_valid_q;
+  logic [LEVELS-1:0][PTR_W-1:0] raw_addr_q;
+  node_t [LEVELS-1:0] raw_word_q;
+  logic [LEVELS-1:0][WQ_DEPTH-1:0] match_q;
   logic [LEVELS-1:0] ret_valid_q;
   logic [LEVELS-1:0][PTR_W-1:0] ret_addr_q;
   node_t [LEVELS-1:0] ret_word_q;
@@ -161,7 +175,8 @@ module bf_build_tree_path
     end
   end
 
-  assign path_seq_leaf_cached = !locate_none && (locate_level == leaf_level);
+  logic leaf_cached;
+  assign leaf_cached = !locate_none && (locate_level == leaf_level);
 
   // levels that leave the cache before a probe
   logic [LEVELS-1:0] evict_mask;
@@ -201,36 +216,40 @@ module bf_build_tree_path
     for (int j = 0; j < LEVELS; j++) probe_bad |= probe_return[j].valid && probe_return[j].uncorrectable;
   end
 
-  logic probe_waiting;
-  logic probe_done;
+  logic probe_busy;
   logic probe_failed;
-  assign probe_waiting = probe_state_q == P_WAIT;
-  assign probe_done = probe_waiting && probe_complete && !(ret_bad_q || probe_bad);
-  assign probe_failed = probe_waiting && probe_complete && (ret_bad_q || probe_bad);
-  assign path_shift_probe_done = probe_done;
+  assign probe_busy = probe_state_q != P_IDLE;
+  assign probe_failed = (probe_state_q == P_LAST) && ret_bad_q;
+  assign path_shift_probe_done = (probe_state_q == P_LAST) && !ret_bad_q;
 
-  // probe requests: the walk probes at the end of an eviction and drains after a stale return
+  // The walk runs behind the probe: each level waits for its own return, so the upper levels are
+  // walked while the lower ones are still being read.
   logic walk_probe;
   logic walk_drain;
-
-  // walk helpers
-  logic [LEVEL_W-1:0] walk_parent;
-  logic [PTR_W-1:0] walk_expect;
-  logic [SLOT_IDX_W-1:0] walk_idx;
+  logic walk_ready;
   logic walk_stale;
+  logic walk_load;
   always_comb begin
-    walk_parent = parent_level(walk_q, height);
-    walk_expect = c_node_q[walk_parent].child[c_idx_q[walk_parent]];
-    walk_idx = ones_count(le_q);
-    walk_stale = !ret_valid_q[walk_q] || ((walk_q != '0) && (ret_addr_q[walk_q] != walk_expect));
+    walk_ready = ret_valid_q[walk_q];
+    walk_stale = walk_ready ? ((walk_q != '0) && (ret_addr_q[walk_q] != expect_q)) : !probe_busy;
   end
 
   assign walk_probe = (walk_state_q == W_EVICT) && push_ready;
-  assign walk_drain = (walk_state_q == W_LOAD) && walk_stale;
+  assign walk_drain = (walk_state_q == W_STALE) && !probe_busy;
+  assign walk_load = (walk_state_q == W_LOAD) && walk_ready;
   assign path_seq_walk_done = (walk_state_q == W_IDX) && walk_last(walk_q, height);
   assign path_seq_present = present_q;
+  assign path_seq_walk_skip = skip_q;
   assign path_slot_le = le_q;
   assign path_slot_eq = eq_q;
+
+  // the slot taken below this level, from the count of keys at or below the pass key
+  logic [WIDE_SLOTS-1:0] child_sel;
+  always_comb begin
+    for (int i = 0; i < WIDE_SLOTS; i++) begin
+      child_sel[i] = ((i == 0) || le_q[i-1]) && ((i == WIDE_KEYS) || !le_q[i]);
+    end
+  end
 
   // copy-on-write levels
   logic [LEVELS-1:0] cow_need;
@@ -266,16 +285,22 @@ module bf_build_tree_path
       deepest_none_q <= 1'b1;
       walk_q <= '0;
       present_q <= 1'b0;
+      skip_q <= 1'b0;
     end else if (seq_path_abort) begin
       walk_state_q <= W_IDLE;
+      skip_q <= 1'b0;
     end else begin
+      skip_q <= 1'b0;
       case (walk_state_q)
         W_IDLE: begin
-          if (seq_path_walk_start) begin
+          // a second slot pass whose key lies in the cached leaf has nothing left to do
+          if (seq_path_walk_start && seq_path_skip_cached_leaf && leaf_cached) begin
+            skip_q <= 1'b1;
+          end else if (seq_path_walk_start) begin
             present_q <= 1'b0;
             deepest_none_q <= locate_none;
             deepest_q <= locate_level;
-            if (path_seq_leaf_cached) begin
+            if (leaf_cached) begin
               walk_q <= locate_level;
               walk_state_q <= W_SEL;
             end else begin
@@ -285,29 +310,26 @@ module bf_build_tree_path
         end
 
         W_EVICT: begin
-          if (push_ready) walk_state_q <= W_PROBE;
-        end
-
-        W_PROBE: begin
-          if (probe_failed) begin
-            walk_state_q <= W_IDLE;
-          end else if (probe_done) begin
-            if (deepest_none_q) begin
-              walk_q <= '0;
-              walk_state_q <= W_LOAD;
-            end else begin
-              walk_q <= deepest_q;
-              walk_state_q <= W_SEL;
-            end
+          if (push_ready) begin
+            walk_q <= deepest_none_q ? '0 : deepest_q;
+            walk_state_q <= deepest_none_q ? W_LOAD : W_SEL;
           end
-        end
-
-        W_LOAD: begin
-          walk_state_q <= walk_stale ? W_PROBE : W_CMP;
         end
 
         W_SEL: begin
           walk_state_q <= W_CMP;
+        end
+
+        // a probe walked a path that pending writes have changed: land every write, then probe again
+        W_LOAD: begin
+          if (walk_ready || !probe_busy) walk_state_q <= walk_stale ? W_STALE : W_CMP;
+        end
+
+        W_STALE: begin
+          if (!probe_busy) begin
+            walk_q <= deepest_none_q ? '0 : deepest_q;
+            walk_state_q <= deepest_none_q ? W_LOAD : W_SEL;
+          end
         end
 
         W_CMP: begin
@@ -329,51 +351,84 @@ module bf_build_tree_path
     end
   end
 
-  // the level's word is registered before its compares
+  // the level's word and bounds are registered before its compares
   always_ff @(posedge clk) begin
-    if ((walk_state_q == W_LOAD) && !walk_stale) begin
-      walk_node_q <= unpack_node(ret_word_q[walk_q], family);
-      if (walk_q == '0) walk_node_q.leaf <= ret_word_q[0].header.height == '0;
+    if (walk_state_q == W_SEL) begin
+      walk_node_q <= c_node_q[walk_q];
+      walk_lo_q <= c_lo_q[walk_q];
+      walk_hi_q <= c_hi_q[walk_q];
     end
-    if (walk_state_q == W_SEL) walk_node_q <= c_node_q[walk_q];
+    if (walk_load) begin
+      walk_node_q <= unpack_node(ret_word_q[walk_q], family);
+      if (walk_q == '0) begin
+        walk_node_q.leaf <= ret_word_q[0].header.height == '0;
+        walk_lo_q <= '0;
+        walk_hi_q <= {1'b1, {KEY_W{1'b0}}};
+      end else begin
+        walk_lo_q <= child_lo_q;
+        walk_hi_q <= child_hi_q;
+      end
+    end
     if (walk_state_q == W_CMP) begin
       le_q <= keys_le(walk_node_q, seq_path_key);
       eq_q <= keys_eq(walk_node_q, seq_path_key);
-      lo_eq_q <= c_lo_q[walk_q] == {1'b0, seq_path_key};
+      lo_eq_q <= walk_lo_q == {1'b0, seq_path_key};
+      diff_q <= span_diff(walk_lo_q, walk_hi_q, family);
+    end
+    if (walk_state_q == W_IDX) begin
+      expect_q <= '0;
+      child_lo_q <= walk_lo_q;
+      child_hi_q <= walk_hi_q;
+      for (int i = 0; i < WIDE_SLOTS; i++) begin
+        if (child_sel[i]) begin
+          expect_q <= walk_node_q.child[i];
+          if (i > 0) child_lo_q <= {1'b0, walk_node_q.key[i-1]};
+          if ((i < WIDE_KEYS) && (i < int'(walk_node_q.count))) child_hi_q <= {1'b0, walk_node_q.key[i]};
+        end
+      end
     end
   end
 
   // probe issue, drain and returns
+  logic probe_request;
+  logic drain_request;
   logic probe_issue;
-  always_comb begin
-    probe_issue = 1'b0;
-    if ((probe_state_q == P_IDLE) && (walk_probe || shift_path_probe)) probe_issue = 1'b1;
-    if ((probe_state_q == P_EMPTY) && (&wq_path_empty)) probe_issue = 1'b1;
-  end
+  assign probe_request = walk_probe || shift_path_probe;
+  assign drain_request = walk_drain || shift_path_drain;
+  assign probe_issue = ((probe_state_q == P_IDLE) && probe_request) || ((probe_state_q == P_EMPTY) && (&wq_path_empty));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       probe_state_q <= P_IDLE;
       probe_q <= '0;
+      raw_valid_q <= '0;
       ret_valid_q <= '0;
       ret_bad_q <= 1'b0;
     end else if (seq_path_abort) begin
       probe_state_q <= P_IDLE;
       probe_q.valid <= 1'b0;
+      raw_valid_q <= '0;
     end else begin
+      raw_valid_q <= '0;
+      for (int j = 0; j < LEVELS; j++) begin
+        if ((probe_state_q == P_WAIT) && probe_return[j].valid) raw_valid_q[j] <= 1'b1;
+        if (raw_valid_q[j]) ret_valid_q[j] <= 1'b1;
+      end
+      if (probe_issue || ((probe_state_q == P_IDLE) && drain_request)) begin
+        ret_valid_q <= '0;
+        ret_bad_q <= 1'b0;
+      end
       if (probe_issue) begin
         probe_q.valid <= 1'b1;
         probe_q.epoch <= shadow_epoch;
         probe_q.vrf <= seq_path_vrf;
         probe_q.family <= seq_path_family;
         probe_q.key <= (probe_state_q == P_EMPTY) ? probe_key_q : (walk_probe ? seq_path_key : shift_path_probe_key);
-        ret_valid_q <= '0;
-        ret_bad_q <= 1'b0;
       end
       case (probe_state_q)
         P_IDLE: begin
-          if (walk_probe || shift_path_probe) probe_state_q <= P_ISSUED;
-          else if (walk_drain || shift_path_drain) probe_state_q <= P_PUSH;
+          if (probe_request) probe_state_q <= P_ISSUED;
+          else if (drain_request) probe_state_q <= P_PUSH;
         end
 
         P_PUSH: begin
@@ -393,10 +448,11 @@ module bf_build_tree_path
 
         P_WAIT: begin
           if (probe_bad) ret_bad_q <= 1'b1;
-          for (int j = 0; j < LEVELS; j++) begin
-            if (probe_return[j].valid) ret_valid_q[j] <= 1'b1;
-          end
-          if (probe_complete) probe_state_q <= P_IDLE;
+          if (probe_complete) probe_state_q <= P_LAST;
+        end
+
+        P_LAST: begin
+          probe_state_q <= P_IDLE;
         end
 
         default: probe_state_q <= P_IDLE;
@@ -409,13 +465,21 @@ module bf_build_tree_path
     if (walk_drain) probe_key_q <= seq_path_key;
     if (shift_path_drain) probe_key_q <= shift_path_probe_key;
     for (int j = 0; j < LEVELS; j++) begin
-      if (probe_waiting && probe_return[j].valid) begin
-        ret_addr_q[j] <= probe_return[j].addr;
-        ret_word_q[j] <= wq_path_hit[j] ? wq_path_word[j] : probe_return[j].word;
+      if ((probe_state_q == P_WAIT) && probe_return[j].valid) begin
+        raw_addr_q[j] <= probe_return[j].addr;
+        raw_word_q[j] <= probe_return[j].word;
+        match_q[j] <= wq_path_match[j];
+      end
+      if (raw_valid_q[j]) begin
+        ret_addr_q[j] <= raw_addr_q[j];
+        ret_word_q[j] <= (match_q[j] != '0) ? wq_path_word[j] : raw_word_q[j];
       end
     end
   end
 
+  always_comb begin
+    for (int j = 0; j < LEVELS; j++) path_wq_select[j] = raw_valid_q[j] ? match_q[j] : '0;
+  end
   assign probe = probe_q;
   assign path_units_ret_valid = ret_valid_q;
   assign path_units_ret_addr = ret_addr_q;
@@ -490,8 +554,7 @@ module bf_build_tree_path
         c_valid_q <= c_valid_q & ~evict_mask;
         c_dirty_q <= c_dirty_q & ~evict_mask;
       end
-      if (walk_drain) c_valid_q <= c_valid_q & ~evict_mask;
-      if ((walk_state_q == W_LOAD) && !walk_stale) begin
+      if (walk_load) begin
         c_valid_q[walk_q] <= 1'b1;
         c_dirty_q[walk_q] <= 1'b0;
         c_fresh_q[walk_q] <= seq_path_ret_fresh[walk_q];
@@ -500,6 +563,7 @@ module bf_build_tree_path
           tag_family_q <= seq_path_family;
         end
       end
+      if ((walk_state_q == W_LOAD) && walk_stale) c_valid_q <= c_valid_q & ~evict_mask;
       if ((probe_state_q == P_PUSH) && push_ready) c_dirty_q <= '0;
       if (cow_apply) begin
         for (int j = 1; j < LEVELS; j++) begin
@@ -531,9 +595,9 @@ module bf_build_tree_path
     end
   end
 
-  // cache contents
+  // Cache contents. A stale return is loaded as well, but its level is left invalid.
   always_ff @(posedge clk) begin
-    if ((walk_state_q == W_LOAD) && !walk_stale) begin
+    if (walk_load) begin
       c_addr_q[walk_q] <= ret_addr_q[walk_q];
       c_node_q[walk_q] <= unpack_node(ret_word_q[walk_q], family);
       if (walk_q == '0) begin
@@ -541,14 +605,14 @@ module bf_build_tree_path
         c_lo_q[0] <= '0;
         c_hi_q[0] <= {1'b1, {KEY_W{1'b0}}};
       end else begin
-        c_lo_q[walk_q] <= (c_idx_q[walk_parent] == '0) ? c_lo_q[walk_parent]
-            : {1'b0, c_node_q[walk_parent].key[c_idx_q[walk_parent]-1'b1]};
-        c_hi_q[walk_q] <= (c_idx_q[walk_parent] == c_node_q[walk_parent].count) ? c_hi_q[walk_parent]
-            : {1'b0, c_node_q[walk_parent].key[c_idx_q[walk_parent]]};
+        c_lo_q[walk_q] <= child_lo_q;
+        c_hi_q[walk_q] <= child_hi_q;
       end
     end
-    if (walk_state_q == W_CMP) c_cpl_q[walk_q] <= span_cpl(c_lo_q[walk_q], c_hi_q[walk_q], family);
-    if (walk_state_q == W_IDX) c_idx_q[walk_q] <= walk_idx;
+    if (walk_state_q == W_IDX) begin
+      c_idx_q[walk_q] <= ones_count(le_q);
+      c_cpl_q[walk_q] <= span_length(diff_q);
+    end
     if (cow_apply) begin
       for (int j = 1; j < LEVELS; j++) begin
         if (cow_need_q[j]) begin

@@ -24,14 +24,20 @@ package bf_build_tree_pkg;
     logic [PLEN_W-1:0] length;
   } span_cpl_t;
 
+  typedef struct packed {
+    logic none;
+    logic [63:0] diff;
+  } span_diff_t;
+
   typedef enum logic [1:0] {
     PASS_INSERT = 2'd0,
     PASS_SLOT = 2'd1,
     PASS_REMOVE = 2'd2
   } pass_kind_e;
 
-  // bank levels of the path
+  // bank levels of the path, and the pending writes kept for each
   localparam int LEVEL_W = 3;
+  localparam int WQ_DEPTH = 4;
   localparam logic [LEVEL_W-1:0] LEAF_LEVEL = LEVEL_W'(LEVELS - 1);
 
   // A write marks its entry dirty and changes only the enabled fields. An entry write with enter set
@@ -177,27 +183,31 @@ package bf_build_tree_pkg;
     return c;
   endfunction
 
-  function automatic span_cpl_t span_cpl(input logic [SPAN_W-1:0] lo, input logic [SPAN_W-1:0] hi,
-                                         input logic family);
-    span_cpl_t c;
+  // the bits where a span's first and last address differ, registered between the two halves
+  function automatic span_diff_t span_diff(input logic [SPAN_W-1:0] lo, input logic [SPAN_W-1:0] hi,
+                                           input logic family);
+    span_diff_t d;
     logic [SPAN_W-1:0] last;
-    logic [63:0] diff;
-    int width;
-    logic found;
-    width = (IPV6_EN && family) ? 64 : 32;
-    c.none = hi[SPAN_W-1];
-    c.length = PLEN_W'(width);
     last = hi - 1'b1;
-    diff = lo[63:0] ^ last[63:0];
-    if (width == 32) diff = {diff[31:0], 32'hffff_ffff};
-    found = 1'b0;
-    for (int i = 63; i >= 0; i--) begin
-      if (!found && diff[i]) begin
-        c.length = PLEN_W'(63 - i);
-        found = 1'b1;
-      end
+    d.none = hi[SPAN_W-1];
+    d.diff = lo[63:0] ^ last[63:0];
+    if (!(IPV6_EN && family)) d.diff = {d.diff[31:0], 32'hffff_ffff};
+    return d;
+  endfunction
+
+  function automatic span_cpl_t span_length(input span_diff_t d);
+    span_cpl_t c;
+    c.none = d.none;
+    c.length = PLEN_W'(64);
+    for (int i = 0; i < 64; i++) begin
+      if (d.diff[i]) c.length = PLEN_W'(63 - i);
     end
     return c;
+  endfunction
+
+  function automatic span_cpl_t span_cpl(input logic [SPAN_W-1:0] lo, input logic [SPAN_W-1:0] hi,
+                                         input logic family);
+    return span_length(span_diff(lo, hi, family));
   endfunction
 
   // a result of this length, stored inside the span, covers all of it

@@ -16,7 +16,8 @@ module bf_build_tree_wq
   output node_write_t [LEVELS-1:0] write,
   input  logic [LEVELS-1:0] write_done,
   input  probe_return_t [LEVELS-1:0] probe_return,
-  output logic [LEVELS-1:0] wq_path_hit,
+  output logic [LEVELS-1:0][WQ_DEPTH-1:0] wq_path_match,
+  input  logic [LEVELS-1:0][WQ_DEPTH-1:0] path_wq_select,
   output node_t [LEVELS-1:0] wq_path_word
 );
 
@@ -38,9 +39,7 @@ module bf_build_tree_wq
   end
 
   for (genvar j = 0; j < LEVELS; j++) begin : g_level
-    bf_build_tree_wq_level #(
-      .DEPTH(4)
-    ) u_level (
+    bf_build_tree_wq_level u_level (
       .clk(clk),
       .rst_n(rst_n),
       .push(push[j]),
@@ -51,7 +50,8 @@ module bf_build_tree_wq
       .write(write[j]),
       .write_done(write_done[j]),
       .find_addr(probe_return[j].addr),
-      .find_hit(wq_path_hit[j]),
+      .find_match(wq_path_match[j]),
+      .find_select(path_wq_select[j]),
       .find_word(wq_path_word[j])
     );
   end

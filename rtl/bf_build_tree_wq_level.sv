@@ -1,8 +1,7 @@
 module bf_build_tree_wq_level
   import bf_pkg::*;
-#(
-  parameter int DEPTH = 4
-) (
+  import bf_build_tree_pkg::*;
+(
   input  logic clk,
   input  logic rst_n,
   input  logic push,
@@ -13,20 +12,21 @@ module bf_build_tree_wq_level
   output node_write_t write,
   input  logic write_done,
   input  logic [PTR_W-1:0] find_addr,
-  output logic find_hit,
+  output logic [WQ_DEPTH-1:0] find_match,
+  input  logic [WQ_DEPTH-1:0] find_select,
   output node_t find_word
 );
 
-  localparam int IDX_W = $clog2(DEPTH);
+  localparam int IDX_W = $clog2(WQ_DEPTH);
 
-  logic [DEPTH-1:0] used_q;
-  logic [DEPTH-1:0][PTR_W-1:0] addr_q;
-  node_t [DEPTH-1:0] word_q;
+  logic [WQ_DEPTH-1:0] used_q;
+  logic [WQ_DEPTH-1:0][PTR_W-1:0] addr_q;
+  node_t [WQ_DEPTH-1:0] word_q;
   logic [IDX_W-1:0] head_q;
   logic [IDX_W-1:0] tail_q;
   logic [IDX_W:0] count_q;
 
-  assign full = count_q == (IDX_W + 1)'(DEPTH);
+  assign full = count_q == (IDX_W + 1)'(WQ_DEPTH);
   assign empty = count_q == '0;
 
   assign write.valid = !empty;
@@ -60,17 +60,24 @@ module bf_build_tree_wq_level
     end
   end
 
-  // newest pending word for an address, scanned from the oldest entry so the last match wins
+  // The newest pending word for an address is marked here and read a cycle later. A word stays in
+  // place until its entry is pushed again, which never happens while a probe is being answered.
   always_comb begin
     logic [IDX_W-1:0] slot;
-    find_hit = 1'b0;
-    find_word = word_q[0];
-    for (int i = 0; i < DEPTH; i++) begin
+    find_match = '0;
+    for (int i = 0; i < WQ_DEPTH; i++) begin
       slot = head_q + IDX_W'(i);
-      if (used_q[slot] && addr_q[slot] == find_addr) begin
-        find_hit = 1'b1;
-        find_word = word_q[slot];
+      if (used_q[slot] && (addr_q[slot] == find_addr)) begin
+        find_match = '0;
+        find_match[slot] = 1'b1;
       end
+    end
+  end
+
+  always_comb begin
+    find_word = '0;
+    for (int s = 0; s < WQ_DEPTH; s++) begin
+      if (find_select[s]) find_word |= word_q[s];
     end
   end
 

@@ -1,0 +1,40 @@
+module bf_build_tree_wq_chk
+  import bf_pkg::*;
+  import bf_build_tree_pkg::*;
+(
+  input logic clk,
+  input logic rst_n,
+  input logic push,
+  input logic full,
+  input logic empty,
+  input logic write_done,
+  input logic [WQ_DEPTH-1:0] find_select,
+  input node_t [WQ_DEPTH-1:0] word
+);
+
+`ifndef SYNTHESIS
+
+  // a pushed node is never dropped, and only a pending write completes
+  a_push_room: assert property (@(posedge clk) disable iff (!rst_n) push |-> !full);
+  a_done_pending: assert property (@(posedge clk) disable iff (!rst_n) write_done |-> !empty);
+
+  // a word matched to a probe return is read a cycle later, so it must not be replaced in between
+  a_select_one: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(find_select));
+  for (genvar s = 0; s < WQ_DEPTH; s++) begin : g_slot
+    a_select_stable: assert property (@(posedge clk) disable iff (!rst_n) find_select[s] |-> $stable(word[s]));
+  end
+
+`endif
+
+endmodule
+
+bind bf_build_tree_wq_level bf_build_tree_wq_chk u_chk (
+  .clk(clk),
+  .rst_n(rst_n),
+  .push(push),
+  .full(full),
+  .empty(empty),
+  .write_done(write_done),
+  .find_select(find_select),
+  .word(word_q)
+);
