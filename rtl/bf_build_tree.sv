@@ -164,6 +164,12 @@ module bf_build_tree
   logic [SPAN_W-1:0] shift_units_sibling_hi;
   route_t shift_units_path_span_result;
   route_t shift_units_sibling_span_result;
+  wide_node_t shift_join_path_node;
+  logic [PTR_W-1:0] shift_join_path_addr;
+  logic [SPAN_W-1:0] shift_join_path_lo;
+  logic [SPAN_W-1:0] shift_join_path_hi;
+  wide_node_t shift_join_parent;
+  logic [SLOT_IDX_W-1:0] shift_join_path_slot;
   logic [LEVELS-1:0] shift_seq_alloc;
   logic [LEVELS-1:0] shift_seq_replace;
   logic [LEVELS-1:0][PTR_W-1:0] shift_seq_replace_index;
@@ -353,6 +359,12 @@ module bf_build_tree
     .shift_units_sibling_hi(shift_units_sibling_hi),
     .shift_units_path_span_result(shift_units_path_span_result),
     .shift_units_sibling_span_result(shift_units_sibling_span_result),
+    .shift_join_path_node(shift_join_path_node),
+    .shift_join_path_addr(shift_join_path_addr),
+    .shift_join_path_lo(shift_join_path_lo),
+    .shift_join_path_hi(shift_join_path_hi),
+    .shift_join_parent(shift_join_parent),
+    .shift_join_path_slot(shift_join_path_slot),
     .shift_path_probe(shift_path_probe),
     .shift_path_drain(shift_path_drain),
     .shift_path_probe_key(shift_path_probe_key),
@@ -388,10 +400,6 @@ module bf_build_tree
     .seq_join_start((state_q == ST_COW) && path_seq_cow_done && (cow_return_q == ST_UNDERFLOW)),
     .join_seq_done(join_seq_done),
     .path_units_node(path_units_node),
-    .path_units_addr(path_units_addr),
-    .path_units_lo(path_units_lo),
-    .path_units_hi(path_units_hi),
-    .path_units_idx(path_units_idx),
     .join_shift_start(join_shift_start),
     .join_shift_level(join_shift_level),
     .shift_units_done(shift_units_done),
@@ -405,6 +413,12 @@ module bf_build_tree
     .shift_units_sibling_hi(shift_units_sibling_hi),
     .shift_units_path_span_result(shift_units_path_span_result),
     .shift_units_sibling_span_result(shift_units_sibling_span_result),
+    .shift_join_path_node(shift_join_path_node),
+    .shift_join_path_addr(shift_join_path_addr),
+    .shift_join_path_lo(shift_join_path_lo),
+    .shift_join_path_hi(shift_join_path_hi),
+    .shift_join_parent(shift_join_parent),
+    .shift_join_path_slot(shift_join_path_slot),
     .join_seq_replace(join_seq_replace),
     .join_seq_replace_index(join_seq_replace_index),
     .join_seq_replace_abandon(join_seq_replace_abandon),

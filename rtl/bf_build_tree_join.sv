@@ -9,10 +9,6 @@ module bf_build_tree_join
   input  logic seq_join_start,
   output logic join_seq_done,
   input  wide_node_t [LEVELS-1:0] path_units_node,
-  input  logic [LEVELS-1:0][PTR_W-1:0] path_units_addr,
-  input  logic [LEVELS-1:0][SPAN_W-1:0] path_units_lo,
-  input  logic [LEVELS-1:0][SPAN_W-1:0] path_units_hi,
-  input  logic [LEVELS-1:0][SLOT_IDX_W-1:0] path_units_idx,
 
   // sibling shift
   output logic join_shift_start,
@@ -28,6 +24,12 @@ module bf_build_tree_join
   input  logic [SPAN_W-1:0] shift_units_sibling_hi,
   input  route_t shift_units_path_span_result,
   input  route_t shift_units_sibling_span_result,
+  input  wide_node_t shift_join_path_node,
+  input  logic [PTR_W-1:0] shift_join_path_addr,
+  input  logic [SPAN_W-1:0] shift_join_path_lo,
+  input  logic [SPAN_W-1:0] shift_join_path_hi,
+  input  wide_node_t shift_join_parent,
+  input  logic [SLOT_IDX_W-1:0] shift_join_path_slot,
 
   // pool and cache
   output logic [LEVELS-1:0] join_seq_replace,
@@ -40,12 +42,15 @@ module bf_build_tree_join
   input  logic path_join_flush_ready
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     J_IDLE,
     J_CHECK,
     J_SHIFT,
     J_SPAN,
+    J_DIFF,
     J_CPL,
+    J_MERGE,
+    J_TRIM,
     J_LINK,
     J_FLUSH
   } join_state_e;
@@ -55,7 +60,13 @@ module bf_build_tree_join
   logic touched_q;
   logic [SPAN_W-1:0] merged_lo_q;
   logic [SPAN_W-1:0] merged_hi_q;
+  span_diff_t merged_diff_q;
   span_cpl_t merged_cpl_q;
+  wide_node_t merged_q;
+  route_t merged_span_q;
+  wide_node_t merged_node_q;
+  wide_node_t joined_parent_q;
+  logic [SLOT_IDX_W-1:0] join_slot_q;
   logic [LEVELS-1:0] replace_q;
   logic [LEVELS-1:0][PTR_W-1:0] replace_index_q;
   logic abandon_q;
@@ -64,20 +75,18 @@ module bf_build_tree_join
   logic [HEIGHT_W-1:0] height;
   logic [LEVEL_W-1:0] leaf_level;
   logic [LEVEL_W-1:0] parent;
-  wide_node_t path_node;
 
   assign family = seq_join_family;
   assign height = path_units_node[0].height;
   assign leaf_level = leaf_level_of(height);
   assign parent = parent_level(level_q, height);
-  assign path_node = path_units_node[level_q];
 
   // join of an underfull node with its sibling
   wide_node_t merged;
   route_t merged_span_result;
   bf_build_tree_merge u_merge (
-    .left(shift_units_right ? path_node : shift_units_sibling),
-    .right(shift_units_right ? shift_units_sibling : path_node),
+    .left(shift_units_right ? shift_join_path_node : shift_units_sibling),
+    .right(shift_units_right ? shift_units_sibling : shift_join_path_node),
     .separator(shift_units_separator),
     .left_span_result(shift_units_right ? shift_units_path_span_result : shift_units_sibling_span_result),
     .right_span_result(shift_units_right ? shift_units_sibling_span_result : shift_units_path_span_result),
@@ -87,7 +96,7 @@ module bf_build_tree_join
   );
 
   logic [SLOT_IDX_W-1:0] join_slot;
-  assign join_slot = shift_units_right ? path_units_idx[parent] : shift_units_sibling_slot;
+  assign join_slot = shift_units_right ? shift_join_path_slot : shift_units_sibling_slot;
 
   // a separator that comes down into a leaf goes when both its sides hold the same prefix
   logic [SLOT_IDX_W-1:0] key_idx;
@@ -96,24 +105,24 @@ module bf_build_tree_join
   always_comb begin
     route_t left_result;
     route_t right_result;
-    key_idx = shift_units_right ? path_node.count : shift_units_sibling.count;
-    left_result = merged.result[key_idx];
-    right_result = merged.result[key_idx+1'b1];
+    key_idx = shift_units_right ? shift_join_path_node.count : shift_units_sibling.count;
+    left_result = merged_q.result[key_idx];
+    right_result = merged_q.result[key_idx+1'b1];
     trim = (level_q == leaf_level) && (left_result == right_result)
         && (!left_result.valid || !block_start(shift_units_separator, left_result.length, family));
-    merged_node = trim ? remove_key(merged, key_idx) : merged;
+    merged_node = trim ? remove_key(merged_q, key_idx) : merged_q;
   end
 
   // the parent loses the separator and the sibling's slot
   wide_node_t joined_parent;
   always_comb begin
-    joined_parent = remove_key(path_units_node[parent], join_slot);
-    joined_parent.child[join_slot] = path_units_addr[level_q];
-    joined_parent.result[join_slot] = merged_span_result;
+    joined_parent = remove_key(shift_join_parent, join_slot);
+    joined_parent.child[join_slot] = shift_join_path_addr;
+    joined_parent.result[join_slot] = merged_span_q;
   end
 
   logic underfull;
-  assign underfull = (level_q != '0) && (int'(path_node.count) < max_keys(family) / 2);
+  assign underfull = (level_q != '0) && (int'(path_units_node[level_q].count) < max_keys(family) / 2);
 
   // sequencer
   always_ff @(posedge clk or negedge rst_n) begin
@@ -157,10 +166,22 @@ module bf_build_tree_join
           end
 
           J_SPAN: begin
+            state_q <= J_DIFF;
+          end
+
+          J_DIFF: begin
             state_q <= J_CPL;
           end
 
           J_CPL: begin
+            state_q <= J_MERGE;
+          end
+
+          J_MERGE: begin
+            state_q <= J_TRIM;
+          end
+
+          J_TRIM: begin
             state_q <= J_LINK;
           end
 
@@ -186,10 +207,20 @@ module bf_build_tree_join
 
   always_ff @(posedge clk) begin
     if (state_q == J_SPAN) begin
-      merged_lo_q <= shift_units_right ? path_units_lo[level_q] : shift_units_sibling_lo;
-      merged_hi_q <= shift_units_right ? shift_units_sibling_hi : path_units_hi[level_q];
+      merged_lo_q <= shift_units_right ? shift_join_path_lo : shift_units_sibling_lo;
+      merged_hi_q <= shift_units_right ? shift_units_sibling_hi : shift_join_path_hi;
     end
-    if (state_q == J_CPL) merged_cpl_q <= span_cpl(merged_lo_q, merged_hi_q, family);
+    if (state_q == J_DIFF) merged_diff_q <= span_diff(merged_lo_q, merged_hi_q, family);
+    if (state_q == J_CPL) merged_cpl_q <= span_length(merged_diff_q);
+    if (state_q == J_MERGE) begin
+      merged_q <= merged;
+      merged_span_q <= merged_span_result;
+    end
+    if (state_q == J_TRIM) begin
+      merged_node_q <= merged_node;
+      joined_parent_q <= joined_parent;
+      join_slot_q <= join_slot;
+    end
     if (state_q == J_LINK) replace_index_q[level_q] <= shift_units_sibling_addr;
   end
 
@@ -208,12 +239,12 @@ module bf_build_tree_join
     if (state_q == J_LINK) begin
       join_path_parent.valid = 1'b1;
       join_path_parent.level = parent;
-      join_path_parent.node = joined_parent;
+      join_path_parent.node = joined_parent_q;
       join_path_parent.idx_en = 1'b1;
-      join_path_parent.idx = join_slot;
+      join_path_parent.idx = join_slot_q;
       join_path_entry.valid = 1'b1;
       join_path_entry.level = level_q;
-      join_path_entry.node = merged_node;
+      join_path_entry.node = merged_node_q;
       join_path_entry.span_en = 1'b1;
       join_path_entry.lo = merged_lo_q;
       join_path_entry.hi = merged_hi_q;

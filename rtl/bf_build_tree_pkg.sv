@@ -205,11 +205,6 @@ package bf_build_tree_pkg;
     return c;
   endfunction
 
-  function automatic span_cpl_t span_cpl(input logic [SPAN_W-1:0] lo, input logic [SPAN_W-1:0] hi,
-                                         input logic family);
-    return span_length(span_diff(lo, hi, family));
-  endfunction
-
   // a result of this length, stored inside the span, covers all of it
   function automatic logic covers_span(input logic [PLEN_W-1:0] length, input span_cpl_t c);
     return !c.none && (length <= c.length);

@@ -15,7 +15,7 @@ module bf_build_tree_shift
   input  logic join_shift_start,
   input  logic [LEVEL_W-1:0] join_shift_level,
 
-  // outcome and the sibling found
+  // outcome, the sibling found, and the path node and parent as they were at the start
   output logic shift_units_done,
   output sibling_outcome_e shift_units_outcome,
   output wide_node_t shift_units_sibling,
@@ -27,6 +27,12 @@ module bf_build_tree_shift
   output logic [SPAN_W-1:0] shift_units_sibling_hi,
   output route_t shift_units_path_span_result,
   output route_t shift_units_sibling_span_result,
+  output wide_node_t shift_join_path_node,
+  output logic [PTR_W-1:0] shift_join_path_addr,
+  output logic [SPAN_W-1:0] shift_join_path_lo,
+  output logic [SPAN_W-1:0] shift_join_path_hi,
+  output wide_node_t shift_join_parent,
+  output logic [SLOT_IDX_W-1:0] shift_join_path_slot,
 
   // probe of the sibling
   output logic shift_path_probe,
@@ -60,12 +66,15 @@ module bf_build_tree_shift
   typedef enum logic [3:0] {
     H_IDLE,
     H_START,
+    H_SELECT,
     H_PROBE,
     H_CHECK,
+    H_DECIDE,
     H_REPLACE,
     H_ALLOC,
     H_ANSWER,
     H_ROTATE,
+    H_DIFF,
     H_CPL,
     H_LIFT,
     H_LINK
@@ -74,6 +83,20 @@ module bf_build_tree_shift
   shift_state_e state_q;
   logic underflow_q;
   logic [LEVEL_W-1:0] level_q;
+
+  // the overfull node, the path node and its parent, which hold still while the unit runs
+  wide_node_t over_q;
+  logic [SLOT_IDX_W-1:0] over_idx_q;
+  wide_node_t path_node_q;
+  logic [PTR_W-1:0] path_addr_q;
+  logic [SPAN_W-1:0] path_lo_q;
+  logic [SPAN_W-1:0] path_hi_q;
+  wide_node_t parent_q;
+  logic [SLOT_IDX_W-1:0] slot_q;
+  logic [SPAN_W-1:0] parent_lo_q;
+  logic [SPAN_W-1:0] parent_hi_q;
+
+  // the sibling
   logic right_q;
   logic drained_q;
   logic [SLOT_IDX_W-1:0] amount_q;
@@ -84,7 +107,15 @@ module bf_build_tree_shift
   logic [SPAN_W-1:0] sib_lo_q;
   logic [SPAN_W-1:0] sib_hi_q;
   logic [KEY_W-1:0] sep_q;
+  route_t path_span_q;
+  route_t sib_span_q;
   wide_node_t sib_q;
+  logic stale_q;
+  logic joinable_q;
+  logic full_q;
+  logic fresh_q;
+
+  // the shift
   wide_node_t donor_q;
   wide_node_t receiver_q;
   logic [KEY_W-1:0] moved_key_q;
@@ -92,10 +123,14 @@ module bf_build_tree_shift
   logic [SPAN_W-1:0] donor_hi_q;
   logic [SPAN_W-1:0] receiver_lo_q;
   logic [SPAN_W-1:0] receiver_hi_q;
+  span_diff_t donor_diff_q;
+  span_diff_t receiver_diff_q;
   span_cpl_t donor_cpl_q;
   span_cpl_t receiver_cpl_q;
   route_t lift_donor_q;
   route_t lift_receiver_q;
+  logic moved_q;
+  logic [SLOT_IDX_W-1:0] path_idx_q;
   logic [LEVELS-1:0] alloc_q;
   logic [LEVELS-1:0] replace_q;
   logic [LEVELS-1:0][PTR_W-1:0] replace_index_q;
@@ -103,46 +138,36 @@ module bf_build_tree_shift
   logic family;
   logic [HEIGHT_W-1:0] height;
   logic [LEVEL_W-1:0] parent;
-  wide_node_t parent_node;
-  logic [SLOT_IDX_W-1:0] path_slot;
-  wide_node_t path_node;
 
   assign family = seq_shift_family;
   assign height = path_units_node[0].height;
   assign parent = parent_level(level_q, height);
-  assign parent_node = path_units_node[parent];
-  assign path_slot = path_units_idx[parent];
-  assign path_node = path_units_node[level_q];
-
-  logic [LEVEL_W-1:0] start_level;
-  assign start_level = join_shift_start ? join_shift_level : split_shift_level;
-
-  route_t path_span_result;
-  route_t sib_span_result;
-  assign path_span_result = parent_node.result[path_slot];
-  assign sib_span_result = parent_node.result[sib_idx_q];
 
   // an underfull node takes entries from its sibling, so the sibling is the donor
   wide_node_t shift_donor;
   wide_node_t shift_receiver;
   logic [KEY_W-1:0] shift_moved_key;
   bf_build_tree_rotate u_rotate (
-    .over(underflow_q ? sib_q : split_shift_over),
-    .sibling(underflow_q ? path_node : sib_q),
+    .over(underflow_q ? sib_q : over_q),
+    .sibling(underflow_q ? path_node_q : sib_q),
     .to_right(underflow_q ? !right_q : right_q),
     .amount(amount_q),
     .separator(sep_q),
-    .donor_span_result(underflow_q ? sib_span_result : path_span_result),
-    .sibling_span_result(underflow_q ? path_span_result : sib_span_result),
+    .donor_span_result(underflow_q ? sib_span_q : path_span_q),
+    .sibling_span_result(underflow_q ? path_span_q : sib_span_q),
     .donor(shift_donor),
     .receiver(shift_receiver),
     .moved_key(shift_moved_key)
   );
 
-  // whether the pass key's entry moved to the sibling
+  // whether the pass key's entry moved to the sibling, and its slot afterwards
   logic moved;
-  assign moved = right_q ? (split_shift_over_idx > split_shift_over.count - amount_q)
-      : (split_shift_over_idx < amount_q);
+  logic [SLOT_IDX_W-1:0] moved_idx;
+  assign moved = right_q ? (over_idx_q > over_q.count - amount_q) : (over_idx_q < amount_q);
+  always_comb begin
+    if (moved) moved_idx = right_q ? over_idx_q - (over_q.count - amount_q + 1'b1) : sib_q.count + 1'b1 + over_idx_q;
+    else moved_idx = right_q ? over_idx_q : over_idx_q - amount_q;
+  end
 
   // the sibling's word from the probe
   wide_node_t sibling;
@@ -150,12 +175,18 @@ module bf_build_tree_shift
   assign sibling = unpack_node(path_units_ret_word[level_q], family);
   assign sibling_stale = !path_units_ret_valid[level_q] || (path_units_ret_addr[level_q] != sib_expect_q);
 
+  // a right sibling first, else the left one
   logic has_right;
   logic has_left;
   logic link_go;
-  assign has_right = path_slot < parent_node.count;
-  assign has_left = path_slot != '0;
+  assign has_right = slot_q < parent_q.count;
+  assign has_left = slot_q != '0;
   assign link_go = (state_q == H_LINK) && !wq_units_full[level_q];
+
+  logic joinable;
+  logic sibling_full;
+  assign joinable = int'(sibling.count) + int'(path_node_q.count) + 1 <= max_keys(family);
+  assign sibling_full = int'(sibling.count) >= max_keys(family);
 
   // sequencer
   always_ff @(posedge clk or negedge rst_n) begin
@@ -179,9 +210,12 @@ module bf_build_tree_shift
             end
           end
 
-          // a right sibling first, else the left one
           H_START: begin
             drained_q <= 1'b0;
+            state_q <= H_SELECT;
+          end
+
+          H_SELECT: begin
             state_q <= (has_right || has_left) ? H_PROBE : H_IDLE;
           end
 
@@ -189,18 +223,19 @@ module bf_build_tree_shift
             if (path_shift_probe_done) state_q <= H_CHECK;
           end
 
-          // a sibling probe that met a stale path is repeated once every write has landed
           H_CHECK: begin
-            if (sibling_stale) begin
+            state_q <= H_DECIDE;
+          end
+
+          // a sibling probe that met a stale path is repeated once every write has landed
+          H_DECIDE: begin
+            if (stale_q) begin
               drained_q <= 1'b1;
               state_q <= drained_q ? H_IDLE : H_PROBE;
-            end else if (underflow_q) begin
-              if (int'(sibling.count) + int'(path_node.count) + 1 <= max_keys(family)) state_q <= H_IDLE;
-              else state_q <= seq_units_ret_fresh[level_q] ? H_ROTATE : H_REPLACE;
-            end else if (int'(sibling.count) >= max_keys(family)) begin
+            end else if (underflow_q ? joinable_q : full_q) begin
               state_q <= H_IDLE;
             end else begin
-              state_q <= seq_units_ret_fresh[level_q] ? H_ROTATE : H_REPLACE;
+              state_q <= fresh_q ? H_ROTATE : H_REPLACE;
             end
           end
 
@@ -219,6 +254,10 @@ module bf_build_tree_shift
           end
 
           H_ROTATE: begin
+            state_q <= H_DIFF;
+          end
+
+          H_DIFF: begin
             state_q <= H_CPL;
           end
 
@@ -244,27 +283,43 @@ module bf_build_tree_shift
   always_ff @(posedge clk) begin
     case (state_q)
       H_IDLE: begin
-        if (split_shift_start || join_shift_start) level_q <= start_level;
+        if (split_shift_start) level_q <= split_shift_level;
+        if (join_shift_start) level_q <= join_shift_level;
       end
 
       H_START: begin
-        if (path_slot < parent_node.count) begin
+        over_q <= split_shift_over;
+        over_idx_q <= split_shift_over_idx;
+        path_node_q <= path_units_node[level_q];
+        path_addr_q <= path_units_addr[level_q];
+        path_lo_q <= path_units_lo[level_q];
+        path_hi_q <= path_units_hi[level_q];
+        parent_q <= path_units_node[parent];
+        slot_q <= path_units_idx[parent];
+        parent_lo_q <= path_units_lo[parent];
+        parent_hi_q <= path_units_hi[parent];
+      end
+
+      H_SELECT: begin
+        path_span_q <= parent_q.result[slot_q];
+        if (has_right) begin
           right_q <= 1'b1;
-          sib_idx_q <= path_slot + 1'b1;
-          sib_expect_q <= parent_node.child[path_slot+1'b1];
-          sib_key_q <= parent_node.key[path_slot];
-          sep_q <= parent_node.key[path_slot];
-          sib_lo_q <= {1'b0, parent_node.key[path_slot]};
-          sib_hi_q <= (path_slot + 1'b1 < parent_node.count) ? {1'b0, parent_node.key[path_slot+1'b1]}
-              : path_units_hi[parent];
-        end else if (path_slot != '0) begin
+          sib_idx_q <= slot_q + 1'b1;
+          sib_expect_q <= parent_q.child[slot_q+1'b1];
+          sib_key_q <= parent_q.key[slot_q];
+          sep_q <= parent_q.key[slot_q];
+          sib_lo_q <= {1'b0, parent_q.key[slot_q]};
+          sib_hi_q <= (slot_q + 1'b1 < parent_q.count) ? {1'b0, parent_q.key[slot_q+1'b1]} : parent_hi_q;
+          sib_span_q <= parent_q.result[slot_q+1'b1];
+        end else if (has_left) begin
           right_q <= 1'b0;
-          sib_idx_q <= path_slot - 1'b1;
-          sib_expect_q <= parent_node.child[path_slot-1'b1];
-          sib_key_q <= parent_node.key[path_slot-1'b1] - 1'b1;
-          sep_q <= parent_node.key[path_slot-1'b1];
-          sib_lo_q <= (path_slot > 5'd1) ? {1'b0, parent_node.key[path_slot-5'd2]} : path_units_lo[parent];
-          sib_hi_q <= {1'b0, parent_node.key[path_slot-1'b1]};
+          sib_idx_q <= slot_q - 1'b1;
+          sib_expect_q <= parent_q.child[slot_q-1'b1];
+          sib_key_q <= parent_q.key[slot_q-1'b1] - 1'b1;
+          sep_q <= parent_q.key[slot_q-1'b1];
+          sib_lo_q <= (slot_q > 5'd1) ? {1'b0, parent_q.key[slot_q-5'd2]} : parent_lo_q;
+          sib_hi_q <= {1'b0, parent_q.key[slot_q-1'b1]};
+          sib_span_q <= parent_q.result[slot_q-1'b1];
         end
       end
 
@@ -272,8 +327,11 @@ module bf_build_tree_shift
       H_CHECK: begin
         sib_q <= sibling;
         sib_addr_q <= path_units_ret_addr[level_q];
-        amount_q <= underflow_q ? (sibling.count - path_node.count) >> 1
-            : (split_shift_over.count - sibling.count) >> 1;
+        stale_q <= sibling_stale;
+        joinable_q <= joinable;
+        full_q <= sibling_full;
+        fresh_q <= seq_units_ret_fresh[level_q];
+        amount_q <= underflow_q ? (sibling.count - path_node_q.count) >> 1 : (over_q.count - sibling.count) >> 1;
       end
 
       H_REPLACE: begin
@@ -291,29 +349,34 @@ module bf_build_tree_shift
         if (underflow_q && right_q) begin
           donor_lo_q <= {1'b0, shift_moved_key};
           donor_hi_q <= sib_hi_q;
-          receiver_lo_q <= path_units_lo[level_q];
+          receiver_lo_q <= path_lo_q;
           receiver_hi_q <= {1'b0, shift_moved_key};
         end else if (underflow_q) begin
           donor_lo_q <= sib_lo_q;
           donor_hi_q <= {1'b0, shift_moved_key};
           receiver_lo_q <= {1'b0, shift_moved_key};
-          receiver_hi_q <= path_units_hi[level_q];
+          receiver_hi_q <= path_hi_q;
         end else if (right_q) begin
-          donor_lo_q <= path_units_lo[level_q];
+          donor_lo_q <= path_lo_q;
           donor_hi_q <= {1'b0, shift_moved_key};
           receiver_lo_q <= {1'b0, shift_moved_key};
           receiver_hi_q <= sib_hi_q;
         end else begin
           donor_lo_q <= {1'b0, shift_moved_key};
-          donor_hi_q <= path_units_hi[level_q];
+          donor_hi_q <= path_hi_q;
           receiver_lo_q <= sib_lo_q;
           receiver_hi_q <= {1'b0, shift_moved_key};
         end
       end
 
+      H_DIFF: begin
+        donor_diff_q <= span_diff(donor_lo_q, donor_hi_q, family);
+        receiver_diff_q <= span_diff(receiver_lo_q, receiver_hi_q, family);
+      end
+
       H_CPL: begin
-        donor_cpl_q <= span_cpl(donor_lo_q, donor_hi_q, family);
-        receiver_cpl_q <= span_cpl(receiver_lo_q, receiver_hi_q, family);
+        donor_cpl_q <= span_length(donor_diff_q);
+        receiver_cpl_q <= span_length(receiver_diff_q);
       end
 
       H_LIFT: begin
@@ -323,6 +386,8 @@ module bf_build_tree_shift
         receiver_q <= lift_clear(receiver_q, receiver_cpl_q, lifted_receiver);
         lift_donor_q <= lifted_donor;
         lift_receiver_q <= lifted_receiver;
+        moved_q <= moved;
+        path_idx_q <= moved_idx;
       end
 
       default: ;
@@ -330,32 +395,30 @@ module bf_build_tree_shift
   end
 
   // probe requests
-  assign shift_path_probe = (state_q == H_START) && (has_right || has_left);
-  assign shift_path_drain = (state_q == H_CHECK) && sibling_stale && !drained_q;
+  assign shift_path_probe = (state_q == H_SELECT) && (has_right || has_left);
+  assign shift_path_drain = (state_q == H_DECIDE) && stale_q && !drained_q;
   always_comb begin
     shift_path_probe_key = sib_key_q;
-    if (state_q == H_START) begin
-      shift_path_probe_key = has_right ? parent_node.key[path_slot] : parent_node.key[path_slot-1'b1] - 1'b1;
-    end
+    if (state_q == H_SELECT) shift_path_probe_key = has_right ? parent_q.key[slot_q] : parent_q.key[slot_q-1'b1] - 1'b1;
   end
 
   // outcome
   always_comb begin
     shift_units_done = 1'b0;
     shift_units_outcome = SIB_SHIFTED;
-    if ((state_q == H_START) && !(has_right || has_left)) begin
+    if ((state_q == H_SELECT) && !(has_right || has_left)) begin
       shift_units_done = 1'b1;
       shift_units_outcome = SIB_NONE;
     end
-    if (state_q == H_CHECK) begin
-      if (sibling_stale) begin
+    if (state_q == H_DECIDE) begin
+      if (stale_q) begin
         shift_units_done = drained_q;
         shift_units_outcome = SIB_NONE;
       end else if (underflow_q) begin
-        shift_units_done = int'(sibling.count) + int'(path_node.count) + 1 <= max_keys(family);
+        shift_units_done = joinable_q;
         shift_units_outcome = SIB_JOIN;
-      end else if (int'(sibling.count) >= max_keys(family)) begin
-        shift_units_done = 1'b1;
+      end else begin
+        shift_units_done = full_q;
         shift_units_outcome = SIB_FULL;
       end
     end
@@ -377,8 +440,14 @@ module bf_build_tree_shift
   assign shift_units_separator = sep_q;
   assign shift_units_sibling_lo = sib_lo_q;
   assign shift_units_sibling_hi = sib_hi_q;
-  assign shift_units_path_span_result = path_span_result;
-  assign shift_units_sibling_span_result = sib_span_result;
+  assign shift_units_path_span_result = path_span_q;
+  assign shift_units_sibling_span_result = sib_span_q;
+  assign shift_join_path_node = path_node_q;
+  assign shift_join_path_addr = path_addr_q;
+  assign shift_join_path_lo = path_lo_q;
+  assign shift_join_path_hi = path_hi_q;
+  assign shift_join_parent = parent_q;
+  assign shift_join_path_slot = slot_q;
 
   // the parent takes the moved key and both span results, the path keeps the node that holds the key
   always_comb begin
@@ -388,14 +457,14 @@ module bf_build_tree_shift
     if (link_go) begin
       shift_path_parent.valid = 1'b1;
       shift_path_parent.level = parent;
-      shift_path_parent.node = parent_node;
-      shift_path_parent.node.key[right_q ? path_slot : path_slot - 1'b1] = moved_key_q;
+      shift_path_parent.node = parent_q;
+      shift_path_parent.node.key[right_q ? slot_q : slot_q - 1'b1] = moved_key_q;
       shift_path_parent.node.child[sib_idx_q] = sib_addr_q;
       if (underflow_q) begin
-        shift_path_parent.node.result[sib_idx_q] = longer(sib_span_result, lift_donor_q);
-        shift_path_parent.node.result[path_slot] = lift_receiver_q;
+        shift_path_parent.node.result[sib_idx_q] = longer(sib_span_q, lift_donor_q);
+        shift_path_parent.node.result[slot_q] = lift_receiver_q;
       end else begin
-        shift_path_parent.node.result[path_slot] = longer(path_span_result, lift_donor_q);
+        shift_path_parent.node.result[slot_q] = longer(path_span_q, lift_donor_q);
         shift_path_parent.node.result[sib_idx_q] = lift_receiver_q;
       end
 
@@ -403,7 +472,7 @@ module bf_build_tree_shift
       shift_path_entry.level = level_q;
       shift_path_entry.enter = 1'b1;
       shift_path_entry.span_en = 1'b1;
-      if (underflow_q || moved) begin
+      if (underflow_q || moved_q) begin
         shift_path_entry.node = receiver_q;
         shift_path_entry.lo = receiver_lo_q;
         shift_path_entry.hi = receiver_hi_q;
@@ -416,15 +485,12 @@ module bf_build_tree_shift
       end
       if (!underflow_q) begin
         shift_path_entry.idx_en = 1'b1;
-        if (moved) begin
+        shift_path_entry.idx = path_idx_q;
+        if (moved_q) begin
           shift_path_entry.addr_en = 1'b1;
           shift_path_entry.addr = sib_addr_q;
-          shift_path_entry.idx = right_q ? split_shift_over_idx - (split_shift_over.count - amount_q + 1'b1)
-              : sib_q.count + 1'b1 + split_shift_over_idx;
           shift_path_parent.idx_en = 1'b1;
           shift_path_parent.idx = sib_idx_q;
-        end else begin
-          shift_path_entry.idx = right_q ? split_shift_over_idx : split_shift_over_idx - amount_q;
         end
       end
 
@@ -434,8 +500,8 @@ module bf_build_tree_shift
         shift_wq_push.addr = sib_addr_q;
         shift_wq_push.node = donor_q;
       end else begin
-        shift_wq_push.addr = moved ? path_units_addr[level_q] : sib_addr_q;
-        shift_wq_push.node = moved ? donor_q : receiver_q;
+        shift_wq_push.addr = moved_q ? path_addr_q : sib_addr_q;
+        shift_wq_push.node = moved_q ? donor_q : receiver_q;
       end
     end
   end

@@ -29,35 +29,58 @@ module bf_build_tree_slot
 
   typedef enum logic [2:0] {
     S_IDLE,
-    S_SEL,
-    S_CMP,
-    S_APPLY,
+    S_RUN,
     S_COVER,
-    S_REMOVE
+    S_COVER_WRITE,
+    S_REMOVE,
+    S_REMOVE_WRITE
   } slot_state_e;
 
   slot_state_e state_q;
+
+  // The path's levels go through four stages, one level a cycle: fetch, bound compares, placement
+  // rule and the cache write.
+  logic issuing_q;
   logic [LEVEL_W-1:0] level_q;
-  wide_node_t node_q;
+  logic fetch_valid_q;
+  logic fetch_last_q;
+  logic [LEVEL_W-1:0] fetch_level_q;
+  wide_node_t fetch_node_q;
+  logic [SPAN_W-1:0] fetch_lo_q;
+  logic [SPAN_W-1:0] fetch_hi_q;
+  span_cpl_t fetch_cpl_q;
+  logic cmp_valid_q;
+  logic cmp_last_q;
+  logic [LEVEL_W-1:0] cmp_level_q;
+  wide_node_t cmp_node_q;
+  span_cpl_t cmp_cpl_q;
   logic [WIDE_KEYS-1:0] ge_low_q;
   logic [WIDE_KEYS-1:0] le_high_q;
   logic span_ge_low_q;
   logic span_le_high_q;
+  logic rule_valid_q;
+  logic rule_last_q;
+  logic rule_changed_q;
+  logic [LEVEL_W-1:0] rule_level_q;
+  wide_node_t rule_node_q;
   logic [LEVELS-1:0] allow_cover_q;
   logic need_up_q;
+  path_route_t cover_write_q;
+
+  // endpoint removal
   logic removed_q;
+  wide_node_t removed_node_q;
+  logic [SLOT_IDX_W-1:0] removed_idx_q;
 
   logic family;
   logic [HEIGHT_W-1:0] height;
   logic [LEVEL_W-1:0] leaf_level;
-  logic [LEVEL_W-1:0] next_level;
-  logic last_level;
+  logic issue_last;
 
   assign family = seq_slot_family;
   assign height = path_units_node[0].height;
   assign leaf_level = leaf_level_of(height);
-  assign next_level = walk_child(level_q, height);
-  assign last_level = walk_last(level_q, height);
+  assign issue_last = walk_last(level_q, height);
 
   // placement rule on one path node
   wide_node_t slot_node;
@@ -67,29 +90,27 @@ module bf_build_tree_slot
   always_comb begin
     logic [WIDE_SLOTS-1:0] covered;
     logic allow;
-    span_cpl_t c;
-    c = path_slot_cpl[level_q];
-    slot_node = node_q;
+    slot_node = cmp_node_q;
     slot_changed = 1'b0;
     slot_need_up = 1'b0;
     for (int i = 0; i < WIDE_SLOTS; i++) begin
       logic lo_ok;
       logic hi_ok;
       lo_ok = (i == 0) ? span_ge_low_q : ge_low_q[i-1];
-      hi_ok = (i == int'(node_q.count)) ? span_le_high_q : ((i < WIDE_KEYS) ? le_high_q[i] : 1'b0);
-      covered[i] = (i <= int'(node_q.count)) && lo_ok && hi_ok;
+      hi_ok = (i == int'(cmp_node_q.count)) ? span_le_high_q : ((i < WIDE_KEYS) ? le_high_q[i] : 1'b0);
+      covered[i] = (i <= int'(cmp_node_q.count)) && lo_ok && hi_ok;
     end
-    allow = !covers_span(seq_slot_result.length, c);
-    slot_allow_cover = !covers_span(seq_slot_cover.length, c);
+    allow = !covers_span(seq_slot_result.length, cmp_cpl_q);
+    slot_allow_cover = !covers_span(seq_slot_cover.length, cmp_cpl_q);
     for (int i = 0; i < WIDE_SLOTS; i++) begin
       if (!seq_slot_remove) begin
-        if (covered[i] && allow && (!node_q.result[i].valid || (node_q.result[i].length <= seq_slot_result.length))
-            && (node_q.result[i] != seq_slot_result)) begin
+        if (covered[i] && allow && (!cmp_node_q.result[i].valid || (cmp_node_q.result[i].length <= seq_slot_result.length))
+            && (cmp_node_q.result[i] != seq_slot_result)) begin
           slot_node.result[i] = seq_slot_result;
           slot_changed = 1'b1;
         end
       end else begin
-        if (covered[i] && node_q.result[i].valid && (node_q.result[i].length == seq_slot_result.length)) begin
+        if (covered[i] && cmp_node_q.result[i].valid && (cmp_node_q.result[i].length == seq_slot_result.length)) begin
           slot_changed = 1'b1;
           if (seq_slot_cover.valid && slot_allow_cover) begin
             slot_node.result[i] = seq_slot_cover;
@@ -133,53 +154,69 @@ module bf_build_tree_slot
   end
 
   // sequencer
+  logic run_end;
+  assign run_end = rule_valid_q && rule_last_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= S_IDLE;
+      issuing_q <= 1'b0;
       level_q <= '0;
+      fetch_valid_q <= 1'b0;
+      cmp_valid_q <= 1'b0;
+      rule_valid_q <= 1'b0;
       allow_cover_q <= '0;
       need_up_q <= 1'b0;
       removed_q <= 1'b0;
     end else if (seq_slot_abort) begin
       state_q <= S_IDLE;
+      issuing_q <= 1'b0;
+      fetch_valid_q <= 1'b0;
+      cmp_valid_q <= 1'b0;
+      rule_valid_q <= 1'b0;
     end else begin
+      fetch_valid_q <= (state_q == S_RUN) && issuing_q;
+      cmp_valid_q <= fetch_valid_q;
+      rule_valid_q <= cmp_valid_q;
+      if (cmp_valid_q) begin
+        allow_cover_q[cmp_level_q] <= slot_allow_cover;
+        if (slot_need_up) need_up_q <= 1'b1;
+      end
       case (state_q)
         S_IDLE: begin
           if (seq_slot_start) begin
+            issuing_q <= 1'b1;
             level_q <= '0;
             need_up_q <= 1'b0;
             allow_cover_q <= '0;
-            state_q <= S_SEL;
+            state_q <= S_RUN;
           end else if (seq_slot_remove_start) begin
             state_q <= S_REMOVE;
           end
         end
 
-        S_SEL: begin
-          state_q <= S_CMP;
-        end
-
-        S_CMP: begin
-          state_q <= S_APPLY;
-        end
-
-        S_APPLY: begin
-          allow_cover_q[level_q] <= slot_allow_cover;
-          if (slot_need_up) need_up_q <= 1'b1;
-          if (last_level) begin
-            state_q <= seq_slot_remove ? S_COVER : S_IDLE;
-          end else begin
-            level_q <= next_level;
-            state_q <= S_CMP;
+        S_RUN: begin
+          if (issuing_q) begin
+            if (issue_last) issuing_q <= 1'b0;
+            level_q <= walk_child(level_q, height);
           end
+          if (run_end) state_q <= seq_slot_remove ? S_COVER : S_IDLE;
         end
 
         S_COVER: begin
+          state_q <= S_COVER_WRITE;
+        end
+
+        S_COVER_WRITE: begin
           state_q <= S_IDLE;
         end
 
         S_REMOVE: begin
           removed_q <= remove_ok;
+          state_q <= S_REMOVE_WRITE;
+        end
+
+        S_REMOVE_WRITE: begin
           state_q <= S_IDLE;
         end
 
@@ -188,46 +225,70 @@ module bf_build_tree_slot
     end
   end
 
-  // the level's node and its bound compares
+  // pipeline registers
   always_ff @(posedge clk) begin
-    if (state_q == S_SEL) node_q <= path_units_node[level_q];
-    if ((state_q == S_APPLY) && !last_level) node_q <= path_units_node[next_level];
-    if (state_q == S_CMP) begin
+    if ((state_q == S_RUN) && issuing_q) begin
+      fetch_last_q <= issue_last;
+      fetch_level_q <= level_q;
+      fetch_node_q <= path_units_node[level_q];
+      fetch_lo_q <= path_units_lo[level_q];
+      fetch_hi_q <= path_units_hi[level_q];
+      fetch_cpl_q <= path_slot_cpl[level_q];
+    end
+
+    if (fetch_valid_q) begin
+      cmp_last_q <= fetch_last_q;
+      cmp_level_q <= fetch_level_q;
+      cmp_node_q <= fetch_node_q;
+      cmp_cpl_q <= fetch_cpl_q;
       for (int i = 0; i < WIDE_KEYS; i++) begin
-        ge_low_q[i] <= node_q.key[i] >= seq_slot_low;
-        le_high_q[i] <= node_q.key[i] <= seq_slot_high;
+        ge_low_q[i] <= fetch_node_q.key[i] >= seq_slot_low;
+        le_high_q[i] <= fetch_node_q.key[i] <= seq_slot_high;
       end
-      span_ge_low_q <= path_units_lo[level_q] >= {1'b0, seq_slot_low};
-      span_le_high_q <= path_units_hi[level_q] <= {1'b0, seq_slot_high};
+      span_ge_low_q <= fetch_lo_q >= {1'b0, seq_slot_low};
+      span_le_high_q <= fetch_hi_q <= {1'b0, seq_slot_high};
+    end
+
+    if (cmp_valid_q) begin
+      rule_last_q <= cmp_last_q;
+      rule_level_q <= cmp_level_q;
+      rule_node_q <= slot_node;
+      rule_changed_q <= slot_changed;
+    end
+
+    if (state_q == S_REMOVE) begin
+      removed_node_q <= remove_key(path_units_node[leaf_level], remove_key_idx);
+      removed_idx_q <= remove_key_idx;
+    end
+
+    if (state_q == S_COVER) begin
+      cover_write_q.valid <= need_up_q && cover_replaces;
+      cover_write_q.level <= cover_level;
+      cover_write_q.slot <= path_units_idx[cover_level];
+      cover_write_q.route <= seq_slot_cover;
     end
   end
 
-  assign slot_seq_done = ((state_q == S_APPLY) && last_level && !seq_slot_remove) || (state_q == S_COVER)
-      || (state_q == S_REMOVE);
+  assign slot_seq_done = (run_end && !seq_slot_remove) || (state_q == S_COVER_WRITE) || (state_q == S_REMOVE_WRITE);
   assign slot_seq_removed = removed_q;
 
   // cache writes
   always_comb begin
     slot_path_write = '0;
     slot_path_route = '0;
-    if ((state_q == S_APPLY) && slot_changed) begin
+    if (rule_valid_q && rule_changed_q) begin
       slot_path_write.valid = 1'b1;
-      slot_path_write.level = level_q;
-      slot_path_write.node = slot_node;
+      slot_path_write.level = rule_level_q;
+      slot_path_write.node = rule_node_q;
     end
-    if ((state_q == S_REMOVE) && remove_ok) begin
+    if ((state_q == S_REMOVE_WRITE) && removed_q) begin
       slot_path_write.valid = 1'b1;
       slot_path_write.level = leaf_level;
-      slot_path_write.node = remove_key(path_units_node[leaf_level], remove_key_idx);
+      slot_path_write.node = removed_node_q;
       slot_path_write.idx_en = 1'b1;
-      slot_path_write.idx = remove_key_idx;
+      slot_path_write.idx = removed_idx_q;
     end
-    if ((state_q == S_COVER) && need_up_q && cover_replaces) begin
-      slot_path_route.valid = 1'b1;
-      slot_path_route.level = cover_level;
-      slot_path_route.slot = path_units_idx[cover_level];
-      slot_path_route.route = seq_slot_cover;
-    end
+    if (state_q == S_COVER_WRITE) slot_path_route = cover_write_q;
   end
 
 endmodule

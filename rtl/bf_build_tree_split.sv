@@ -56,6 +56,7 @@ module bf_build_tree_split
     I_SPLIT_GO,
     I_SPLIT_ANSWER,
     I_SPLIT_FORM,
+    I_SPLIT_DIFF,
     I_SPLIT_CPL,
     I_SPLIT_LIFT,
     I_SPLIT_LINK,
@@ -63,7 +64,9 @@ module bf_build_tree_split
     I_TRI_ANSWER,
     I_TRI_ALLOC,
     I_TRI_COPY,
+    I_TRI_MERGE,
     I_TRI_FORM,
+    I_TRI_DIFF,
     I_TRI_CPL,
     I_TRI_LIFT,
     I_TRI_LINK,
@@ -72,10 +75,15 @@ module bf_build_tree_split
 
   split_state_e state_q;
 
-  // the node that took the key, and the level it sits at
+  // the node that took the key, the level it sits at, its bounds and its parent
   wide_node_t over_q;
   logic [SLOT_IDX_W-1:0] over_idx_q;
   logic [LEVEL_W-1:0] split_level_q;
+  logic [SPAN_W-1:0] split_lo_q;
+  logic [SPAN_W-1:0] split_hi_q;
+  logic [PTR_W-1:0] split_addr_q;
+  wide_node_t parent_q;
+  logic [SLOT_IDX_W-1:0] parent_idx_q;
 
   // two-way split
   logic split_first_q;
@@ -84,6 +92,8 @@ module bf_build_tree_split
   wide_node_t left_q;
   wide_node_t right_q;
   logic [KEY_W-1:0] sep_q;
+  span_diff_t left_diff_q;
+  span_diff_t right_diff_q;
   span_cpl_t left_cpl_q;
   span_cpl_t right_cpl_q;
   route_t lift_left_q;
@@ -97,6 +107,7 @@ module bf_build_tree_split
   logic [2:0][PTR_W-1:0] tri_addr_q;
   logic [2:0][SPAN_W-1:0] tri_lo_q;
   logic [2:0][SPAN_W-1:0] tri_hi_q;
+  span_diff_t [2:0] tri_diff_q;
   span_cpl_t [2:0] tri_cpl_q;
   route_t [2:0] tri_lift_q;
   logic [KEY_W-1:0] tri_sep_first_q;
@@ -127,15 +138,13 @@ module bf_build_tree_split
   // the parent with a split's separator and two children
   wide_node_t link_parent;
   always_comb begin
-    logic [SLOT_IDX_W-1:0] idx;
     route_t old;
-    idx = path_units_idx[parent];
-    old = path_units_node[parent].result[idx];
-    link_parent = insert_key(path_units_node[parent], idx, sep_q);
-    link_parent.child[idx] = left_addr_q;
-    link_parent.child[idx+1] = right_addr_q;
-    link_parent.result[idx] = longer(old, lift_left_q);
-    link_parent.result[idx+1] = longer(old, lift_right_q);
+    old = parent_q.result[parent_idx_q];
+    link_parent = insert_key(parent_q, parent_idx_q, sep_q);
+    link_parent.child[parent_idx_q] = left_addr_q;
+    link_parent.child[parent_idx_q+1] = right_addr_q;
+    link_parent.result[parent_idx_q] = longer(old, lift_left_q);
+    link_parent.result[parent_idx_q+1] = longer(old, lift_right_q);
   end
 
   // three nodes from a full node, its full sibling and their separator
@@ -145,6 +154,8 @@ module bf_build_tree_split
   logic [KEY_W-1:0] tri_sep_first;
   logic [KEY_W-1:0] tri_sep_second;
   bf_build_tree_tri u_tri (
+    .clk(clk),
+    .merge(state_q == I_TRI_MERGE),
     .left(shift_units_right ? over_q : shift_units_sibling),
     .right(shift_units_right ? shift_units_sibling : over_q),
     .separator(shift_units_separator),
@@ -164,12 +175,12 @@ module bf_build_tree_split
   assign tri_index = shift_units_right ? {1'b0, over_idx_q}
       : {1'b0, shift_units_sibling.count} + 1'b1 + {1'b0, over_idx_q};
   assign tri_part = tri_first.count;
-  assign tri_first_slot = shift_units_right ? path_units_idx[parent] : shift_units_sibling_slot;
+  assign tri_first_slot = shift_units_right ? parent_idx_q : shift_units_sibling_slot;
 
   // the parent with two separators and three children
   wide_node_t tri_parent;
   always_comb begin
-    tri_parent = insert_key(path_units_node[parent], tri_first_slot + 1'b1, tri_sep_second_q);
+    tri_parent = insert_key(parent_q, tri_first_slot + 1'b1, tri_sep_second_q);
     tri_parent.key[tri_first_slot] = tri_sep_first_q;
     for (int i = 0; i < 3; i++) begin
       tri_parent.child[tri_first_slot+SLOT_IDX_W'(i)] = tri_addr_q[i];
@@ -246,6 +257,10 @@ module bf_build_tree_split
           end
 
           I_SPLIT_FORM: begin
+            state_q <= I_SPLIT_DIFF;
+          end
+
+          I_SPLIT_DIFF: begin
             state_q <= I_SPLIT_CPL;
           end
 
@@ -271,7 +286,7 @@ module bf_build_tree_split
               if (!alloc_ok[split_level_q]) begin
                 state_q <= I_IDLE;
               end else if (seq_units_ret_fresh[split_level_q]) begin
-                state_q <= I_TRI_FORM;
+                state_q <= I_TRI_MERGE;
               end else begin
                 replace_q[split_level_q] <= 1'b1;
                 state_q <= I_TRI_ALLOC;
@@ -285,10 +300,18 @@ module bf_build_tree_split
           end
 
           I_TRI_COPY: begin
-            if (alloc_valid[split_level_q]) state_q <= alloc_ok[split_level_q] ? I_TRI_FORM : I_IDLE;
+            if (alloc_valid[split_level_q]) state_q <= alloc_ok[split_level_q] ? I_TRI_MERGE : I_IDLE;
+          end
+
+          I_TRI_MERGE: begin
+            state_q <= I_TRI_FORM;
           end
 
           I_TRI_FORM: begin
+            state_q <= I_TRI_DIFF;
+          end
+
+          I_TRI_DIFF: begin
             state_q <= I_TRI_CPL;
           end
 
@@ -324,8 +347,16 @@ module bf_build_tree_split
         split_level_q <= leaf_level;
       end
 
-      I_TRI_START: begin
+      // the node's bounds, address and parent hold still until the link
+      I_SPLIT_GO, I_TRI_START: begin
         tri_sib_addr_q <= shift_units_sibling_addr;
+        split_lo_q <= path_units_lo[split_level_q];
+        split_hi_q <= path_units_hi[split_level_q];
+        split_addr_q <= path_units_addr[split_level_q];
+        if (split_level_q != '0) begin
+          parent_q <= path_units_node[parent];
+          parent_idx_q <= path_units_idx[parent];
+        end
       end
 
       I_SPLIT_ANSWER: begin
@@ -334,7 +365,7 @@ module bf_build_tree_split
             left_addr_q <= alloc_index[half_level];
           end else begin
             right_addr_q <= alloc_index[half_level];
-            if (split_level_q != '0) left_addr_q <= path_units_addr[split_level_q];
+            if (split_level_q != '0) left_addr_q <= split_addr_q;
           end
         end
       end
@@ -356,9 +387,14 @@ module bf_build_tree_split
             : over_idx_q;
       end
 
+      I_SPLIT_DIFF: begin
+        left_diff_q <= span_diff(split_lo_q, {1'b0, sep_q}, family);
+        right_diff_q <= span_diff({1'b0, sep_q}, split_hi_q, family);
+      end
+
       I_SPLIT_CPL: begin
-        left_cpl_q <= span_cpl(path_units_lo[split_level_q], {1'b0, sep_q}, family);
-        right_cpl_q <= span_cpl({1'b0, sep_q}, path_units_hi[split_level_q], family);
+        left_cpl_q <= span_length(left_diff_q);
+        right_cpl_q <= span_length(right_diff_q);
       end
 
       I_SPLIT_LIFT: begin
@@ -373,7 +409,7 @@ module bf_build_tree_split
       I_SPLIT_LINK: begin
         if (!wq_units_full[half_level] && (split_level_q != '0)) begin
           over_q <= link_parent;
-          over_idx_q <= path_units_idx[parent] + SLOT_IDX_W'(go_right_q);
+          over_idx_q <= parent_idx_q + SLOT_IDX_W'(go_right_q);
           split_level_q <= parent;
         end
       end
@@ -393,16 +429,16 @@ module bf_build_tree_split
         tri_node_q[0] <= tri_first;
         tri_node_q[1] <= tri_second;
         tri_node_q[2] <= tri_third;
-        tri_addr_q[0] <= shift_units_right ? path_units_addr[split_level_q] : tri_sib_addr_q;
-        tri_addr_q[1] <= shift_units_right ? tri_sib_addr_q : path_units_addr[split_level_q];
+        tri_addr_q[0] <= shift_units_right ? split_addr_q : tri_sib_addr_q;
+        tri_addr_q[1] <= shift_units_right ? tri_sib_addr_q : split_addr_q;
         tri_sep_first_q <= tri_sep_first;
         tri_sep_second_q <= tri_sep_second;
-        tri_lo_q[0] <= shift_units_right ? path_units_lo[split_level_q] : shift_units_sibling_lo;
+        tri_lo_q[0] <= shift_units_right ? split_lo_q : shift_units_sibling_lo;
         tri_hi_q[0] <= {1'b0, tri_sep_first};
         tri_lo_q[1] <= {1'b0, tri_sep_first};
         tri_hi_q[1] <= {1'b0, tri_sep_second};
         tri_lo_q[2] <= {1'b0, tri_sep_second};
-        tri_hi_q[2] <= shift_units_right ? shift_units_sibling_hi : path_units_hi[split_level_q];
+        tri_hi_q[2] <= shift_units_right ? shift_units_sibling_hi : split_hi_q;
         if (tri_index <= {1'b0, tri_part}) begin
           tri_path_q <= 2'd0;
           tri_path_idx_q <= tri_index[SLOT_IDX_W-1:0];
@@ -421,8 +457,12 @@ module bf_build_tree_split
         end
       end
 
+      I_TRI_DIFF: begin
+        for (int i = 0; i < 3; i++) tri_diff_q[i] <= span_diff(tri_lo_q[i], tri_hi_q[i], family);
+      end
+
       I_TRI_CPL: begin
-        for (int i = 0; i < 3; i++) tri_cpl_q[i] <= span_cpl(tri_lo_q[i], tri_hi_q[i], family);
+        for (int i = 0; i < 3; i++) tri_cpl_q[i] <= span_length(tri_diff_q[i]);
       end
 
       I_TRI_LIFT: begin
@@ -499,12 +539,12 @@ module bf_build_tree_split
         split_path_entry.node = right_q;
         split_path_entry.addr = right_addr_q;
         split_path_entry.lo = {1'b0, sep_q};
-        split_path_entry.hi = path_units_hi[split_level_q];
+        split_path_entry.hi = split_hi_q;
         split_path_entry.cpl = right_cpl_q;
       end else begin
         split_path_entry.node = left_q;
         split_path_entry.addr = left_addr_q;
-        split_path_entry.lo = path_units_lo[split_level_q];
+        split_path_entry.lo = split_lo_q;
         split_path_entry.hi = {1'b0, sep_q};
         split_path_entry.cpl = left_cpl_q;
       end
