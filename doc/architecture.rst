@@ -141,6 +141,33 @@ Each pool level allocates below a high-water mark until nodes come back, then fr
 
 The builder's write request to a bank is registered in bf_mem, and a request is written in the first slot of its bank after it has been held for one cycle. The write data, the select between builder and scrubber data and the encoder then start from registers. A reserve per level may be used only while the batch's replaced nodes at that level cover it, so a batch whose node count at that level does not grow can always prepare.
 
+Route engine
+------------
+
+The route engine applies one route operation at a time. An add runs four passes: the insert of its low endpoint, the insert of its high endpoint, and a slot pass along the path of each. A delete runs its two slot passes first and then tries to remove each endpoint. A pass walks the path of its key, acts on the path, copies the nodes it changed that belong to the active tree, and hands over to the next pass. At the end of the operation every changed node on the path is queued for its bank.
+
+==================== ==================================================================================
+Unit                 Contents
+==================== ==================================================================================
+bf_build_tree        operation capture, pass schedule, sequencer, new-node maps, pool requests
+bf_build_tree_path   path cache of one node a level, walk, probes and their returns, copy-on-write
+bf_build_tree_slot   slot pass under the placement rule, cover fix, endpoint removal
+bf_build_tree_split  key insertion, two-way split, three-way split (datapath bf_build_tree_tri)
+bf_build_tree_shift  sibling probe and shift through the parent separator (datapath bf_build_tree_rotate)
+bf_build_tree_join   join of an underfull node with its sibling (datapath bf_build_tree_merge)
+bf_build_tree_wq     one write queue of four nodes for each bank level
+==================== ==================================================================================
+
+The sequencer starts a unit with a pulse and waits for its done pulse. Units change the path cache through two write ports, one for a node with its bounds and one for its parent, and at most one unit drives each port in a cycle.
+
+Every unit meets the clock with its ports budgeted as the chip's units are, so a unit drives its outputs from registers or from a few gates behind them. The longer steps are spread over cycles:
+
+* The walk takes three cycles a level (load, key compares, child index) and starts on a level as soon as that level's probe return is in, so the upper levels are walked while the lower ones are still being read.
+* A probe return is compared with the addresses in its level's write queue in the cycle it arrives, and the queued word is taken in the next cycle. No node is queued while a probe is being answered, so the word cannot change in between.
+* The slot pass is a four-stage pipeline (fetch, bound compares, placement rule, cache write) that takes one level a cycle.
+* The common prefix length of a span takes two cycles: the bits in which its first and last address differ, then the count of equal leading bits.
+* A split, shift or join copies the node, its bounds and its parent into its own registers before it works on them. The three-way split merges the two nodes in key order in one cycle and cuts the three parts in the next.
+
 Update sorter
 -------------
 
