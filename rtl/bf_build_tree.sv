@@ -53,8 +53,8 @@ module bf_build_tree
   fail_reason_e op_fail_q;
   logic root_touched_q;
 
-  // pass schedule: an add inserts both endpoints, then places its result along both boundary paths;
-  // a delete clears its result along both paths, then removes the endpoints that no longer separate
+  // An add inserts both endpoints and then places its result along both boundary paths. A delete
+  // clears its result along both paths first and then removes the endpoints that no longer separate.
   pass_kind_e pass_kind;
   logic [KEY_W-1:0] pass_key;
   logic second_slot_pass;
@@ -117,10 +117,10 @@ module bf_build_tree
   logic path_shift_probe_done;
   logic [LEVELS-1:0][WQ_DEPTH-1:0] wq_path_match;
   logic [LEVELS-1:0][WQ_DEPTH-1:0] path_wq_select;
-  node_t [LEVELS-1:0] wq_path_word;
+  node_t wq_path_word [LEVELS];
   logic [LEVELS-1:0] path_units_ret_valid;
   logic [LEVELS-1:0][PTR_W-1:0] path_units_ret_addr;
-  node_t [LEVELS-1:0] path_units_ret_word;
+  node_t path_units_ret_word [LEVELS];
   logic [LEVELS-1:0] seq_units_ret_fresh;
   logic [LEVELS-1:0] path_seq_alloc;
   logic [LEVELS-1:0] path_seq_replace;
@@ -128,7 +128,7 @@ module bf_build_tree
   path_write_t units_path_entry;
   path_parent_t units_path_parent;
   path_route_t slot_path_route;
-  wide_node_t [LEVELS-1:0] path_units_node;
+  wide_node_t path_units_node [LEVELS];
   logic [LEVELS-1:0][PTR_W-1:0] path_units_addr;
   logic [LEVELS-1:0][SPAN_W-1:0] path_units_lo;
   logic [LEVELS-1:0][SPAN_W-1:0] path_units_hi;
@@ -188,11 +188,18 @@ module bf_build_tree
   path_parent_t join_path_parent;
 
   // at most one unit writes the cache or pushes a node in a cycle
-  assign units_path_entry = slot_path_write | split_path_entry | shift_path_entry | join_path_entry;
-  assign units_path_parent = split_path_parent | shift_path_parent | join_path_parent;
-
   node_push_t units_wq_push;
-  assign units_wq_push = split_wq_push | shift_wq_push;
+  always_comb begin
+    units_path_entry = slot_path_write;
+    if (split_path_entry.valid) units_path_entry = split_path_entry;
+    if (shift_path_entry.valid) units_path_entry = shift_path_entry;
+    if (join_path_entry.valid) units_path_entry = join_path_entry;
+    units_path_parent = split_path_parent;
+    if (shift_path_parent.valid) units_path_parent = shift_path_parent;
+    if (join_path_parent.valid) units_path_parent = join_path_parent;
+    units_wq_push = split_wq_push;
+    if (shift_wq_push.valid) units_wq_push = shift_wq_push;
+  end
 
   assign abort = state_q == ST_FAIL;
 

@@ -8,7 +8,7 @@ module bf_build_tree_join
   input  logic seq_join_abort,
   input  logic seq_join_start,
   output logic join_seq_done,
-  input  wide_node_t [LEVELS-1:0] path_units_node,
+  input  wide_node_t path_units_node [LEVELS],
 
   // sibling shift
   output logic join_shift_start,
@@ -234,8 +234,8 @@ module bf_build_tree_join
   assign join_path_touched = touched_q;
 
   always_comb begin
-    join_path_entry = '0;
-    join_path_parent = '0;
+    join_path_entry = '{default: '0};
+    join_path_parent = '{default: '0};
     if (state_q == J_LINK) begin
       join_path_parent.valid = 1'b1;
       join_path_parent.level = parent;

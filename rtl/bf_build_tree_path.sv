@@ -50,10 +50,10 @@ module bf_build_tree_path
   input  probe_return_t [LEVELS-1:0] probe_return,
   input  logic [LEVELS-1:0][WQ_DEPTH-1:0] wq_path_match,
   output logic [LEVELS-1:0][WQ_DEPTH-1:0] path_wq_select,
-  input  node_t [LEVELS-1:0] wq_path_word,
+  input  node_t wq_path_word [LEVELS],
   output logic [LEVELS-1:0] path_units_ret_valid,
   output logic [LEVELS-1:0][PTR_W-1:0] path_units_ret_addr,
-  output node_t [LEVELS-1:0] path_units_ret_word,
+  output node_t path_units_ret_word [LEVELS],
   input  logic [LEVELS-1:0] seq_path_ret_fresh,
 
   // pool requests of the copy on write
@@ -68,7 +68,7 @@ module bf_build_tree_path
   input  path_write_t units_path_entry,
   input  path_parent_t units_path_parent,
   input  path_route_t slot_path_route,
-  output wide_node_t [LEVELS-1:0] path_units_node,
+  output wide_node_t path_units_node [LEVELS],
   output logic [LEVELS-1:0][PTR_W-1:0] path_units_addr,
   output logic [LEVELS-1:0][SPAN_W-1:0] path_units_lo,
   output logic [LEVELS-1:0][SPAN_W-1:0] path_units_hi,
@@ -111,7 +111,7 @@ module bf_build_tree_path
   logic [LEVELS-1:0] c_dirty_q;
   logic [LEVELS-1:0] c_fresh_q;
   logic [LEVELS-1:0][PTR_W-1:0] c_addr_q;
-  wide_node_t [LEVELS-1:0] c_node_q;
+  wide_node_t c_node_q [LEVELS];
   logic [LEVELS-1:0][SPAN_W-1:0] c_lo_q;
   logic [LEVELS-1:0][SPAN_W-1:0] c_hi_q;
   span_cpl_t [LEVELS-1:0] c_cpl_q;
@@ -141,11 +141,11 @@ module bf_build_tree_path
   logic [KEY_W-1:0] probe_key_q;
   logic [LEVELS-1:0] raw_valid_q;
   logic [LEVELS-1:0][PTR_W-1:0] raw_addr_q;
-  node_t [LEVELS-1:0] raw_word_q;
+  node_t raw_word_q [LEVELS];
   logic [LEVELS-1:0][WQ_DEPTH-1:0] match_q;
   logic [LEVELS-1:0] ret_valid_q;
   logic [LEVELS-1:0][PTR_W-1:0] ret_addr_q;
-  node_t [LEVELS-1:0] ret_word_q;
+  node_t ret_word_q [LEVELS];
   logic ret_bad_q;
 
   // copy on write
@@ -222,7 +222,7 @@ module bf_build_tree_path
   assign probe_failed = (probe_state_q == P_LAST) && ret_bad_q;
   assign path_shift_probe_done = (probe_state_q == P_LAST) && !ret_bad_q;
 
-  // The walk runs behind the probe: each level waits for its own return, so the upper levels are
+  // The walk runs behind the probe. Each level waits for its own return, so the upper levels are
   // walked while the lower ones are still being read.
   logic walk_probe;
   logic walk_drain;
@@ -320,7 +320,7 @@ module bf_build_tree_path
           walk_state_q <= W_CMP;
         end
 
-        // a probe walked a path that pending writes have changed: land every write, then probe again
+        // a probe that met a path changed by pending writes is repeated once every write has landed
         W_LOAD: begin
           if (walk_ready || !probe_busy) walk_state_q <= walk_stale ? W_STALE : W_CMP;
         end

@@ -8,14 +8,17 @@ package bf_build_tree_pkg;
   localparam int WIDE_COUNT_W = 5;
   localparam int SPAN_W = KEY_W + 1;
   localparam int SLOT_IDX_W = 5;
+  localparam int KEY_IDX_W = 4;
 
-  typedef struct packed {
+  // The working node is an unpacked struct, so a simulator reaches a key, child or result by its
+  // index instead of shifting the whole node.
+  typedef struct {
     logic leaf;
     logic [HEIGHT_W-1:0] height;
     logic [WIDE_COUNT_W-1:0] count;
-    logic [WIDE_KEYS-1:0][KEY_W-1:0] key;
-    logic [WIDE_SLOTS-1:0][PTR_W-1:0] child;
-    route_t [WIDE_SLOTS-1:0] result;
+    logic [KEY_W-1:0] key [WIDE_KEYS];
+    logic [PTR_W-1:0] child [WIDE_SLOTS];
+    route_t result [WIDE_SLOTS];
   } wide_node_t;
 
   // common prefix length of a span, none when no prefix can cover it
@@ -42,7 +45,7 @@ package bf_build_tree_pkg;
 
   // A write marks its entry dirty and changes only the enabled fields. An entry write with enter set
   // places a node of this batch on the path.
-  typedef struct packed {
+  typedef struct {
     logic valid;
     logic [LEVEL_W-1:0] level;
     logic enter;
@@ -58,7 +61,7 @@ package bf_build_tree_pkg;
   } path_write_t;
 
   // a rewritten parent on the path
-  typedef struct packed {
+  typedef struct {
     logic valid;
     logic [LEVEL_W-1:0] level;
     logic idx_en;
@@ -75,7 +78,7 @@ package bf_build_tree_pkg;
   } path_route_t;
 
   // a node that leaves the path for its level's write queue
-  typedef struct packed {
+  typedef struct {
     logic valid;
     logic [LEVEL_W-1:0] level;
     logic [PTR_W-1:0] addr;
@@ -120,7 +123,7 @@ package bf_build_tree_pkg;
 
   function automatic wide_node_t unpack_node(input node_t word, input logic family);
     wide_node_t n;
-    n = '0;
+    n = '{default: '0};
     n.leaf = word.header.leaf;
     n.height = word.header.height;
     n.count = {1'b0, word.header.count};
@@ -141,24 +144,24 @@ package bf_build_tree_pkg;
   // entries past the count are written as zero
   function automatic node_t pack_node(input wide_node_t n, input logic family);
     node_t word;
+    logic [KEY_FIELD_W-1:0] keys4;
+    logic [KEY_FIELD_W-1:0] keys6;
+    keys4 = '0;
+    keys6 = '0;
+    for (int i = 0; i < KEYS4; i++) begin
+      keys4[KEY4_W*i+:KEY4_W] = n.key[i][KEY4_W-1:0] & {KEY4_W{i < int'(n.count)}};
+    end
+    if (IPV6_EN) begin
+      for (int i = 0; i < KEYS6; i++) keys6[KEY6_W*i+:KEY6_W] = n.key[i] & {KEY6_W{i < int'(n.count)}};
+    end
     word = '0;
     word.header.leaf = n.leaf;
     word.header.height = n.height;
     word.header.count = n.count[COUNT_W-1:0];
-    for (int i = 0; i < WIDE_KEYS - 1; i++) begin
-      if (i < n.count) begin
-        if (IPV6_EN && family) begin
-          if (i < KEYS6) word.keys[KEY6_W*i+:KEY6_W] = n.key[i];
-        end else begin
-          word.keys[KEY4_W*i+:KEY4_W] = n.key[i][KEY4_W-1:0];
-        end
-      end
-    end
+    word.keys = (IPV6_EN && family) ? keys6 : keys4;
     for (int i = 0; i < FANOUT; i++) begin
-      if (i <= n.count) begin
-        word.child[i] = n.leaf ? '0 : n.child[i];
-        word.result[i] = n.result[i];
-      end
+      word.child[i] = n.child[i] & {PTR_W{!n.leaf && (i <= int'(n.count))}};
+      word.result[i] = n.result[i] & {ROUTE_W{i <= int'(n.count)}};
     end
     return word;
   endfunction
@@ -287,7 +290,7 @@ package bf_build_tree_pkg;
     wide_node_t r;
     int half;
     half = split_half(family);
-    r = '0;
+    r = '{default: '0};
     r.leaf = n.leaf;
     r.height = n.height;
     r.count = n.count - WIDE_COUNT_W'(half + 1);

@@ -41,7 +41,7 @@ module bf_build_tree_shift
   input  logic path_shift_probe_done,
   input  logic [LEVELS-1:0] path_units_ret_valid,
   input  logic [LEVELS-1:0][PTR_W-1:0] path_units_ret_addr,
-  input  node_t [LEVELS-1:0] path_units_ret_word,
+  input  node_t path_units_ret_word [LEVELS],
   input  logic [LEVELS-1:0] seq_units_ret_fresh,
 
   // pool, cache and write queues
@@ -52,7 +52,7 @@ module bf_build_tree_shift
   input  logic [LEVELS-1:0] alloc_valid,
   input  logic [LEVELS-1:0] alloc_ok,
   input  logic [LEVELS-1:0][PTR_W-1:0] alloc_index,
-  input  wide_node_t [LEVELS-1:0] path_units_node,
+  input  wide_node_t path_units_node [LEVELS],
   input  logic [LEVELS-1:0][PTR_W-1:0] path_units_addr,
   input  logic [LEVELS-1:0][SPAN_W-1:0] path_units_lo,
   input  logic [LEVELS-1:0][SPAN_W-1:0] path_units_hi,
@@ -107,6 +107,7 @@ module bf_build_tree_shift
   logic [SPAN_W-1:0] sib_lo_q;
   logic [SPAN_W-1:0] sib_hi_q;
   logic [KEY_W-1:0] sep_q;
+  logic [KEY_IDX_W-1:0] sep_slot_q;
   route_t path_span_q;
   route_t sib_span_q;
   wide_node_t sib_q;
@@ -181,6 +182,12 @@ module bf_build_tree_shift
   logic link_go;
   assign has_right = slot_q < parent_q.count;
   assign has_left = slot_q != '0;
+
+  // the parent key between the path node and the sibling, and the sibling's other bound
+  logic [KEY_IDX_W-1:0] sep_slot;
+  logic [KEY_IDX_W-1:0] far_slot;
+  assign sep_slot = KEY_IDX_W'(has_right ? slot_q : slot_q - 1'b1);
+  assign far_slot = KEY_IDX_W'(has_right ? slot_q + 1'b1 : slot_q - SLOT_IDX_W'(2));
   assign link_go = (state_q == H_LINK) && !wq_units_full[level_q];
 
   logic joinable;
@@ -302,23 +309,23 @@ module bf_build_tree_shift
 
       H_SELECT: begin
         path_span_q <= parent_q.result[slot_q];
+        sep_q <= parent_q.key[sep_slot];
+        sep_slot_q <= sep_slot;
         if (has_right) begin
           right_q <= 1'b1;
           sib_idx_q <= slot_q + 1'b1;
           sib_expect_q <= parent_q.child[slot_q+1'b1];
-          sib_key_q <= parent_q.key[slot_q];
-          sep_q <= parent_q.key[slot_q];
-          sib_lo_q <= {1'b0, parent_q.key[slot_q]};
-          sib_hi_q <= (slot_q + 1'b1 < parent_q.count) ? {1'b0, parent_q.key[slot_q+1'b1]} : parent_hi_q;
+          sib_key_q <= parent_q.key[sep_slot];
+          sib_lo_q <= {1'b0, parent_q.key[sep_slot]};
+          sib_hi_q <= (slot_q + 1'b1 < parent_q.count) ? {1'b0, parent_q.key[far_slot]} : parent_hi_q;
           sib_span_q <= parent_q.result[slot_q+1'b1];
         end else if (has_left) begin
           right_q <= 1'b0;
           sib_idx_q <= slot_q - 1'b1;
           sib_expect_q <= parent_q.child[slot_q-1'b1];
-          sib_key_q <= parent_q.key[slot_q-1'b1] - 1'b1;
-          sep_q <= parent_q.key[slot_q-1'b1];
-          sib_lo_q <= (slot_q > 5'd1) ? {1'b0, parent_q.key[slot_q-5'd2]} : parent_lo_q;
-          sib_hi_q <= {1'b0, parent_q.key[slot_q-1'b1]};
+          sib_key_q <= parent_q.key[sep_slot] - 1'b1;
+          sib_lo_q <= (slot_q > 5'd1) ? {1'b0, parent_q.key[far_slot]} : parent_lo_q;
+          sib_hi_q <= {1'b0, parent_q.key[sep_slot]};
           sib_span_q <= parent_q.result[slot_q-1'b1];
         end
       end
@@ -399,7 +406,7 @@ module bf_build_tree_shift
   assign shift_path_drain = (state_q == H_DECIDE) && stale_q && !drained_q;
   always_comb begin
     shift_path_probe_key = sib_key_q;
-    if (state_q == H_SELECT) shift_path_probe_key = has_right ? parent_q.key[slot_q] : parent_q.key[slot_q-1'b1] - 1'b1;
+    if (state_q == H_SELECT) shift_path_probe_key = has_right ? parent_q.key[sep_slot] : parent_q.key[sep_slot] - 1'b1;
   end
 
   // outcome
@@ -451,14 +458,14 @@ module bf_build_tree_shift
 
   // the parent takes the moved key and both span results, the path keeps the node that holds the key
   always_comb begin
-    shift_path_entry = '0;
-    shift_path_parent = '0;
-    shift_wq_push = '0;
+    shift_path_entry = '{default: '0};
+    shift_path_parent = '{default: '0};
+    shift_wq_push = '{default: '0};
     if (link_go) begin
       shift_path_parent.valid = 1'b1;
       shift_path_parent.level = parent;
       shift_path_parent.node = parent_q;
-      shift_path_parent.node.key[right_q ? slot_q : slot_q - 1'b1] = moved_key_q;
+      shift_path_parent.node.key[sep_slot_q] = moved_key_q;
       shift_path_parent.node.child[sib_idx_q] = sib_addr_q;
       if (underflow_q) begin
         shift_path_parent.node.result[sib_idx_q] = longer(sib_span_q, lift_donor_q);

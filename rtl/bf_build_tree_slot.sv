@@ -16,7 +16,7 @@ module bf_build_tree_slot
   input  logic seq_slot_remove_start,
   output logic slot_seq_done,
   output logic slot_seq_removed,
-  input  wide_node_t [LEVELS-1:0] path_units_node,
+  input  wide_node_t path_units_node [LEVELS],
   input  logic [LEVELS-1:0][SPAN_W-1:0] path_units_lo,
   input  logic [LEVELS-1:0][SPAN_W-1:0] path_units_hi,
   input  logic [LEVELS-1:0][SLOT_IDX_W-1:0] path_units_idx,
@@ -274,7 +274,7 @@ module bf_build_tree_slot
 
   // cache writes
   always_comb begin
-    slot_path_write = '0;
+    slot_path_write = '{default: '0};
     slot_path_route = '0;
     if (rule_valid_q && rule_changed_q) begin
       slot_path_write.valid = 1'b1;

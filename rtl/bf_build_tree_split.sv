@@ -11,7 +11,7 @@ module bf_build_tree_split
   output logic split_seq_done,
   output logic split_seq_fail,
   output fail_reason_e split_seq_fail_reason,
-  input  wide_node_t [LEVELS-1:0] path_units_node,
+  input  wide_node_t path_units_node [LEVELS],
   input  logic [LEVELS-1:0][PTR_W-1:0] path_units_addr,
   input  logic [LEVELS-1:0][SPAN_W-1:0] path_units_lo,
   input  logic [LEVELS-1:0][SPAN_W-1:0] path_units_hi,
@@ -103,7 +103,7 @@ module bf_build_tree_split
 
   // two full siblings into three
   logic [PTR_W-1:0] tri_sib_addr_q;
-  wide_node_t [2:0] tri_node_q;
+  wide_node_t tri_node_q [3];
   logic [2:0][PTR_W-1:0] tri_addr_q;
   logic [2:0][SPAN_W-1:0] tri_lo_q;
   logic [2:0][SPAN_W-1:0] tri_hi_q;
@@ -181,7 +181,7 @@ module bf_build_tree_split
   wide_node_t tri_parent;
   always_comb begin
     tri_parent = insert_key(parent_q, tri_first_slot + 1'b1, tri_sep_second_q);
-    tri_parent.key[tri_first_slot] = tri_sep_first_q;
+    tri_parent.key[KEY_IDX_W'(tri_first_slot)] = tri_sep_first_q;
     for (int i = 0; i < 3; i++) begin
       tri_parent.child[tri_first_slot+SLOT_IDX_W'(i)] = tri_addr_q[i];
       tri_parent.result[tri_first_slot+SLOT_IDX_W'(i)] = tri_lift_q[i];
@@ -517,9 +517,9 @@ module bf_build_tree_split
 
   // cache writes and queue pushes
   always_comb begin
-    split_path_entry = '0;
-    split_path_parent = '0;
-    split_wq_push = '0;
+    split_path_entry = '{default: '0};
+    split_path_parent = '{default: '0};
+    split_wq_push = '{default: '0};
     if ((state_q == I_FIT) && fits) begin
       split_path_entry.valid = 1'b1;
       split_path_entry.level = split_level_q;

@@ -21,9 +21,9 @@ module bf_build_tree_tri
   localparam int ALL_SLOTS = ALL_KEYS + 1;
   localparam int TOTAL_W = SLOT_IDX_W + 1;
 
-  logic [ALL_KEYS-1:0][KEY_W-1:0] all_key_q;
-  logic [ALL_SLOTS-1:0][PTR_W-1:0] all_child_q;
-  route_t [ALL_SLOTS-1:0] all_result_q;
+  logic [KEY_W-1:0] all_key_q [ALL_KEYS];
+  logic [PTR_W-1:0] all_child_q [ALL_SLOTS];
+  route_t all_result_q [ALL_SLOTS];
   logic [TOTAL_W-1:0] total_q;
   logic leaf_q;
   logic [HEIGHT_W-1:0] height_q;
@@ -59,7 +59,7 @@ module bf_build_tree_tri
   logic [SLOT_IDX_W-1:0] part;
   always_comb begin
     part = SLOT_IDX_W'((int'(total_q) - 2) / 3);
-    first = '0;
+    first = '{default: '0};
     first.leaf = leaf_q;
     first.height = height_q;
     second = first;

@@ -8,7 +8,7 @@ module bf_build_tree_wq
   input  logic [LEVELS-1:0] path_wq_push,
   input  logic [PTR_W-1:0] path_wq_root_addr,
   input  logic path_wq_family,
-  input  wide_node_t [LEVELS-1:0] path_units_node,
+  input  wide_node_t path_units_node [LEVELS],
   input  logic [LEVELS-1:0][PTR_W-1:0] path_units_addr,
   input  node_push_t units_wq_push,
   output logic [LEVELS-1:0] wq_units_full,
@@ -18,24 +18,21 @@ module bf_build_tree_wq
   input  probe_return_t [LEVELS-1:0] probe_return,
   output logic [LEVELS-1:0][WQ_DEPTH-1:0] wq_path_match,
   input  logic [LEVELS-1:0][WQ_DEPTH-1:0] path_wq_select,
-  output node_t [LEVELS-1:0] wq_path_word
+  output node_t wq_path_word [LEVELS]
 );
 
   // a node leaving the path takes its level's queue, otherwise the cached node goes
   logic [LEVELS-1:0] push;
   logic [LEVELS-1:0][PTR_W-1:0] push_addr;
-  node_t [LEVELS-1:0] push_word;
-  always_comb begin
-    for (int j = 0; j < LEVELS; j++) begin
-      push[j] = path_wq_push[j];
-      push_addr[j] = (j == 0) ? path_wq_root_addr : path_units_addr[j];
-      push_word[j] = pack_node(path_units_node[j], path_wq_family);
-      if (units_wq_push.valid && (int'(units_wq_push.level) == j)) begin
-        push[j] = 1'b1;
-        push_addr[j] = units_wq_push.addr;
-        push_word[j] = pack_node(units_wq_push.node, seq_wq_family);
-      end
-    end
+  node_t push_word [LEVELS];
+  for (genvar j = 0; j < LEVELS; j++) begin : g_push
+    logic unit_push;
+    wide_node_t node;
+    assign unit_push = units_wq_push.valid && (int'(units_wq_push.level) == j);
+    assign node = unit_push ? units_wq_push.node : path_units_node[j];
+    assign push[j] = path_wq_push[j] || unit_push;
+    assign push_addr[j] = unit_push ? units_wq_push.addr : ((j == 0) ? path_wq_root_addr : path_units_addr[j]);
+    assign push_word[j] = pack_node(node, unit_push ? seq_wq_family : path_wq_family);
   end
 
   for (genvar j = 0; j < LEVELS; j++) begin : g_level
