@@ -41,6 +41,16 @@ module bf_build import bf_pkg::*; (
   input  logic [ACL_WAYS-1:0] acl_build_access_done,
   input  acl_return_t [ACL_WAYS-1:0] acl_build_return,
 
+  // host rows, unused without IPv6
+  /* verilator lint_off UNUSEDSIGNAL */
+  output host_a_access_t build_host_a_access,
+  input  host_a_return_t host_build_a_return,
+  output host_b_access_t build_host_b_access,
+  input  host_b_return_t host_build_b_return,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic [15:0] build_csr_host_count_a,
+  output logic [15:0] build_csr_host_count_b,
+
   // commit
   input  logic tpc_build_epoch,
   output logic build_tpc_prepared,
@@ -149,6 +159,18 @@ module bf_build import bf_pkg::*; (
   logic sort_idle;
   nh_access_t parse_access_held;
 
+  // host routes
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic parse_host_valid;
+  host_op_t parse_host_op;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic host_ready;
+  logic host_fail;
+  fail_reason_e host_fail_reason;
+  logic host_idle;
+  logic host_log_overflow;
+  logic host_replay_busy;
+
   // touched log and replay
   logic log_table_ready;
   logic log_pending;
@@ -177,6 +199,9 @@ module bf_build import bf_pkg::*; (
     .op_valid(parse_op_valid),
     .op(parse_op),
     .op_ready(sort_in_ready),
+    .host_valid(parse_host_valid),
+    .host_op(parse_host_op),
+    .host_ready(host_ready),
     .access(parse_access),
     .access_done(nh_build_access_done),
     .touch_valid(parse_touch_valid),
@@ -253,6 +278,40 @@ module bf_build import bf_pkg::*; (
     .access_return(nh_build_return)
   );
 
+  if (HOST_EN) begin : g_host
+    bf_build_host u_host (
+      .clk(clk),
+      .rst_n(rst_n),
+      .shadow_epoch(!tpc_build_epoch),
+      .op_valid(parse_host_valid),
+      .op(parse_host_op),
+      .op_ready(host_ready),
+      .fail(host_fail),
+      .fail_reason(host_fail_reason),
+      .idle(host_idle),
+      .log_overflow(host_log_overflow),
+      .replay_start(replay_start_q),
+      .replay_busy(host_replay_busy),
+      .count_a(build_csr_host_count_a),
+      .count_b(build_csr_host_count_b),
+      .build_host_a_access(build_host_a_access),
+      .host_build_a_return(host_build_a_return),
+      .build_host_b_access(build_host_b_access),
+      .host_build_b_return(host_build_b_return)
+    );
+  end else begin : g_no_host
+    assign host_ready = 1'b1;
+    assign host_fail = 1'b0;
+    assign host_fail_reason = FAIL_NONE;
+    assign host_idle = 1'b1;
+    assign host_log_overflow = 1'b0;
+    assign host_replay_busy = 1'b0;
+    assign build_csr_host_count_a = '0;
+    assign build_csr_host_count_b = '0;
+    assign build_host_a_access = '0;
+    assign build_host_b_access = '0;
+  end
+
   // failure detection
   logic batch_open;
   logic drained;
@@ -260,7 +319,8 @@ module bf_build import bf_pkg::*; (
   fail_reason_e fail_reason;
 
   assign batch_open = state_q == S_BUILD || state_q == S_CLOSE || batch_start;
-  assign drained = !parse_busy && sort_idle && outstanding_q == '0 && engine_build_idle && !log_pending && !acl_busy;
+  assign drained = !parse_busy && sort_idle && outstanding_q == '0 && engine_build_idle && !log_pending && !acl_busy &&
+                   host_idle;
 
   // the node log level still shows the previous batch until bf_mem has seen the batch begin pulse
   always_comb begin
@@ -275,7 +335,9 @@ module bf_build import bf_pkg::*; (
       fail_reason = engine_build_op_fail;
     end else if (mem_build_log_overflow && state_q != S_IDLE && !begin_q) begin
       fail_reason = FAIL_LOG;
-    end else if (log_overflow) begin
+    end else if (host_fail) begin
+      fail_reason = host_fail_reason;
+    end else if (log_overflow || host_log_overflow) begin
       fail_reason = FAIL_LOG;
     end
   end
@@ -371,7 +433,7 @@ module bf_build import bf_pkg::*; (
           end
         end
         S_REPLAY: begin
-          if (!replay_start_q && replay_done) begin
+          if (!replay_start_q && replay_done && !host_replay_busy) begin
             state_q <= failed_q ? S_DECISION : S_IDLE;
           end
         end

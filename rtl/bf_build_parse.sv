@@ -18,6 +18,11 @@ module bf_build_parse import bf_pkg::*; (
   output route_op_t op,
   input  logic op_ready,
 
+  // host routes
+  output logic host_valid,
+  output host_op_t host_op,
+  input  logic host_ready,
+
   // next-hop and group writes
   output nh_access_t access,
   input  logic access_done,
@@ -57,7 +62,8 @@ module bf_build_parse import bf_pkg::*; (
     P_ISSUE,
     P_ACCESS,
     P_LOG,
-    P_ACL
+    P_ACL,
+    P_HOST
   } parse_state_e;
 
   parse_state_e state_q;
@@ -98,6 +104,7 @@ module bf_build_parse import bf_pkg::*; (
   logic group_bad;
   logic is_route;
   logic is_acl;
+  logic is_host;
 
   // head decode
   assign head_in = record_head_t'(word);
@@ -137,6 +144,7 @@ module bf_build_parse import bf_pkg::*; (
   assign group_bad = group_size == 7'd0 || group_size > 7'(MEMBERS);
   assign is_route = head_q.kind == REC_ROUTE_ADD || head_q.kind == REC_ROUTE_DEL;
   assign is_acl = head_q.kind inside {REC_ACL_ADD, REC_ACL_DEL, REC_RANGE_SET, REC_TUPLE_SET, REC_DEFAULT_SET};
+  assign is_host = HOST_EN && (route_head.family ? route_head.length > 8'd64 : route_head.length == 8'd32);
 
   always_comb begin
     if (route_head.family) begin
@@ -183,7 +191,7 @@ module bf_build_parse import bf_pkg::*; (
         state_d = P_HEAD;
         if (!discard) begin
           if (is_route && !route_bad) begin
-            state_d = P_ADD_LOW;
+            state_d = is_host ? P_HOST : P_ADD_LOW;
           end else if (head_q.kind == REC_NH_SET || (head_q.kind == REC_GROUP_SET && !group_bad)) begin
             state_d = P_ACCESS;
           end else if (is_acl) begin
@@ -195,6 +203,11 @@ module bf_build_parse import bf_pkg::*; (
       P_ADD_HIGH: state_d = discard ? P_HEAD : P_ISSUE;
       P_ISSUE: begin
         if (op_ready || discard) begin
+          state_d = P_HEAD;
+        end
+      end
+      P_HOST: begin
+        if (host_ready) begin
           state_d = P_HEAD;
         end
       end
@@ -310,6 +323,21 @@ module bf_build_parse import bf_pkg::*; (
 
   assign op_valid = state_q == P_ISSUE && !discard;
 
+  // host route, an IPv4 address keeps only its low word
+  always_comb begin
+    host_op = '0;
+    host_op.remove = head_q.kind == REC_ROUTE_DEL;
+    host_op.table_b = route_head.family && route_head.length != 8'd128;
+    host_op.vrf = route_head.vrf[VRF_IDX_W-1:0];
+    host_op.family = route_head.family;
+    host_op.addr = route_head.family ? address : ADDR_W'(address[31:0]);
+    host_op.length = route_head.length[PLEN_W-1:0];
+    host_op.ecmp = route_word.ecmp;
+    host_op.index = route_word.index;
+  end
+
+  assign host_valid = state_q == P_HOST;
+
   // shadow table write
   always_comb begin
     access = '0;
@@ -357,7 +385,8 @@ module bf_build_parse import bf_pkg::*; (
   assign batch_end = state_q == P_CHECK && head_q.kind == REC_BATCH_END && !discard;
   assign count_match = body_q[31:0] == records_q;
   assign records = records_q;
-  assign busy = state_q == P_ISSUE || state_q == P_ACCESS || state_q == P_LOG || state_q == P_ACL;
+  assign busy = state_q == P_ISSUE || state_q == P_ACCESS || state_q == P_LOG || state_q == P_ACL ||
+                state_q == P_HOST;
 
   // acl records go whole to the acl record unit
   assign acl_valid = state_q == P_ACL;

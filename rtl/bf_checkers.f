@@ -10,6 +10,7 @@ rtl/bf_build_tree_wq_chk.sv
 rtl/bf_csr_chk.sv
 rtl/bf_csr_frame_chk.sv
 rtl/bf_fifo_chk.sv
+rtl/bf_host_chk.sv
 rtl/bf_key_chk.sv
 rtl/bf_mem_chk.sv
 rtl/bf_nh_chk.sv

@@ -56,6 +56,14 @@ module bf_csr
     input mem_error_t acl_csr_corrected,
     input mem_error_t acl_csr_uncorrectable,
     input logic [ACL_TUPLES-1:0][ACL_ENTRY_COUNT_W-1:0] build_csr_acl_entries,
+    input mem_error_t host_csr_corrected,
+    input logic [HOST_EVENTS_W-1:0] host_csr_corrected_count,
+    input mem_error_t host_csr_uncorrectable,
+    input logic [HOST_EVENTS_W-1:0] host_csr_uncorrectable_count,
+    // verilator lint_off UNUSEDSIGNAL
+    input logic [15:0] build_csr_host_count_a,
+    input logic [15:0] build_csr_host_count_b,
+    // verilator lint_on UNUSEDSIGNAL
     input logic frame_csr_crc_error,
     input logic tpc_csr_retransmit,
     input logic [31:0] mem_csr_scrub_passes,
@@ -113,6 +121,8 @@ module bf_csr
   localparam logic [15:0] ADDR_IRQ_ENABLE = 16'h0084;
   localparam logic [15:0] ADDR_ACL_ENTRIES0 = 16'h00A0;
   localparam logic [15:0] ADDR_ACL_ENTRIES7 = 16'h00BC;
+  localparam logic [15:0] ADDR_HOST_COUNT_A = 16'h0090;
+  localparam logic [15:0] ADDR_HOST_COUNT_B = 16'h0094;
   localparam logic [15:0] ADDR_COORD_BATCH = 16'h0100;
   localparam logic [15:0] ADDR_COORD_MASK = 16'h0104;
   localparam logic [15:0] ADDR_COORD_TIMEOUT = 16'h0108;
@@ -140,6 +150,8 @@ module bf_csr
       ADDR_COORD_BATCH, ADDR_COORD_MASK, ADDR_COORD_TIMEOUT, ADDR_COORD_LEAD_LO, ADDR_COORD_LEAD_HI,
       ADDR_COORD_START, ADDR_COORD_STATUS, ADDR_COORD_VOTES, ADDR_COORD_ACK_WAIT, ADDR_COORD_UNACKED:
       return COORD_EN;
+      ADDR_HOST_COUNT_A, ADDR_HOST_COUNT_B:
+      return HOST_EN;
       default: return ACL_EN && addr >= ADDR_ACL_ENTRIES0 && addr <= ADDR_ACL_ENTRIES7 && addr[1:0] == 2'b00;
     endcase
   endfunction
@@ -325,25 +337,32 @@ module bf_csr
       crc_count_q <= '0;
       retx_count_q <= '0;
     end else begin
-      if (mem_csr_corrected.valid || nh_csr_corrected.valid || acl_csr_corrected.valid)
+      if (mem_csr_corrected.valid || nh_csr_corrected.valid || acl_csr_corrected.valid || host_csr_corrected.valid)
         corr_count_q <= add_saturate(
             corr_count_q,
-            4'(mem_csr_corrected_count) + 4'(nh_csr_corrected_count) + 4'(acl_csr_corrected.valid)
+            4'(mem_csr_corrected_count) + 4'(nh_csr_corrected_count) + 4'(acl_csr_corrected.valid) +
+                4'(host_csr_corrected_count)
         );
       if (acl_csr_corrected.valid)
         corr_where_q <= {acl_csr_corrected.table_id, acl_csr_corrected.addr};
+      else if (host_csr_corrected.valid)
+        corr_where_q <= {host_csr_corrected.table_id, host_csr_corrected.addr};
       else if (nh_csr_corrected.valid)
         corr_where_q <= {nh_csr_corrected.table_id, nh_csr_corrected.addr};
       else if (mem_csr_corrected.valid)
         corr_where_q <= {mem_csr_corrected.table_id, mem_csr_corrected.addr};
 
-      if (mem_csr_uncorrectable.valid || nh_csr_uncorrectable.valid || acl_csr_uncorrectable.valid)
+      if (mem_csr_uncorrectable.valid || nh_csr_uncorrectable.valid || acl_csr_uncorrectable.valid ||
+          host_csr_uncorrectable.valid)
         uncorr_count_q <= add_saturate(
             uncorr_count_q,
-            4'(mem_csr_uncorrectable_count) + 4'(nh_csr_uncorrectable.valid) + 4'(acl_csr_uncorrectable.valid)
+            4'(mem_csr_uncorrectable_count) + 4'(nh_csr_uncorrectable.valid) + 4'(acl_csr_uncorrectable.valid) +
+                4'(host_csr_uncorrectable_count)
         );
       if (acl_csr_uncorrectable.valid)
         uncorr_where_q <= {acl_csr_uncorrectable.table_id, acl_csr_uncorrectable.addr};
+      else if (host_csr_uncorrectable.valid)
+        uncorr_where_q <= {host_csr_uncorrectable.table_id, host_csr_uncorrectable.addr};
       else if (nh_csr_uncorrectable.valid)
         uncorr_where_q <= {nh_csr_uncorrectable.table_id, nh_csr_uncorrectable.addr};
       else if (mem_csr_uncorrectable.valid)
@@ -376,7 +395,7 @@ module bf_csr
   always_comb begin
     irq_event = unit_csr_irq_event;
     irq_event[IRQ_UNCORRECTABLE] = unit_csr_irq_event[IRQ_UNCORRECTABLE] || mem_csr_uncorrectable.valid ||
-        nh_csr_uncorrectable.valid || acl_csr_uncorrectable.valid;
+        nh_csr_uncorrectable.valid || acl_csr_uncorrectable.valid || host_csr_uncorrectable.valid;
   end
 
   assign irq_clear = irq_status_write ? w_data_q[IRQ_W-1:0] : '0;
@@ -452,6 +471,14 @@ module bf_csr
       read_value = {
         16'(build_csr_acl_entries[{ar_addr_q[4:2], 1'b1}]), 16'(build_csr_acl_entries[{ar_addr_q[4:2], 1'b0}])
       };
+    end
+
+    if (HOST_EN) begin
+      case (ar_addr_q)
+        ADDR_HOST_COUNT_A: read_value = 32'(build_csr_host_count_a);
+        ADDR_HOST_COUNT_B: read_value = 32'(build_csr_host_count_b);
+        default: ;
+      endcase
     end
 
     if (COORD_EN) begin

@@ -15,6 +15,10 @@ rtl/bf_tree.sv
 rtl/bf_mem_pool.sv
 rtl/bf_mem.sv
 rtl/bf_nh.sv
+rtl/bf_host_hash.sv
+rtl/bf_host_table.sv
+rtl/bf_host_errors.sv
+rtl/bf_host.sv
 rtl/bf_sort_array.sv
 rtl/bf_sort.sv
 rtl/bf_build_parse.sv
@@ -22,6 +26,8 @@ rtl/bf_build_replay.sv
 rtl/bf_build_cuckoo.sv
 rtl/bf_build_acl_rows.sv
 rtl/bf_build_acl.sv
+rtl/bf_build_host_log.sv
+rtl/bf_build_host.sv
 rtl/bf_build.sv
 rtl/bf_build_tree_wq_level.sv
 rtl/bf_build_tree_wq.sv

@@ -18,7 +18,9 @@ module bf_host import bf_pkg::*; (
 
   // memory errors
   output mem_error_t host_csr_corrected,
-  output mem_error_t host_csr_uncorrectable
+  output logic [HOST_EVENTS_W-1:0] host_csr_corrected_count,
+  output mem_error_t host_csr_uncorrectable,
+  output logic [HOST_EVENTS_W-1:0] host_csr_uncorrectable_count
 );
 
   localparam int ENTRY_HALF_W = HOST_DATA_W + 1;
@@ -105,7 +107,7 @@ module bf_host import bf_pkg::*; (
   bf_host_hash #(
     .KEY_W(HOST_A_KEY_W),
     .BUCKETS(HOST_A_BUCKETS),
-    .SEED(64'h3C6E_F372_FE94_F82B)
+    .SEED(HOST_A_SEED)
   ) u_hash_a (
     .clk(clk),
     .enable_hash(valid_c2_q),
@@ -118,7 +120,7 @@ module bf_host import bf_pkg::*; (
     .KEY_W(HOST_B_KEY_W),
     .KEY_MASK(B_HASH_MASK),
     .BUCKETS(HOST_B_BUCKETS),
-    .SEED(64'hA54F_F53A_5F1D_36F1)
+    .SEED(HOST_B_SEED)
   ) u_hash_b (
     .clk(clk),
     .enable_hash(valid_c2_q),
@@ -131,7 +133,7 @@ module bf_host import bf_pkg::*; (
   bf_host_hash #(
     .KEY_W(HOST_A_KEY_W),
     .BUCKETS(HOST_A_BUCKETS),
-    .SEED(64'h3C6E_F372_FE94_F82B)
+    .SEED(HOST_A_SEED)
   ) u_build_hash_a (
     .clk(clk),
     .enable_hash(1'b1),
@@ -144,7 +146,7 @@ module bf_host import bf_pkg::*; (
     .KEY_W(HOST_B_KEY_W),
     .KEY_MASK(B_HASH_MASK),
     .BUCKETS(HOST_B_BUCKETS),
-    .SEED(64'hA54F_F53A_5F1D_36F1)
+    .SEED(HOST_B_SEED)
   ) u_build_hash_b (
     .clk(clk),
     .enable_hash(1'b1),
@@ -395,10 +397,12 @@ module bf_host import bf_pkg::*; (
     .rst_n(rst_n),
     .corrected({corrected_b_c6, corrected_a_c6}),
     .uncorrectable({uncorrectable_b_c6, uncorrectable_a_c6}),
-    .addr({28'({1'b1, error_bucket_b_c6[1]}), 28'(error_bucket_b_c6[0]),
-           28'({1'b1, error_bucket_a_c6[1]}), 28'(error_bucket_a_c6[0])}),
+    .addr({28'({1'b1, 16'(error_bucket_b_c6[1])}), 28'(error_bucket_b_c6[0]),
+           28'({1'b1, 16'(error_bucket_a_c6[1])}), 28'(error_bucket_a_c6[0])}),
     .host_csr_corrected(host_csr_corrected),
-    .host_csr_uncorrectable(host_csr_uncorrectable)
+    .host_csr_corrected_count(host_csr_corrected_count),
+    .host_csr_uncorrectable(host_csr_uncorrectable),
+    .host_csr_uncorrectable_count(host_csr_uncorrectable_count)
   );
 
 endmodule

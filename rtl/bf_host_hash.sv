@@ -12,32 +12,11 @@ module bf_host_hash #(
   output logic [1:0][BUCKET_W-1:0] bucket
 );
 
-  localparam int HASH_W = 24;
+  localparam int HASH_W = bf_pkg::HOST_HASH_W;
   localparam int PRODUCT_W = HASH_W + BUCKET_W;
 
-  function automatic logic [63:0] mix(input logic [63:0] value);
-    logic [63:0] x;
-    x = value;
-    x = x ^ (x >> 30);
-    x = x * 64'hBF58476D1CE4E5B9;
-    x = x ^ (x >> 27);
-    x = x * 64'h94D049BB133111EB;
-    x = x ^ (x >> 31);
-    return x;
-  endfunction
-
-  // one random row of the hash matrix per output bit, a different matrix per way
   function automatic logic [KEY_W-1:0] matrix_row(input int way, input int index);
-    logic [KEY_W-1:0] row;
-    logic [63:0] word;
-    word = '0;
-    for (int i = 0; i < KEY_W; i++) begin
-      if (i % 64 == 0) begin
-        word = mix(SEED ^ (64'(way) * 64'd1000003 + 64'(index) * 64'd1009 + 64'(i / 64) + 64'd1));
-      end
-      row[i] = word[i%64];
-    end
-    return row & KEY_MASK;
+    return KEY_W'(bf_pkg::host_matrix_row(SEED, way, index)) & KEY_MASK;
   endfunction
 
   logic [1:0][HASH_W-1:0] hash_q;

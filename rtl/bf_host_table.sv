@@ -146,7 +146,7 @@ module bf_host_table #(
 
   assign return_valid = build_read_c6_q;
   assign read_c6 = read_c6_q;
-  assign corrected_c6 = corrected_q & read_c6_q;
+  assign corrected_c6 = corrected_q & ~uncorrectable_q & read_c6_q;
   assign uncorrectable_c6 = uncorrectable_q & read_c6_q;
 
 endmodule

@@ -11,8 +11,8 @@ package bf_pkg;
   localparam bit COORD_EN = 1'b1;
 `endif
 
-  // host tables are not built yet, so every build keeps IPv4 /32 in the tree
-  localparam bit HOST_EN = 1'b0;
+  // the host tables come with IPv6, and without them IPv4 /32 routes stay in the tree
+  localparam bit HOST_EN = IPV6_EN;
 
   // table sizes
 `ifdef BF_REDUCED
@@ -285,9 +285,10 @@ package bf_pkg;
     logic [27:0] addr;
   } mem_error_t;
 
-  // words counted in one cycle: up to one per node bank, and a group and a next-hop word
+  // words counted in one cycle: up to one per node bank, a group and a next-hop word, four host rows
   localparam int MEM_EVENTS_W = 3;
   localparam int NH_EVENTS_W = 2;
+  localparam int HOST_EVENTS_W = 3;
 
   // range comparator write, or a copy of every range of the other epoch into this one
   typedef struct packed {
@@ -470,6 +471,48 @@ package bf_pkg;
   localparam int HOST_B_BUCKET_W = $clog2(HOST_B_BUCKETS);
   localparam logic [3:0] TABLE_HOST_A = 4'd8;
   localparam logic [3:0] TABLE_HOST_B = 4'd9;
+  localparam int HOST_HASH_W = 24;
+  localparam int HOST_KEY_MAX_W = (HOST_A_KEY_W > HOST_B_KEY_W) ? HOST_A_KEY_W : HOST_B_KEY_W;
+  localparam logic [63:0] HOST_A_SEED = 64'h3C6E_F372_FE94_F82B;
+  localparam logic [63:0] HOST_B_SEED = 64'hA54F_F53A_5F1D_36F1;
+
+  // Each way hashes a key by a fixed random GF(2) matrix, one row per hash bit, and takes the
+  // bucket as (hash * buckets) >> 24. The rows come from a 64-bit mixing function.
+  function automatic logic [63:0] host_mix(input logic [63:0] value);
+    logic [63:0] x;
+    x = value;
+    x = x ^ (x >> 30);
+    x = x * 64'hBF58476D1CE4E5B9;
+    x = x ^ (x >> 27);
+    x = x * 64'h94D049BB133111EB;
+    x = x ^ (x >> 31);
+    return x;
+  endfunction
+
+  function automatic logic [HOST_KEY_MAX_W-1:0] host_matrix_row(input logic [63:0] seed, input int way,
+                                                                input int index);
+    logic [HOST_KEY_MAX_W-1:0] row;
+    logic [63:0] word;
+    word = '0;
+    for (int i = 0; i < HOST_KEY_MAX_W; i++) begin
+      if (i % 64 == 0) begin
+        word = host_mix(seed ^ (64'(way) * 64'd1000003 + 64'(index) * 64'd1009 + 64'(i / 64) + 64'd1));
+      end
+      row[i] = word[i%64];
+    end
+    return row;
+  endfunction
+
+  function automatic int host_bucket(input logic [HOST_KEY_MAX_W-1:0] key, input logic [63:0] seed,
+                                     input int way, input int buckets);
+    logic [HOST_HASH_W-1:0] hash;
+    logic [63:0] product;
+    for (int j = 0; j < HOST_HASH_W; j++) begin
+      hash[j] = ^(key & host_matrix_row(seed, way, j));
+    end
+    product = 64'(hash) * 64'(buckets);
+    return int'(product >> HOST_HASH_W);
+  endfunction
 
   // builder access to the host rows, one port per way, and the hash of an installer key
   typedef struct packed {
@@ -608,6 +651,18 @@ package bf_pkg;
   localparam int RANGE_SET_WORDS = 2;
   localparam int TUPLE_SET_WORDS = 4;
   localparam int DEFAULT_SET_WORDS = 2;
+
+  // host route from the record parser to the installers
+  typedef struct packed {
+    logic remove;
+    logic table_b;
+    logic [VRF_IDX_W-1:0] vrf;
+    logic family;
+    logic [ADDR_W-1:0] addr;
+    logic [PLEN_W-1:0] length;
+    logic ecmp;
+    logic [NH_W-1:0] index;
+  } host_op_t;
 
   // slot schedule
   localparam int FRAME_CYCLES = 16;

@@ -50,6 +50,8 @@ module bf_top
 
   // key stage
   logic mem_key_init_done;
+  logic host_init_done;
+  logic init_done;
   logic tpc_key_epoch;
   probe_t build_key_probe;
   logic key_build_probe_taken;
@@ -60,7 +62,6 @@ module bf_top
   logic [31:0] key_acl_dst_match_c2;
   logic key_mem_enter;
   logic key_mem_enter_epoch;
-  logic init_done;
 
   // acl stage
   logic [4:0] build_key_overlap_index;
@@ -109,6 +110,20 @@ module bf_top
   logic [MEM_EVENTS_W-1:0] mem_csr_uncorrectable_count;
   logic csr_mem_scrub_enable;
   logic [31:0] mem_csr_scrub_passes;
+
+  // host tables, left out with IPv6
+  /* verilator lint_off UNUSEDSIGNAL */
+  host_a_access_t build_host_a_access;
+  host_b_access_t build_host_b_access;
+  /* verilator lint_on UNUSEDSIGNAL */
+  host_a_return_t host_build_a_return;
+  host_b_return_t host_build_b_return;
+  mem_error_t host_csr_corrected;
+  logic [HOST_EVENTS_W-1:0] host_csr_corrected_count;
+  mem_error_t host_csr_uncorrectable;
+  logic [HOST_EVENTS_W-1:0] host_csr_uncorrectable_count;
+  logic [15:0] build_csr_host_count_a;
+  logic [15:0] build_csr_host_count_b;
 
   // next-hop stage
   host_result_t host_nh_result_c25;
@@ -263,8 +278,34 @@ module bf_top
     .mem_csr_uncorrectable_count(mem_csr_uncorrectable_count)
   );
 
-  // host tables are not built yet
-  assign host_nh_result_c25 = '0;
+  // exact-match host tables, read beside the tree
+  if (HOST_EN) begin : g_host
+    bf_host u_host (
+      .clk(clk),
+      .rst_n(reset_n),
+      .host_init_done(host_init_done),
+      .key_host_token_c1(key_tree_token_c1),
+      .key_host_req_c1(key_req_c1),
+      .host_nh_result_c25(host_nh_result_c25),
+      .build_host_a_access(build_host_a_access),
+      .host_build_a_return(host_build_a_return),
+      .build_host_b_access(build_host_b_access),
+      .host_build_b_return(host_build_b_return),
+      .host_csr_corrected(host_csr_corrected),
+      .host_csr_corrected_count(host_csr_corrected_count),
+      .host_csr_uncorrectable(host_csr_uncorrectable),
+      .host_csr_uncorrectable_count(host_csr_uncorrectable_count)
+    );
+  end else begin : g_no_host
+    assign host_init_done = 1'b1;
+    assign host_nh_result_c25 = '0;
+    assign host_build_a_return = '0;
+    assign host_build_b_return = '0;
+    assign host_csr_corrected = '0;
+    assign host_csr_corrected_count = '0;
+    assign host_csr_uncorrectable = '0;
+    assign host_csr_uncorrectable_count = '0;
+  end
 
   // acl stage, or permit with count 0 in the build without it
   if (ACL_EN) begin : g_acl
@@ -295,7 +336,7 @@ module bf_top
     assign acl_csr_uncorrectable = '0;
   end
 
-  assign init_done = mem_key_init_done && acl_init_done;
+  assign init_done = mem_key_init_done && host_init_done && acl_init_done;
 
   // merge, member choice and next hop
   bf_nh u_nh (
@@ -347,6 +388,12 @@ module bf_top
     .build_acl_access(build_acl_access),
     .acl_build_access_done(acl_build_access_done),
     .acl_build_return(acl_build_return),
+    .build_host_a_access(build_host_a_access),
+    .host_build_a_return(host_build_a_return),
+    .build_host_b_access(build_host_b_access),
+    .host_build_b_return(host_build_b_return),
+    .build_csr_host_count_a(build_csr_host_count_a),
+    .build_csr_host_count_b(build_csr_host_count_b),
     .tpc_build_epoch(tpc_build_epoch),
     .build_tpc_prepared(build_tpc_prepared),
     .build_tpc_failed(build_tpc_failed),
@@ -497,6 +544,12 @@ module bf_top
     .acl_csr_corrected(acl_csr_corrected),
     .acl_csr_uncorrectable(acl_csr_uncorrectable),
     .build_csr_acl_entries(build_csr_acl_entries),
+    .host_csr_corrected(host_csr_corrected),
+    .host_csr_corrected_count(host_csr_corrected_count),
+    .host_csr_uncorrectable(host_csr_uncorrectable),
+    .host_csr_uncorrectable_count(host_csr_uncorrectable_count),
+    .build_csr_host_count_a(build_csr_host_count_a),
+    .build_csr_host_count_b(build_csr_host_count_b),
     .frame_csr_crc_error(frame_csr_crc_error),
     .tpc_csr_retransmit(tpc_csr_retransmit),
     .mem_csr_scrub_passes(mem_csr_scrub_passes),

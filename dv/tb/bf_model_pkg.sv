@@ -568,13 +568,14 @@ package bf_model_pkg;
       end
     endfunction
 
-    // linear longest match
-    function int match(bit [VRF_W-1:0] vrf, bit family, bit [65:0] key);
+    // linear longest match, over the tree's routes alone if asked
+    function int match(bit [VRF_W-1:0] vrf, bit family, bit [65:0] key, bit tree_only = 1'b0);
       int best;
       bit [VRF_W-1:0] index;
       best = -1;
       index = vrf & VRF_MASK;
       foreach (prefixes[i]) begin
+        if (tree_only && is_host_route(prefixes[i])) continue;
         if (prefixes[i].vrf == index && prefixes[i].family == family &&
             prefix_low(prefixes[i]) <= key && key < prefix_high(prefixes[i]) &&
             (best < 0 || prefixes[i].len > prefixes[best].len))
@@ -761,7 +762,9 @@ package bf_model_pkg;
       int start;
 
       foreach (t.prefixes[i])
-        if (t.prefixes[i].vrf == (vrf & VRF_MASK) && t.prefixes[i].family == family) members.push_back(i);
+        if (t.prefixes[i].vrf == (vrf & VRF_MASK) && t.prefixes[i].family == family &&
+            !is_host_route(t.prefixes[i]))
+          members.push_back(i);
       if (members.size() == 0) return 1'b1;
       narrow = (root_addr(1'b0, vrf, family) == narrow_root);
 
@@ -902,6 +905,87 @@ package bf_model_pkg;
         end
       end
       return best;
+    endfunction
+  endclass
+
+  // host rows for the backdoor, every entry valid in both epochs
+  localparam int HOST_HALF_W = HOST_DATA_W + 1;
+  localparam int HOST_ENTRY_A_W = HOST_A_KEY_W + 2 * HOST_HALF_W;
+  localparam int HOST_ENTRY_B_W = HOST_B_KEY_W + 2 * HOST_HALF_W;
+  localparam int HOST_CODE_A_W = (HOST_A_ROW_W + 63) / 64 * 72;
+  localparam int HOST_CODE_B_W = (HOST_B_ROW_W + 63) / 64 * 72;
+  localparam int HOST_CODE_W = (HOST_CODE_A_W > HOST_CODE_B_W) ? HOST_CODE_A_W : HOST_CODE_B_W;
+
+  class bf_host_image;
+    bit [HOST_A_ROW_W-1:0] rows_a[2][HOST_A_BUCKETS];
+    bit [HOST_B_ROW_W-1:0] rows_b[2][HOST_B_BUCKETS];
+    int used_a[2][HOST_A_BUCKETS];
+    int used_b[2][HOST_B_BUCKETS];
+    string error;
+
+    function bit build(bf_tables t);
+      error = "";
+      for (int w = 0; w < 2; w++) begin
+        for (int b = 0; b < HOST_A_BUCKETS; b++) begin
+          rows_a[w][b] = '0;
+          used_a[w][b] = 0;
+        end
+        for (int b = 0; b < HOST_B_BUCKETS; b++) begin
+          rows_b[w][b] = '0;
+          used_b[w][b] = 0;
+        end
+      end
+      foreach (t.prefixes[i]) begin
+        if (is_host_route(t.prefixes[i]) && !place(t.prefixes[i])) begin
+          error = $sformatf("no free host slot for %s", prefix_text(t.prefixes[i]));
+          return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    function bit place(prefix_s p);
+      bit [VRF_IDX_W-1:0] vrf;
+      bit [127:0] addr;
+      bit [HOST_HALF_W-1:0] half;
+      bit table_b;
+      bit [HOST_KEY_MAX_W-1:0] key;
+      bit [HOST_KEY_MAX_W-1:0] hash_key;
+      vrf = VRF_IDX_W'(p.vrf);
+      addr = p.family ? p.addr : {96'b0, p.addr[31:0]};
+      half = {1'b1, p.ecmp, p.index};
+      table_b = p.family && p.len < 128;
+      if (table_b) begin
+        key = HOST_KEY_MAX_W'({vrf, addr, PLEN_W'(p.len)});
+        hash_key = HOST_KEY_MAX_W'({vrf, addr[127:64], 64'b0, PLEN_W'(0)});
+      end else begin
+        key = HOST_KEY_MAX_W'({vrf, p.family, addr});
+        hash_key = key;
+      end
+      for (int w = 0; w < 2; w++) begin
+        int b;
+        b = host_bucket(hash_key, table_b ? HOST_B_SEED : HOST_A_SEED, w, table_b ? HOST_B_BUCKETS : HOST_A_BUCKETS);
+        if (!table_b && used_a[w][b] < HOST_ENTRIES) begin
+          rows_a[w][b][used_a[w][b]*HOST_ENTRY_A_W+:HOST_ENTRY_A_W] = {half, half, key[HOST_A_KEY_W-1:0]};
+          used_a[w][b]++;
+          return 1'b1;
+        end
+        if (table_b && used_b[w][b] < HOST_ENTRIES) begin
+          rows_b[w][b][used_b[w][b]*HOST_ENTRY_B_W+:HOST_ENTRY_B_W] = {half, half, key[HOST_B_KEY_W-1:0]};
+          used_b[w][b]++;
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    static function bit [HOST_CODE_W-1:0] encode(bit [HOST_CODE_W-1:0] row, int row_w);
+      bit [HOST_CODE_W-1:0] code;
+      code = '0;
+      for (int g = 0; g < (row_w + 63) / 64; g++) begin
+        code[72*g+:72] = secded_encode(row[64*g+:64], 64);
+      end
+      return code;
     endfunction
   endclass
 

@@ -19,6 +19,8 @@ package bf_test_pkg;
     virtual function int acl_row_width();
       return 0;
     endfunction
+    pure virtual function void host(int card, bit table_b, int way, int bucket, bit write,
+                                    inout bit [HOST_CODE_W-1:0] code);
   endclass
 
   class bf_tests;
@@ -67,6 +69,22 @@ package bf_test_pkg;
       foreach (t.groups[g]) begin
         group_code = group_encode(t.groups[g].size, t.groups[g].members);
         for (int e = 0; e < 2; e++) backdoor.group(card, (e << GROUP_IDX_W) | g, 1'b1, group_code);
+      end
+      if (HOST_EN) begin
+        bf_host_image host_image;
+        bit [HOST_CODE_W-1:0] host_code;
+        host_image = new();
+        if (!host_image.build(t)) check(1'b0, $sformatf("host image build failed: %s", host_image.error));
+        for (int w = 0; w < 2; w++) begin
+          for (int b = 0; b < HOST_A_BUCKETS; b++) begin
+            host_code = bf_host_image::encode(HOST_CODE_W'(host_image.rows_a[w][b]), HOST_A_ROW_W);
+            backdoor.host(card, 1'b0, w, b, 1'b1, host_code);
+          end
+          for (int b = 0; b < HOST_B_BUCKETS; b++) begin
+            host_code = bf_host_image::encode(HOST_CODE_W'(host_image.rows_b[w][b]), HOST_B_ROW_W);
+            backdoor.host(card, 1'b1, w, b, 1'b1, host_code);
+          end
+        end
       end
       agents[card].model.load_both(t);
     endtask
@@ -146,7 +164,7 @@ package bf_test_pkg;
             addr = stim.random_key(t, VRF_W'(vrfs[i]), f[0]);
             key = address_key(f[0], addr);
             walked = image.walk(1'($urandom_range(1)), vrfs[i], f[0], key, path);
-            best = t.match(VRF_W'(vrfs[i]), f[0], key);
+            best = t.match(VRF_W'(vrfs[i]), f[0], key, 1'b1);
             if (best < 0) check(!walked.valid, $sformatf("image: vrf %0d key %h should miss", vrfs[i], key));
             else
               check(walked.valid && walked.length == PLEN_W'(t.prefixes[best].len) && walked.ecmp == t.prefixes[best].ecmp &&

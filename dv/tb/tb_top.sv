@@ -121,6 +121,16 @@ module tb_top;
       else code = 4096'(g_card[0].dut.g_acl.u_acl.g_tuple[T].u_tuple.g_way[W].u_ram.mem_q[bucket]); \
     end
 `define BF_ACL_TUPLE(T) `BF_ACL_ROW(T, 0) `BF_ACL_ROW(T, 1)
+`define BF_HOST_WAY(C, TABLE, W) \
+    if (write) g_card[C].dut.g_host.u_host.TABLE.g_way[W].u_ram.mem_q[bucket] = code; \
+    else code = HOST_CODE_W'(g_card[C].dut.g_host.u_host.TABLE.g_way[W].u_ram.mem_q[bucket]);
+`define BF_HOST_CARD(C) \
+    C: case ({table_b, way[0]}) \
+      2'b00: begin `BF_HOST_WAY(C, u_table_a, 0) end \
+      2'b01: begin `BF_HOST_WAY(C, u_table_a, 1) end \
+      2'b10: begin `BF_HOST_WAY(C, u_table_b, 0) end \
+      default: begin `BF_HOST_WAY(C, u_table_b, 1) end \
+    endcase
 `define BF_FREE_CARD(C) \
     C: result = g_card[C].dut.u_mem.u_chk.free_map[level][index];
 
@@ -195,6 +205,21 @@ module tb_top;
 
     virtual function int acl_row_width();
       return ACL_EN ? ACL_ROW_CODE_W : 0;
+    endfunction
+    virtual function void host(int card, bit table_b, int way, int bucket, bit write,
+                               inout bit [HOST_CODE_W-1:0] code);
+`ifndef BF_MINIMAL
+      case (card)
+        `BF_HOST_CARD(0)
+`ifndef BF_TB_ONE_CARD
+        `BF_HOST_CARD(1)
+        `BF_HOST_CARD(2)
+        `BF_HOST_CARD(3)
+        `BF_HOST_CARD(4)
+`endif
+        default: ;
+      endcase
+`endif
     endfunction
   endclass
 `else

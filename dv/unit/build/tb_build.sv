@@ -73,6 +73,12 @@ module tb_build;
   logic engine_build_root_touched;
   logic [VRF_W-1:0] engine_build_root_touched_vrf;
   logic engine_build_root_touched_family;
+  host_a_access_t build_host_a_access;
+  host_a_return_t host_build_a_return;
+  host_b_access_t build_host_b_access;
+  host_b_return_t host_build_b_return;
+  logic [15:0] build_csr_host_count_a;
+  logic [15:0] build_csr_host_count_b;
 
   bf_build u_dut (
     .clk(clk),
@@ -104,6 +110,12 @@ module tb_build;
     .build_acl_access(build_acl_access),
     .acl_build_access_done('0),
     .acl_build_return('0),
+    .build_host_a_access(build_host_a_access),
+    .host_build_a_return(host_build_a_return),
+    .build_host_b_access(build_host_b_access),
+    .host_build_b_return(host_build_b_return),
+    .build_csr_host_count_a(build_csr_host_count_a),
+    .build_csr_host_count_b(build_csr_host_count_b),
     .tpc_build_epoch(tpc_build_epoch),
     .build_tpc_prepared(build_tpc_prepared),
     .build_tpc_failed(build_tpc_failed),
@@ -290,6 +302,136 @@ module tb_build;
       end
     end
   end
+
+  // host rows: taken in the slot, read rows back two cycles later, buckets two cycles after the key
+  localparam int HOST_HALF_W = HOST_DATA_W + 1;
+  localparam int HOST_ENTRY_A_W = HOST_A_KEY_W + 2 * HOST_HALF_W;
+  localparam int HOST_ENTRY_B_W = HOST_B_KEY_W + 2 * HOST_HALF_W;
+
+  logic [HOST_A_ROW_W-1:0] host_rows_a[2][HOST_A_BUCKETS];
+  logic [HOST_B_ROW_W-1:0] host_rows_b[2][HOST_B_BUCKETS];
+  logic [1:0] host_done_a_q;
+  logic [1:0] host_done_b_q;
+  logic [1:0][1:0] host_return_a_q;
+  logic [1:0][1:0] host_return_b_q;
+  logic [1:0][HOST_A_ROW_W-1:0] host_row_a_q;
+  logic [1:0][HOST_B_ROW_W-1:0] host_row_b_q;
+  logic [1:0][1:0][HOST_A_BUCKET_W-1:0] host_hash_a_q;
+  logic [1:0][1:0][HOST_B_BUCKET_W-1:0] host_hash_b_q;
+
+  initial begin
+    for (int w = 0; w < 2; w++) begin
+      for (int b = 0; b < HOST_A_BUCKETS; b++) host_rows_a[w][b] = '0;
+      for (int b = 0; b < HOST_B_BUCKETS; b++) host_rows_b[w][b] = '0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_done_a_q <= '0;
+      host_done_b_q <= '0;
+      host_return_a_q <= '0;
+      host_return_b_q <= '0;
+    end else begin
+      for (int w = 0; w < 2; w++) begin
+        host_done_a_q[w] <= slot_next && build_host_a_access.valid[w] && !host_done_a_q[w];
+        host_done_b_q[w] <= slot_next && build_host_b_access.valid[w] && !host_done_b_q[w];
+        host_return_a_q[w] <= {host_return_a_q[w][0], host_done_a_q[w] && !build_host_a_access.write[w]};
+        host_return_b_q[w] <= {host_return_b_q[w][0], host_done_b_q[w] && !build_host_b_access.write[w]};
+        if (host_done_a_q[w]) begin
+          if (build_host_a_access.write[w]) host_rows_a[w][build_host_a_access.bucket[w]] <= build_host_a_access.row[w];
+          else host_row_a_q[w] <= host_rows_a[w][build_host_a_access.bucket[w]];
+        end
+        if (host_done_b_q[w]) begin
+          if (build_host_b_access.write[w]) host_rows_b[w][build_host_b_access.bucket[w]] <= build_host_b_access.row[w];
+          else host_row_b_q[w] <= host_rows_b[w][build_host_b_access.bucket[w]];
+        end
+        host_hash_a_q[w] <= {host_hash_a_q[w][0], HOST_A_BUCKET_W'(host_bucket(HOST_KEY_MAX_W'(build_host_a_access.hash_key),
+                                                                                 HOST_A_SEED, w, HOST_A_BUCKETS))};
+        host_hash_b_q[w] <= {host_hash_b_q[w][0], HOST_B_BUCKET_W'(host_bucket(
+            HOST_KEY_MAX_W'(build_host_b_access.hash_key & {{VRF_IDX_W{1'b1}}, {64{1'b1}}, {(64 + PLEN_W){1'b0}}}),
+            HOST_B_SEED, w, HOST_B_BUCKETS))};
+      end
+    end
+  end
+
+  always_comb begin
+    host_build_a_return = '0;
+    host_build_b_return = '0;
+    for (int w = 0; w < 2; w++) begin
+      host_build_a_return.done[w] = host_done_a_q[w];
+      host_build_a_return.return_valid[w] = host_return_a_q[w][1];
+      host_build_a_return.row[w] = host_row_a_q[w];
+      host_build_a_return.hash_bucket[w] = host_hash_a_q[w][1];
+      host_build_b_return.done[w] = host_done_b_q[w];
+      host_build_b_return.return_valid[w] = host_return_b_q[w][1];
+      host_build_b_return.row[w] = host_row_b_q[w];
+      host_build_b_return.hash_bucket[w] = host_hash_b_q[w][1];
+    end
+  end
+
+  // host model: {valid, ecmp, index} of every key by {table, key}
+  typedef struct {
+    bit table_b;
+    logic [HOST_KEY_MAX_W-1:0] key;
+    bit remove;
+    logic [HOST_DATA_W-1:0] data;
+  } host_change_t;
+
+  logic [HOST_DATA_W-1:0] host_active[logic [HOST_KEY_MAX_W:0]];
+
+  // every entry in use with its half in one epoch
+  task automatic host_scan(input logic epoch, output logic [HOST_DATA_W-1:0] found[logic [HOST_KEY_MAX_W:0]],
+                           output int duplicates);
+    duplicates = 0;
+    found.delete();
+    for (int w = 0; w < 2; w++) begin
+      for (int b = 0; b < HOST_A_BUCKETS; b++) begin
+        for (int e = 0; e < HOST_ENTRIES; e++) begin
+          logic [HOST_ENTRY_A_W-1:0] entry;
+          logic [HOST_HALF_W-1:0] half;
+          entry = host_rows_a[w][b][e*HOST_ENTRY_A_W+:HOST_ENTRY_A_W];
+          half = entry[HOST_A_KEY_W+int'(epoch)*HOST_HALF_W+:HOST_HALF_W];
+          if (half[HOST_HALF_W-1]) begin
+            if (found.exists({1'b0, HOST_KEY_MAX_W'(entry[HOST_A_KEY_W-1:0])})) duplicates++;
+            found[{1'b0, HOST_KEY_MAX_W'(entry[HOST_A_KEY_W-1:0])}] = half[HOST_DATA_W-1:0];
+          end
+        end
+      end
+      for (int b = 0; b < HOST_B_BUCKETS; b++) begin
+        for (int e = 0; e < HOST_ENTRIES; e++) begin
+          logic [HOST_ENTRY_B_W-1:0] entry;
+          logic [HOST_HALF_W-1:0] half;
+          entry = host_rows_b[w][b][e*HOST_ENTRY_B_W+:HOST_ENTRY_B_W];
+          half = entry[HOST_B_KEY_W+int'(epoch)*HOST_HALF_W+:HOST_HALF_W];
+          if (half[HOST_HALF_W-1]) begin
+            if (found.exists({1'b1, HOST_KEY_MAX_W'(entry[HOST_B_KEY_W-1:0])})) duplicates++;
+            found[{1'b1, HOST_KEY_MAX_W'(entry[HOST_B_KEY_W-1:0])}] = half[HOST_DATA_W-1:0];
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic host_check(input string name, input logic epoch,
+                            input logic [HOST_DATA_W-1:0] want[logic [HOST_KEY_MAX_W:0]]);
+    logic [HOST_DATA_W-1:0] found[logic [HOST_KEY_MAX_W:0]];
+    int duplicates;
+    int bad;
+    host_scan(epoch, found, duplicates);
+    bad = duplicates;
+    foreach (want[k]) if (!found.exists(k) || found[k] != want[k]) bad++;
+    foreach (found[k]) if (!want.exists(k)) bad++;
+    if (bad != 0) fail_check($sformatf("%s: %0d host entries differ in epoch %0d", name, bad, epoch));
+  endtask
+
+  function automatic void host_apply(input host_change_t changes[$],
+                                     ref logic [HOST_DATA_W-1:0] table_model[logic [HOST_KEY_MAX_W:0]]);
+    foreach (changes[i]) begin
+      if (changes[i].remove) table_model.delete({changes[i].table_b, changes[i].key});
+      else table_model[{changes[i].table_b, changes[i].key}] = changes[i].data;
+    end
+  endfunction
 
   // expected op and table-write streams
   route_op_t expected_ops[$];
@@ -524,6 +666,7 @@ module tb_build;
   route_op_t stage_ops[$];
   route_op_t chunk_ops[$];
   nh_access_t stage_writes[$];
+  host_change_t stage_host[$];
   int stage_records;
   bit stage_bad;
 
@@ -532,6 +675,7 @@ module tb_build;
     stage_ops.delete();
     chunk_ops.delete();
     stage_writes.delete();
+    stage_host.delete();
     stage_records = 0;
     stage_bad = 1'b0;
   endfunction
@@ -585,6 +729,16 @@ module tb_build;
     stage_words.push_back(route_word);
     stage_records++;
     if (stage_bad) return;
+    if (HOST_EN && (family ? length > 64 : length == 32)) begin
+      host_change_t change;
+      change.table_b = family && length < 128;
+      change.key = change.table_b ? HOST_KEY_MAX_W'({vrf[VRF_IDX_W-1:0], address, 7'(length)}) :
+                                    HOST_KEY_MAX_W'({vrf[VRF_IDX_W-1:0], family, address});
+      change.remove = remove;
+      change.data = {route_word[16], route_word[15:0]};
+      stage_host.push_back(change);
+      return;
+    end
     width = family ? 64 : 32;
     low = family ? 65'(address[127:64]) : 65'(address[31:0]);
     op = '0;
@@ -630,6 +784,7 @@ module tb_build;
     logic [31:0] route_word;
     family = IPV6_EN ? 1'($urandom) : 1'b0;
     length = family ? $urandom % 65 : $urandom % 33;
+    if (HOST_EN && family && $urandom % 4 == 0) length = 65 + $urandom % 64;
     address = {$urandom, $urandom, $urandom, $urandom};
     if (family) begin
       for (int p = 0; p < 128; p++) if (p < 128 - length) address[p] = 1'b0;
@@ -714,6 +869,7 @@ module tb_build;
     logic [31:0] words[$];
     route_op_t ops[$];
     nh_access_t writes[$];
+    host_change_t host[$];
     int records;
     int number;
   } batch_t;
@@ -723,6 +879,7 @@ module tb_build;
     b.words = stage_words;
     b.ops = stage_ops;
     b.writes = stage_writes;
+    b.host = stage_host;
     b.records = stage_records;
     b.number = number;
     return b;
@@ -821,6 +978,14 @@ module tb_build;
       if (expected_writes.size() != 0) fail_check($sformatf("%s: %0d table writes missing", name,
                                                             expected_writes.size()));
       if (prepared_events != prepared_before + 1) fail_check($sformatf("%s: prepared event count", name));
+      if (HOST_EN) begin
+        logic [HOST_DATA_W-1:0] shadow[logic [HOST_KEY_MAX_W:0]];
+        shadow = host_active;
+        host_apply(b.host, shadow);
+        host_check($sformatf("%s: shadow", name), !tpc_build_epoch, shadow);
+        host_check($sformatf("%s: active", name), tpc_build_epoch, host_active);
+        if (commit) host_active = shadow;
+      end
       if (commit) snapshot(!tpc_build_epoch);
     end else begin
       if (!build_tpc_failed) fail_check($sformatf("%s: prepared, want a failure", name));
@@ -865,8 +1030,12 @@ module tb_build;
     end
     if (engine_writes_landed != engine_writes_issued) fail_check($sformatf("%s: engine writes lost", name));
     check_tables(name);
-    $display("%0d: %s done (%s, %0d route ops)", cycle, name,
-             want_reason == FAIL_NONE ? (commit ? "commit" : "abort") : "failed", b.ops.size());
+    if (HOST_EN) begin
+      host_check($sformatf("%s: host after replay", name), 1'b0, host_active);
+      host_check($sformatf("%s: host after replay", name), 1'b1, host_active);
+    end
+    $display("%0d: %s done (%s, %0d route ops, %0d host routes)", cycle, name,
+             want_reason == FAIL_NONE ? (commit ? "commit" : "abort") : "failed", b.ops.size(), b.host.size());
   endtask
 
   batch_t none;
@@ -967,9 +1136,9 @@ module tb_build;
       end
       18: begin
         stage_mixed(2);
-        stage_bad_route(1'b1, 65, 128'h2001_0000_0000_0000_8000_0000_0000_0000, 32'h8000_0001);
+        stage_bad_route(1'b1, HOST_EN ? 129 : 65, 128'h2001_0000_0000_0000_8000_0000_0000_0000, 32'h8000_0001);
         stage_mixed(1);
-        plan.name = "ipv6 length 65";
+        plan.name = HOST_EN ? "ipv6 length 129" : "ipv6 length 65";
       end
       19: begin
         stage_mixed(1);

@@ -35,18 +35,18 @@ module tb_csr;
     logic [15:0] addr;
     access_e access;
     logic [31:0] mask;
-    bit coordinator;
+    bit full_build;
   } register_t;
 
   register_t registers[$];
 
   function automatic void add_register(logic [15:0] addr, access_e access, logic [31:0] mask,
-                                       bit coordinator);
+                                       bit full_build);
     register_t entry;
     entry.addr = addr;
     entry.access = access;
     entry.mask = mask;
-    entry.coordinator = coordinator;
+    entry.full_build = full_build;
     registers.push_back(entry);
   endfunction
 
@@ -77,6 +77,8 @@ module tb_csr;
     add_register(16'h0084, RW, IRQ_ALL, 0);
     // the acl entry counts exist in the full build only, like the coordinator's registers
     for (int i = 0; i < 8; i++) add_register(16'(16'h00A0 + 4 * i), RO, 32'h07FF_07FF, 1);
+    add_register(16'h0090, RO, 32'h0000_FFFF, 1);
+    add_register(16'h0094, RO, 32'h0000_FFFF, 1);
     add_register(16'h0100, RW, 32'h0000_FFFF, 1);
     add_register(16'h0104, RW, 32'h0000_FFFF, 1);
     add_register(16'h0108, RW, 32'hFFFF_FFFF, 1);
@@ -102,7 +104,7 @@ module tb_csr;
     int index;
     index = find_register(addr);
     if (index < 0) return 0;
-    if (registers[index].coordinator && !BUILD_FULL) return 0;
+    if (registers[index].full_build && !BUILD_FULL) return 0;
     return 1;
   endfunction
 
@@ -149,6 +151,12 @@ module tb_csr;
   assign nh_corrected_count = nh_corrected.valid ? nh_corrected_words : '0;
   mem_error_t acl_corrected = '0, acl_uncorrectable = '0;
   logic [ACL_TUPLES-1:0][ACL_ENTRY_COUNT_W-1:0] acl_entries = '0;
+  mem_error_t host_corrected = '0, host_uncorrectable = '0;
+  logic [HOST_EVENTS_W-1:0] host_corrected_words = 1, host_uncorrectable_words = 1;
+  logic [HOST_EVENTS_W-1:0] host_corrected_count, host_uncorrectable_count;
+  assign host_corrected_count = host_corrected.valid ? host_corrected_words : '0;
+  assign host_uncorrectable_count = host_uncorrectable.valid ? host_uncorrectable_words : '0;
+  logic [15:0] host_count_a = '0, host_count_b = '0;
   logic crc_error = 0, retransmit = 0;
   logic [  IRQ_W-1:0] irq_event = '0;
   logic [ CARD_W-1:0] card;
@@ -207,6 +215,12 @@ module tb_csr;
       .acl_csr_corrected(acl_corrected),
       .acl_csr_uncorrectable(acl_uncorrectable),
       .build_csr_acl_entries(acl_entries),
+      .host_csr_corrected(host_corrected),
+      .host_csr_corrected_count(host_corrected_count),
+      .host_csr_uncorrectable(host_uncorrectable),
+      .host_csr_uncorrectable_count(host_uncorrectable_count),
+      .build_csr_host_count_a(host_count_a),
+      .build_csr_host_count_b(host_count_b),
       .frame_csr_crc_error(crc_error),
       .tpc_csr_retransmit(retransmit),
       .mem_csr_scrub_passes(scrub_passes),
@@ -275,7 +289,7 @@ module tb_csr;
     if (!model_mapped(addr)) return 32'd0;
     case (addr)
       16'h0000: return 32'h4246_4942;
-      16'h0004: return {27'd0, 1'b0, BUILD_REDUCED, BUILD_FULL, BUILD_FULL, BUILD_FULL};
+      16'h0004: return {27'd0, BUILD_FULL, BUILD_REDUCED, BUILD_FULL, BUILD_FULL, BUILD_FULL};
       16'h0008: return {28'd0, m_card};
       16'h000C: return {30'd0, epoch, init_done};
       16'h0024: return QUEUE_WORDS - m_queue.size();
@@ -299,6 +313,8 @@ module tb_csr;
       16'h0084: return 32'(m_irq_enable);
       16'h00A0, 16'h00A4, 16'h00A8, 16'h00AC, 16'h00B0, 16'h00B4, 16'h00B8, 16'h00BC:
       return {16'(acl_entries[2*((addr-16'h00A0)/4)+1]), 16'(acl_entries[2*((addr-16'h00A0)/4)])};
+      16'h0090: return 32'(host_count_a);
+      16'h0094: return 32'(host_count_b);
       16'h0100: return {16'd0, m_coord_batch};
       16'h0104: return {16'd0, m_coord_mask};
       16'h0108: return m_coord_timeout;
@@ -396,19 +412,24 @@ module tb_csr;
 
     // interrupts
     events = irq_event;
-    if (mem_uncorrectable.valid || nh_uncorrectable.valid || acl_uncorrectable.valid) events[6] = 1'b1;
+    if (mem_uncorrectable.valid || nh_uncorrectable.valid || acl_uncorrectable.valid || host_uncorrectable.valid)
+      events[6] = 1'b1;
     if ((clear & events) != 0) race_hits++;
     m_irq_status = (m_irq_status & ~clear) | events;
 
     // counters
-    corrected = int'(mem_corrected_count) + int'(nh_corrected_count) + int'(acl_corrected.valid);
-    uncorrectable = int'(mem_uncorrectable_count) + int'(nh_uncorrectable.valid) + int'(acl_uncorrectable.valid);
+    corrected = int'(mem_corrected_count) + int'(nh_corrected_count) + int'(acl_corrected.valid) +
+                int'(host_corrected_count);
+    uncorrectable = int'(mem_uncorrectable_count) + int'(nh_uncorrectable.valid) + int'(acl_uncorrectable.valid) +
+                    int'(host_uncorrectable_count);
     m_corr_count = saturating_add(m_corr_count, corrected);
     m_uncorr_count = saturating_add(m_uncorr_count, uncorrectable);
     if (acl_corrected.valid) m_corr_where = {acl_corrected.table_id, acl_corrected.addr};
+    else if (host_corrected.valid) m_corr_where = {host_corrected.table_id, host_corrected.addr};
     else if (nh_corrected.valid) m_corr_where = {nh_corrected.table_id, nh_corrected.addr};
     else if (mem_corrected.valid) m_corr_where = {mem_corrected.table_id, mem_corrected.addr};
     if (acl_uncorrectable.valid) m_uncorr_where = {acl_uncorrectable.table_id, acl_uncorrectable.addr};
+    else if (host_uncorrectable.valid) m_uncorr_where = {host_uncorrectable.table_id, host_uncorrectable.addr};
     else if (nh_uncorrectable.valid) m_uncorr_where = {nh_uncorrectable.table_id, nh_uncorrectable.addr};
     else if (mem_uncorrectable.valid)
       m_uncorr_where = {mem_uncorrectable.table_id, mem_uncorrectable.addr};
@@ -596,7 +617,7 @@ module tb_csr;
     init_done = 1'($urandom);
     epoch = 1'($urandom);
     batch_state = batch_state_e'($urandom_range(0, 5));
-    fail_reason = fail_reason_e'($urandom_range(0, 7));
+    fail_reason = fail_reason_e'($urandom_range(0, 8));
     batch = 16'($urandom);
     records = $urandom;
     cycles = $urandom;
@@ -608,6 +629,8 @@ module tb_csr;
     part_status = $urandom;
     part_time = {$urandom, $urandom};
     scrub_passes = $urandom;
+    host_count_a = 16'($urandom);
+    host_count_b = 16'($urandom);
   endtask
 
   always @(negedge clk) begin
@@ -622,6 +645,10 @@ module tb_csr;
     nh_corrected_words = NH_EVENTS_W'($urandom_range(1, 2));
     acl_corrected = random_error(error_rate);
     acl_uncorrectable = random_error(error_rate);
+    host_corrected = BUILD_FULL ? random_error(error_rate) : '0;
+    host_uncorrectable = BUILD_FULL ? random_error(error_rate) : '0;
+    host_corrected_words = HOST_EVENTS_W'($urandom_range(1, 4));
+    host_uncorrectable_words = HOST_EVENTS_W'($urandom_range(1, 4));
     crc_error = $urandom_range(0, 99) < error_rate;
     retransmit = $urandom_range(0, 99) < error_rate;
     irq_event = '0;

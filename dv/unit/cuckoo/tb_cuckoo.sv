@@ -1,15 +1,15 @@
 module tb_cuckoo;
   import bf_pkg::*;
 
-  localparam int CASES = 2;
-  localparam int KEY_W = 40;
+  localparam int CASES = 3;
   localparam int DATA_W = 17;
   localparam int BOUND = 32;
-  localparam int BUCKETS_OF [CASES] = '{6, 5};
-  localparam int GROUP_OF [CASES] = '{0, 8};
-  localparam int LATENCY_OF [CASES] = '{2, 0};
-  localparam logic [KEY_W-1:0] GROUP_MASK = {16'hffff, 24'h0};
-  localparam int CYCLES = 3000000;
+  localparam int KEY_W_OF [CASES] = '{40, 40, HOST_A_KEY_W};
+  localparam int BUCKETS_OF [CASES] = '{6, 5, 5120};
+  localparam int GROUP_OF [CASES] = '{0, 8, 0};
+  localparam int LATENCY_OF [CASES] = '{2, 0, 2};
+  localparam int CAPACITY = 32768;
+  localparam int CYCLES = 6000000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -38,7 +38,7 @@ module tb_cuckoo;
   end
 
   initial begin
-    wait (finished[0] && finished[1]);
+    wait (finished[0] && finished[1] && finished[2]);
     repeat (4) @(posedge clk);
     if (errors == 0) begin
       $display("RESULT: PASS");
@@ -49,7 +49,11 @@ module tb_cuckoo;
     $finish;
   end
 
+  // case 2 has host table A's size at the default build, its key and its hash, and is only filled
   for (genvar c = 0; c < CASES; c++) begin : g_case
+    localparam int KEY_W = KEY_W_OF[c];
+    localparam logic [KEY_W-1:0] GROUP_MASK = KEY_W'({16'hffff, 24'h0});
+    localparam bit FILL_ONLY = c == 2;
     localparam int BUCKETS = BUCKETS_OF[c];
     localparam int GROUP_LIMIT = GROUP_OF[c];
     localparam int HASH_LATENCY = LATENCY_OF[c];
@@ -144,6 +148,7 @@ module tb_cuckoo;
     function automatic int home(input logic [KEY_W-1:0] key, input int way);
       logic [63:0] x;
       logic [63:0] product;
+      if (FILL_ONLY) return host_bucket(HOST_KEY_MAX_W'(key), HOST_A_SEED, way, BUCKETS);
       x = 64'(GROUP_LIMIT > 0 ? key & GROUP_MASK : key) ^ (way != 0 ? 64'h9E3779B97F4A7C15 : 64'hC2B2AE3D27D4EB4F);
       x ^= x >> 29;
       x *= 64'hBF58476D1CE4E5B9;
@@ -283,7 +288,7 @@ module tb_cuckoo;
       int copies;
       int active;
       active = !shadow_epoch;
-      for (int e = 0; e < 4; e++) begin
+      for (int e = 0; e < 4 && !FILL_ONLY; e++) begin
         old_entry = table_q[way][bucket][e];
         new_entry = entry_t'(row[e*ENTRY_W+:ENTRY_W]);
         if (in_use(new_entry) && home(new_entry.key, way) != bucket) begin
@@ -317,7 +322,7 @@ module tb_cuckoo;
       for (int e = 0; e < 4; e++) begin
         table_q[way][bucket][e] = entry_t'(row[e*ENTRY_W+:ENTRY_W]);
       end
-      check_findable();
+      if (!FILL_ONLY) check_findable();
     endtask
 
     // every key keeps its answer in both epochs while an op runs, and every hit on one key agrees
@@ -402,7 +407,7 @@ module tb_cuckoo;
     task automatic run_op(input logic [1:0] kind, input logic [KEY_W-1:0] key, input logic [DATA_W-1:0] data,
                           input int way, input int bucket, output fail_reason_e reason, output bit taken,
                           output int freed);
-      prior = model;
+      if (!FILL_ONLY) prior = model;
       current_key = key;
       current_sync = kind == 2'd2;
       reads_in_op = 0;
@@ -486,7 +491,7 @@ module tb_cuckoo;
           if (writes_in_op - 1 > stat_longest) stat_longest = writes_in_op - 1;
         end
       end
-      check_table("after set");
+      if (!FILL_ONLY) check_table("after set");
     endtask
 
     task automatic delete_key(input logic [KEY_W-1:0] key);
@@ -643,6 +648,7 @@ module tb_cuckoo;
         set_key(key, DATA_W'(i), 1'b0);
       end
       limit_before = stat_group;
+      set_key(keys[GROUP_LIMIT-1], DATA_W'(9), 1'b0);
       set_key(random_key(1), DATA_W'(1), 1'b0);
       delete_key(keys[0]);
       set_key(random_key(1), DATA_W'(2), 1'b0);
@@ -656,6 +662,29 @@ module tb_cuckoo;
         $error("case %0d: %0d group-limit failures, expected 2", c, stat_group - limit_before);
         errors++;
       end
+    endtask
+
+    // the rated load of host table A, random IPv4 and IPv6 host keys, no failure allowed
+    task automatic fill_capacity();
+      while (model.num() < CAPACITY) begin
+        logic [KEY_W-1:0] key;
+        logic [127:0] address;
+        bit family;
+        family = $urandom_range(3) == 0;
+        address = {$urandom, $urandom, $urandom, $urandom};
+        if (!family) address[127:32] = '0;
+        key = KEY_W'({VRF_IDX_W'($urandom), family, address});
+        if (model.exists(key)) continue;
+        set_key(key, DATA_W'($urandom), 1'b0);
+        if (stat_bound > 0) break;
+      end
+      check_table("at the rated load");
+      if (stat_bound != 0) begin
+        $error("case %0d: an insert failed at the bound below the rated load", c);
+        errors++;
+      end
+      $display("case %0d: %0d keys in %0d entries (%0d %%), %0d bound failures", c, model.num(), SLOTS,
+               100 * model.num() / SLOTS, stat_bound);
     endtask
 
     // uncorrectable rows fail the op that reads them and leave every key as it was
@@ -698,7 +727,9 @@ module tb_cuckoo;
       wait (rst_n);
       repeat (20) @(posedge clk);
 
-      if (GROUP_LIMIT == 0) begin
+      if (FILL_ONLY) begin
+        fill_capacity();
+      end else if (GROUP_LIMIT == 0) begin
         random_batches(20, SLOTS / 3, 0);
         skip_slots = 1'b1;
         random_batches(60, SLOTS * 9 / 10, 0);
@@ -719,7 +750,7 @@ module tb_cuckoo;
           errors++;
         end
       end
-      $display("case %0d: %0d keys, %0d moves, longest chain %0d, %0d bound, %0d group, %0d uncorrectable", c,
+      if (!FILL_ONLY) $display("case %0d: %0d keys, %0d moves, longest chain %0d, %0d bound, %0d group, %0d uncorrectable", c,
                model.num(), stat_moves, stat_longest, stat_bound, stat_group, stat_uncorrectable);
       finished[c] = 1'b1;
     end

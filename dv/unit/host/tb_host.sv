@@ -34,7 +34,9 @@ module tb_host;
   host_b_access_t build_host_b_access;
   host_b_return_t host_build_b_return;
   mem_error_t host_csr_corrected;
+  logic [HOST_EVENTS_W-1:0] host_csr_corrected_count;
   mem_error_t host_csr_uncorrectable;
+  logic [HOST_EVENTS_W-1:0] host_csr_uncorrectable_count;
 
   bf_host dut (
     .clk(clk),
@@ -48,7 +50,9 @@ module tb_host;
     .build_host_b_access(build_host_b_access),
     .host_build_b_return(host_build_b_return),
     .host_csr_corrected(host_csr_corrected),
-    .host_csr_uncorrectable(host_csr_uncorrectable)
+    .host_csr_corrected_count(host_csr_corrected_count),
+    .host_csr_uncorrectable(host_csr_uncorrectable),
+    .host_csr_uncorrectable_count(host_csr_uncorrectable_count)
   );
 
   typedef struct packed {
@@ -226,8 +230,12 @@ module tb_host;
     end
 
     // error reports
-    if (rst_n && host_csr_corrected.valid) seen_corrected++;
-    if (rst_n && host_csr_uncorrectable.valid) seen_uncorrectable++;
+    if (rst_n) seen_corrected += int'(host_csr_corrected_count);
+    if (rst_n) seen_uncorrectable += int'(host_csr_uncorrectable_count);
+    if (rst_n && host_csr_corrected.valid != (host_csr_corrected_count != 0)) begin
+      $error("corrected report and count disagree");
+      errors++;
+    end
 
     // next lookup, never in the slot cycle
     key_host_token_c1 <= '0;
