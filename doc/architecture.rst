@@ -13,8 +13,9 @@ bf_key           request port, frame counter and slot token, key build, epoch sa
 bf_tree          six tree levels of four cycles each, 20 comparators of 33 bits a level (15 without IPv6), longest result along the path, probe returns to the builder
 bf_mem           root slots and the level 1 to 5 node banks, SECDED, the slot schedule, free lists with reserves, new-node and replaced-node logs, in-flight counts per epoch, the reset sweep
 bf_acl           16 tuple tables of two-way cuckoo bucket rows with SECDED, tuple descriptors and default action per epoch, port labels, hashing, highest-priority reduction
+bf_host          host tables A and B, two ways each, hashing, SECDED rows, the builder's slot access, the host result at cycle 25
 bf_nh            merge of tree, host and ACL results, group word read, multiply-shift member choice, next-hop read, result port
-bf_build         record parser, batch control, next-hop and group writes, touched log, discard after failure, replay, probe and write arbitration
+bf_build         record parser, batch control, next-hop and group writes, touched log, discard after failure, replay, probe and write arbitration, the cuckoo installers of the host tables
 bf_sort          update sorter: 128-cell systolic compare-swap array with group bits, two record banks of 64 routes, sorted-order lists
 bf_build_acl     ACL records, batch-end range check, cuckoo installer for the tuple tables, entry counts, touched-row replay
 bf_build_tree    route engine: endpoint insertion and removal, splits, joins and rebalances, span results under the placement rule, copy-on-write up to the shadow root
@@ -25,12 +26,11 @@ bf_csr_frame     control-frame transmit and receive with CRC-32
 
 Shared pieces have their own files: the package bf_pkg (every type, width and table size), the single-port RAM wrapper bf_ram_sp, the SECDED encoder and decoder, a synchronous FIFO and the reset synchronizer. Each unit has a checker module bound to it that holds its concurrent assertions.
 
-The host tables (bf_host) are not connected yet. Their input to the next-hop stage is tied to "no hit", and every build keeps IPv4 /32 routes in the tree.
 
 Build options
 -------------
 
-``BF_MINIMAL`` removes IPv6, the ACL stage and the coordinator. Without the ACL stage bf_top ties the ACL result to permit with count 0, and the parser refuses ACL records. Without IPv6 a level has 15 comparators and the key field holds 15 keys of 33 bits. ``BF_REDUCED`` shrinks every table for simulation and layout and changes nothing else.
+``BF_MINIMAL`` removes IPv6 with both host tables, the ACL stage and the coordinator. Without the ACL stage bf_top ties the ACL result to permit with count 0, and the parser refuses ACL records. Without IPv6 a level has 15 comparators and the key field holds 15 keys of 33 bits, and IPv4 /32 routes are held in the tree. ``BF_REDUCED`` shrinks every table for simulation and layout and changes nothing else.
 
 Lookup pipeline
 ---------------
@@ -43,6 +43,7 @@ Cycle       Unit          Work
 0           bf_key        transfer on the request port, epoch sampled
 1           bf_key        token register with key, VRF, family, epoch, tag and hash
 1 to 24     bf_tree       levels 0 to 5, four cycles each (below)
+1 to 24     bf_host       host keys, hashes, row reads and compares in cycles 1 to 8, then a delay line
 2 to 25     bf_acl        ACL search, result held for the merge (see ACL stage)
 25          bf_nh         merge with host and ACL results, member-word address
 26          bf_nh         group word read
@@ -115,6 +116,8 @@ level 5        98,304         1,512        pool, every leaf below a root slot
 group words    2 × 4,096      1,421        size and 64 members, each its own codeword
 next hops      2 × 65,536     39           32-bit data
 ACL rows       32 × 160       1,872        one bank per tuple and way, cleared at reset
+host A         2 × 5,120      864          a bank per way, four entries a row
+host B         2 × 512        864          a bank per way, four entries a row
 ============== ============== ============ ===============================================
 
 Every RAM is a single-port bf_ram_sp. Arrays up to 4,096 bits are flops; larger ones are tiled from the PDK's one-port fakeram macros, which have no write mask, so whole words are written. Synthesis keeps the macros as black boxes, and simulation uses the project's own models of them.
@@ -167,6 +170,34 @@ Every unit meets the clock with its ports budgeted as the chip's units are, so a
 * The slot pass is a four-stage pipeline (fetch, bound compares, placement rule, cache write) that takes one level a cycle.
 * The common prefix length of a span takes two cycles: the bits in which its first and last address differ, then the count of equal leading bits.
 * A split, shift or join copies the node, its bounds and its parent into its own registers before it works on them. The three-way split merges the two nodes in key order in one cycle and cuts the three parts in the next.
+
+Host tables
+-----------
+
+Host table A holds IPv4 /32 and IPv6 /128 routes, and host table B IPv6 /65 to /127 routes. Each is a two-way cuckoo table of buckets of four entries, with one single-port bank per way, so a lookup reads one row of each way in the same cycle. Table A has 5,120 buckets a way (40,960 entries, 32K routes at 80 % load) and table B 512 (4,096 entries).
+
+An entry holds its key and, for each epoch, a valid bit, the ECMP flag and the 16-bit index. The key of table A is {VRF, family, address}, with the upper 96 address bits 0 for IPv4. The key of table B is {VRF, address, length}, with the address bits below the length 0. Rows are read and written whole as 72,64 SECDED granules, 708 data bits in 12 granules for table A at the default size.
+
+Each way hashes the key with its own fixed random matrix over GF(2) (H3 hashing) into 24 bits, and the bucket is (hash × buckets) >> 24, which spreads a count that is not a power of two evenly. Table B hashes only {VRF, address bits 127:64}, so every route of one VRF and /64 has the same two buckets. That is why table B holds at most eight routes per VRF and /64, and the installer refuses a ninth before it searches.
+
+=========== ===================================================================
+Cycle       Work
+=========== ===================================================================
+1           key built from the token and the request register
+2           H3 hashes of both tables, both ways
+3           multiply-shift to bucket numbers
+4           row reads, or the builder's access when the slot token is here
+5           SECDED decode of every granule
+6           every entry compared: table A on the whole key, table B on VRF,
+            address bits 127:64 and the address bits its length covers
+7           first hit of table A, longest hit of table B
+8           table A before table B, uncorrectable rows flag the result
+9 to 25     delay line to the next-hop stage
+=========== ===================================================================
+
+The installer (bf_build_cuckoo, one for each table) takes host routes from the record parser and works one route at a time through the banks' slot accesses. It reads both buckets of the key in one frame. A present key has its shadow half written in place. A new key goes into a free entry, one invalid in both epochs, so the active copy of another route is never overwritten. When both buckets are full the installer walks: it takes a victim entry not yet on the path, hashes the victim's key to find its bucket in the other way, reads that bucket in the next frame, and stops at a bucket with a free entry. The search reads at most 32 buckets, the first two included, and on reaching that bound it has written nothing. The moves then run from the free end back to the new key. Each move reads the destination and source rows (they are in different ways, so one frame) and writes the destination row with a copy of the source entry, both halves included. The source entry is overwritten only by the next move, so a moving route is found in both epochs in every cycle and its two copies give the same answer. Every written row is logged. After the decision, the replay copies the active half of every entry of each logged row into its shadow half, and a log that overflowed turns the replay into a copy of every row.
+
+The installer holds no RAM and no hash. Its table owner gives it one access port per way, taken only in the slot, and a hash port, so the ACL stage's tuple tables can use it unchanged.
 
 Update sorter
 -------------
@@ -223,9 +254,9 @@ The builder's bank port takes at most one access per way in each slot cycle, aim
 Epochs and recovery
 -------------------
 
-The epoch bit selects one copy of every versioned table: root slots, group words, next hops, ACL entry halves, descriptors, default action and range comparators and, when connected, host entries. Pool nodes are shared, and copy-on-write keeps those reachable from the active roots unchanged.
+The epoch bit selects one copy of every versioned table: root slots, group words, next hops, ACL entry halves, descriptors, default action and range comparators, and the halves of every host entry. Pool nodes are shared, and copy-on-write keeps those reachable from the active roots unchanged.
 
-On activation the bit flips in one cycle and nothing else changes then. bf_mem counts the lookups and probes in flight per epoch. Once the old epoch's count is zero, the replaced nodes are freed and bf_build replays the touched log: every touched root slot is read from the new active copy in one slot and written to the new shadow copy in a later one, and every touched next hop and group is copied the same way. On abort or failure the batch's new nodes are freed instead (those taken fresh by lowering the high-water mark again), and the same replay restores the shadow, so every free count returns to its value before the batch. In the replay's first cycle the ACL descriptors, default action and port ranges of the active epoch are copied whole into the shadow copy, and the ACL rows the batch wrote are synced while the route replay runs. No record of the next batch is taken until the replay ends.
+On activation the bit flips in one cycle and nothing else changes then. bf_mem counts the lookups and probes in flight per epoch. Once the old epoch's count is zero, the replaced nodes are freed and bf_build replays the touched log: every touched root slot is read from the new active copy in one slot and written to the new shadow copy in a later one, and every touched next hop and group is copied the same way. The host installers copy the active halves into the shadow halves of the host rows the batch wrote. On abort or failure the batch's new nodes are freed instead (those taken fresh by lowering the high-water mark again), and the same replay restores the shadow, so every free count returns to its value before the batch. In the replay's first cycle the ACL descriptors, default action and port ranges of the active epoch are copied whole into the shadow copy, and the ACL rows the batch wrote are synced while the route replay runs. No record of the next batch is taken until the replay ends.
 
 Two-phase commit
 ----------------
@@ -243,4 +274,4 @@ Capacity: at the half fill that deletes guarantee, 256K IPv4 and 64K IPv6 routes
 
 Logic depth: the longest planned cycles are a 33-bit compare, the 16-way count with a 16:1 pointer select, and the final add with the 64:1 member select. A 32-bit add takes 1.1 ns at the slow corner and a 16 × 16 multiply 1.5 ns, so the 32 × 7 member multiply is split over two cycles and the members are corrected before the select.
 
-Memory at default size is about 202 Mbit of node banks, 17 Mbit of group and next-hop tables and 9.6 Mbit of ACL rows.
+Memory at default size is about 202 Mbit of node banks, 17 Mbit of group and next-hop tables, 9.6 Mbit of ACL rows and 9.7 Mbit of host tables.

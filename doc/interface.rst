@@ -52,7 +52,7 @@ irq                 out    1     level interrupt, any enabled status bit set
 Build options
 -------------
 
-The default build has IPv6, the ACL stage and the coordinator role. The minimal build (``BF_MINIMAL``) has none of the three. ``BF_REDUCED`` selects small tables for simulation and layout; it changes sizes only.
+The default build has IPv6 with the host tables, the ACL stage and the coordinator role. The minimal build (``BF_MINIMAL``) has none of them. ``BF_REDUCED`` selects small tables for simulation and layout; it changes sizes only.
 
 ============================ ================================ =================
 Size                         default                          reduced
@@ -64,11 +64,13 @@ next-hop index bits used     16                               8
 ECMP group index bits used   12                               5
 change queue words           4,096                            512
 ACL buckets per way          160                              10
+host table A buckets a way   5,120                            28
+host table B buckets a way   512                              12
 ============================ ================================ =================
 
 Where fewer index bits are used than the field carries, the upper bits are ignored, so software must keep VRF, next-hop and group numbers below the table size.
 
-The host tables are not built yet. Until they are, every build keeps IPv4 /32 routes in the tree and rejects IPv6 routes longer than /64 as malformed.
+The build without IPv6 has no host tables, so it keeps IPv4 /32 routes in the tree.
 
 Lookup requests
 ---------------
@@ -111,7 +113,7 @@ Bits       Field         Meaning
 33:20      acl_count     count index of the matching rule or default action
 34         uncorrectable a double-bit error was met, next-hop fields are 0
 35         route_hit     a route matched and its next hop is valid
-37:36      source        0 none, 1 tree, 2 host table A, 3 host table B
+37:36      source        0 none, 1 tree, 2 host table A, 3 host table B (see Host routes)
 45:38      prefix_len    length of the matched route
 46         ecmp          the route points to an ECMP group
 52:47      member        chosen member, 0 when not ECMP
@@ -122,7 +124,7 @@ Bits       Field         Meaning
 
 The route is the longest prefix in the request's VRF and family that contains the destination address, in the tables of the epoch sampled at acceptance. A route holds an ECMP flag and a 16-bit index. A route without the flag names its next hop directly (``member`` is 0). A route with the flag names a group (the low 12 bits of the index). The group holds a size s from 1 to 64 and 64 member next-hop indices, and the member chosen is ``m = (flow_hash * s) >> 32``, using the full 32-bit hash. ``nh_data`` is the next-hop table's word for ``nh_index`` in the same epoch. A miss returns ``route_hit`` 0, ``source`` 0 and every next-hop field 0.
 
-When a word that the lookup uses holds an uncorrectable error, the result has ``uncorrectable`` 1, ``route_hit`` 0, ``source`` 0, and ``prefix_len``, ``ecmp``, ``member``, ``nh_index`` and ``nh_data`` all 0. The words it uses are the root slot and the node words on its path, the group's size and chosen member for an ECMP route, and the next-hop word. ``tag``, ``epoch`` and the ACL fields are the same as without the error, and the reserved bits are 0. A single-bit error anywhere is corrected and the answer is the same as without it. The words each lookup counts are given under Error counters.
+When a word that the lookup uses holds an uncorrectable error, the result has ``uncorrectable`` 1, ``route_hit`` 0, ``source`` 0, and ``prefix_len``, ``ecmp``, ``member``, ``nh_index`` and ``nh_data`` all 0. The words it uses are the root slot and the node words on its path, the host rows it reads (see Host routes), the group's size and chosen member for an ECMP route, and the next-hop word. ``tag``, ``epoch`` and the ACL fields are the same as without the error, and the reserved bits are 0. A single-bit error anywhere is corrected and the answer is the same as without it. The words each lookup counts are given under Error counters.
 
 The ACL fields give the action of the highest-priority ACL rule that matches the request in the epoch sampled at acceptance, or the default action of that epoch when no rule matches (``acl_hit`` 0). A redirect, from a rule or from the default action, replaces the route's next hop or group before the member choice: ``route_hit`` is 1 even without a route, ``ecmp`` and the index come from the redirect, and ``source`` and ``prefix_len`` stay those of the route (0 without one). The matching rules are given under ACL. In the build without the ACL stage, ``acl_hit`` is 0, ``acl_action`` is permit and ``acl_count`` is 0.
 
@@ -189,7 +191,7 @@ default set  9      2      action 5:4, redirect ecmp 6
 batch end    15     2      batch number 15:0
 ============ ====== ====== ==============================================
 
-Route records: words 1 to 4 hold address bits 31:0, 63:32, 95:64 and 127:96. An IPv4 prefix uses word 1 only, and words 2 to 4 must be 0. Word 5 holds a route word: index 15:0, ecmp 16, length 30:24, valid 31. For an add, the route word gives the route's own result, valid must be 1 and the length field is ignored. For a delete, the route word gives the cover, the longest prefix that contains the deleted one in the batch's final state, with its own length, or valid 0 when there is none. Every address bit below the prefix length must be 0. A prefix length above 32 for IPv4 or above 64 for IPv6 is malformed.
+Route records: words 1 to 4 hold address bits 31:0, 63:32, 95:64 and 127:96. An IPv4 prefix uses word 1 only, and words 2 to 4 must be 0. Word 5 holds a route word: index 15:0, ecmp 16, length 30:24, valid 31. For an add, the route word gives the route's own result, valid must be 1 and the length field is ignored. For a delete, the route word gives the cover, the longest prefix that contains the deleted one in the batch's final state, with its own length, or valid 0 when there is none. The cover of a host route (see Host routes) is ignored. Every address bit below the prefix length must be 0. A prefix length above 32 for IPv4 is malformed, and so is one above 128 for IPv6, or above 64 in the build without IPv6 host tables.
 
 Next-hop set: word 1 is the next-hop data. Group set: words 1 to 32 hold the 64 members, two per word, member 2k in bits 15:0 and member 2k+1 in bits 31:16 of word k+1. Members past the size are stored but never chosen.
 
@@ -231,10 +233,35 @@ Rules within a batch:
 * Range, tuple, default and rule records change only the shadow copy. An ACL add of a key that the tuple holds replaces its priority and action in the shadow epoch, and a delete of a key that is not valid in the shadow epoch changes nothing.
 * An ACL add of a new key fails the batch with reason 7 when no free entry is found within 32 bucket reads, and any ACL add or delete fails it with reason 6 when a row it reads holds a double-bit error.
 
+Host routes
+-----------
+
+In a build with host tables, IPv4 /32 and IPv6 /128 routes are held in host table A, and IPv6 /65 to /127 routes in host table B. Every other route, and every route in the build without host tables, is held in the tree. Both tables are exact-match tables of two ways, each bucket holding four entries, and every lookup reads one bucket of each way of table A and, for IPv6, of table B.
+
+A lookup takes its answer from the first of these that has a route in the request's VRF and family:
+
+#. host table A, a route equal to the full destination address (``source`` 2, ``prefix_len`` 32 or 128),
+#. host table B, the longest route whose first ``length`` bits equal the destination's (``source`` 3, ``prefix_len`` 65 to 127),
+#. the tree, the longest prefix up to /31 for IPv4 or /64 for IPv6 (``source`` 1).
+
+A host route therefore wins over every tree route of the same address, because it is longer, and a tree route and a host route that contain one address are both kept. Adding 10.1.2.3/32 beside 10.1.2.0/24 leaves the /24 in force for every other address of its range. Deleting the /32 brings the /24 back for 10.1.2.3, and deleting the /24 does not touch the /32.
+
+Rules for host routes, in addition to the rules of a batch:
+
+* Host routes are not part of the chunks of tree routes. They are applied in the order written, so the rules below see the host routes written before them.
+* An add of a host route that exists changes its result only in the shadow copy, in place.
+* An add of a new host route takes a free entry of its table, one that holds no route in either the active or the shadow copy. When none of its key's two buckets has one, the builder moves routes between their two buckets to make room, searching for a path with at most 32 bucket reads. A route being moved answers every lookup in both epochs at every cycle, with the same result.
+* A delete marks the route absent in the shadow copy. Its entry stays in use until the replay after the batch's decision, so a delete and an add of another route in one batch need two entries. A route added and deleted in one batch frees its entry at once.
+* Host table B holds at most eight routes per VRF and /64 (VRF and address bits 127:64). The count is of routes in the active copy or in the shadow copy as it stands when the add is applied, so a route of the active copy deleted earlier in the same batch still counts, and a route both added and deleted in the batch does not. An add of a ninth route fails the batch with reason 8.
+* An add that finds no free path within 32 bucket reads moves nothing and fails the batch with reason 7. Below the rated load (32,768 routes in table A, 80 % of its 40,960 entries) this is rare, and it becomes likely only as a table approaches full. A table has 2 × 4 entries per bucket of the size table, so 224 in table A and 96 in table B at the reduced size, and a test that must not meet reason 7 keeps a table below about half full.
+* A host row read by the builder with a double-bit error fails the batch with reason 6.
+
+The entries in use in each table are counted in HOST_COUNT_A and HOST_COUNT_B. An entry counts from the add that takes it until the replay that frees it.
+
 Batches
 -------
 
-Records of a batch are taken by the builder from the change queue and applied to the shadow copy. When the batch end is consumed with a matching count, the batch is prepared and the card votes YES when asked. A batch fails when a pool level is exhausted beyond its reserve, a tree would pass height 5, a record is malformed, the count does not match, a log overflows, a probe or an ACL record meets an uncorrectable error, or an ACL add finds no free entry within its bound. The failure reason is kept in the batch status register and the batch-failed interrupt is raised. The builder then discards every queued record up to and including that batch's batch end, and the shadow copy is restored from the active copy.
+Records of a batch are taken by the builder from the change queue and applied to the shadow copy. When the batch end is consumed with a matching count, the batch is prepared and the card votes YES when asked. A batch fails when a pool level is exhausted beyond its reserve, a tree would pass height 5, a record is malformed, the count does not match, a log overflows, a probe, a host row read or an ACL record meets an uncorrectable error, an ACL add or a host route finds no free entry within its bound, or host table B already holds eight routes in the new route's VRF and /64. The failure reason is kept in the batch status register and the batch-failed interrupt is raised. The builder then discards every queued record up to and including that batch's batch end, and the shadow copy is restored from the active copy.
 
 Records that are rejected or discarded are skipped by the word count of their own head word (a count of 0 is taken as 1), and a batch-end head always ends the batch. While a failed batch is being discarded its state is discarding, until its batch end is consumed. The shadow copy is then restored (state replaying), and the state stays failed until the decision for that batch. BATCH_CYCLES counts from the cycle the batch's first record is taken to the first cycle it is prepared.
 
@@ -249,7 +276,7 @@ Epochs and activation
 
 Each card holds one epoch bit, 0 after reset. A lookup samples it in its acceptance cycle and carries it to its result. Activation of a committed batch flips the bit. The registered chassis time of a cycle is the value of ``chassis_time`` sampled at the rising edge that starts it. The activation cycle is the first cycle whose registered chassis time is at or past the activation time. A lookup accepted in the activation cycle or later uses the new epoch, and a lookup accepted one cycle earlier uses the old epoch for its whole path, next hop included. When COMMIT arrives after its activation time has passed, the card flips at once and raises the late-activation interrupt.
 
-After the flip, nodes replaced by the batch are freed only after every lookup and probe of the old epoch has left the pipeline, and the touched entries are copied into the new shadow copy. The commit protocol, its frames and its recovery rules are given under Commit protocol.
+After the flip, nodes replaced by the batch are freed only after every lookup and probe of the old epoch has left the pipeline, and the touched entries are copied into the new shadow copy. For the host tables, every bucket row written by the batch has the new active half of each entry copied into its shadow half. The commit protocol, its frames and its recovery rules are given under Commit protocol.
 
 Registers
 ---------
@@ -283,6 +310,8 @@ Address Name             Type Meaning
 0x007C  SCRUB_PASSES     RO   passes the scrubber has finished, wraps
 0x0080  IRQ_STATUS       W1C  interrupt status
 0x0084  IRQ_ENABLE       RW   interrupt enable, reset 0
+0x0090  HOST_COUNT_A     RO   15:0 entries in use in host table A
+0x0094  HOST_COUNT_B     RO   15:0 entries in use in host table B
 0x00A0  ACL_ENTRIES0     RO   entries of tuples 0 and 1, see below
 0x00A4  ACL_ENTRIES1     RO   tuples 2 and 3
 0x00A8  ACL_ENTRIES2     RO   tuples 4 and 5
@@ -307,18 +336,18 @@ Address Name             Type Meaning
 0x0148  PART_TIME_HI     RO   bits 63:32
 ======= ================ ==== ===================================================
 
-Table codes in CORR_WHERE and UNCORR_WHERE: 0 to 5 node bank of that level (0 is the root slots), 6 group table, 7 next-hop table, 10 ACL bucket row (address: tuple 12:9, way 8, bucket 7:0).
+Table codes in CORR_WHERE and UNCORR_WHERE: 0 to 5 node bank of that level (0 is the root slots), 6 group table, 7 next-hop table, 8 host table A, 9 host table B, 10 ACL bucket row (address: tuple 12:9, way 8, bucket 7:0).
 
 ACL_ENTRIES0 to ACL_ENTRIES7 (0x00A0 to 0x00BC) hold the entry count of tuple 2k in bits 15:0 and of tuple 2k+1 in bits 31:16 of ACL_ENTRIESk. An entry counts while its rule is valid in either epoch, so once the replay after a commit or an abort has ended, the count is the number of the tuple's rules in the active epoch. These registers answer SLVERR in the build without the ACL stage.
 
-Batch states: 0 idle, 1 building, 2 prepared, 3 failed, 4 discarding, 5 replaying. Failure reasons: 1 pool level exhausted, 2 height, 3 malformed record, 4 count mismatch, 5 log overflow, 6 uncorrectable error, 7 cuckoo bound.
+Batch states: 0 idle, 1 building, 2 prepared, 3 failed, 4 discarding, 5 replaying. Failure reasons: 1 pool level exhausted, 2 height, 3 malformed record, 4 count mismatch, 5 log overflow, 6 uncorrectable error, 7 no free host entry within the search bound, 8 host table B full for the route's VRF and /64.
 
-The coordinator registers (0x0100 to 0x011C, 0x0124 and 0x0128) answer SLVERR in the build without the coordinator. LINK_TIMEOUT exists in every build. COORD_TIMEOUT, the activation lead and LINK_TIMEOUT reset to 0, so software must set them before the first commit. COORD_ACK_WAIT also resets to 0, which leaves the coordinator waiting for every acknowledgement.
+The coordinator registers (0x0100 to 0x011C, 0x0124 and 0x0128) answer SLVERR in the build without the coordinator, and HOST_COUNT_A and HOST_COUNT_B in the build without host tables. LINK_TIMEOUT exists in every build. COORD_TIMEOUT, the activation lead and LINK_TIMEOUT reset to 0, so software must set them before the first commit. COORD_ACK_WAIT also resets to 0, which leaves the coordinator waiting for every acknowledgement.
 
 Error counters
 ~~~~~~~~~~~~~~
 
-CORR_COUNT and UNCORR_COUNT count the words read with an error, and CORR_WHERE and UNCORR_WHERE name the last word counted. A word is a root slot, a pool node, a group entry, a next-hop entry or an ACL bucket row. A read counts as uncorrectable when a SECDED code that it uses holds an uncorrectable error, and as corrected when none does and at least one code was corrected, so a read adds at most one to one of the two counters. A read does not write the corrected word back, so a stored error is counted again at every read until the scrubber or a builder write replaces the word. Both counters saturate at 2^32 − 1.
+CORR_COUNT and UNCORR_COUNT count the words read with an error, and CORR_WHERE and UNCORR_WHERE name the last word counted. A word is a root slot, a pool node, a host row, a group entry, a next-hop entry or an ACL bucket row. A read counts as uncorrectable when a SECDED code that it uses holds an uncorrectable error, and as corrected when none does and at least one code was corrected, so a read adds at most one to one of the two counters. A read does not write the corrected word back, so a stored error is counted again at every read until the scrubber or a builder write replaces the word. Both counters saturate at 2^32 − 1.
 
 ============================ ==========================================================================
 Reader                       Words read and counted
@@ -326,9 +355,11 @@ Reader                       Words read and counted
 lookup                       the root slot {epoch, VRF, family}, then one node at each level from 6 − h
                              to 5, where h is the height held in the root slot, then for an ECMP route
                              hit the group entry (only its size and the chosen member are used), then
-                             for a route hit the next-hop entry
+                             for a route hit the next-hop entry, and beside these one row of each way
+                             of host table A and, for IPv6, of host table B
 probe of the route engine    the root slot and the nodes on its path, as for a lookup
 builder table read           a group entry (size and all 64 members) or a next-hop entry
+host installer               one host row of one way for each access it makes in the slot
 scrubber                     every root slot and every pool node below its level's high-water mark
 ACL search of a lookup       one bucket row in each way of every tuple that can match the request (see
                              ACL), counted together as one read
@@ -336,11 +367,11 @@ builder ACL row read         a bucket row, read by the installer for an ACL add 
                              replay
 ============================ ==========================================================================
 
-A lookup's ACL search adds one to UNCORR_COUNT when any row it reads holds a double-bit error, and otherwise one to CORR_COUNT when any holds a corrected one. Its WHERE names the first such row, in order of tuple and then way. The ACL search and the route path of one lookup are counted apart. A lookup or probe stops counting at its first uncorrectable word. The words it reads below that node are not counted, because their addresses came from the damaged word, and a lookup whose group entry is uncorrectable reads no next-hop entry. The route path of a lookup therefore adds at most one to UNCORR_COUNT. In the build without IPv6, an IPv6 lookup reads and counts nothing.
+A lookup's ACL search adds one to UNCORR_COUNT when any row it reads holds a double-bit error, and otherwise one to CORR_COUNT when any holds a corrected one. Its WHERE names the first such row, in order of tuple and then way. The ACL search and the route path of one lookup are counted apart. A lookup or probe stops counting at its first uncorrectable word. The words it reads below that node are not counted, because their addresses came from the damaged word, and a lookup whose group entry is uncorrectable reads no next-hop entry. The route path of a lookup therefore adds at most one to UNCORR_COUNT, and its host rows one for each row read with an uncorrectable error. In the build without IPv6, an IPv6 lookup reads and counts nothing.
 
-A word read by a lookup accepted in cycle a is counted at the rising edge at the end of cycle a + 4L + 4 for the node at level L (L = 0 for the root slot), at the end of cycle a + 8 for its ACL rows, and at the end of cycle a + 30 for its group and next-hop entries. A probe and a builder ACL row read are counted in the same way, with a the slot cycle that took them. Several words can be counted at one edge, at most one per node level, one group entry, one next-hop entry and one ACL read, and the counter then rises by their number. The WHERE register then names the one with the highest table code, so an ACL row wins over a next-hop entry, a next-hop entry over a group entry and a deeper node level over a shallower one.
+A word read by a lookup accepted in cycle a is counted at the rising edge at the end of cycle a + 4L + 4 for the node at level L (L = 0 for the root slot), at the end of cycle a + 7 for its host rows, at the end of cycle a + 8 for its ACL rows, and at the end of cycle a + 30 for its group and next-hop entries. A probe and a builder ACL row read are counted in the same way, with a the slot cycle that took them. A host row read by the host installer in slot cycle s is counted at the end of cycle s + 3. Several words can be counted at one edge, at most one per node level, four host rows, one group entry, one next-hop entry and one ACL read, and the counter then rises by their number. The WHERE register then names the one with the highest table code, so an ACL row wins over a host row, a host row of table B over one of table A, a host row over a next-hop entry, a next-hop entry over a group entry and a deeper node level over a shallower one. Between host rows of one table, way 1 wins.
 
-WHERE holds the table code in bits 31:28 and the address in bits 27:0. The address of a root slot is {epoch, VRF, family}, with the VRF cut to the VRF index bits used. The address of a pool node is its index in the level, the address of a group entry is {epoch, group} and that of a next-hop entry is {epoch, next hop}, each cut to the index bits used.
+WHERE holds the table code in bits 31:28 and the address in bits 27:0. The address of a root slot is {epoch, VRF, family}, with the VRF cut to the VRF index bits used. The address of a pool node is its index in the level, the address of a host row is its bucket with bit 16 set for way 1, the address of a group entry is {epoch, group} and that of a next-hop entry is {epoch, next hop}, each cut to the index bits used.
 
 The scrubber runs while SCRUB bit 0 is set and the node banks have no batch open. A batch is open there from the cycle after the builder takes the batch's first record until the batch's replaced nodes (on commit) or new nodes (on abort) have been freed. The scrubber uses the slot cycles of each bank that carry neither a probe nor a builder write. It reads the root slots, then the pool nodes of levels 1 to 5 below each level's high-water mark, and starts again. A word read with a corrected error is written back in a later free slot of its bank, unless a builder write to the word comes first. Scrub reads are counted like any other read, so the scrubber counts a single-bit error once and removes it, and counts a double-bit error once in every pass. SCRUB_PASSES rises by one each time the scrubber finishes level 5. An error stored in a scrubbed word has been read, and written back if correctable, by the time SCRUB_PASSES has risen twice after the error appeared. An open batch or a clear enable bit stops the scrubber, which then starts again with the word it was at. With the enable bit clear, every count comes from lookups, probes and builder reads alone.
 
@@ -379,7 +410,7 @@ Ready                                                     First cycle high  Rise
 ``s_req_tready``, reduced size                            33                34th
 ========================================================= ================= ===========================
 
-A write whose address and data are offered in cycle 1, or a read offered in cycle 1, is taken at the end of that cycle and answered by the rules under Registers, with its response valid from cycle 3. The fabric receive port waits for the commit unit, which takes its incarnation from the registered chassis time of cycle 2 and checks every frame against it. From then on ``s_fab_tready`` stays high until the next reset. The request port waits for the root slots to be cleared, one a cycle, and rises in frame cycle 0. Lookups accepted before reset are lost, and no result for them appears after reset. A reset clears the root slots of both epochs and the ACL bucket rows (one row of every bank a cycle, within the root-slot sweep), so the card serves every lookup as a route miss with the reset default ACL action until its first batch is activated. It empties the change queue, clears every register to its reset value, sets the epoch to 0 and leaves the participant with no open batch.
+A write whose address and data are offered in cycle 1, or a read offered in cycle 1, is taken at the end of that cycle and answered by the rules under Registers, with its response valid from cycle 3. The fabric receive port waits for the commit unit, which takes its incarnation from the registered chassis time of cycle 2 and checks every frame against it. From then on ``s_fab_tready`` stays high until the next reset. The request port waits for the root slots to be cleared, one a cycle, and rises in frame cycle 0. Lookups accepted before reset are lost, and no result for them appears after reset. A reset clears the root slots of both epochs, the host rows and the ACL bucket rows (one row of every bank a cycle, within the root-slot sweep), so the card serves every lookup as a route miss with the reset default ACL action until its first batch is activated. It empties the change queue, clears every register to its reset value, sets the epoch to 0 and leaves the participant with no open batch.
 
 Commit protocol
 ---------------

@@ -6,7 +6,6 @@ Every item is a line and a reason. A failing test written here as ``- test ``NAM
 Not built
 ---------
 
-- The host tables (bf_host) and the cuckoo installer are built and tested by their unit tests, but host routes are not yet sent to them, so IPv4 /32 routes are held in the tree in every build and IPv6 routes longer than /64 are rejected as malformed.
 - The route engine removes an endpoint that has become a separator in an internal node only when a later join brings it back into a leaf, and a root never shrinks. This costs capacity under churn, not correctness.
 - The route engine tries only one sibling (the right one where it exists) before splitting or joining.
 - Line and branch coverage, formal proofs and layout (``make pnr``) have not been run.
@@ -62,3 +61,10 @@ Weaknesses
 - Dropped receive frames are counted only by the simulation checker, not in a register.
 - Routes are sorted only within a chunk of 64, and a next-hop or group record between routes ends the chunk and waits until the sorter is empty, so batches that interleave the two gain little from sorting.
 - The update sorter's ordering has not been proved formally. Its checkers and unit test check the order, counts and checksums of every chunk in simulation only.
+- Host rows are not scrubbed. A single-bit error in a host row is corrected on every read but stays in the RAM until the installer rewrites the row, and a double-bit error stays until a route of that row changes or the card is reset.
+- A lookup is flagged uncorrectable when any host row it reads holds a double-bit error, even a row that cannot hold its route.
+- Each host installer takes one route at a time: two frames for a route whose buckets have room, and up to about 95 frames at the search bound. The next route's reads do not overlap the previous route's write.
+- The installer's search is a random walk with one victim per bucket read, not a breadth-first search, and a bucket whose four entries are all on the path ends the search as a bound failure.
+- The replay copies each logged host row with one read and one write, and a row written several times in a batch is logged and copied that many times. The host log holds 2,048 rows a table at the default size (256 reduced), and an overflow fails the batch with reason 5.
+- The top-level reference model matches IPv6 routes on address bits 127:64 only, so no top-level test adds IPv6 routes longer than /64, fills a host table or injects an error into a host row. Those cases run in ``unit_host``, ``unit_cuckoo`` and ``unit_build``. IPv4 /32 routes go through host table A in every top-level test of the default build.
+- The top-level tests that preload tables by hierarchical reference place host routes without moves, and such a load fails when both buckets of a route are full.

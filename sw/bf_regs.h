@@ -29,6 +29,8 @@
 #define BF_REG_SCRUB_PASSES 0x007Cu
 #define BF_REG_IRQ_STATUS 0x0080u
 #define BF_REG_IRQ_ENABLE 0x0084u
+#define BF_REG_HOST_COUNT_A 0x0090u
+#define BF_REG_HOST_COUNT_B 0x0094u
 #define BF_REG_ACL_ENTRIES0 0x00A0u
 #define BF_REG_ACL_ENTRIES(tuple) (BF_REG_ACL_ENTRIES0 + 4u * ((tuple) >> 1))
 #define BF_REG_COORD_BATCH 0x0100u
@@ -97,7 +99,8 @@ enum bf_fail_reason {
   BF_FAIL_COUNT = 4,
   BF_FAIL_LOG = 5,
   BF_FAIL_UNCORRECTABLE = 6,
-  BF_FAIL_CUCKOO = 7
+  BF_FAIL_CUCKOO = 7,
+  BF_FAIL_HOST_B_FULL = 8
 };
 
 /* last error location in CORR_WHERE and UNCORR_WHERE */
@@ -111,6 +114,16 @@ enum bf_fail_reason {
 #define BF_TABLE_NODE(level) (level)
 #define BF_TABLE_GROUP 6u
 #define BF_TABLE_NEXT_HOP 7u
+#define BF_TABLE_HOST_A 8u
+#define BF_TABLE_HOST_B 9u
+
+/* a host row's address is its bucket, with this bit for way 1 */
+#define BF_WHERE_HOST_WAY (1u << 16)
+#define BF_WHERE_HOST_BUCKET_MASK 0xFFFFu
+
+/* host routes: at most this many /65 to /127 routes per VRF and /64 */
+#define BF_HOST_B_LIMIT 8u
+#define BF_HOST_COUNT_MASK 0xFFFFu
 #define BF_TABLE_ACL 10u
 
 /* acl entry counts, two tuples a register */
