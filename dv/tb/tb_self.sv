@@ -103,7 +103,7 @@ module tb_self;
             int best;
             key = address_key(f[0], stim.random_key(t, VRF_W'(vrfs[v]), f[0]));
             walked = image.walk(1'($urandom_range(1)), vrfs[v], f[0], key, path);
-            best = t.match(VRF_W'(vrfs[v]), f[0], key);
+            best = t.match(VRF_W'(vrfs[v]), f[0], key, 1'b1);
             if (best < 0) check(!walked.valid, $sformatf("trial %0d: key %h should miss", trial, key));
             else check(walked.valid && walked.length == PLEN_W'(t.prefixes[best].len) &&
                        walked.index == t.prefixes[best].index && walked.ecmp == t.prefixes[best].ecmp,
