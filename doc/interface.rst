@@ -362,14 +362,14 @@ builder table read           a group entry (size and all 64 members) or a next-h
 host installer               one host row of one way for each access it makes in the slot
 scrubber                     every root slot and every pool node below its level's high-water mark
 ACL search of a lookup       one bucket row in each way of every tuple that can match the request (see
-                             ACL), counted together as one read
+                             ACL), each row counted as one read
 builder ACL row read         a bucket row, read by the installer for an ACL add or delete or by the
                              replay
 ============================ ==========================================================================
 
-A lookup's ACL search adds one to UNCORR_COUNT when any row it reads holds a double-bit error, and otherwise one to CORR_COUNT when any holds a corrected one. Its WHERE names the first such row, in order of tuple and then way. The ACL search and the route path of one lookup are counted apart. A lookup or probe stops counting at its first uncorrectable word. The words it reads below that node are not counted, because their addresses came from the damaged word, and a lookup whose group entry is uncorrectable reads no next-hop entry. The route path of a lookup therefore adds at most one to UNCORR_COUNT, and its host rows one for each row read with an uncorrectable error. In the build without IPv6, an IPv6 lookup reads and counts nothing.
+Every row of a lookup's ACL search is counted on its own, so the search adds one to UNCORR_COUNT for each row it reads with a double-bit error and one to CORR_COUNT for each row read with corrected errors only. Its WHERE names the first such row, in order of tuple and then way. The ACL search and the route path of one lookup are counted apart. A lookup or probe stops counting at its first uncorrectable word. The words it reads below that node are not counted, because their addresses came from the damaged word, and a lookup whose group entry is uncorrectable reads no next-hop entry. The route path of a lookup therefore adds at most one to UNCORR_COUNT, and its host rows one for each row read with an uncorrectable error. In the build without IPv6, an IPv6 lookup reads and counts nothing.
 
-A word read by a lookup accepted in cycle a is counted at the rising edge at the end of cycle a + 4L + 4 for the node at level L (L = 0 for the root slot), at the end of cycle a + 7 for its host rows, at the end of cycle a + 8 for its ACL rows, and at the end of cycle a + 30 for its group and next-hop entries. A probe and a builder ACL row read are counted in the same way, with a the slot cycle that took them. A host row read by the host installer in slot cycle s is counted at the end of cycle s + 3. Several words can be counted at one edge, at most one per node level, four host rows, one group entry, one next-hop entry and one ACL read, and the counter then rises by their number. The WHERE register then names the one with the highest table code, so an ACL row wins over a host row, a host row of table B over one of table A, a host row over a next-hop entry, a next-hop entry over a group entry and a deeper node level over a shallower one. Between host rows of one table, way 1 wins.
+A word read by a lookup accepted in cycle a is counted at the rising edge at the end of cycle a + 4L + 4 for the node at level L (L = 0 for the root slot), at the end of cycle a + 7 for its host rows, at the end of cycle a + 8 for its ACL rows, and at the end of cycle a + 30 for its group and next-hop entries. A probe and a builder ACL row read are counted in the same way, with a the slot cycle that took them. A host row read by the host installer in slot cycle s is counted at the end of cycle s + 3. Several words can be counted at one edge, at most one per node level, four host rows, one group entry, one next-hop entry and the 32 rows of one ACL search, and the counter then rises by their number. The WHERE register then names the one with the highest table code, so an ACL row wins over a host row, a host row of table B over one of table A, a host row over a next-hop entry, a next-hop entry over a group entry and a deeper node level over a shallower one. Between host rows of one table, way 1 wins.
 
 WHERE holds the table code in bits 31:28 and the address in bits 27:0. The address of a root slot is {epoch, VRF, family}, with the VRF cut to the VRF index bits used. The address of a pool node is its index in the level, the address of a host row is its bucket with bit 16 set for way 1, the address of a group entry is {epoch, group} and that of a next-hop entry is {epoch, next hop}, each cut to the index bits used.
 

@@ -19,11 +19,14 @@ module bf_acl
     output acl_result_t                                     acl_nh_result_c25,
     output logic                                            acl_init_done,
     output mem_error_t                                      acl_csr_corrected,
-    output mem_error_t                                      acl_csr_uncorrectable
+    output logic           [ACL_EVENTS_W-1:0]               acl_csr_corrected_count,
+    output mem_error_t                                      acl_csr_uncorrectable,
+    output logic           [ACL_EVENTS_W-1:0]               acl_csr_uncorrectable_count
 );
 
   localparam logic [3:0] TABLE_ACL = 4'd10;
   localparam int ERROR_ADDR_W = $bits(acl_csr_corrected.addr);
+  localparam int ERROR_BUCKET_W = 8;
 
   typedef logic [ACL_LABEL_W:0] label_t;
 
@@ -326,43 +329,49 @@ module bf_acl
     end
   end
 
-  // cycle 7: error events, the lowest tuple and way first, and one read per lookup
+  // cycle 7: every row read with an error counts once, and the report names the lowest tuple
+  // and way
+  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0] row_corrected_c7;
   mem_error_t corrected_d;
   mem_error_t uncorrectable_d;
-  mem_error_t corrected_q;
-  mem_error_t uncorrectable_q;
+  logic [ACL_EVENTS_W-1:0] corrected_count_d;
+  logic [ACL_EVENTS_W-1:0] uncorrectable_count_d;
   logic lookup_uncorrectable_c7;
+
+  assign row_corrected_c7 = corrected_c7 & ~uncorrectable_c7;
 
   always_comb begin
     corrected_d = '0;
     uncorrectable_d = '0;
+    corrected_count_d = '0;
+    uncorrectable_count_d = '0;
     for (int t = ACL_TUPLES - 1; t >= 0; t--) begin
       for (int w = ACL_WAYS - 1; w >= 0; w--) begin
-        if (corrected_c7[t][w]) begin
-          corrected_d = {1'b1, TABLE_ACL, ERROR_ADDR_W'({4'(t), 1'(w), addr_c7[t][w]})};
+        if (row_corrected_c7[t][w]) begin
+          corrected_d = {1'b1, TABLE_ACL, ERROR_ADDR_W'({4'(t), 1'(w), ERROR_BUCKET_W'(addr_c7[t][w])})};
         end
         if (uncorrectable_c7[t][w]) begin
-          uncorrectable_d = {1'b1, TABLE_ACL, ERROR_ADDR_W'({4'(t), 1'(w), addr_c7[t][w]})};
+          uncorrectable_d = {1'b1, TABLE_ACL, ERROR_ADDR_W'({4'(t), 1'(w), ERROR_BUCKET_W'(addr_c7[t][w])})};
         end
+        corrected_count_d += ACL_EVENTS_W'(row_corrected_c7[t][w]);
+        uncorrectable_count_d += ACL_EVENTS_W'(uncorrectable_c7[t][w]);
       end
-    end
-    if (uncorrectable_d.valid) begin
-      corrected_d = '0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      corrected_q <= '0;
-      uncorrectable_q <= '0;
+      acl_csr_corrected <= '0;
+      acl_csr_uncorrectable <= '0;
+      acl_csr_corrected_count <= '0;
+      acl_csr_uncorrectable_count <= '0;
     end else begin
-      corrected_q <= corrected_d;
-      uncorrectable_q <= uncorrectable_d;
+      acl_csr_corrected <= corrected_d;
+      acl_csr_uncorrectable <= uncorrectable_d;
+      acl_csr_corrected_count <= corrected_count_d;
+      acl_csr_uncorrectable_count <= uncorrectable_count_d;
     end
   end
-
-  assign acl_csr_corrected = corrected_q;
-  assign acl_csr_uncorrectable = uncorrectable_q;
 
   // cycles 7 to 25: reduction, default action and delay
   logic epoch_c7;

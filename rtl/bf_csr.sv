@@ -54,7 +54,9 @@ module bf_csr
     input logic [NH_EVENTS_W-1:0] nh_csr_corrected_count,
     input mem_error_t nh_csr_uncorrectable,
     input mem_error_t acl_csr_corrected,
+    input logic [ACL_EVENTS_W-1:0] acl_csr_corrected_count,
     input mem_error_t acl_csr_uncorrectable,
+    input logic [ACL_EVENTS_W-1:0] acl_csr_uncorrectable_count,
     input logic [ACL_TUPLES-1:0][ACL_ENTRY_COUNT_W-1:0] build_csr_acl_entries,
     input mem_error_t host_csr_corrected,
     input logic [HOST_EVENTS_W-1:0] host_csr_corrected_count,
@@ -156,9 +158,9 @@ module bf_csr
     endcase
   endfunction
 
-  function automatic logic [31:0] add_saturate(input logic [31:0] value, input logic [3:0] step);
+  function automatic logic [31:0] add_saturate(input logic [31:0] value, input logic [6:0] step);
     logic [32:0] sum;
-    sum = {1'b0, value} + {29'd0, step};
+    sum = {1'b0, value} + {26'd0, step};
     return sum[32] ? '1 : sum[31:0];
   endfunction
 
@@ -340,8 +342,8 @@ module bf_csr
       if (mem_csr_corrected.valid || nh_csr_corrected.valid || acl_csr_corrected.valid || host_csr_corrected.valid)
         corr_count_q <= add_saturate(
             corr_count_q,
-            4'(mem_csr_corrected_count) + 4'(nh_csr_corrected_count) + 4'(acl_csr_corrected.valid) +
-                4'(host_csr_corrected_count)
+            7'(mem_csr_corrected_count) + 7'(nh_csr_corrected_count) + 7'(acl_csr_corrected_count) +
+                7'(host_csr_corrected_count)
         );
       if (acl_csr_corrected.valid)
         corr_where_q <= {acl_csr_corrected.table_id, acl_csr_corrected.addr};
@@ -356,8 +358,8 @@ module bf_csr
           host_csr_uncorrectable.valid)
         uncorr_count_q <= add_saturate(
             uncorr_count_q,
-            4'(mem_csr_uncorrectable_count) + 4'(nh_csr_uncorrectable.valid) + 4'(acl_csr_uncorrectable.valid) +
-                4'(host_csr_uncorrectable_count)
+            7'(mem_csr_uncorrectable_count) + 7'(nh_csr_uncorrectable.valid) + 7'(acl_csr_uncorrectable_count) +
+                7'(host_csr_uncorrectable_count)
         );
       if (acl_csr_uncorrectable.valid)
         uncorr_where_q <= {acl_csr_uncorrectable.table_id, acl_csr_uncorrectable.addr};
@@ -368,8 +370,8 @@ module bf_csr
       else if (mem_csr_uncorrectable.valid)
         uncorr_where_q <= {mem_csr_uncorrectable.table_id, mem_csr_uncorrectable.addr};
 
-      if (frame_csr_crc_error) crc_count_q <= add_saturate(crc_count_q, 4'd1);
-      if (tpc_csr_retransmit) retx_count_q <= add_saturate(retx_count_q, 4'd1);
+      if (frame_csr_crc_error) crc_count_q <= add_saturate(crc_count_q, 7'd1);
+      if (tpc_csr_retransmit) retx_count_q <= add_saturate(retx_count_q, 7'd1);
     end
   end
 

@@ -563,6 +563,7 @@ package bf_pkg;
   localparam int ACL_PRIORITY_W = 14;
   localparam int ACL_HASH_W = 16;
   localparam int ACL_ENTRY_COUNT_W = $clog2(ACL_WAYS * ACL_BUCKETS * ACL_SLOTS + 1);
+  localparam int ACL_EVENTS_W = $clog2(ACL_TUPLES * ACL_WAYS + 1);
 
   typedef enum logic [1:0] {
     PORT_ANY = 2'd0,

@@ -71,7 +71,9 @@ module bf_top
   acl_tuple_t [1:0][ACL_TUPLES-1:0] acl_build_tuples;
   logic acl_init_done;
   mem_error_t acl_csr_corrected;
+  logic [ACL_EVENTS_W-1:0] acl_csr_corrected_count;
   mem_error_t acl_csr_uncorrectable;
+  logic [ACL_EVENTS_W-1:0] acl_csr_uncorrectable_count;
   logic [ACL_TUPLES-1:0][ACL_ENTRY_COUNT_W-1:0] build_csr_acl_entries;
   acl_access_t [ACL_WAYS-1:0] build_acl_access;
   logic [ACL_WAYS-1:0] acl_build_access_done;
@@ -324,7 +326,9 @@ module bf_top
       .acl_nh_result_c25(acl_nh_result_c25),
       .acl_init_done(acl_init_done),
       .acl_csr_corrected(acl_csr_corrected),
-      .acl_csr_uncorrectable(acl_csr_uncorrectable)
+      .acl_csr_corrected_count(acl_csr_corrected_count),
+      .acl_csr_uncorrectable(acl_csr_uncorrectable),
+      .acl_csr_uncorrectable_count(acl_csr_uncorrectable_count)
     );
   end else begin : g_no_acl
     assign acl_build_access_done = '0;
@@ -333,7 +337,9 @@ module bf_top
     assign acl_nh_result_c25 = '0;
     assign acl_init_done = 1'b1;
     assign acl_csr_corrected = '0;
+    assign acl_csr_corrected_count = '0;
     assign acl_csr_uncorrectable = '0;
+    assign acl_csr_uncorrectable_count = '0;
   end
 
   assign init_done = mem_key_init_done && host_init_done && acl_init_done;
@@ -496,7 +502,7 @@ module bf_top
     unit_csr_irq_event[IRQ_PREPARED] = build_csr_prepared_event;
     unit_csr_irq_event[IRQ_FAILED] = build_csr_failed_event;
     unit_csr_irq_event[IRQ_UNCORRECTABLE] = mem_csr_uncorrectable.valid | nh_csr_uncorrectable.valid |
-        acl_csr_uncorrectable.valid;
+        acl_csr_uncorrectable.valid | host_csr_uncorrectable.valid;
   end
 
   // registers and change queue
@@ -542,7 +548,9 @@ module bf_top
     .nh_csr_corrected_count(nh_csr_corrected_count),
     .nh_csr_uncorrectable(nh_csr_uncorrectable),
     .acl_csr_corrected(acl_csr_corrected),
+    .acl_csr_corrected_count(acl_csr_corrected_count),
     .acl_csr_uncorrectable(acl_csr_uncorrectable),
+    .acl_csr_uncorrectable_count(acl_csr_uncorrectable_count),
     .build_csr_acl_entries(build_csr_acl_entries),
     .host_csr_corrected(host_csr_corrected),
     .host_csr_corrected_count(host_csr_corrected_count),

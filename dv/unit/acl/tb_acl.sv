@@ -53,7 +53,9 @@ module tb_acl;
   acl_return_t [ACL_WAYS-1:0] acl_build_return;
   acl_result_t acl_nh_result_c25;
   mem_error_t acl_csr_corrected;
+  logic [ACL_EVENTS_W-1:0] acl_csr_corrected_count;
   mem_error_t acl_csr_uncorrectable;
+  logic [ACL_EVENTS_W-1:0] acl_csr_uncorrectable_count;
 
   bf_key u_key (
       .clk(clk),
@@ -129,7 +131,9 @@ module tb_acl;
       .acl_nh_result_c25(acl_nh_result_c25),
       .acl_init_done(acl_init_done),
       .acl_csr_corrected(acl_csr_corrected),
-      .acl_csr_uncorrectable(acl_csr_uncorrectable)
+      .acl_csr_corrected_count(acl_csr_corrected_count),
+      .acl_csr_uncorrectable(acl_csr_uncorrectable),
+      .acl_csr_uncorrectable_count(acl_csr_uncorrectable_count)
   );
 
   initial clk = 1'b0;
@@ -182,6 +186,55 @@ module tb_acl;
   int corrected_seen = 0;
   int uncorrectable_seen = 0;
   int results_checked = 0;
+
+  // error reports due per cycle: rows read with an error and the first such row by tuple and way
+  typedef struct {
+    int corrected;
+    int uncorrectable;
+    mem_error_t corrected_where;
+    mem_error_t uncorrectable_where;
+  } reports_s;
+
+  reports_s reports_due[int];
+  int reports_checked = 0;
+  int multi_row_reports = 0;
+  int rows_counted = 0;
+
+  function automatic int row_state(input int t, input int w, input int b);
+    int state;
+    state = 0;
+    for (int g = 0; g < ACL_GRANULES; g++) begin
+      if (flips[t][w][b][g] >= 2) return 2;
+      if (flips[t][w][b][g] == 1) state = 1;
+    end
+    return state;
+  endfunction
+
+  // an ACL row's address: tuple in bits 12:9, way in bit 8, bucket in bits 7:0
+  function automatic mem_error_t row_report(input int t, input int w, input int b);
+    mem_error_t report;
+    report.valid = 1'b1;
+    report.table_id = 4'd10;
+    report.addr = (28'(t) << 9) | (28'(w) << 8) | 28'(b);
+    return report;
+  endfunction
+
+  function automatic void note_row(input int due, input int t, input int w, input int b);
+    int state;
+    reports_s r;
+    state = row_state(t, w, b);
+    if (state == 0) return;
+    if (reports_due.exists(due)) r = reports_due[due];
+    else r = '{0, 0, '0, '0};
+    if (state == 1) begin
+      if (r.corrected == 0) r.corrected_where = row_report(t, w, b);
+      r.corrected++;
+    end else begin
+      if (r.uncorrectable == 0) r.uncorrectable_where = row_report(t, w, b);
+      r.uncorrectable++;
+    end
+    reports_due[due] = r;
+  endfunction
 
   // range label, written from the rule: the lowest enabled range holding the port
   function automatic int label_of(input logic epoch, input int port_dst, input logic [15:0] port,
@@ -334,7 +387,33 @@ module tb_acl;
         else default_results++;
         if (!p.result.uncorrectable && tie_count > 0) ties++;
         if (p.result.action == ACL_REDIRECT) redirects++;
+        for (int t = 0; t < ACL_TUPLES; t++) begin
+          acl_key_t key;
+          if (!tuple_key(p.request, p.epoch, t, key)) continue;
+          for (int w = 0; w < ACL_WAYS; w++) note_row(cycle + 8, t, w, bucket_of(key, w));
+        end
       end
+      for (int w = 0; w < ACL_WAYS; w++) begin
+        if (acl_build_access_done[w] && !build_acl_access[w].write) begin
+          note_row(cycle + 1, int'(build_acl_access[w].tuple), w, int'(build_acl_access[w].bucket));
+        end
+      end
+      begin
+        reports_s want;
+        want = reports_due.exists(cycle) ? reports_due[cycle] : '{0, 0, '0, '0};
+        if (int'(acl_csr_corrected_count) != want.corrected || acl_csr_corrected != want.corrected_where ||
+            int'(acl_csr_uncorrectable_count) != want.uncorrectable ||
+            acl_csr_uncorrectable != want.uncorrectable_where) begin
+          errors++;
+          $error("cycle %0d: reports %0d %p and %0d %p, expected %0d %p and %0d %p", cycle, acl_csr_corrected_count,
+                 acl_csr_corrected, acl_csr_uncorrectable_count, acl_csr_uncorrectable, want.corrected,
+                 want.corrected_where, want.uncorrectable, want.uncorrectable_where);
+        end
+        if (want.corrected + want.uncorrectable > 0) reports_checked++;
+        if (want.corrected + want.uncorrectable > 2) multi_row_reports++;
+        rows_counted += want.corrected + want.uncorrectable;
+      end
+      reports_due.delete(cycle);
       if (pending.size() > 0 && pending[0].due == cycle) begin
         pending_s p;
         p = pending.pop_front();
@@ -1230,6 +1309,43 @@ module tb_acl;
     focus_on = 1'b0;
   endtask
 
+  // every row one request reads, one single error each and a double in the last, so one search
+  // counts several rows
+  task automatic multi_error_case();
+    request_t q;
+    int rows_t [$];
+    int rows_w [$];
+    int rows_b [$];
+    for (int n = 0; n < 200 && rows_t.size() < 3; n++) begin
+      q = rules_requests[$urandom_range(0, rules_requests.size() - 1)];
+      if (q.tag[4] != tpc_key_epoch) continue;
+      rows_t.delete();
+      rows_w.delete();
+      rows_b.delete();
+      for (int t = 0; t < ACL_TUPLES; t++) begin
+        acl_key_t key;
+        if (!tuple_key(q, tpc_key_epoch, t, key)) continue;
+        for (int w = 0; w < ACL_WAYS; w++) begin
+          rows_t.push_back(t);
+          rows_w.push_back(w);
+          rows_b.push_back(bucket_of(key, w));
+        end
+      end
+    end
+    check(rows_t.size() >= 3, "no request reads three rows");
+    foreach (rows_t[i]) begin
+      if (row_state(rows_t[i], rows_w[i], rows_b[i]) == 0) flip_bit(rows_t[i], rows_w[i], rows_b[i], 0, $urandom_range(0, GRANULE_CODE_W - 1));
+    end
+    flip_bit(rows_t[rows_t.size() - 1], rows_w[rows_t.size() - 1], rows_b[rows_t.size() - 1], ACL_GRANULES - 1, 0);
+    flip_bit(rows_t[rows_t.size() - 1], rows_w[rows_t.size() - 1], rows_b[rows_t.size() - 1], ACL_GRANULES - 1, 1);
+    focus_request = q;
+    focus_on = 1'b1;
+    lookups(600, 1'b0);
+    focus_on = 1'b0;
+    check(multi_row_reports > 0, "no lookup counted more than two rows");
+    foreach (rows_t[i]) write_row(rows_t[i], rows_w[i], rows_b[i]);
+  endtask
+
   initial begin
     rst_n = 1'b0;
     tpc_key_epoch = 1'b0;
@@ -1332,6 +1448,7 @@ module tb_acl;
     read_back(60);
     lookups(LOOKUPS, 1'b1);
     error_case();
+    multi_error_case();
     lookups(1000, 1'b1);
 
     // activation copies the registers, so both epochs then agree
@@ -1383,6 +1500,9 @@ module tb_acl;
     check(ties > 20, "too few equal-priority ties");
     check(edge_low > 10 && edge_high > 10 && edge_outside > 10, "too few ports at range ends");
     check(redirects > 100, "too few redirects");
+    check(reports_checked > 100 && rows_counted > 200, "too few error reports checked");
+    $display("error reports checked %0d, rows counted %0d, reports of more than two rows %0d", reports_checked,
+             rows_counted, multi_row_reports);
     if (errors == 0) begin
       $display("RESULT: PASS tb_acl");
     end else begin

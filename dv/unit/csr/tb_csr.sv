@@ -150,6 +150,10 @@ module tb_csr;
   assign mem_uncorrectable_count = mem_uncorrectable.valid ? mem_uncorrectable_words : '0;
   assign nh_corrected_count = nh_corrected.valid ? nh_corrected_words : '0;
   mem_error_t acl_corrected = '0, acl_uncorrectable = '0;
+  logic [ACL_EVENTS_W-1:0] acl_corrected_words = 1, acl_uncorrectable_words = 1;
+  logic [ACL_EVENTS_W-1:0] acl_corrected_count, acl_uncorrectable_count;
+  assign acl_corrected_count = acl_corrected.valid ? acl_corrected_words : '0;
+  assign acl_uncorrectable_count = acl_uncorrectable.valid ? acl_uncorrectable_words : '0;
   logic [ACL_TUPLES-1:0][ACL_ENTRY_COUNT_W-1:0] acl_entries = '0;
   mem_error_t host_corrected = '0, host_uncorrectable = '0;
   logic [HOST_EVENTS_W-1:0] host_corrected_words = 1, host_uncorrectable_words = 1;
@@ -213,7 +217,9 @@ module tb_csr;
       .nh_csr_corrected_count(nh_corrected_count),
       .nh_csr_uncorrectable(nh_uncorrectable),
       .acl_csr_corrected(acl_corrected),
+      .acl_csr_corrected_count(acl_corrected_count),
       .acl_csr_uncorrectable(acl_uncorrectable),
+      .acl_csr_uncorrectable_count(acl_uncorrectable_count),
       .build_csr_acl_entries(acl_entries),
       .host_csr_corrected(host_corrected),
       .host_csr_corrected_count(host_corrected_count),
@@ -418,9 +424,9 @@ module tb_csr;
     m_irq_status = (m_irq_status & ~clear) | events;
 
     // counters
-    corrected = int'(mem_corrected_count) + int'(nh_corrected_count) + int'(acl_corrected.valid) +
+    corrected = int'(mem_corrected_count) + int'(nh_corrected_count) + int'(acl_corrected_count) +
                 int'(host_corrected_count);
-    uncorrectable = int'(mem_uncorrectable_count) + int'(nh_uncorrectable.valid) + int'(acl_uncorrectable.valid) +
+    uncorrectable = int'(mem_uncorrectable_count) + int'(nh_uncorrectable.valid) + int'(acl_uncorrectable_count) +
                     int'(host_uncorrectable_count);
     m_corr_count = saturating_add(m_corr_count, corrected);
     m_uncorr_count = saturating_add(m_uncorr_count, uncorrectable);
@@ -645,6 +651,8 @@ module tb_csr;
     nh_corrected_words = NH_EVENTS_W'($urandom_range(1, 2));
     acl_corrected = random_error(error_rate);
     acl_uncorrectable = random_error(error_rate);
+    acl_corrected_words = ACL_EVENTS_W'($urandom_range(1, ACL_TUPLES * ACL_WAYS));
+    acl_uncorrectable_words = ACL_EVENTS_W'($urandom_range(1, ACL_TUPLES * ACL_WAYS));
     host_corrected = BUILD_FULL ? random_error(error_rate) : '0;
     host_uncorrectable = BUILD_FULL ? random_error(error_rate) : '0;
     host_corrected_words = HOST_EVENTS_W'($urandom_range(1, 4));

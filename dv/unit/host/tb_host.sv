@@ -165,6 +165,13 @@ module tb_host;
   int hits_a;
   int hits_b;
   int uncorrectable_results;
+  int where_checked;
+
+  // reports due three cycles after the read, the highest table and way named
+  mem_error_t corrected_due [int];
+  mem_error_t uncorrectable_due [int];
+  int corrected_rank [int];
+  int uncorrectable_rank [int];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -202,8 +209,8 @@ module tb_host;
       k = pool[lookup_at[cycle - 3]];
       expect_at[cycle - 3] = expected(k, lookup_epoch[cycle - 3]);
       for (int w = 0; w < 2; w++) begin
-        count_read(bad_a[w][k.bucket_a[w]]);
-        if (k.family) count_read(bad_b[w][k.bucket_b[w]]);
+        note_read(1'b0, w, k.bucket_a[w], bad_a[w][k.bucket_a[w]]);
+        if (k.family) note_read(1'b1, w, k.bucket_b[w], bad_b[w][k.bucket_b[w]]);
       end
       lookup_at.delete(cycle - 3);
       lookup_epoch.delete(cycle - 3);
@@ -216,7 +223,7 @@ module tb_host;
           rows_a[w][build_host_a_access.bucket[w]] = build_host_a_access.row[w];
           bad_a[w][build_host_a_access.bucket[w]] = 0;
         end else begin
-          count_read(bad_a[w][build_host_a_access.bucket[w]]);
+          note_read(1'b0, w, int'(build_host_a_access.bucket[w]), bad_a[w][build_host_a_access.bucket[w]]);
         end
       end
       if (host_build_b_return.done[w]) begin
@@ -224,7 +231,7 @@ module tb_host;
           rows_b[w][build_host_b_access.bucket[w]] = build_host_b_access.row[w];
           bad_b[w][build_host_b_access.bucket[w]] = 0;
         end else begin
-          count_read(bad_b[w][build_host_b_access.bucket[w]]);
+          note_read(1'b1, w, int'(build_host_b_access.bucket[w]), bad_b[w][build_host_b_access.bucket[w]]);
         end
       end
     end
@@ -232,6 +239,22 @@ module tb_host;
     // error reports
     if (rst_n) seen_corrected += int'(host_csr_corrected_count);
     if (rst_n) seen_uncorrectable += int'(host_csr_uncorrectable_count);
+    if (rst_n) begin
+      mem_error_t want_corrected;
+      mem_error_t want_uncorrectable;
+      want_corrected = corrected_due.exists(cycle - 3) ? corrected_due[cycle - 3] : '0;
+      want_uncorrectable = uncorrectable_due.exists(cycle - 3) ? uncorrectable_due[cycle - 3] : '0;
+      if (host_csr_corrected != want_corrected || host_csr_uncorrectable != want_uncorrectable) begin
+        $error("cycle %0d: reports %p and %p, expected %p and %p", cycle, host_csr_corrected,
+               host_csr_uncorrectable, want_corrected, want_uncorrectable);
+        errors++;
+      end
+      if (want_corrected.valid || want_uncorrectable.valid) where_checked++;
+      corrected_due.delete(cycle - 3);
+      uncorrectable_due.delete(cycle - 3);
+      corrected_rank.delete(cycle - 3);
+      uncorrectable_rank.delete(cycle - 3);
+    end
     if (rst_n && host_csr_corrected.valid != (host_csr_corrected_count != 0)) begin
       $error("corrected report and count disagree");
       errors++;
@@ -259,9 +282,32 @@ module tb_host;
     end
   end
 
-  task automatic count_read(input int bad);
-    if (bad == 1) expected_corrected++;
-    if (bad == 2) expected_uncorrectable++;
+  // a host row's address is its bucket with bit 16 for way 1, and table B way 1 ranks highest
+  function automatic mem_error_t row_report(input bit table_b, input int way, input int bucket);
+    mem_error_t report;
+    report.valid = 1'b1;
+    report.table_id = table_b ? 4'd9 : 4'd8;
+    report.addr = 28'(bucket) | (28'(way) << 16);
+    return report;
+  endfunction
+
+  task automatic note_read(input bit table_b, input int way, input int bucket, input int bad);
+    int rank;
+    rank = 2 * int'(table_b) + way;
+    if (bad == 1) begin
+      expected_corrected++;
+      if (!corrected_rank.exists(cycle) || corrected_rank[cycle] < rank) begin
+        corrected_rank[cycle] = rank;
+        corrected_due[cycle] = row_report(table_b, way, bucket);
+      end
+    end
+    if (bad == 2) begin
+      expected_uncorrectable++;
+      if (!uncorrectable_rank.exists(cycle) || uncorrectable_rank[cycle] < rank) begin
+        uncorrectable_rank[cycle] = rank;
+        uncorrectable_due[cycle] = row_report(table_b, way, bucket);
+      end
+    end
   endtask
 
   // builder port
@@ -445,6 +491,7 @@ module tb_host;
     hits_a = 0;
     hits_b = 0;
     uncorrectable_results = 0;
+    where_checked = 0;
     for (int w = 0; w < 2; w++) begin
       for (int b = 0; b < HOST_A_BUCKETS; b++) begin
         rows_a[w][b] = '0;
@@ -567,18 +614,19 @@ module tb_host;
 
     lookups_on = 1'b0;
     repeat (200) @(negedge clk);
+
     if (seen_corrected != expected_corrected || seen_uncorrectable != expected_uncorrectable) begin
       $error("error reports: %0d corrected and %0d uncorrectable, expected %0d and %0d", seen_corrected,
              seen_uncorrectable, expected_corrected, expected_uncorrectable);
       errors++;
     end
-    if (hits_a < 500 || hits_b < 200 || uncorrectable_results < 20) begin
-      $error("too few cases: %0d table A hits, %0d table B hits, %0d uncorrectable", hits_a, hits_b,
-             uncorrectable_results);
+    if (hits_a < 500 || hits_b < 200 || uncorrectable_results < 20 || where_checked < 40) begin
+      $error("too few cases: %0d table A hits, %0d table B hits, %0d uncorrectable, %0d reports", hits_a, hits_b,
+             uncorrectable_results, where_checked);
       errors++;
     end
-    $display("%0d lookups, %0d table A hits, %0d table B hits, %0d uncorrectable, %0d corrected reports",
-             lookups_checked, hits_a, hits_b, uncorrectable_results, seen_corrected);
+    $display("%0d lookups, %0d table A hits, %0d table B hits, %0d uncorrectable, %0d corrected reports, %0d reports checked",
+             lookups_checked, hits_a, hits_b, uncorrectable_results, seen_corrected, where_checked);
     if (errors == 0) begin
       $display("RESULT: PASS");
     end else begin
