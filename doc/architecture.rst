@@ -131,7 +131,7 @@ Every stored word is protected by an extended Hamming code: 72,64 for node granu
 
 A single-bit error is corrected in the cycle after the read. The decoder flips the data bit that the syndrome names without waiting for the overall parity, which only decides between corrected and uncorrectable, because an uncorrectable word is flagged and its data is not trusted. Every bank reports its errors in the cycle after the correction, so the six banks and the next-hop stage are counted in parallel and no report waits. The interface document gives the counting rules under Error counters. A lookup or probe that has met an uncorrectable word carries a flag to the banks below, and its later reads, whose addresses came from the bad word, are not counted.
 
-While no batch is open and the SCRUB register enables it, a scrubber uses the slot cycles that carry neither a probe nor a builder write to read every root slot and every pool node below its level's high-water mark, and writes a corrected word back in a later slot of that bank, so single-bit errors do not accumulate. A builder write to the same word cancels the pending write-back. Nodes above the high-water mark have never been written and are not read. A double-bit error on a lookup's path marks the result uncorrectable, so no next hop is forwarded. A probe that meets one fails its batch, and the documented recovery is a card reset and reload.
+While no batch is open and the SCRUB register enables it, a scrubber uses the slot cycles that carry neither a probe nor a builder write to read every root slot and every pool node below its level's high-water mark, and writes a corrected word back in a later slot of that bank, so single-bit errors do not accumulate. A builder write to the same word cancels the pending write-back. Host rows and ACL bucket rows have scrubbers of their own, which take a slot only when the installer makes no access on that way, and which also run during a batch because an installer write to the row cancels their write-back. Nodes above the high-water mark have never been written and are not read. A double-bit error on a lookup's path marks the result uncorrectable, so no next hop is forwarded. A probe that meets one fails its batch, and the documented recovery is a card reset and reload.
 
 Update path
 -----------

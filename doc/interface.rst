@@ -361,6 +361,7 @@ probe of the route engine    the root slot and the nodes on its path, as for a l
 builder table read           a group entry (size and all 64 members) or a next-hop entry
 host installer               one host row of one way for each access it makes in the slot
 scrubber                     every root slot and every pool node below its level's high-water mark
+host and ACL scrubbers       every host row and every ACL bucket row, one row in a slot cycle
 ACL search of a lookup       one bucket row in each way of every tuple that can match the request (see
                              ACL), each row counted as one read
 builder ACL row read         a bucket row, read by the installer for an ACL add or delete or by the
@@ -369,11 +370,13 @@ builder ACL row read         a bucket row, read by the installer for an ACL add 
 
 Every row of a lookup's ACL search is counted on its own, so the search adds one to UNCORR_COUNT for each row it reads with a double-bit error and one to CORR_COUNT for each row read with corrected errors only. Its WHERE names the first such row, in order of tuple and then way. The ACL search and the route path of one lookup are counted apart. A lookup or probe stops counting at its first uncorrectable word. The words it reads below that node are not counted, because their addresses came from the damaged word, and a lookup whose group entry is uncorrectable reads no next-hop entry. The route path of a lookup therefore adds at most one to UNCORR_COUNT, and its host rows one for each row read with an uncorrectable error. In the build without IPv6, an IPv6 lookup reads and counts nothing.
 
-A word read by a lookup accepted in cycle a is counted at the rising edge at the end of cycle a + 4L + 4 for the node at level L (L = 0 for the root slot), at the end of cycle a + 7 for its host rows, at the end of cycle a + 8 for its ACL rows, and at the end of cycle a + 30 for its group and next-hop entries. A probe and a builder ACL row read are counted in the same way, with a the slot cycle that took them. A host row read by the host installer in slot cycle s is counted at the end of cycle s + 3. Several words can be counted at one edge, at most one per node level, four host rows, one group entry, one next-hop entry and the 32 rows of one ACL search, and the counter then rises by their number. The WHERE register then names the one with the highest table code, so an ACL row wins over a host row, a host row of table B over one of table A, a host row over a next-hop entry, a next-hop entry over a group entry and a deeper node level over a shallower one. Between host rows of one table, way 1 wins.
+A word read by a lookup accepted in cycle a is counted at the rising edge at the end of cycle a + 4L + 4 for the node at level L (L = 0 for the root slot), at the end of cycle a + 7 for its host rows, at the end of cycle a + 8 for its ACL rows, and at the end of cycle a + 30 for its group and next-hop entries. A probe, a builder ACL row read and an ACL scrub read are counted in the same way, with a the slot cycle that took them. A host row read by the host installer or the host scrubber in slot cycle s is counted at the end of cycle s + 3. Several words can be counted at one edge, at most one per node level, four host rows, one group entry, one next-hop entry and the 32 rows of one ACL search, and the counter then rises by their number. The WHERE register then names the one with the highest table code, so an ACL row wins over a host row, a host row of table B over one of table A, a host row over a next-hop entry, a next-hop entry over a group entry and a deeper node level over a shallower one. Between host rows of one table, way 1 wins.
 
 WHERE holds the table code in bits 31:28 and the address in bits 27:0. The address of a root slot is {epoch, VRF, family}, with the VRF cut to the VRF index bits used. The address of a pool node is its index in the level, the address of a host row is its bucket with bit 16 set for way 1, the address of a group entry is {epoch, group} and that of a next-hop entry is {epoch, next hop}, each cut to the index bits used.
 
-The scrubber runs while SCRUB bit 0 is set and the node banks have no batch open. A batch is open there from the cycle after the builder takes the batch's first record until the batch's replaced nodes (on commit) or new nodes (on abort) have been freed. The scrubber uses the slot cycles of each bank that carry neither a probe nor a builder write. It reads the root slots, then the pool nodes of levels 1 to 5 below each level's high-water mark, and starts again. A word read with a corrected error is written back in a later free slot of its bank, unless a builder write to the word comes first. Scrub reads are counted like any other read, so the scrubber counts a single-bit error once and removes it, and counts a double-bit error once in every pass. SCRUB_PASSES rises by one each time the scrubber finishes level 5. An error stored in a scrubbed word has been read, and written back if correctable, by the time SCRUB_PASSES has risen twice after the error appeared. An open batch or a clear enable bit stops the scrubber, which then starts again with the word it was at. With the enable bit clear, every count comes from lookups, probes and builder reads alone.
+The scrubber runs while SCRUB bit 0 is set and the node banks have no batch open. A batch is open there from the cycle after the builder takes the batch's first record until the batch's replaced nodes (on commit) or new nodes (on abort) have been freed. The scrubber uses the slot cycles of each bank that carry neither a probe nor a builder write. It reads the root slots, then the pool nodes of levels 1 to 5 below each level's high-water mark, and starts again. A word read with a corrected error is written back in a later free slot of its bank, unless a builder write to the word comes first. Scrub reads are counted like any other read, so the scrubber counts a single-bit error once and removes it, and counts a double-bit error once in every pass. SCRUB_PASSES is described below with the row scrubbers. An error stored in a scrubbed word has been read, and written back if correctable, by the time SCRUB_PASSES has risen twice after the error appeared. An open batch or a clear enable bit stops the scrubber, which then starts again with the word it was at. With the enable bit clear, every count comes from lookups, probes and builder reads alone.
+
+Host rows and ACL bucket rows have scrubbers of their own, one for each host table and one for the ACL stage, enabled by the same SCRUB bit. They also run while a batch is open. Each takes the slot cycle of a way when its installer makes no access on that way, and reads one row in it. A host scrubber reads the buckets of way 0 in order and then those of way 1. The ACL scrubber reads the buckets of way 0 and then of way 1 of tuple 0, then those of tuple 1, and so on to tuple 15. A row read with a corrected error is written back in the next slot cycle that the installer leaves free on its way, and the scrubber reads no other row until then. An installer write to the row before that cancels the write-back. A row scrubber's pass ends when it reads its first row again, after the last row's write-back. SCRUB_PASSES rises by one when the node scrubber finishes level 5, provided that every row scrubber has made a whole pass that began after the previous rise. Without host tables and the ACL stage it therefore rises each time the node scrubber finishes level 5.
 
 A pool node lies below the high-water mark once a batch has allocated it. An aborted batch puts the mark back where the batch found it, so the nodes that it took fresh, and may not have written, are not read.
 

@@ -41,7 +41,6 @@ Weaknesses
 ----------
 
 - The ACL stage is large: 479,088 cells at the reduced size (``make synth UNIT=bf_acl``), about half of them in the 832 granule decoders of its 32 banks, which every lookup reads. The builder's access port drives the address and write data of all 16 banks of a way, nets that meet the clock only with the buffering of the synthesis estimate (netlist slack −1,171 ps with ideal clocks).
-- The ACL bucket rows have no scrubber. A single-bit error is corrected on every read and stays in the row until the installer next writes it.
 - A sync in the ACL replay that meets a double-bit error leaves that row's shadow halves as they were, and the replay goes on. Only the error counters show it.
 - ACL adds and deletes go through the installer one at a time, and the parser waits for each, so a batch of ACL rules takes at least two frames a rule and holds route records behind it.
 
@@ -60,8 +59,8 @@ Weaknesses
 - Dropped receive frames are counted only by the simulation checker, not in a register.
 - Routes are sorted only within a chunk of 64, and a next-hop or group record between routes ends the chunk and waits until the sorter is empty, so batches that interleave the two gain little from sorting.
 - The update sorter's ordering has not been proved formally. Its checkers and unit test check the order, counts and checksums of every chunk in simulation only.
-- Host rows are not scrubbed. A single-bit error in a host row is corrected on every read but stays in the RAM until the installer rewrites the row, and a double-bit error stays until a route of that row changes or the card is reset.
 - A lookup is flagged uncorrectable when any host row it reads holds a double-bit error, even a row that cannot hold its route.
+- The host and ACL scrubbers read one row in a frame, and only in frames whose slot the installer leaves free on that way. An idle pass over host table A takes 10,240 frames (163,840 cycles) at the default size and one over the ACL rows 5,120 frames, so SCRUB_PASSES rises far less often than the node scrubber alone finishes its passes.
 - Each host installer takes one route at a time: two frames for a route whose buckets have room, and up to about 95 frames at the search bound. The next route's reads do not overlap the previous route's write.
 - The installer's search is a random walk with one victim per bucket read, not a breadth-first search, and a bucket whose four entries are all on the path ends the search as a bound failure.
 - The replay copies each logged host row with one read and one write, and a row written several times in a batch is logged and copied that many times. The host log holds 2,048 rows a table at the default size (256 reduced), and an overflow fails the batch with reason 5.

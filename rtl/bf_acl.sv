@@ -18,6 +18,8 @@ module bf_acl
     output acl_return_t    [ACL_WAYS-1:0]                   acl_build_return,
     output acl_result_t                                     acl_nh_result_c25,
     output logic                                            acl_init_done,
+    input  logic                                            csr_acl_scrub_enable,
+    output logic                                            acl_passes_begin,
     output mem_error_t                                      acl_csr_corrected,
     output logic           [ACL_EVENTS_W-1:0]               acl_csr_corrected_count,
     output mem_error_t                                      acl_csr_uncorrectable,
@@ -26,6 +28,7 @@ module bf_acl
 
   localparam logic [3:0] TABLE_ACL = 4'd10;
   localparam int ERROR_ADDR_W = $bits(acl_csr_corrected.addr);
+  localparam int BANKS = ACL_TUPLES * ACL_WAYS;
   localparam int ERROR_BUCKET_W = 8;
 
   typedef logic [ACL_LABEL_W:0] label_t;
@@ -216,6 +219,97 @@ module bf_acl
     end
   end
 
+  // scrubber over banks t * 2 + w (way w of tuple t)
+  logic [BANKS-1:0] scrub_busy;
+  logic [BANKS-1:0] scrub_build_write;
+  logic [BANKS-1:0][ACL_BUCKET_W-1:0] scrub_build_bucket;
+  logic scrub_read;
+  logic scrub_write;
+  logic [$clog2(BANKS)-1:0] scrub_bank;
+  logic [ACL_BUCKET_W-1:0] scrub_bucket;
+  logic scrub_capture;
+  logic scrub_encode_q;
+  logic scrub_read_c6;
+  logic [$clog2(BANKS)-1:0] scrub_bank_c6;
+  acl_row_t [ACL_TUPLES-1:0][ACL_WAYS-1:0] row_c6;
+  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0] row_corrected_c6;
+  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0] row_uncorrectable_c6;
+  acl_row_t [BANKS-1:0] bank_row_c6;
+  logic [BANKS-1:0] bank_corrected_c6;
+  logic [BANKS-1:0] bank_uncorrectable_c6;
+  acl_row_t scrub_row_q;
+  logic [ACL_ROW_CODE_W-1:0] scrub_code;
+  logic [ACL_ROW_CODE_W-1:0] scrub_code_q;
+
+  always_comb begin
+    for (int t = 0; t < ACL_TUPLES; t++) begin
+      for (int w = 0; w < ACL_WAYS; w++) begin
+        scrub_busy[t*ACL_WAYS+w] = access_take_c5[w];
+        scrub_build_write[t*ACL_WAYS+w] = access_take_c5[w] && build_acl_access[w].write &&
+            build_acl_access[w].tuple == ACL_TUPLE_W'(t);
+        scrub_build_bucket[t*ACL_WAYS+w] = build_acl_access[w].bucket;
+      end
+    end
+  end
+
+  assign bank_row_c6 = row_c6;
+  assign bank_corrected_c6 = row_corrected_c6;
+  assign bank_uncorrectable_c6 = row_uncorrectable_c6;
+
+  bf_row_scrub #(
+      .BANKS(BANKS),
+      .BUCKETS(ACL_BUCKETS)
+  ) u_scrub (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(csr_acl_scrub_enable && init_done_q),
+      .slot(access_c5),
+      .bank_busy(scrub_busy),
+      .build_write(scrub_build_write),
+      .build_write_bucket(scrub_build_bucket),
+      .return_valid(scrub_read_c6),
+      .return_corrected(bank_corrected_c6[scrub_bank_c6] && !bank_uncorrectable_c6[scrub_bank_c6]),
+      .scrub_read(scrub_read),
+      .scrub_write(scrub_write),
+      .scrub_bank(scrub_bank),
+      .scrub_bucket(scrub_bucket),
+      .scrub_capture(scrub_capture),
+      .scrub_pass_begin(acl_passes_begin)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_read_c6 <= 1'b0;
+      scrub_encode_q <= 1'b0;
+    end else begin
+      scrub_read_c6 <= scrub_read;
+      scrub_encode_q <= scrub_capture;
+    end
+  end
+
+  // the corrected row is encoded again in the cycle after it is held, and the code is
+  // registered because it fans out to every bank of its way
+  always_ff @(posedge clk) begin
+    if (scrub_read) begin
+      scrub_bank_c6 <= scrub_bank;
+    end
+    if (scrub_capture) begin
+      scrub_row_q <= bank_row_c6[scrub_bank_c6];
+    end
+    if (scrub_encode_q) begin
+      scrub_code_q <= scrub_code;
+    end
+  end
+
+  for (genvar g = 0; g < ACL_GRANULES; g++) begin : g_scrub_encode
+    bf_secded_enc #(
+        .DATA_W(GRANULE_DATA_W)
+    ) u_enc (
+        .data(scrub_row_q[g*GRANULE_DATA_W+:GRANULE_DATA_W]),
+        .code(scrub_code[g*GRANULE_CODE_W+:GRANULE_CODE_W])
+    );
+  end
+
   always_comb begin
     for (int t = 0; t < ACL_TUPLES; t++) begin
       for (int w = 0; w < ACL_WAYS; w++) begin
@@ -232,6 +326,11 @@ module bf_acl
           ram_enable[t][w] = 1'b1;
           ram_write[t][w] = build_acl_access[w].write;
           ram_addr[t][w] = build_acl_access[w].bucket;
+        end else if ((scrub_read || scrub_write) && int'(scrub_bank) == t * ACL_WAYS + w) begin
+          ram_enable[t][w] = 1'b1;
+          ram_write[t][w] = scrub_write;
+          ram_addr[t][w] = scrub_bucket;
+          ram_wdata[t][w] = scrub_code_q;
         end
       end
     end
@@ -250,8 +349,6 @@ module bf_acl
   end
 
   // tuple tables
-  acl_row_t [ACL_TUPLES-1:0][ACL_WAYS-1:0] row_c6;
-  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0] row_uncorrectable_c6;
   logic [ACL_TUPLES-1:0] hit_c7;
   acl_half_t [ACL_TUPLES-1:0] half_c7;
   logic [ACL_TUPLES-1:0][ACL_WAYS-1:0][ACL_BUCKET_W-1:0] addr_c7;
@@ -270,6 +367,7 @@ module bf_acl
         .epoch_c6(epoch_q[6]),
         .key_c6(key_c6[t]),
         .row_c6(row_c6[t]),
+        .row_corrected_c6(row_corrected_c6[t]),
         .row_uncorrectable_c6(row_uncorrectable_c6[t]),
         .hit_c7(hit_c7[t]),
         .half_c7(half_c7[t]),

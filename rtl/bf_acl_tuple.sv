@@ -11,6 +11,7 @@ module bf_acl_tuple
     input  logic                                          epoch_c6,
     input  acl_key_t                                      key_c6,
     output acl_row_t    [ACL_WAYS-1:0]                    row_c6,
+    output logic        [ACL_WAYS-1:0]                    row_corrected_c6,
     output logic        [ACL_WAYS-1:0]                    row_uncorrectable_c6,
     output logic                                          hit_c7,
     output acl_half_t                                     half_c7,
@@ -26,7 +27,6 @@ module bf_acl_tuple
   logic [ACL_WAYS-1:0][ACL_ROW_CODE_W-1:0] code_c6;
   logic [ACL_WAYS-1:0][ACL_GRANULES-1:0] granule_corrected_c6;
   logic [ACL_WAYS-1:0][ACL_GRANULES-1:0] granule_uncorrectable_c6;
-  logic [ACL_WAYS-1:0] row_corrected_c6;
 
   // bucket rows, one bank per way
   for (genvar w = 0; w < ACL_WAYS; w++) begin : g_way

@@ -6,6 +6,7 @@ rtl/bf_secded_enc.sv
 rtl/bf_secded_dec.sv
 rtl/bf_ram_sp.sv
 rtl/bf_fifo.sv
+rtl/bf_row_scrub.sv
 rtl/bf_key.sv
 rtl/bf_acl_tuple.sv
 rtl/bf_acl_reduce.sv
@@ -47,4 +48,5 @@ rtl/bf_tpc.sv
 rtl/bf_crc32.sv
 rtl/bf_csr_frame.sv
 rtl/bf_csr.sv
+rtl/bf_scrub_passes.sv
 rtl/bf_top.sv

@@ -16,6 +16,10 @@ module bf_host import bf_pkg::*; (
   input  host_b_access_t build_host_b_access,
   output host_b_return_t host_build_b_return,
 
+  // scrubber
+  input  logic csr_host_scrub_enable,
+  output logic [1:0] host_passes_begin,
+
   // memory errors
   output mem_error_t host_csr_corrected,
   output logic [HOST_EVENTS_W-1:0] host_csr_corrected_count,
@@ -179,6 +183,8 @@ module bf_host import bf_pkg::*; (
     .lookup_read_c4(valid_q[4]),
     .lookup_bucket_c4(bucket_a_c4),
     .slot_c4(slot_q[4]),
+    .scrub_enable(csr_host_scrub_enable),
+    .scrub_pass_begin(host_passes_begin[0]),
     .access_valid(build_host_a_access.valid),
     .access_write(build_host_a_access.write),
     .access_bucket(build_host_a_access.bucket),
@@ -202,6 +208,8 @@ module bf_host import bf_pkg::*; (
     .lookup_read_c4(valid_q[4] && family_q[4]),
     .lookup_bucket_c4(bucket_b_c4),
     .slot_c4(slot_q[4]),
+    .scrub_enable(csr_host_scrub_enable),
+    .scrub_pass_begin(host_passes_begin[1]),
     .access_valid(build_host_b_access.valid),
     .access_write(build_host_b_access.write),
     .access_bucket(build_host_b_access.bucket),

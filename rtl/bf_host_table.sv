@@ -12,6 +12,10 @@ module bf_host_table #(
   input  logic [1:0][BUCKET_W-1:0] lookup_bucket_c4,
   input  logic slot_c4,
 
+  // scrubber in the slots the builder leaves free
+  input  logic scrub_enable,
+  output logic scrub_pass_begin,
+
   // builder rows
   input  logic [1:0] access_valid,
   input  logic [1:0] access_write,
@@ -50,6 +54,46 @@ module bf_host_table #(
 
   assign init_done = init_done_q;
 
+  // scrubber
+  logic scrub_read;
+  logic scrub_write;
+  logic scrub_way;
+  logic [BUCKET_W-1:0] scrub_bucket;
+  logic scrub_capture;
+  logic [1:0] scrub_read_c5_q;
+  logic [1:0] scrub_read_c6_q;
+  logic [1:0] build_write;
+  logic [ROW_W-1:0] scrub_row_q;
+
+  assign build_write = {2{slot_c4 && init_done_q}} & access_valid & access_write;
+
+  bf_row_scrub #(
+    .BANKS(2),
+    .BUCKETS(BUCKETS)
+  ) u_scrub (
+    .clk(clk),
+    .rst_n(rst_n),
+    .enable(scrub_enable && init_done_q),
+    .slot(slot_c4),
+    .bank_busy(access_valid),
+    .build_write(build_write),
+    .build_write_bucket(access_bucket),
+    .return_valid(|scrub_read_c6_q),
+    .return_corrected(|(scrub_read_c6_q & corrected_c6)),
+    .scrub_read(scrub_read),
+    .scrub_write(scrub_write),
+    .scrub_bank(scrub_way),
+    .scrub_bucket(scrub_bucket),
+    .scrub_capture(scrub_capture),
+    .scrub_pass_begin(scrub_pass_begin)
+  );
+
+  always_ff @(posedge clk) begin
+    if (scrub_capture) begin
+      scrub_row_q <= row_c6[scrub_read_c6_q[1]];
+    end
+  end
+
   // read tracking, cycles 5 and 6
   logic [1:0] read_c5_q;
   logic [1:0] build_read_c5_q;
@@ -61,6 +105,8 @@ module bf_host_table #(
 
   for (genvar w = 0; w < 2; w++) begin : g_way
     logic take;
+    logic scrub_read_here;
+    logic scrub_write_here;
     logic enable;
     logic write;
     logic [BUCKET_W-1:0] addr;
@@ -72,12 +118,17 @@ module bf_host_table #(
     logic [GRANULES-1:0] granule_corrected;
     logic [GRANULES-1:0] granule_uncorrectable;
 
-    // the slot serves the builder, every other cycle a lookup
+    // the slot serves the builder or else the scrubber, every other cycle a lookup
     assign take = slot_c4 && access_valid[w] && init_done_q;
-    assign enable = !init_done_q || take || lookup_read_c4;
-    assign write = !init_done_q || (take && access_write[w]);
-    assign addr = !init_done_q ? sweep_q : take ? access_bucket[w] : lookup_bucket_c4[w];
-    assign write_data = DATA_W'(access_row[w]);
+    assign scrub_read_here = scrub_read && scrub_way == 1'(w);
+    assign scrub_write_here = scrub_write && scrub_way == 1'(w);
+    assign enable = !init_done_q || take || scrub_read_here || scrub_write_here || lookup_read_c4;
+    assign write = !init_done_q || (take && access_write[w]) || scrub_write_here;
+    assign addr = !init_done_q ? sweep_q :
+                  take ? access_bucket[w] :
+                  (scrub_read_here || scrub_write_here) ? scrub_bucket :
+                  lookup_bucket_c4[w];
+    assign write_data = DATA_W'(scrub_write_here ? scrub_row_q : access_row[w]);
     assign wdata = init_done_q ? write_code : '0;
     assign access_done[w] = take;
 
@@ -117,7 +168,11 @@ module bf_host_table #(
         build_read_c5_q[w] <= 1'b0;
         read_c6_q[w] <= 1'b0;
         build_read_c6_q[w] <= 1'b0;
+        scrub_read_c5_q[w] <= 1'b0;
+        scrub_read_c6_q[w] <= 1'b0;
       end else begin
+        scrub_read_c5_q[w] <= scrub_read_here;
+        scrub_read_c6_q[w] <= scrub_read_c5_q[w];
         read_c5_q[w] <= init_done_q && enable && !write;
         build_read_c5_q[w] <= take && !access_write[w];
         read_c6_q[w] <= read_c5_q[w];

@@ -74,6 +74,7 @@ module bf_top
   logic [ACL_EVENTS_W-1:0] acl_csr_corrected_count;
   mem_error_t acl_csr_uncorrectable;
   logic [ACL_EVENTS_W-1:0] acl_csr_uncorrectable_count;
+  logic acl_passes_begin;
   logic [ACL_TUPLES-1:0][ACL_ENTRY_COUNT_W-1:0] build_csr_acl_entries;
   acl_access_t [ACL_WAYS-1:0] build_acl_access;
   logic [ACL_WAYS-1:0] acl_build_access_done;
@@ -111,7 +112,8 @@ module bf_top
   logic [MEM_EVENTS_W-1:0] mem_csr_corrected_count;
   logic [MEM_EVENTS_W-1:0] mem_csr_uncorrectable_count;
   logic csr_mem_scrub_enable;
-  logic [31:0] mem_csr_scrub_passes;
+  logic [31:0] mem_passes_count;
+  logic [31:0] passes_csr_count;
 
   // host tables, left out with IPv6
   /* verilator lint_off UNUSEDSIGNAL */
@@ -124,6 +126,7 @@ module bf_top
   logic [HOST_EVENTS_W-1:0] host_csr_corrected_count;
   mem_error_t host_csr_uncorrectable;
   logic [HOST_EVENTS_W-1:0] host_csr_uncorrectable_count;
+  logic [1:0] host_passes_begin;
   logic [15:0] build_csr_host_count_a;
   logic [15:0] build_csr_host_count_b;
 
@@ -272,7 +275,7 @@ module bf_top
     .nh_mem_exit(nh_mem_exit),
     .nh_mem_exit_epoch(nh_mem_exit_epoch),
     .csr_mem_scrub_enable(csr_mem_scrub_enable),
-    .mem_csr_scrub_passes(mem_csr_scrub_passes),
+    .mem_csr_scrub_passes(mem_passes_count),
     .mem_csr_free_count(mem_csr_free_count),
     .mem_csr_corrected(mem_csr_corrected),
     .mem_csr_corrected_count(mem_csr_corrected_count),
@@ -293,6 +296,8 @@ module bf_top
       .host_build_a_return(host_build_a_return),
       .build_host_b_access(build_host_b_access),
       .host_build_b_return(host_build_b_return),
+      .csr_host_scrub_enable(csr_mem_scrub_enable),
+      .host_passes_begin(host_passes_begin),
       .host_csr_corrected(host_csr_corrected),
       .host_csr_corrected_count(host_csr_corrected_count),
       .host_csr_uncorrectable(host_csr_uncorrectable),
@@ -303,6 +308,7 @@ module bf_top
     assign host_nh_result_c25 = '0;
     assign host_build_a_return = '0;
     assign host_build_b_return = '0;
+    assign host_passes_begin = 2'b11;
     assign host_csr_corrected = '0;
     assign host_csr_corrected_count = '0;
     assign host_csr_uncorrectable = '0;
@@ -325,6 +331,8 @@ module bf_top
       .acl_build_return(acl_build_return),
       .acl_nh_result_c25(acl_nh_result_c25),
       .acl_init_done(acl_init_done),
+      .csr_acl_scrub_enable(csr_mem_scrub_enable),
+      .acl_passes_begin(acl_passes_begin),
       .acl_csr_corrected(acl_csr_corrected),
       .acl_csr_corrected_count(acl_csr_corrected_count),
       .acl_csr_uncorrectable(acl_csr_uncorrectable),
@@ -336,11 +344,23 @@ module bf_top
     assign acl_build_tuples = '0;
     assign acl_nh_result_c25 = '0;
     assign acl_init_done = 1'b1;
+    assign acl_passes_begin = 1'b1;
     assign acl_csr_corrected = '0;
     assign acl_csr_corrected_count = '0;
     assign acl_csr_uncorrectable = '0;
     assign acl_csr_uncorrectable_count = '0;
   end
+
+  // scrub passes over the node banks and the bucket rows together
+  bf_scrub_passes #(
+    .ROW_SCRUBBERS(3)
+  ) u_scrub_passes (
+    .clk(clk),
+    .rst_n(reset_n),
+    .mem_passes_count(mem_passes_count),
+    .rows_passes_begin({acl_passes_begin, host_passes_begin}),
+    .passes_csr_count(passes_csr_count)
+  );
 
   assign init_done = mem_key_init_done && host_init_done && acl_init_done;
 
@@ -560,7 +580,7 @@ module bf_top
     .build_csr_host_count_b(build_csr_host_count_b),
     .frame_csr_crc_error(frame_csr_crc_error),
     .tpc_csr_retransmit(tpc_csr_retransmit),
-    .mem_csr_scrub_passes(mem_csr_scrub_passes),
+    .mem_csr_scrub_passes(passes_csr_count),
     .csr_mem_scrub_enable(csr_mem_scrub_enable),
     .unit_csr_irq_event(unit_csr_irq_event),
     .csr_tpc_card(csr_tpc_card),

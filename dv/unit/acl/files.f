@@ -6,9 +6,11 @@ rtl/bf_ram_sp.sv
 rtl/bf_key.sv
 rtl/bf_key_chk.sv
 rtl/bf_acl_tuple.sv
+rtl/bf_row_scrub.sv
 rtl/bf_acl_reduce.sv
 rtl/bf_acl.sv
 rtl/bf_acl_chk.sv
+rtl/bf_row_scrub_chk.sv
 rtl/bf_build_cuckoo.sv
 rtl/bf_build_cuckoo_chk.sv
 rtl/bf_build_acl_rows.sv

@@ -56,6 +56,8 @@ module tb_acl;
   logic [ACL_EVENTS_W-1:0] acl_csr_corrected_count;
   mem_error_t acl_csr_uncorrectable;
   logic [ACL_EVENTS_W-1:0] acl_csr_uncorrectable_count;
+  logic scrub_enable;
+  logic acl_passes_begin;
 
   bf_key u_key (
       .clk(clk),
@@ -130,6 +132,8 @@ module tb_acl;
       .acl_build_return(acl_build_return),
       .acl_nh_result_c25(acl_nh_result_c25),
       .acl_init_done(acl_init_done),
+      .csr_acl_scrub_enable(scrub_enable),
+      .acl_passes_begin(acl_passes_begin),
       .acl_csr_corrected(acl_csr_corrected),
       .acl_csr_corrected_count(acl_csr_corrected_count),
       .acl_csr_uncorrectable(acl_csr_uncorrectable),
@@ -199,6 +203,9 @@ module tb_acl;
   int reports_checked = 0;
   int multi_row_reports = 0;
   int rows_counted = 0;
+  bit scrub_phase = 1'b0;
+  int scrub_corrected = 0;
+  int scrub_uncorrectable = 0;
 
   function automatic int row_state(input int t, input int w, input int b);
     int state;
@@ -234,6 +241,17 @@ module tb_acl;
       r.uncorrectable++;
     end
     reports_due[due] = r;
+  endfunction
+
+  function automatic int state_named(input mem_error_t report);
+    int t;
+    int w;
+    int b;
+    t = int'(report.addr[12:9]);
+    w = int'(report.addr[8]);
+    b = int'(report.addr[7:0]);
+    if (report.table_id != 4'd10 || report.addr[27:13] != '0 || b >= ACL_BUCKETS) return -1;
+    return row_state(t, w, b);
   endfunction
 
   // range label, written from the rule: the lowest enabled range holding the port
@@ -398,7 +416,7 @@ module tb_acl;
           note_row(cycle + 1, int'(build_acl_access[w].tuple), w, int'(build_acl_access[w].bucket));
         end
       end
-      begin
+      if (!scrub_phase) begin
         reports_s want;
         want = reports_due.exists(cycle) ? reports_due[cycle] : '{0, 0, '0, '0};
         if (int'(acl_csr_corrected_count) != want.corrected || acl_csr_corrected != want.corrected_where ||
@@ -412,6 +430,17 @@ module tb_acl;
         if (want.corrected + want.uncorrectable > 0) reports_checked++;
         if (want.corrected + want.uncorrectable > 2) multi_row_reports++;
         rows_counted += want.corrected + want.uncorrectable;
+      end else begin
+        scrub_corrected += int'(acl_csr_corrected_count);
+        scrub_uncorrectable += int'(acl_csr_uncorrectable_count);
+        if (acl_csr_corrected.valid && state_named(acl_csr_corrected) != 1) begin
+          errors++;
+          $error("cycle %0d: scrub report %p names a row without a single error", cycle, acl_csr_corrected);
+        end
+        if (acl_csr_uncorrectable.valid && state_named(acl_csr_uncorrectable) != 2) begin
+          errors++;
+          $error("cycle %0d: scrub report %p names a row without a double error", cycle, acl_csr_uncorrectable);
+        end
       end
       reports_due.delete(cycle);
       if (pending.size() > 0 && pending[0].due == cycle) begin
@@ -1346,8 +1375,134 @@ module tb_acl;
     foreach (rows_t[i]) write_row(rows_t[i], rows_w[i], rows_b[i]);
   endtask
 
+  // stored code of one bank row, through the backdoor
+  logic [ACL_ROW_CODE_W-1:0] peek_code;
+  int peek_tuple;
+  int peek_way;
+  int peek_bucket;
+  event peek;
+
+  for (genvar t = 0; t < ACL_TUPLES; t++) begin : g_peek_tuple
+    for (genvar w = 0; w < ACL_WAYS; w++) begin : g_peek_way
+      always @(peek) begin
+        if (peek_tuple == t && peek_way == w) peek_code = dut.g_tuple[t].u_tuple.g_way[w].u_ram.mem_q[peek_bucket];
+      end
+    end
+  end
+
+  task automatic stored_code(input int t, input int w, input int b, output logic [ACL_ROW_CODE_W-1:0] code);
+    peek_tuple = t;
+    peek_way = w;
+    peek_bucket = b;
+    ->peek;
+    #0;
+    code = peek_code;
+  endtask
+
+  task automatic wait_pass();
+    @(negedge clk);
+    while (!acl_passes_begin) @(negedge clk);
+  endtask
+
+  // Errors are placed at the mark of a pass, so the next pass reads every row once. Single
+  // errors must then be counted once and gone, double errors counted in every pass and kept.
+  task automatic scrub_case();
+    int rows_t [$];
+    int rows_w [$];
+    int rows_b [$];
+    int flip_count [$];
+    logic [ACL_ROW_CODE_W-1:0] clean [$];
+    logic [ACL_ROW_CODE_W-1:0] code;
+    while (rows_t.size() < 9) begin
+      int t;
+      int w;
+      int b;
+      bit taken;
+      t = $urandom_range(0, ACL_TUPLES - 1);
+      w = $urandom_range(0, ACL_WAYS - 1);
+      b = $urandom_range(0, ACL_BUCKETS - 1);
+      taken = t == 0 && w == 0 && b == 0;
+      foreach (rows_t[i]) if (rows_t[i] == t && rows_w[i] == w && rows_b[i] == b) taken = 1'b1;
+      if (taken) continue;
+      rows_t.push_back(t);
+      rows_w.push_back(w);
+      rows_b.push_back(b);
+      flip_count.push_back(rows_t.size() <= 6 ? 1 : 2);
+      stored_code(t, w, b, code);
+      clean.push_back(code);
+    end
+
+    wait_pass();
+    foreach (rows_t[i]) begin
+      int g;
+      int first;
+      g = $urandom_range(0, ACL_GRANULES - 1);
+      first = $urandom_range(0, GRANULE_CODE_W - 2);
+      flip_bit(rows_t[i], rows_w[i], rows_b[i], g, first);
+      if (flip_count[i] == 2) flip_bit(rows_t[i], rows_w[i], rows_b[i], g, first + 1);
+    end
+    scrub_corrected = 0;
+    scrub_uncorrectable = 0;
+    wait_pass();
+    repeat (4) @(negedge clk);
+    check(scrub_corrected == 6 && scrub_uncorrectable == 3,
+          $sformatf("scrub pass counted %0d corrected and %0d uncorrectable rows, expected 6 and 3", scrub_corrected,
+                    scrub_uncorrectable));
+    foreach (rows_t[i]) begin
+      stored_code(rows_t[i], rows_w[i], rows_b[i], code);
+      check((code == clean[i]) == (flip_count[i] == 1),
+            $sformatf("row %0d/%0d/%0d with %0d flips: %s after a pass", rows_t[i], rows_w[i], rows_b[i],
+                      flip_count[i], flip_count[i] == 1 ? "not written back" : "lost its error"));
+      if (flip_count[i] == 1) begin
+        for (int g = 0; g < ACL_GRANULES; g++) flips[rows_t[i]][rows_w[i]][rows_b[i]][g] = 0;
+      end
+    end
+
+    scrub_corrected = 0;
+    scrub_uncorrectable = 0;
+    wait_pass();
+    repeat (4) @(negedge clk);
+    check(scrub_corrected == 0 && scrub_uncorrectable == 3,
+          $sformatf("second scrub pass counted %0d corrected and %0d uncorrectable rows, expected 0 and 3",
+                    scrub_corrected, scrub_uncorrectable));
+    foreach (rows_t[i]) if (flip_count[i] == 2) write_row(rows_t[i], rows_w[i], rows_b[i]);
+  endtask
+
+  // a builder write between the scrub read and its write-back wins, and the write-back is dropped
+  task automatic scrub_race();
+    int t;
+    int w;
+    int b;
+    int free_entry;
+    acl_row_t saved;
+    acl_return_t result;
+    free_entry = -1;
+    while (free_entry < 0) begin
+      t = $urandom_range(0, ACL_TUPLES - 1);
+      w = $urandom_range(0, ACL_WAYS - 1);
+      b = $urandom_range(1, ACL_BUCKETS - 1);
+      for (int e = 0; e < ACL_SLOTS; e++) begin
+        if (!image[t][w][b].entry[e].half[0].valid && !image[t][w][b].entry[e].half[1].valid) free_entry = e;
+      end
+    end
+    @(negedge clk);
+    while (int'(dut.u_scrub.bank_q) != t * ACL_WAYS + w || int'(dut.u_scrub.bucket_q) != b) @(negedge clk);
+    flip_bit(t, w, b, 0, $urandom_range(0, GRANULE_CODE_W - 1));
+    while (!dut.u_scrub.pending_q) @(negedge clk);
+    saved = image[t][w][b];
+    image[t][w][b].entry[free_entry].key.src_port = ~image[t][w][b].entry[free_entry].key.src_port;
+    write_row(t, w, b);
+    repeat (64) @(negedge clk);
+    check(!dut.u_scrub.pending_q, "scrub write-back still pending after a builder write to its row");
+    row_access(t, w, b, 1'b0, '0, result);
+    check(result.row == image[t][w][b] && !result.uncorrectable, "builder write lost to a scrub write-back");
+    image[t][w][b] = saved;
+    write_row(t, w, b);
+  endtask
+
   initial begin
     rst_n = 1'b0;
+    scrub_enable = 1'b0;
     tpc_key_epoch = 1'b0;
     s_req_tvalid = 1'b0;
     s_req_tdata = '0;
@@ -1450,6 +1605,15 @@ module tb_acl;
     error_case();
     multi_error_case();
     lookups(1000, 1'b1);
+
+    // scrubber, without traffic
+    scrub_phase = 1'b1;
+    scrub_enable = 1'b1;
+    scrub_case();
+    scrub_race();
+    scrub_enable = 1'b0;
+    repeat (40) @(negedge clk);
+    scrub_phase = 1'b0;
 
     // activation copies the registers, so both epochs then agree
     activate();

@@ -37,6 +37,8 @@ module tb_host;
   logic [HOST_EVENTS_W-1:0] host_csr_corrected_count;
   mem_error_t host_csr_uncorrectable;
   logic [HOST_EVENTS_W-1:0] host_csr_uncorrectable_count;
+  logic scrub_enable;
+  logic [1:0] host_passes_begin;
 
   bf_host dut (
     .clk(clk),
@@ -49,6 +51,8 @@ module tb_host;
     .host_build_a_return(host_build_a_return),
     .build_host_b_access(build_host_b_access),
     .host_build_b_return(host_build_b_return),
+    .csr_host_scrub_enable(scrub_enable),
+    .host_passes_begin(host_passes_begin),
     .host_csr_corrected(host_csr_corrected),
     .host_csr_corrected_count(host_csr_corrected_count),
     .host_csr_uncorrectable(host_csr_uncorrectable),
@@ -173,6 +177,11 @@ module tb_host;
   int corrected_rank [int];
   int uncorrectable_rank [int];
 
+  // the scrub cases count on their own
+  bit scrub_phase;
+  int scrub_corrected;
+  int scrub_uncorrectable;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_q <= '0;
@@ -237,9 +246,11 @@ module tb_host;
     end
 
     // error reports
-    if (rst_n) seen_corrected += int'(host_csr_corrected_count);
-    if (rst_n) seen_uncorrectable += int'(host_csr_uncorrectable_count);
-    if (rst_n) begin
+    if (rst_n && !scrub_phase) seen_corrected += int'(host_csr_corrected_count);
+    if (rst_n && !scrub_phase) seen_uncorrectable += int'(host_csr_uncorrectable_count);
+    if (rst_n && scrub_phase) scrub_corrected += int'(host_csr_corrected_count);
+    if (rst_n && scrub_phase) scrub_uncorrectable += int'(host_csr_uncorrectable_count);
+    if (rst_n && !scrub_phase) begin
       mem_error_t want_corrected;
       mem_error_t want_uncorrectable;
       want_corrected = corrected_due.exists(cycle - 3) ? corrected_due[cycle - 3] : '0;
@@ -254,6 +265,16 @@ module tb_host;
       uncorrectable_due.delete(cycle - 3);
       corrected_rank.delete(cycle - 3);
       uncorrectable_rank.delete(cycle - 3);
+    end
+    if (rst_n && scrub_phase) begin
+      if (host_csr_corrected.valid && scrub_bad(host_csr_corrected) != 1) begin
+        $error("cycle %0d: scrub report %p names a row without a single error", cycle, host_csr_corrected);
+        errors++;
+      end
+      if (host_csr_uncorrectable.valid && scrub_bad(host_csr_uncorrectable) != 2) begin
+        $error("cycle %0d: scrub report %p names a row without a double error", cycle, host_csr_uncorrectable);
+        errors++;
+      end
     end
     if (rst_n && host_csr_corrected.valid != (host_csr_corrected_count != 0)) begin
       $error("corrected report and count disagree");
@@ -309,6 +330,17 @@ module tb_host;
       end
     end
   endtask
+
+  function automatic int scrub_bad(input mem_error_t report);
+    int way;
+    int bucket;
+    way = int'(report.addr[16]);
+    bucket = int'(report.addr[15:0]);
+    if (report.addr[27:17] != '0) return -1;
+    if (report.table_id == 4'd8 && bucket < HOST_A_BUCKETS) return bad_a[way][bucket];
+    if (report.table_id == 4'd9 && bucket < HOST_B_BUCKETS) return bad_b[way][bucket];
+    return -1;
+  endfunction
 
   // builder port
   task automatic hash_of(inout probe_key_t k);
@@ -443,6 +475,11 @@ module tb_host;
 
   // backdoor errors in the stored codewords
   task automatic inject(input bit table_b, input int way, input int bucket, input int flips);
+    @(negedge clk);
+    inject_now(table_b, way, bucket, flips);
+  endtask
+
+  task automatic inject_now(input bit table_b, input int way, input int bucket, input int flips);
     int first;
     int second;
     int code_w;
@@ -450,7 +487,6 @@ module tb_host;
     first = $urandom_range(code_w - 1);
     second = first;
     while (flips == 2 && (second == first || second / 72 != first / 72)) second = (first / 72) * 72 + $urandom_range(71);
-    @(negedge clk);
     if (!table_b && way == 0) begin
       dut.u_table_a.g_way[0].u_ram.mem_q[bucket][first] ^= 1'b1;
       if (flips == 2) dut.u_table_a.g_way[0].u_ram.mem_q[bucket][second] ^= 1'b1;
@@ -466,6 +502,101 @@ module tb_host;
     end
     if (table_b) bad_b[way][bucket] = flips;
     else bad_a[way][bucket] = flips;
+  endtask
+
+  function automatic logic [1023:0] stored_code(input bit table_b, input int way, input int bucket);
+    if (!table_b && way == 0) return 1024'(dut.u_table_a.g_way[0].u_ram.mem_q[bucket]);
+    if (!table_b) return 1024'(dut.u_table_a.g_way[1].u_ram.mem_q[bucket]);
+    if (way == 0) return 1024'(dut.u_table_b.g_way[0].u_ram.mem_q[bucket]);
+    return 1024'(dut.u_table_b.g_way[1].u_ram.mem_q[bucket]);
+  endfunction
+
+  // Errors are placed at the mark of a pass, so the next pass reads every row once. Single
+  // errors must then be counted once and gone, double errors counted in every pass and kept.
+  task automatic scrub_case(input bit table_b);
+    int buckets;
+    int way [$];
+    int bucket [$];
+    int flips [$];
+    logic [1023:0] clean [$];
+    buckets = table_b ? HOST_B_BUCKETS : HOST_A_BUCKETS;
+    while (way.size() < 9) begin
+      int w;
+      int b;
+      bit taken;
+      w = $urandom_range(1);
+      b = $urandom_range(buckets - 1);
+      taken = w == 0 && b == 0;
+      foreach (way[i]) if (way[i] == w && bucket[i] == b) taken = 1'b1;
+      if (taken) continue;
+      way.push_back(w);
+      bucket.push_back(b);
+      flips.push_back(way.size() <= 6 ? 1 : 2);
+      clean.push_back(stored_code(table_b, w, b));
+    end
+
+    @(negedge clk);
+    while (!host_passes_begin[table_b]) @(negedge clk);
+    foreach (way[i]) inject_now(table_b, way[i], bucket[i], flips[i]);
+    scrub_corrected = 0;
+    scrub_uncorrectable = 0;
+    @(negedge clk);
+    while (!host_passes_begin[table_b]) @(negedge clk);
+    repeat (4) @(negedge clk);
+    if (scrub_corrected != 6 || scrub_uncorrectable != 3) begin
+      $error("table %0d scrub pass counted %0d corrected and %0d uncorrectable rows, expected 6 and 3", table_b,
+             scrub_corrected, scrub_uncorrectable);
+      errors++;
+    end
+    foreach (way[i]) begin
+      if ((stored_code(table_b, way[i], bucket[i]) == clean[i]) != (flips[i] == 1)) begin
+        $error("table %0d way %0d bucket %0d with %0d flips: stored row %s after a pass", table_b, way[i], bucket[i],
+               flips[i], flips[i] == 1 ? "not written back" : "lost its error");
+        errors++;
+      end
+      if (flips[i] == 1) begin
+        if (table_b) bad_b[way[i]][bucket[i]] = 0;
+        else bad_a[way[i]][bucket[i]] = 0;
+      end
+    end
+
+    scrub_corrected = 0;
+    scrub_uncorrectable = 0;
+    while (!host_passes_begin[table_b]) @(negedge clk);
+    repeat (4) @(negedge clk);
+    if (scrub_corrected != 0 || scrub_uncorrectable != 3) begin
+      $error("table %0d second scrub pass counted %0d corrected and %0d uncorrectable rows, expected 0 and 3",
+             table_b, scrub_corrected, scrub_uncorrectable);
+      errors++;
+    end
+    foreach (way[i]) begin
+      if (flips[i] == 2) access(table_b, way[i], 1'b1, bucket[i], table_b ? rows_b[way[i]][bucket[i]] :
+                                                                  HOST_B_ROW_W'(rows_a[way[i]][bucket[i]]));
+    end
+  endtask
+
+  // a builder write between the scrub read and its write-back wins, and the write-back is dropped
+  task automatic scrub_race();
+    int w;
+    int b;
+    logic [HOST_B_ROW_W-1:0] row;
+    w = $urandom_range(1);
+    b = $urandom_range(1, HOST_A_BUCKETS - 1);
+    @(negedge clk);
+    while (dut.u_table_a.u_scrub.bank_q != 1'(w) || dut.u_table_a.u_scrub.bucket_q != HOST_A_BUCKET_W'(b)) begin
+      @(negedge clk);
+    end
+    inject_now(1'b0, w, b, 1);
+    while (!dut.u_table_a.u_scrub.pending_q) @(negedge clk);
+    row = HOST_B_ROW_W'(rows_a[w][b]);
+    for (int i = 0; i < HOST_A_ROW_W; i += 7) row[i] = !row[i];
+    access(1'b0, w, 1'b1, b, row);
+    repeat (64) @(negedge clk);
+    access(1'b0, w, 1'b0, b, '0);
+    if (dut.u_table_a.u_scrub.pending_q) begin
+      $error("scrub write-back still pending after a builder write to its row");
+      errors++;
+    end
   endtask
 
   function automatic logic [ADDR_W-1:0] random_address();
@@ -492,6 +623,10 @@ module tb_host;
     hits_b = 0;
     uncorrectable_results = 0;
     where_checked = 0;
+    scrub_phase = 1'b0;
+    scrub_enable = 1'b0;
+    scrub_corrected = 0;
+    scrub_uncorrectable = 0;
     for (int w = 0; w < 2; w++) begin
       for (int b = 0; b < HOST_A_BUCKETS; b++) begin
         rows_a[w][b] = '0;
@@ -614,6 +749,15 @@ module tb_host;
 
     lookups_on = 1'b0;
     repeat (200) @(negedge clk);
+
+    // scrubber on idle tables
+    scrub_phase = 1'b1;
+    scrub_enable = 1'b1;
+    scrub_case(1'b0);
+    scrub_case(1'b1);
+    scrub_race();
+    scrub_enable = 1'b0;
+    repeat (100) @(negedge clk);
 
     if (seen_corrected != expected_corrected || seen_uncorrectable != expected_uncorrectable) begin
       $error("error reports: %0d corrected and %0d uncorrectable, expected %0d and %0d", seen_corrected,

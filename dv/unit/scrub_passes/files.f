@@ -1,0 +1,1 @@
+rtl/bf_scrub_passes.sv
