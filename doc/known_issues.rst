@@ -18,6 +18,7 @@ Failing tests
 - test ``top_armed_prepare``: the PREPARE of batch 4 reaches every card while batch 3 is armed, and batch 3 activates at edge 31,899 (seed 1). Nothing of batch 4 has been written, so every builder is idle, yet every line card answers the PREPARE with a NACK (state 1, reason 0) 22 to 26 cycles after the flip (edges 31,921 to 31,925), and batch 4 aborts where the model commits it. The participant must wait while the builder is idle.
 - test ``top_armed_prepare_queued``: batch 4 is written to every card while batch 3 is armed, and its PREPARE reaches every card before the flip. Every card, the supervisor included, answers it with a NACK (state 1, reason 0) while its builder builds batch 4, so batch 4 aborts where the model commits it (seed 1). The line cards send their NACKs at edges 31,921 to 31,925, 22 to 26 cycles after the flip, and COORD_VOTES then reads 0x001F0000 where 0x0000001F is expected. This is the fault of ``top_partial_commit`` without the coordinator reset.
 - test ``top_lossy_commit``: on the lossy fabric, line card 2's NACK of batch 6 after its pool level ran out carries reason 0 where BATCH_STATUS shows reason 1 (seed 1, t=1077292, edge 269,323), the fault of ``top_nack_pool``. Every other check of the run passed.
+- test ``top_acl_churn``: after the second batch HOST_COUNT_A reads 4 where the model holds 2 host routes in table A, and HOST_COUNT_B 2 for 1 (seed 1, t=118436), on both cards. Every lookup result is right. The installer frees an entry's count only in the replay, so an entry that one batch adds and deletes again is never subtracted.
 
 Deliberate test bugs that survive
 ---------------------------------
