@@ -256,7 +256,7 @@ Rules for host routes, in addition to the rules of a batch:
 * An add that finds no free path within 32 bucket reads moves nothing and fails the batch with reason 7. Below the rated load (32,768 routes in table A, 80 % of its 40,960 entries) this is rare, and it becomes likely only as a table approaches full. A table has 2 × 4 entries per bucket of the size table, so 224 in table A and 96 in table B at the reduced size, and a test that must not meet reason 7 keeps a table below about half full.
 * A host row read by the builder with a double-bit error fails the batch with reason 6.
 
-The entries in use in each table are counted in HOST_COUNT_A and HOST_COUNT_B. An entry counts from the add that takes it until the replay that frees it.
+The entries in use in each table are counted in HOST_COUNT_A and HOST_COUNT_B. An entry counts from the add that takes it until it is invalid in both epochs. A delete of a route added in the same batch ends the count at once, and otherwise the replay after the decision ends it.
 
 Batches
 -------

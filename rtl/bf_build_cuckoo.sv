@@ -351,6 +351,8 @@ module bf_build_cuckoo #(
         S_DECIDE: begin
           turn_slot_q <= turn_slot_q + 1'b1;
           if (match_q != '0) begin
+            // a delete that leaves both halves invalid frees the entry now, since no replay will
+            freed_q <= 3'(delete_q && !half_of(row_q[match_way], int'(match_slot), !shadow_epoch)[HALF_W-1]);
             request_q[match_way] <= 1'b1;
             write_q[match_way] <= 1'b1;
             wait_done_q[match_way] <= 1'b1;

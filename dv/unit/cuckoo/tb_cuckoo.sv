@@ -403,6 +403,7 @@ module tb_cuckoo;
     int stat_moves;
     int stat_longest;
     int stat_uncorrectable;
+    int stat_delete_freed;
 
     task automatic run_op(input logic [1:0] kind, input logic [KEY_W-1:0] key, input logic [DATA_W-1:0] data,
                           input int way, input int bucket, output fail_reason_e reason, output bit taken,
@@ -506,9 +507,17 @@ module tb_cuckoo;
         errors++;
       end else if (model.exists(key)) begin
         model[key][shadow_epoch].valid = 1'b0;
+        if (freed != int'(!model[key][!shadow_epoch].valid)) begin
+          $error("case %0d: delete of key %h freed %0d entries", c, key, freed);
+          errors++;
+        end
         if (!model[key][!shadow_epoch].valid) begin
           model.delete(key);
+          stat_delete_freed++;
         end
+      end else if (freed != 0) begin
+        $error("case %0d: delete of absent key %h freed %0d entries", c, key, freed);
+        errors++;
       end
       check_table("after delete");
     endtask
@@ -720,6 +729,7 @@ module tb_cuckoo;
       stat_moves = 0;
       stat_longest = 0;
       stat_uncorrectable = 0;
+      stat_delete_freed = 0;
       current_sync = 1'b0;
       for (int w = 0; w < 2; w++)
         for (int b = 0; b < BUCKETS; b++)
@@ -737,9 +747,9 @@ module tb_cuckoo;
         uncorrectable_rows();
         fill_to_bound();
         random_batches(20, SLOTS / 2, 0);
-        if (stat_longest < 3 || stat_bound == 0 || stat_uncorrectable == 0) begin
-          $error("case %0d: longest kick chain %0d, %0d bound failures, %0d uncorrectable", c, stat_longest,
-                 stat_bound, stat_uncorrectable);
+        if (stat_longest < 3 || stat_bound == 0 || stat_uncorrectable == 0 || stat_delete_freed == 0) begin
+          $error("case %0d: longest kick chain %0d, %0d bound failures, %0d uncorrectable, %0d deletes freeing", c,
+                 stat_longest, stat_bound, stat_uncorrectable, stat_delete_freed);
           errors++;
         end
       end else begin
