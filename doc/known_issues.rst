@@ -18,7 +18,6 @@ Failing tests
 - test ``top_armed_prepare``: the PREPARE of batch 4 reaches every card while batch 3 is armed, and batch 3 activates at edge 31,899 (seed 1). Nothing of batch 4 has been written, so every builder is idle, yet every line card answers the PREPARE with a NACK (state 1, reason 0) 22 to 26 cycles after the flip (edges 31,921 to 31,925), and batch 4 aborts where the model commits it. The participant must wait while the builder is idle.
 - test ``top_armed_prepare_queued``: batch 4 is written to every card while batch 3 is armed, and its PREPARE reaches every card before the flip. Every card, the supervisor included, answers it with a NACK (state 1, reason 0) while its builder builds batch 4, so batch 4 aborts where the model commits it (seed 1). The line cards send their NACKs at edges 31,921 to 31,925, 22 to 26 cycles after the flip, and COORD_VOTES then reads 0x001F0000 where 0x0000001F is expected. This is the fault of ``top_partial_commit`` without the coordinator reset.
 - test ``top_lossy_commit``: on the lossy fabric, line card 2's NACK of batch 6 after its pool level ran out carries reason 0 where BATCH_STATUS shows reason 1 (seed 1, t=1077292, edge 269,323), the fault of ``top_nack_pool``. Every other check of the run passed.
-- test ``top_acl_churn``: after the second batch HOST_COUNT_A reads 4 where the model holds 2 host routes in table A, and HOST_COUNT_B 2 for 1 (seed 1, t=118436), on both cards. Every lookup result is right. The installer frees an entry's count only in the replay, so an entry that one batch adds and deletes again is never subtracted.
 
 Deliberate test bugs that survive
 ---------------------------------
@@ -60,6 +59,7 @@ Weaknesses
 - Routes are sorted only within a chunk of 64, and a next-hop or group record between routes ends the chunk and waits until the sorter is empty, so batches that interleave the two gain little from sorting.
 - The update sorter's ordering has not been proved formally. Its checkers and unit test check the order, counts and checksums of every chunk in simulation only.
 - A lookup is flagged uncorrectable when any host row it reads holds a double-bit error, even a row that cannot hold its route.
+- The host tables meet 1.739 ns on the synthesis estimate by 0.6 ps (``make synth UNIT=bf_host``), but their netlist slack with ideal clocks and unbuffered nets is −497.8 ps, on the path from the builder's access valid through the scrubber's choice of the slot to the bank address.
 - The host and ACL scrubbers read one row in a frame, and only in frames whose slot the installer leaves free on that way. An idle pass over host table A takes 10,240 frames (163,840 cycles) at the default size and one over the ACL rows 5,120 frames, so SCRUB_PASSES rises far less often than the node scrubber alone finishes its passes.
 - Each host installer takes one route at a time: two frames for a route whose buckets have room, and up to about 95 frames at the search bound. The next route's reads do not overlap the previous route's write.
 - The installer's search is a random walk with one victim per bucket read, not a breadth-first search, and a bucket whose four entries are all on the path ends the search as a bound failure.
