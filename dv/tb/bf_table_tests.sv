@@ -679,10 +679,14 @@ package bf_table_test_pkg;
         check(resp == RESP_SLVERR, $sformatf("HOST_COUNT_A answered %0d in the build without host tables", resp));
       end
       for (int round = 0; round < 2; round++) begin
+        prefix_s removed[$];
+        if (round == 0) removed = hosts;
+        else removed = trees;
+
         // both, then one of them deleted, then both again
         commit_round(1, routes_batch(pairs, none, agents[0].model.shadow(), 16'(number++)), table_lead, 1'b1);
         probe_pairs(pairs);
-        commit_round(1, routes_batch(none, round == 0 ? hosts : trees, agents[0].model.shadow(), 16'(number++)), table_lead, 1'b1);
+        commit_round(1, routes_batch(none, removed, agents[0].model.shadow(), 16'(number++)), table_lead, 1'b1);
         probe_pairs(pairs);
         expect_table_counts(0);
       end

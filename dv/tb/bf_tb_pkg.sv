@@ -721,7 +721,11 @@ package bf_tb_pkg;
       f.sent = now;
       f.due = now;
       f.corrupt = corrupt;
-      if (corrupt) f.beats[5][$urandom_range(31)] ^= 1'b1;
+      if (corrupt) begin
+        int position;
+        position = $urandom_range(31);
+        f.beats[5][position] ^= 1'b1;
+      end
       enqueue(f);
     endfunction
 
@@ -799,7 +803,11 @@ package bf_tb_pkg;
         cover_hit("frame_held");
       end
       if ($urandom_range(99) < corrupt_percent) begin
-        f.beats[$urandom_range(5)][$urandom_range(63)] ^= 1'b1;
+        int beat;
+        int position;
+        beat = $urandom_range(5);
+        position = $urandom_range(63);
+        f.beats[beat][position] ^= 1'b1;
         f.corrupt = 1'b1;
         cover_hit("frame_corrupted");
       end
