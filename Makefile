@@ -28,9 +28,14 @@ lint: | $(BUILD)
 	if ls $(BUILD)/lint_*.fail >/dev/null 2>&1; then cat $(BUILD)/lint_*.fail; grep -h "^%" $(BUILD)/lint_*.txt; exit 1; fi; \
 	echo "lint: both builds, full and reduced size, clean"
 
-# unit and top-level tests
+# unit and top-level tests in the simulator, then the top-level tests under Verilator
 test:
-	dv/run_tests.sh dv/tests.list $(BUILD)/test
+	@status=0; \
+	dv/run_tests.sh dv/tests.list $(BUILD)/test || status=1; \
+	rm -f $(BUILD)/verilator/*/built $(BUILD)/verilator/*/failed; \
+	SIM=$${VERILATOR_SIM:-dv/verilator.sh} VERILATOR_OUT=$(BUILD)/verilator \
+	  dv/run_tests.sh dv/verilator.list $(BUILD)/test_verilator || status=1; \
+	exit $$status
 
 # the synthesis reader on the whole design
 elab: | $(BUILD)

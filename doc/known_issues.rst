@@ -44,7 +44,8 @@ Weaknesses
 - ACL adds and deletes go through the installer one at a time, and the parser waits for each, so a batch of ACL rules takes at least two frames a rule and holds route records behind it.
 
 - Every simulation runs at the reduced table size. The full size is linted and read by the synthesis checker, and only the route engine's unit test, its capacity run (``make capacity``) and the ACL capacity test (``unit_acl_capacity``) have been run at full size.
-- The five-card top-level testbench does not build under Verilator on this machine (out of memory), so only the one-card lookup tests have run there. The route engine's own unit testbench does not build under Verilator either, because the tool copies the testbench's checking tasks into every place that calls them (over 200 MB of C++ before the run was stopped by the memory limit). The engine itself builds there at the default optimization.
+- No top-level test of ``bf_top`` runs under Verilator yet, so ``dv/verilator.list`` holds only the model self-test. The testbench's packages pass Verilator's lint with ``--timing``, but the five-card build has not been made since the route engine's working node became an unpacked struct, so its memory and build time are not known.
+- The route engine's own unit testbench does not build under Verilator, because the tool copies the testbench's checking tasks into every place that calls them (over 200 MB of C++ before the run was stopped by the memory limit). The engine itself builds there at the default optimization.
 - A touched-log overflow (2,048 entries at the default size) fails the batch, so one batch cannot set more than about 2,000 next hops and groups.
 - The replay copies one touched entry at a time, two slots each, and copies an uncorrectable word as read without reporting it.
 - One VRF holding all 64K IPv6 routes needs a seventh level if every node falls to half fill.
