@@ -1369,6 +1369,102 @@ package bf_update_test_pkg;
     endtask
 
 
+    // every delete is paired with a new route in the same tree, so each tree keeps its route count
+    function bf_batch balanced_batch(int card, int changes);
+      bf_batch b;
+      bf_tables state;
+      prefix_s old_routes[$];
+      b = new_batch();
+      state = agents[card].model.shadow().copy();
+      old_routes = state.prefixes;
+      old_routes.shuffle();
+      for (int i = 0; i < changes && old_routes.size() > 0; i++) begin
+        prefix_s gone;
+        prefix_s p;
+        gone = old_routes.pop_front();
+        do p = stim.random_prefix(gone.vrf, gone.family, stim.group_entries);
+        while (state.find(p.vrf, p.family, p.addr, p.len) >= 0);
+        state.add(p);
+        delete_route(b, gone);
+        add_route(b, p);
+      end
+      b.fill_covers(agents[card].model.shadow());
+      return b;
+    endfunction
+
+    task test_long_churn();
+      int batches;
+      int changes;
+      int count;
+      int peak_height;
+      int first_use[POOL_LEVELS+1];
+      int peak_use[POOL_LEVELS+1];
+      int last_use[POOL_LEVELS+1];
+      bf_census after[CARDS];
+      if (!$value$plusargs("batches=%d", batches)) batches = 100;
+      if (!$value$plusargs("changes=%d", changes)) changes = 24;
+      min_results = 100000;
+      bring_up(1);
+
+      // every VRF and family loaded to the steady count
+      for (int round = 0; round < 2; round++)
+        commit_and_audit(1, random_adds(0, all_vrfs, 320), $sformatf("after load %0d", round), after);
+      count = agents[0].model.shadow().prefixes.size();
+
+      peak_height = 0;
+      for (int l = 0; l <= POOL_LEVELS; l++) peak_use[l] = 0;
+      for (int n = 0; n < batches; n++) begin
+        int free[POOL_LEVELS+1];
+        int used;
+        int leaf_limit;
+        int node_limit;
+        commit_and_audit(1, balanced_batch(0, changes), $sformatf("after long batch %0d", n), after);
+        check(agents[0].model.shadow().prefixes.size() == count, $sformatf("batch %0d: the route count moved", n));
+
+        // heights and shapes from the walk
+        leaf_limit = 0;
+        node_limit = 0;
+        foreach (all_vrfs[i])
+          for (int f = 0; f < (IPV6_EN ? 2 : 1); f++) begin
+            bf_tree_shape t;
+            int endpoints;
+            int leaves;
+            t = after[0].tree(agents[0].model.active, all_vrfs[i], f[0]);
+            if (t == null) continue;
+            endpoints = live_endpoints(0, all_vrfs[i], f[0]);
+            leaves = leaf_bound(endpoints, f[0]);
+            leaf_limit += leaves;
+            node_limit += leaves + (leaves + half_keys(f[0])) / (half_keys(f[0]) + 1) + t.height;
+            check(t.height <= height_bound(leaves, f[0]),
+                  $sformatf("batch %0d: vrf %0d %s height %0d for %0d endpoints, bound %0d", n, all_vrfs[i],
+                            f ? "v6" : "v4", t.height, endpoints, height_bound(leaves, f[0])));
+            check(t.thin == 0, $sformatf("batch %0d: vrf %0d %s has %0d nodes below half full", n, all_vrfs[i],
+                                         f ? "v6" : "v4", t.thin));
+            if (t.height > peak_height) peak_height = t.height;
+          end
+
+        // pool use from the free counts
+        read_pools(0, free);
+        used = 0;
+        for (int l = 1; l <= POOL_LEVELS; l++) begin
+          last_use[l] = spec_pool_nodes(l) - free[l];
+          used += last_use[l];
+          if (n == 0) first_use[l] = last_use[l];
+          if (last_use[l] > peak_use[l]) peak_use[l] = last_use[l];
+        end
+        check(last_use[POOL_LEVELS] <= leaf_limit && used <= node_limit,
+              $sformatf("batch %0d: POOL_FREE shows %0d leaves and %0d pool nodes in use, bounds %0d and %0d", n,
+                        last_use[POOL_LEVELS], used, leaf_limit, node_limit));
+      end
+      $display("MEASURE long_churn %0d batches of %0d adds and %0d deletes, %0d routes in %0d trees: pool use first %0d/%0d/%0d/%0d/%0d, peak %0d/%0d/%0d/%0d/%0d, last %0d/%0d/%0d/%0d/%0d, height up to %0d",
+               batches, changes, changes, count, all_vrfs.size() * (IPV6_EN ? 2 : 1), first_use[1], first_use[2],
+               first_use[3], first_use[4], first_use[5], peak_use[1], peak_use[2], peak_use[3], peak_use[4], peak_use[5],
+               last_use[1], last_use[2], last_use[3], last_use[4], last_use[5], peak_height);
+      foreach (all_vrfs[i])
+        for (int f = 0; f < (IPV6_EN ? 2 : 1); f++) show_tree("long", after[0].tree(agents[0].model.active, all_vrfs[i], f[0]));
+      traffic_off(1);
+    endtask
+
     // new random prefixes of the given trees, none already in the shadow state
     function bf_batch random_adds(int card, int vrfs[$], int count);
       bf_batch b;
@@ -1514,6 +1610,7 @@ package bf_update_test_pkg;
         "adjacent_batch": test_adjacent_batch();
         "pool_exhaust": test_pool_exhaust();
         "steady_churn": test_steady_churn();
+        "long_churn": test_long_churn();
         "update_rate_loaded": test_update_rate_loaded();
         default: super.run_more();
       endcase
