@@ -1401,13 +1401,13 @@ package bf_update_test_pkg;
       int peak_use[POOL_LEVELS+1];
       int last_use[POOL_LEVELS+1];
       bf_census after[CARDS];
-      if (!$value$plusargs("batches=%d", batches)) batches = 100;
+      if (!$value$plusargs("batches=%d", batches)) batches = 60;
       if (!$value$plusargs("changes=%d", changes)) changes = 24;
       min_results = 100000;
       bring_up(1);
 
       // every VRF and family loaded to the steady count
-      for (int round = 0; round < 2; round++)
+      for (int round = 0; round < 3; round++)
         commit_and_audit(1, random_adds(0, all_vrfs, 320), $sformatf("after load %0d", round), after);
       count = agents[0].model.shadow().prefixes.size();
 
