@@ -59,6 +59,8 @@ module bf_build import bf_pkg::*; (
   input  logic tpc_build_decide,
   input  logic tpc_build_commit,
   output logic build_tpc_idle,
+  output batch_state_e build_tpc_state,
+  output fail_reason_e build_tpc_reason,
 
   // status
   output batch_state_e build_csr_batch_state,
@@ -547,6 +549,8 @@ module bf_build import bf_pkg::*; (
   assign build_tpc_failed = failed_q && closed_q && !decided_q;
   assign build_tpc_batch = batch_q;
   assign build_tpc_idle = state_q == S_IDLE;
+  assign build_tpc_state = build_csr_batch_state;
+  assign build_tpc_reason = reason_q;
 
   // status
   always_comb begin

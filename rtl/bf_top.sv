@@ -151,6 +151,8 @@ module bf_top
   logic tpc_build_decide;
   logic tpc_build_commit;
   logic build_tpc_idle;
+  batch_state_e build_tpc_state;
+  fail_reason_e build_tpc_reason;
   batch_state_e build_csr_batch_state;
   fail_reason_e build_csr_fail_reason;
   logic [BATCH_W-1:0] build_csr_batch;
@@ -427,6 +429,8 @@ module bf_top
     .tpc_build_decide(tpc_build_decide),
     .tpc_build_commit(tpc_build_commit),
     .build_tpc_idle(build_tpc_idle),
+    .build_tpc_state(build_tpc_state),
+    .build_tpc_reason(build_tpc_reason),
     .build_csr_batch_state(build_csr_batch_state),
     .build_csr_fail_reason(build_csr_fail_reason),
     .build_csr_batch(build_csr_batch),
@@ -504,6 +508,8 @@ module bf_top
     .build_tpc_failed(build_tpc_failed),
     .build_tpc_batch(build_tpc_batch),
     .build_tpc_idle(build_tpc_idle),
+    .build_tpc_state(build_tpc_state),
+    .build_tpc_reason(build_tpc_reason),
     .tpc_build_decide(tpc_build_decide),
     .tpc_build_commit(tpc_build_commit),
     .tpc_frame_tx_valid(tpc_frame_tx_valid),

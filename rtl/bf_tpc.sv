@@ -26,7 +26,12 @@ module bf_tpc
   input  logic build_tpc_prepared,
   input  logic build_tpc_failed,
   input  logic [BATCH_W-1:0] build_tpc_batch,
+  // read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   input  logic build_tpc_idle,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  batch_state_e build_tpc_state,
+  input  fail_reason_e build_tpc_reason,
   output logic tpc_build_decide,
   output logic tpc_build_commit,
   output logic tpc_frame_tx_valid,
@@ -183,7 +188,8 @@ module bf_tpc
     .build_prepared(build_tpc_prepared),
     .build_failed(build_tpc_failed),
     .build_batch(build_tpc_batch),
-    .build_idle(build_tpc_idle),
+    .build_state(build_tpc_state),
+    .build_reason(build_tpc_reason),
     .build_decide(tpc_build_decide),
     .build_commit(tpc_build_commit),
     .part_status(tpc_csr_part_status),

@@ -20,6 +20,8 @@ module bf_tpc_chk
   /* verilator lint_on UNUSEDSIGNAL */
   input logic build_prepared,
   input logic build_failed,
+  input logic build_idle,
+  input logic vote_given,
   input logic build_decide
 );
 `ifndef SYNTHESIS
@@ -34,6 +36,10 @@ module bf_tpc_chk
   // the builder takes a decision only while it shows a batch
   a_decide_when_open : assert property (@(posedge clk) disable iff (!rst_n)
     build_decide |-> (build_prepared || build_failed));
+
+  // a vote needs a batch shown by the builder, so an idle builder is waited for
+  a_no_vote_when_idle : assert property (@(posedge clk) disable iff (!rst_n)
+    vote_given |-> (build_prepared || build_failed) && !build_idle);
 
   // frame handshake
   a_tx_hold : assert property (@(posedge clk) disable iff (!rst_n)
@@ -89,5 +95,7 @@ bind bf_tpc bf_tpc_chk u_chk (
   .decision_sent(decision_sent),
   .build_prepared(build_tpc_prepared),
   .build_failed(build_tpc_failed),
+  .build_idle(build_tpc_idle),
+  .vote_given(u_part.vote_ready),
   .build_decide(tpc_build_decide)
 );

@@ -27,7 +27,8 @@ module bf_tpc_part
   input  logic build_prepared,
   input  logic build_failed,
   input  logic [BATCH_W-1:0] build_batch,
-  input  logic build_idle,
+  input  batch_state_e build_state,
+  input  fail_reason_e build_reason,
   output logic build_decide,
   output logic build_commit,
 
@@ -43,6 +44,7 @@ module bf_tpc_part
   logic [BATCH_W-1:0] ask_batch_q;
   logic voted_q;
   vote_e vote_q;
+  fail_reason_e nack_reason_q;
   logic [CARD_W-1:0] peer_q;
   logic peer_internal_q;
 
@@ -57,6 +59,8 @@ module bf_tpc_part
 
   wire open_known = build_prepared || build_failed;
   wire [BATCH_W-1:0] open_batch = open_known ? build_batch : '0;
+  // the builder keeps showing a decided batch for a few cycles, and an armed one until the flip
+  wire shown_decided = build_batch == last_batch_q && last_decision_q != DECISION_NONE;
 
   // activation compare, split in halves, against the raw time (next cycle's
   // registered time) and the registered time (this cycle's)
@@ -88,7 +92,7 @@ module bf_tpc_part
   wire abort_dup = is_abort && same_last && last_decision_q == DECISION_ABORT;
   wire abort_bad = is_abort && same_last && last_decision_q == DECISION_COMMIT;
   wire abort_now = is_abort && !abort_dup && !abort_bad && open_known && build_batch == msg_batch;
-  wire abort_defer = is_abort && !abort_dup && !abort_bad && !open_known && !act_q;
+  wire abort_defer = is_abort && !abort_dup && !abort_bad && (!open_known || shown_decided);
   wire deferred_hit = defer_q && open_known && build_batch == last_batch_q;
   wire protocol = (is_commit && !commit_dup && !commit_new) || (is_abort && !abort_dup && !abort_now && !abort_defer)
                   || (msg_valid && (msg_kind == FRM_VOTE || msg_kind == FRM_STATUS || msg_kind == FRM_ACK));
@@ -156,9 +160,10 @@ module bf_tpc_part
   // votes and status replies
   wire is_prepare = msg_valid && msg_kind == FRM_PREPARE;
   wire is_request = msg_valid && msg_kind == FRM_STATUS_REQ;
-  // an armed commit still shows the old batch, so the vote waits for the builder to move on
-  wire vote_ready = ask_q && !voted_q && open_known && !is_prepare && !act_q;
-  wire vote_yes = build_prepared && build_batch == ask_batch_q;
+  wire shows_asked = open_known && build_batch == ask_batch_q;
+  wire shows_other = open_known && build_batch != ask_batch_q && !shown_decided;
+  wire vote_ready = ask_q && !voted_q && !msg_valid && !act_q && (shows_asked || shows_other);
+  wire vote_yes = shows_asked && build_prepared;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,6 +171,7 @@ module bf_tpc_part
       ask_batch_q <= '0;
       voted_q <= 1'b0;
       vote_q <= VOTE_NONE;
+      nack_reason_q <= FAIL_NONE;
       peer_q <= '0;
       peer_internal_q <= 1'b0;
       reply_valid <= 1'b0;
@@ -184,6 +190,7 @@ module bf_tpc_part
       end else if (vote_ready) begin
         voted_q <= 1'b1;
         vote_q <= vote_yes ? VOTE_YES : VOTE_NACK;
+        nack_reason_q <= shows_asked ? build_reason : FAIL_NONE;
         reply_valid <= 1'b1;
         reply_kind <= FRM_VOTE;
       end else if (is_request) begin
@@ -202,12 +209,9 @@ module bf_tpc_part
   always_comb begin
     status_info = '0;
     status_info.batch = ask_q ? ask_batch_q : open_batch;
-    if (build_prepared) status_info.state = BATCH_PREPARED;
-    else if (build_failed) status_info.state = BATCH_FAILED;
-    else if (build_idle) status_info.state = BATCH_IDLE;
-    else status_info.state = BATCH_BUILDING;
+    status_info.state = build_state;
     status_info.vote = ask_q ? vote_q : VOTE_NONE;
-    status_info.reason = FAIL_NONE;
+    status_info.reason = (ask_q && vote_q == VOTE_NACK) ? nack_reason_q : FAIL_NONE;
     status_info.last_batch = last_batch_q;
     status_info.last_decision = last_decision_q;
   end

@@ -30,6 +30,8 @@ module tb_tpc;
 
   logic [N-1:0] prepared, failed, idle, decide, commit, key_epoch, csr_epoch, build_epoch;
   logic [N-1:0][BATCH_W-1:0] build_batch;
+  batch_state_e [N-1:0] build_state;
+  fail_reason_e [N-1:0] build_reason;
   logic [N-1:0] tx_valid, tx_ready, rx_ready, rx_valid, retransmit;
   frame_t [N-1:0] tx_frame, rx_frame;
   logic [N-1:0][IRQ_W-1:0] irq;
@@ -68,6 +70,8 @@ module tb_tpc;
       .build_tpc_failed(failed[c]),
       .build_tpc_batch(build_batch[c]),
       .build_tpc_idle(idle[c]),
+      .build_tpc_state(build_state[c]),
+      .build_tpc_reason(build_reason[c]),
       .tpc_build_decide(decide[c]),
       .tpc_build_commit(commit[c]),
       .tpc_frame_tx_valid(tx_valid[c]),
@@ -290,12 +294,27 @@ module tb_tpc;
   int replay_left[N];
   logic [BATCH_W-1:0] next_batch[N];
   builder_e next_state[N];
+  // the builder shows its batch for one more cycle after the decision, as bf_build does
+  bit linger[N];
+  bit leave_next[N];
+  fail_reason_e fail_reason[N];
 
   for (genvar c = 0; c < N; c++) begin : g_builder
     assign prepared[c] = bst[c] == B_PREPARED;
     assign failed[c] = bst[c] == B_FAILED;
     assign idle[c] = bst[c] == B_IDLE;
     assign build_batch[c] = (bst[c] == B_PREPARED || bst[c] == B_FAILED) ? bnum[c] : 16'hbeef;
+    assign build_reason[c] = bst[c] == B_FAILED ? fail_reason[c] : FAIL_NONE;
+    always_comb begin
+      case (bst[c])
+        B_IDLE: build_state[c] = BATCH_IDLE;
+        B_PREPARED: build_state[c] = BATCH_PREPARED;
+        B_FAILED: build_state[c] = BATCH_FAILED;
+        B_DISCARD: build_state[c] = BATCH_DISCARDING;
+        B_REPLAY: build_state[c] = BATCH_REPLAY;
+        default: build_state[c] = BATCH_BUILDING;
+      endcase
+    end
   end
 
   // reference: per card and batch the decision the builder took, the flip and its registered time
@@ -341,9 +360,17 @@ module tb_tpc;
           card_decision[c][b] = d;
           if (batch_decision[b] == 0) batch_decision[b] = d;
           check(batch_decision[b] == d, $sformatf("card %0d: batch %0d decided both ways", c, bnum[c]));
-          bst[c] = B_REPLAY;
-          replay_left[c] = 20;
+          if (linger[c]) begin
+            leave_next[c] = 1'b1;
+          end else begin
+            bst[c] = B_REPLAY;
+            replay_left[c] = 20;
+          end
         end
+      end else if (leave_next[c]) begin
+        leave_next[c] = 1'b0;
+        bst[c] = B_REPLAY;
+        replay_left[c] = 20;
       end else if (bst[c] == B_REPLAY) begin
         replay_left[c]--;
         if (replay_left[c] == 0) begin
@@ -498,6 +525,7 @@ module tb_tpc;
 
     // first start runs recovery with nothing open, then an ordinary commit
     coord_commit(16'd7, 0);
+    check(coord_votes[0] == 32'h0000_000f, $sformatf("COORD_VOTES %h, expected the own card's YES with the others", coord_votes[0]));
 
     // a NACK aborts
     for (int c = 0; c < N; c++) set_builder(c, B_PREPARED, 16'd8);
@@ -985,6 +1013,171 @@ module tb_tpc;
     end
   endtask
 
+  // a card's reply to the modelled coordinator, or none within the limit
+  task automatic tbc_wait_reply(int c, int limit, output bit got);
+    int t0;
+    t0 = cycle;
+    while (!tbc_replied[c] && cycle - t0 < limit) @(posedge clk);
+    got = tbc_replied[c];
+  endtask
+
+  task automatic tbc_decide(int c, frame_kind_e kind, logic [BATCH_W-1:0] batch, logic [TIME_W-1:0] t);
+    tbc_send(c, kind, batch, t);
+    tbc_wait_acked(1 << c, 20000);
+    repeat (40) @(posedge clk);
+  endtask
+
+  // when the participant answers a PREPARE, and what its frames report
+  task automatic vote_tests();
+    bit got;
+    int protocol_before[N];
+    logic [TIME_W-1:0] t;
+
+    for (int c = 0; c < N; c++) protocol_before[c] = protocol_count[c];
+
+    // failed batch, the NACK carries the builder's reason
+    fail_reason[1] = FAIL_HEIGHT;
+    set_builder(1, B_FAILED, 16'd56);
+    tbc_replied = '0;
+    tbc_send(1, FRM_PREPARE, 16'd56, '0);
+    tbc_wait_reply(1, 2000, got);
+    check(got && tbc_reply_kind[1] == FRM_VOTE && tbc_reply[1].batch == 16'd56 && tbc_reply[1].vote == VOTE_NACK
+          && tbc_reply[1].reason == FAIL_HEIGHT && tbc_reply[1].state == BATCH_FAILED,
+          $sformatf("card 1: vote on failed 56 %0d reason %0d state %0d, expected NACK reason %0d state %0d", tbc_reply[1].vote,
+                    tbc_reply[1].reason, tbc_reply[1].state, FAIL_HEIGHT, BATCH_FAILED));
+    tbc_decide(1, FRM_ABORT, 16'd56, '0);
+    check(card_decision[1][56] == 2, "card 1 did not abort 56");
+    fail_reason[1] = FAIL_POOL;
+
+    // building, then prepared
+    set_builder(2, B_BUILDING, 16'd57);
+    tbc_replied = '0;
+    tbc_send(2, FRM_PREPARE, 16'd57, '0);
+    tbc_wait_acked(1 << 2, 20000);
+    tbc_wait_reply(2, 600, got);
+    check(!got, "card 2 voted on 57 while its builder was building");
+    @(negedge clk);
+    set_builder(2, B_PREPARED, 16'd57);
+    tbc_wait_reply(2, 2000, got);
+    check(got && tbc_reply[2].batch == 16'd57 && tbc_reply[2].vote == VOTE_YES && tbc_reply[2].reason == FAIL_NONE,
+          "card 2: no YES vote on 57 once prepared");
+
+    // the next PREPARE while the commit is armed, answered only once the builder shows that batch
+    linger[2] = 1'b1;
+    t = reg_time + 64'd4000;
+    tbc_decide(2, FRM_COMMIT, 16'd57, t);
+    set_next(2, B_BUILDING, 16'd58);
+    tbc_replied = '0;
+    tbc_send(2, FRM_PREPARE, 16'd58, '0);
+    tbc_wait_acked(1 << 2, 20000);
+    check(part_status[2][2] && part_status[2][3], "card 2: commit of 57 not armed with the PREPARE of 58 open");
+    wait_time(t);
+    check(card_decision[2][57] == 1, "card 2 did not activate 57");
+    tbc_wait_reply(2, 600, got);
+    check(!got, $sformatf("card 2 answered the PREPARE of 58 with vote %0d state %0d while building it", tbc_reply[2].vote,
+                          tbc_reply[2].state));
+    @(negedge clk);
+    set_builder(2, B_PREPARED, 16'd58);
+    tbc_wait_reply(2, 2000, got);
+    check(got && tbc_reply[2].batch == 16'd58 && tbc_reply[2].vote == VOTE_YES, "card 2: no YES vote on 58 after the flip");
+    tbc_decide(2, FRM_ABORT, 16'd58, '0);
+    check(card_decision[2][58] == 2, "card 2 did not abort 58");
+    linger[2] = 1'b0;
+
+    // an ABORT of the next batch while a commit is armed is held and follows the flip
+    protocol_before[1] = protocol_count[1];
+    linger[1] = 1'b1;
+    set_builder(1, B_PREPARED, 16'd20);
+    t = reg_time + 64'd4000;
+    tbc_decide(1, FRM_COMMIT, 16'd20, t);
+    set_next(1, B_FAILED, 16'd21);
+    tbc_decide(1, FRM_ABORT, 16'd21, '0);
+    check(part_status[1][2] && part_status[1][6] && part_status[1][31:16] == 16'd21,
+          $sformatf("card 1: status %h, ABORT 21 not held while COMMIT 20 is armed", part_status[1]));
+    wait_time(t);
+    repeat (100) @(posedge clk);
+    check(card_decision[1][20] == 1 && card_decision[1][21] == 2, "card 1: COMMIT 20 and the held ABORT 21 not both taken");
+    check(protocol_count[1] == protocol_before[1], "card 1: ABORT 21 while COMMIT 20 was armed raised the protocol interrupt");
+    linger[1] = 1'b0;
+    repeat (40) @(posedge clk);
+
+    // the builder holds another undecided batch, NACK at once
+    set_builder(1, B_PREPARED, 16'd60);
+    tbc_replied = '0;
+    tbc_send(1, FRM_PREPARE, 16'd59, '0);
+    tbc_wait_reply(1, 600, got);
+    check(got && tbc_reply[1].batch == 16'd59 && tbc_reply[1].vote == VOTE_NACK && tbc_reply[1].reason == FAIL_NONE
+          && tbc_reply[1].state == BATCH_PREPARED, "card 1: no NACK on 59 while holding 60");
+    tbc_decide(1, FRM_ABORT, 16'd59, '0);
+    check(protocol_count[1] == protocol_before[1] + 1 && !part_status[1][6],
+          "card 1: ABORT of 59 while holding 60 not refused with the protocol interrupt");
+    tbc_decide(1, FRM_ABORT, 16'd60, '0);
+    check(card_decision[1][60] == 2, "card 1 did not abort 60");
+
+    // idle, the batch may still be written, so no vote and a later ABORT is held
+    repeat (40) @(posedge clk);
+    check(bst[1] == B_IDLE, "card 1 builder not idle");
+    protocol_before[1] = protocol_count[1];
+    tbc_replied = '0;
+    tbc_send(1, FRM_PREPARE, 16'd61, '0);
+    tbc_wait_acked(1 << 1, 20000);
+    tbc_wait_reply(1, 600, got);
+    check(!got, "card 1 voted on 61 with an idle builder");
+    tbc_decide(1, FRM_ABORT, 16'd61, '0);
+    check(part_status[1][6] && part_status[1][31:16] == 16'd61 && part_status[1][1:0] == DECISION_ABORT,
+          $sformatf("card 1: status %h, the ABORT of 61 not held", part_status[1]));
+    check(protocol_count[1] == protocol_before[1], "card 1: the ABORT of 61 raised the protocol interrupt");
+    check(card_decision[1][61] == 0, "card 1 applied the held ABORT of 61 early");
+    @(negedge clk);
+    set_builder(1, B_BUILDING, 16'd61);
+    repeat (100) @(posedge clk);
+    @(negedge clk);
+    set_builder(1, B_FAILED, 16'd61);
+    repeat (10) @(posedge clk);
+    check(card_decision[1][61] == 2 && !part_status[1][6], "card 1 did not apply the held ABORT of 61 once the builder showed it");
+
+    // idle, then building, then failed
+    repeat (40) @(posedge clk);
+    check(bst[2] == B_IDLE, "card 2 builder not idle");
+    tbc_replied = '0;
+    tbc_send(2, FRM_PREPARE, 16'd62, '0);
+    tbc_wait_acked(1 << 2, 20000);
+    tbc_wait_reply(2, 600, got);
+    check(!got, "card 2 voted on 62 with an idle builder");
+    @(negedge clk);
+    set_builder(2, B_BUILDING, 16'd62);
+    tbc_wait_reply(2, 300, got);
+    check(!got, "card 2 voted on 62 while building it");
+    @(negedge clk);
+    set_builder(2, B_FAILED, 16'd62);
+    tbc_wait_reply(2, 2000, got);
+    check(got && tbc_reply[2].vote == VOTE_NACK && tbc_reply[2].reason == FAIL_POOL, "card 2: no NACK with reason on failed 62");
+    tbc_decide(2, FRM_ABORT, 16'd62, '0);
+    check(card_decision[2][62] == 2, "card 2 did not abort 62");
+
+    // a STATUS reports the builder's state as BATCH_STATUS does, with no batch while none is shown
+    repeat (40) @(posedge clk);
+    @(negedge clk);
+    set_builder(2, B_REPLAY, 16'd63);
+    replay_left[2] = 1000000;
+    tbc_replied = '0;
+    tbc_send(2, FRM_STATUS_REQ, '0, '0);
+    tbc_wait_reply(2, 2000, got);
+    check(got && tbc_reply_kind[2] == FRM_STATUS && tbc_reply[2].state == BATCH_REPLAY && tbc_reply[2].batch == '0
+          && tbc_reply[2].vote == VOTE_NONE && tbc_reply[2].last_batch == 16'd62 && tbc_reply[2].last_decision == DECISION_ABORT,
+          $sformatf("card 2: STATUS while replaying reports state %0d batch %0d", tbc_reply[2].state, tbc_reply[2].batch));
+    @(negedge clk);
+    set_builder(2, B_BUILDING, 16'd63);
+    tbc_replied = '0;
+    tbc_send(2, FRM_STATUS_REQ, '0, '0);
+    tbc_wait_reply(2, 2000, got);
+    check(got && tbc_reply[2].state == BATCH_BUILDING && tbc_reply[2].batch == '0,
+          $sformatf("card 2: STATUS while building reports state %0d batch %0d", tbc_reply[2].state, tbc_reply[2].batch));
+    @(negedge clk);
+    set_builder(2, B_IDLE, 16'd0);
+    for (int c = 0; c < N; c++) if (c != 1) check(protocol_count[c] == protocol_before[c], $sformatf("card %0d: protocol interrupt", c));
+  endtask
+
   // frames from many peers to card 0, back to back at the frame port's full rate
   task automatic burst_tests();
     localparam int PEERS = 11;
@@ -1145,6 +1338,9 @@ module tb_tpc;
     for (int c = 0; c < N; c++) begin
       set_builder(c, B_IDLE, 16'd0);
       set_next(c, B_IDLE, 16'd0);
+      linger[c] = 1'b0;
+      leave_next[c] = 1'b0;
+      fail_reason[c] = FAIL_POOL;
       busy_until[c] = 0;
       tx_wait[c] = 0;
       decide_count[c] = 0;
@@ -1165,6 +1361,7 @@ module tb_tpc;
 
     if (COORD_EN) full_build_tests();
     modelled_tests();
+    vote_tests();
     burst_tests();
 
     if (errors == 0) $display("RESULT: PASS tb_tpc");
