@@ -41,18 +41,34 @@ The receive side takes four cycles to handle a frame. Every frame is six beats l
 Participant
 -----------
 
-The participant votes once its builder shows the asked batch: YES when the batch is prepared and its number equals the PREPARE's, NACK when it failed or its number differs. It waits while the builder is building, discarding or idle, and while a commit is armed, because the builder still shows the committed batch until the flip. A PREPARE for the next batch that arrives while a commit is armed stays open across the flip and is answered once the builder shows the next batch. The participant keeps the asked batch and its vote apart from the last decided batch, decision and activation time, and reports all of them in every VOTE and STATUS frame.
+The participant answers a PREPARE once its builder shows the asked batch: YES when the batch is prepared, and NACK with the builder's failure reason when it failed. It waits while a commit is armed, because the builder still shows the committed batch until the flip. It also waits while the builder is building, discarding or replaying, because the number of a batch is known only from its batch end, and while the builder still shows a batch that the card has already decided, which lasts a few cycles after a flip or an abort. A PREPARE for the next batch that arrives while a commit is armed therefore stays open across the flip and is answered once the builder shows the next batch.
+
+The participant answers NACK at once, with reason 0, only when the builder cannot reach the asked batch. That is the case when the builder shows another batch, earlier or later, as prepared or failed, and the card has no decision for it. The builder leaves such a batch only on its own decision, which the coordinator no longer sends once it asks for another batch. An idle builder is waited for, whatever its last batch number and whether or not the change queue holds records, because software can still write the asked batch. A card whose batch never arrives is therefore decided by the coordinator's vote timeout.
+
+Every VOTE and STATUS frame carries the builder's state as BATCH_STATUS bits 2:0 show it in the cycle the frame is built, so a card that is replaying reports state 5 and one that is discarding a failed batch reports 4. While a PREPARE is open the frame carries the asked batch and the vote given (0 until the card has voted). Otherwise it carries the batch that the builder shows as prepared or failed, or 0 while it shows none, and vote 0. The reason field is the failure reason of a NACK for a failed batch, and 0 in every other frame. A card that the coordinator waits for during recovery is taken at its first STATUS or VOTE whatever state it reports. The participant keeps the asked batch and its vote apart from the last decided batch, decision and activation time, and reports all of them in every VOTE and STATUS frame.
 
 A COMMIT for the prepared batch arms the activation. The epoch flips in the first cycle whose registered chassis time is at or past the activation time, and ``tpc_key_epoch`` shows the new epoch in that cycle. The activation compare is prepared over two cycles, so a COMMIT must arrive at least two cycles before the activation cycle. Otherwise the card flips in the first armed cycle and raises the late-activation interrupt. The builder gets its decision pulse in the cycle after the flip.
 
-The builder acts on a decision pulse only while it shows a batch as prepared or failed. A failed batch is shown only once its batch end has been consumed, so an ABORT that arrives while the builder is building or discarding is recorded and held. The decision pulse is given when the builder shows that batch number, and PART_STATUS bit 6 is set meanwhile. A COMMIT is taken only for a prepared batch.
+The builder acts on a decision pulse only while it shows a batch as prepared or failed. A failed batch is shown only once its batch end has been consumed. The participant takes a decision for batch B by the following table, in which a card holds a batch while its builder shows it as prepared or failed and the card has no decision for it. A batch whose COMMIT is armed is decided, so it is not held. The first row that matches applies.
 
-A COMMIT or ABORT that repeats the last decision is acknowledged and changes nothing. Every other decision for a batch the card does not hold raises the protocol-error interrupt and changes nothing, as does an ABORT of a committed batch.
+=================================================================== ==============================================================
+Decision for batch B and the card's state                           Effect
+=================================================================== ==============================================================
+the same kind as the last decision, and B is the last decided batch acknowledged, nothing changes
+COMMIT, B shown prepared and not aborted, no commit armed           the activation is armed
+ABORT, the builder shows B prepared or failed                       the decision pulse is given at once
+ABORT, the card holds no batch, B is not the last committed batch   held (PART_STATUS bit 6), the pulse follows when the builder shows B
+any other                                                           protocol-error interrupt, nothing changes
+=================================================================== ==============================================================
+
+A held ABORT is recorded as the last decision at once and is replaced by the next decision. The card holds no batch while its builder is idle, building, discarding or replaying, which covers a card that was reset and lost the batch, and while a commit is armed, so an ABORT that reaches a card without a batch never raises the protocol-error interrupt. An ABORT of the next batch that arrives before the flip, after that batch's vote has timed out, is therefore held and taken once the builder shows the batch. A COMMIT for a batch the card does not show as prepared, an ABORT of a committed batch, and an ABORT for another batch while the card holds one all raise the interrupt.
 
 Coordinator
 -----------
 
 COORD_START latches COORD_BATCH, COORD_MASK, COORD_TIMEOUT and the lead, and sends PREPARE to every card in the mask. Once every card has voted, or the vote timeout has passed, it sends COMMIT with time = registered chassis time + lead if every vote is YES, and ABORT otherwise. A decision is retransmitted until every card acknowledges it.
+
+The supervisor's own participant votes over the internal path and is counted in COORD_VOTES like any other card when its card is in the mask. COORD_VOTES holds one bit per card in each half and is cleared by the next start.
 
 The first start after the coordinator's own reset runs recovery first. It sends STATUS_REQ to every card in the mask and takes the first STATUS or VOTE from each card as its report, because a VOTE carries the same fields and can replace an unacknowledged STATUS on the link. Recovery ends when every card has reported or COORD_TIMEOUT cycles have passed. A card that has not reported by then is taken as reporting nothing, and COORD_STATUS bit 7 and the vote-timeout interrupt are set. The coordinator then takes the latest batch that any card reports as committed, aborted, or voted on. If a card reports that batch as committed it sends COMMIT with the reported time, otherwise ABORT. It then prepares the requested batch unless recovery just finished it.
 
@@ -75,7 +91,8 @@ COORD_STATUS  6       recovery done since reset
 COORD_STATUS  7       the last vote or recovery ended by the timeout
 COORD_STATUS  8       the last decision finished without every acknowledgement
 COORD_STATUS  31:16   batch number
-COORD_VOTES   15:0    YES votes, 31:16 NACK votes
+COORD_VOTES   15:0    cards that voted YES, one bit per card
+COORD_VOTES   31:16   cards that voted NACK or lag
 COORD_UNACKED 15:0    lagging cards, one bit per card
 PART_STATUS   1:0     last decision (decision_e)
 PART_STATUS   2       a commit is armed and not yet activated
@@ -133,7 +150,7 @@ down_reset  one coordinator reset, one participant held in   losses, duplicates,
                                                              coordinator reset while no card lags
 =========== ================================================ ======================================================
 
-The runs without the acknowledgement wait model COORD_ACK_WAIT at 0. The recovery timeout of down_reset ends recovery only without the reports of cards that were reset and have nothing left to send, because a timeout that passes over a live card can split the chassis (see the known issues). Without it, a participant reset during recovery loses the STATUS reply, the coordinator's request has already been acknowledged, and recovery waits for ever, which is why the earlier configurations never combined the two resets.
+A participant in the model votes once its builder has prepared or failed the asked batch, and activates a COMMIT when it is delivered, so the armed window is not modelled. The runs without the acknowledgement wait model COORD_ACK_WAIT at 0. The recovery timeout of down_reset ends recovery only without the reports of cards that were reset and have nothing left to send, because a timeout that passes over a live card can split the chassis (see the known issues). Without it, a participant reset during recovery loses the STATUS reply, the coordinator's request has already been acknowledged, and recovery waits for ever, which is why the earlier configurations never combined the two resets.
 
 The check that a decision is acknowledged only by a card that delivered it runs in part_reset, down_fail and down_reset. The delivery history of a sender's older incarnations is not kept, because the link drops every frame of an older incarnation before delivery.
 
@@ -188,6 +205,15 @@ batch 51 without card 3                      51 commits on cards 0 to 2 while ca
 batch 52 with card 3 lagging                 card 3 counts as a NACK and gets no frame of 52, 52 aborts on cards 0 to 2
 card 3 returns                               it acknowledges COMMIT 50 with the protocol-error interrupt and no flip, leaves COORD_UNACKED, and 53 commits on every card
 card 3 dead through batch 54                 the vote times out, the ABORT finishes by COORD_ACK_WAIT, card 3 holds the ABORT once it returns, and 55 commits on every card
+failed batch 56                              NACK with the builder's reason and state 3
+PREPARE 57 while building                    no vote until the builder shows 57 prepared, then YES
+PREPARE 58 while COMMIT 57 is armed          no vote across the flip while the builder still shows 57 and then builds 58, YES once 58 is prepared
+PREPARE 59 while holding undecided 60        NACK at once with reason 0, and ABORT 59 raises the protocol-error interrupt
+PREPARE 61 to an idle card                   no vote, ABORT 61 is held with no protocol-error interrupt and taken once the builder shows 61 failed
+PREPARE 62 to an idle card                   no vote while idle and while building, NACK with the reason once 62 fails
+ABORT 21 while COMMIT 20 is armed            held, no protocol-error interrupt, 20 activates and the ABORT is taken once the builder shows 21
+STATUS while replaying or building           state 5 or 1 as BATCH_STATUS shows it, batch 0, vote 0
+first commit through the coordinator         COORD_VOTES shows the YES of all four cards, the coordinator's own card included
 ============================================ ==============================================================================
 
 ``dv/unit/tpc/plant.sh`` plants one fault at a time in a copy of the unit and checks that each assertion of the bound checker fails on it.

@@ -265,6 +265,8 @@ Records of a batch are taken by the builder from the change queue and applied to
 
 Records that are rejected or discarded are skipped by the word count of their own head word (a count of 0 is taken as 1), and a batch-end head always ends the batch. While a failed batch is being discarded its state is discarding, until its batch end is consumed. The shadow copy is then restored (state replaying), and the state stays failed until the decision for that batch. BATCH_CYCLES counts from the cycle the batch's first record is taken to the first cycle it is prepared.
 
+The touched log holds 2,048 entries (512 in the reduced build). Every root slot, next hop and group that a batch changes takes an entry. A root slot takes one entry per batch however often it changes, and a next hop or group takes a further entry only when four other entries have been logged since its last one. A batch that needs more entries fails with reason 5.
+
 The builder takes no record of the next batch until the current batch has been committed or aborted and the shadow copy has been brought back to equal the active copy. The queue holds what software writes meanwhile.
 
 The change-queue window never stalls. A write to the window while the queue is full is answered with SLVERR and takes nothing, so software retries the same word. Software can read the free word count first to avoid this.
@@ -340,7 +342,7 @@ Table codes in CORR_WHERE and UNCORR_WHERE: 0 to 5 node bank of that level (0 is
 
 ACL_ENTRIES0 to ACL_ENTRIES7 (0x00A0 to 0x00BC) hold the entry count of tuple 2k in bits 15:0 and of tuple 2k+1 in bits 31:16 of ACL_ENTRIESk. An entry counts while its rule is valid in either epoch, so once the replay after a commit or an abort has ended, the count is the number of the tuple's rules in the active epoch. These registers answer SLVERR in the build without the ACL stage.
 
-Batch states: 0 idle, 1 building, 2 prepared, 3 failed, 4 discarding, 5 replaying. Failure reasons: 1 pool level exhausted, 2 height, 3 malformed record, 4 count mismatch, 5 log overflow, 6 uncorrectable error, 7 no free host entry within the search bound, 8 host table B full for the route's VRF and /64.
+Batch states: 0 idle, 1 building, 2 prepared, 3 failed, 4 discarding, 5 replaying. Failure reasons: 1 pool level exhausted, 2 height, 3 malformed record, 4 count mismatch, 5 log overflow, 6 uncorrectable error, 7 no free host entry within the search bound, 8 host table B full for the route's VRF and /64. The batch number in BATCH_STATUS bits 31:16 is taken from the batch end, so while a batch is building or being discarded it still shows the number of the previous batch whose batch end was consumed (0 after reset).
 
 The coordinator registers (0x0100 to 0x011C, 0x0124 and 0x0128) answer SLVERR in the build without the coordinator, and HOST_COUNT_A and HOST_COUNT_B in the build without host tables. LINK_TIMEOUT exists in every build. COORD_TIMEOUT, the activation lead and LINK_TIMEOUT reset to 0, so software must set them before the first commit. COORD_ACK_WAIT also resets to 0, which leaves the coordinator waiting for every acknowledgement.
 
@@ -393,7 +395,7 @@ Bit     Raised when
 4       a COMMIT arrived after its activation time
 5       the coordinator's vote timeout expired
 6       an uncorrectable error was met
-7       a decision named another batch, or a frame was unexpected
+7       a decision that the decision table of the Commit protocol document refuses, or an unexpected frame
 8       the coordinator finished a decision that a card had not acknowledged
 ======= ============================================
 
@@ -439,11 +441,11 @@ Information beat:
 Bits    Field          Meaning
 ======= ============== ===========================================
 20:0    reserved       0
-22:21   last decision  0 none, 1 commit, 2 abort (STATUS)
-38:23   last batch     last decided batch number (STATUS)
-42:39   reason         failure reason of a NACK vote
-44:43   vote           1 YES, 2 NACK (VOTE)
-47:45   state          open batch state, as BATCH_STATUS (STATUS)
+22:21   last decision  0 none, 1 commit, 2 abort (VOTE, STATUS)
+38:23   last batch     last decided batch number (VOTE, STATUS)
+42:39   reason         failure reason of a NACK for a failed batch, otherwise 0
+44:43   vote           1 YES, 2 NACK, 0 not yet voted (VOTE, STATUS)
+47:45   state          builder state, as BATCH_STATUS bits 2:0 (VOTE, STATUS)
 63:48   batch          batch number of the frame
 ======= ============== ===========================================
 

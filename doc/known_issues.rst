@@ -13,11 +13,7 @@ Not built
 Failing tests
 -------------
 
-- test ``top_nack_pool``: line card 2's batch 3 runs pool level 4 down to two free nodes (seed 1). The batch fails, its records are discarded through the batch end and the card votes NACK, but the NACK frame carries reason 0 where BATCH_STATUS shows reason 1 (first seen at t=745348, edge 186,337).
-- test ``top_partial_commit``: the PREPARE of batch 4 reaches every line card while the COMMIT of batch 3 is armed, and each card answers it 12 to 27 cycles after the flip with a NACK (state 1, reason 0) while its builder is still building batch 4, so batch 4 aborts (seed 1). The first failed check is at t=113012 (edge 28,253), where the model has committed batch 4 on card 1 and the card has aborted it, and COORD_STATUS then reads 0x00040060 (batch 4 aborted). The participant must wait while the builder is building and answer such a PREPARE once the builder shows the next batch.
-- test ``top_armed_prepare``: the PREPARE of batch 4 reaches every card while batch 3 is armed, and batch 3 activates at edge 31,899 (seed 1). Nothing of batch 4 has been written, so every builder is idle, yet every line card answers the PREPARE with a NACK (state 1, reason 0) 22 to 26 cycles after the flip (edges 31,921 to 31,925), and batch 4 aborts where the model commits it. The participant must wait while the builder is idle.
-- test ``top_armed_prepare_queued``: batch 4 is written to every card while batch 3 is armed, and its PREPARE reaches every card before the flip. Every card, the supervisor included, answers it with a NACK (state 1, reason 0) while its builder builds batch 4, so batch 4 aborts where the model commits it (seed 1). The line cards send their NACKs at edges 31,921 to 31,925, 22 to 26 cycles after the flip, and COORD_VOTES then reads 0x001F0000 where 0x0000001F is expected. This is the fault of ``top_partial_commit`` without the coordinator reset.
-- test ``top_lossy_commit``: on the lossy fabric, line card 2's NACK of batch 6 after its pool level ran out carries reason 0 where BATCH_STATUS shows reason 1 (seed 1, t=1077292, edge 269,323), the fault of ``top_nack_pool``. Every other check of the run passed.
+None.
 
 Deliberate test bugs that survive
 ---------------------------------
