@@ -31,7 +31,7 @@ Ordinary operation
      - A cuckoo move that writes a new key over a slot the active epoch still reads makes active lookups miss, and an abort revives the new key.
      - high
      - Each host and ACL entry keeps a valid bit and a result per epoch. A move copies and clears both halves, and a new key takes only a slot invalid in both epochs.
-     - ``unit_cuckoo`` (kick chains up to full load with commits and aborts, every row write checked to overwrite no entry that lacks a copy and to keep every key's answer in both epochs) and ``unit_build`` (host routes through the parser, shadow and active halves checked after each batch and after each replay) for the host tables, ``unit_acl`` for the ACL tables (adds that move entries, and batches of adds, replacements and deletes under lookups checked in the active epoch every cycle, one batch aborted and its shadow halves checked after the replay)
+     - ``unit_cuckoo`` (kick chains up to full load with commits and aborts, every row write checked to overwrite no entry that lacks a copy and to keep every key's answer in both epochs) and ``unit_build`` (host routes through the parser, shadow and active halves checked after each batch and after each replay) for the host tables, ``unit_acl`` for the ACL tables (adds that move entries, and batches of adds, replacements and deletes under lookups checked in the active epoch every cycle, one batch aborted and its shadow halves checked after the replay), and ``top_host_move_race`` (a host route forced to move while every lookup of the batch is of that route)
    * - O4
      - Two adjacent /24 routes with the same next hop have their shared endpoint removed, so a later delete of one leaves its addresses on the other's next hop.
      - high
@@ -84,7 +84,7 @@ Limits, errors and mode changes
      - Host entries sharing one result between epochs cannot change in place in a full bucket.
      - medium
      - A result per epoch, as for O3.
-     - ``unit_cuckoo`` (changes of present keys in a full table and in a full bucket pair of eight grouped keys, written in place)
+     - ``unit_cuckoo`` (changes of present keys in a full table and in a full bucket pair of eight grouped keys, written in place), ``top_host_long_limit`` (the same pair of eight through the ports)
    * - L7
      - The fabric receive port is ready during reset.
      - medium
@@ -127,7 +127,7 @@ Budgets
      - Host table A cannot take 32K IPv4 /32 routes at full load.
      - high
      - Table A of 2 × 5,120 × 4 and table B of 2 × 512 × 4, with a cap of eight long routes per VRF and /64.
-     - ``unit_cuckoo`` (32,768 random host keys placed in the installer at table A's default size with its hash, and the ninth grouped key refused with reason 8). No top-level test fills a host table.
+     - ``unit_cuckoo`` (32,768 random host keys placed in the installer at table A's default size with its hash, and the ninth grouped key refused with reason 8). ``top_host_kick_bound`` fills table A at the reduced size until an add fails with reason 7.
 
 Second reading
 --------------

@@ -13,7 +13,9 @@ Not built
 Failing tests
 -------------
 
-None.
+- test ``top_host_entry_counts``: a route added and deleted in one batch keeps its entry in the count. Once batch 2, which adds and deletes 10.0.0.1/32 in VRF 1, is committed and replayed, HOST_COUNT_A reads 1 where the interface specification frees the entry at once and expects 0 (seed 1, t=102844, edge 25,711). The /128 and /65 routes of the next two batches each leave one more entry in the same way.
+- test ``top_host_kick_bound``: table A takes 216 of its 224 entries before an add of batch 29 fails with reason 7 (seed 1). The batch is aborted, but 100,000 cycles later BATCH_STATUS still shows state 3 (failed) where the replay must have ended in state 0, and HOST_COUNT_A reads 220 where it read 216 before the batch (t=1434244, edge 358,561). The builder then never takes batch 30.
+- test ``top_host_churn``: every one of the 304,046 results matches the model, but from the second batch on HOST_COUNT_A and HOST_COUNT_B read more entries than the active tables hold once the replay has ended (seed 1, t=118520, edge 29,630: HOST_COUNT_A 7 where 3 are expected), which is the fault of ``top_host_entry_counts``.
 
 Deliberate test bugs that survive
 ---------------------------------
@@ -61,5 +63,4 @@ Weaknesses
 - Each host installer takes one route at a time: two frames for a route whose buckets have room, and up to about 95 frames at the search bound. The next route's reads do not overlap the previous route's write.
 - The installer's search is a random walk with one victim per bucket read, not a breadth-first search, and a bucket whose four entries are all on the path ends the search as a bound failure.
 - The replay copies each logged host row with one read and one write, and a row written several times in a batch is logged and copied that many times. The host log holds 2,048 rows a table at the default size (256 reduced), and an overflow fails the batch with reason 5.
-- The top-level reference model matches IPv6 routes on address bits 127:64 only, so no top-level test adds IPv6 routes longer than /64, fills a host table or injects an error into a host row. Those cases run in ``unit_host``, ``unit_cuckoo`` and ``unit_build``. IPv4 /32 routes go through host table A in every top-level test of the default build.
 - The top-level tests that preload tables by hierarchical reference place host routes without moves, and such a load fails when both buckets of a route are full.

@@ -8,6 +8,7 @@ package bf_table_test_pkg;
 
   // registers of the host tables, the acl stage and the scrubber
   localparam bit [15:0] REG_SCRUB = 16'h0078;
+  localparam bit [15:0] REG_SCRUB_PASSES = 16'h007C;
   localparam bit [15:0] REG_HOST_COUNT_A = 16'h0090;
   localparam bit [15:0] REG_HOST_COUNT_B = 16'h0094;
   localparam bit [15:0] REG_ACL_ENTRIES0 = 16'h00A0;
@@ -49,6 +50,49 @@ package bf_table_test_pkg;
 
   function automatic string long_group(prefix_s p);
     return $sformatf("%0d %h", p.vrf & VRF_MASK, p.addr[127:64]);
+  endfunction
+
+  // host keys as the backdoor image stores and hashes them
+  function automatic bit [HOST_KEY_MAX_W-1:0] host_entry_key(prefix_s p);
+    bit [VRF_IDX_W-1:0] vrf;
+    bit [127:0] addr;
+    vrf = VRF_IDX_W'(p.vrf);
+    addr = p.family ? p.addr : {96'b0, p.addr[31:0]};
+    if (host_table(p) == 2) return HOST_KEY_MAX_W'({vrf, addr, PLEN_W'(p.len)});
+    return HOST_KEY_MAX_W'({vrf, p.family, addr});
+  endfunction
+
+  // the package's hash places routes for the tests, as the backdoor image does, and is never an expected value
+  function automatic int host_hash_bucket(prefix_s p, int way);
+    bit [HOST_KEY_MAX_W-1:0] key;
+    bit table_b;
+    table_b = host_table(p) == 2;
+    key = table_b ? HOST_KEY_MAX_W'({VRF_IDX_W'(p.vrf), p.addr[127:64], 64'b0, PLEN_W'(0)}) : host_entry_key(p);
+    return host_bucket(key, table_b ? HOST_B_SEED : HOST_A_SEED, way, table_b ? HOST_B_BUCKETS : HOST_A_BUCKETS);
+  endfunction
+
+  // way and bucket where the image holds a route, way -1 where it holds none
+  function automatic void host_spot(bf_host_image image, prefix_s p, output int way, output int bucket);
+    bit [HOST_KEY_MAX_W-1:0] key;
+    key = host_entry_key(p);
+    way = -1;
+    bucket = -1;
+    for (int w = 0; w < HOST_WAYS; w++) begin
+      if (host_table(p) == 1)
+        for (int b = 0; b < HOST_A_BUCKETS; b++)
+          for (int e = 0; e < image.used_a[w][b]; e++)
+            if (image.rows_a[w][b][e*HOST_ENTRY_A_W+:HOST_A_KEY_W] == key[HOST_A_KEY_W-1:0]) begin
+              way = w;
+              bucket = b;
+            end
+      if (host_table(p) == 2)
+        for (int b = 0; b < HOST_B_BUCKETS; b++)
+          for (int e = 0; e < image.used_b[w][b]; e++)
+            if (image.rows_b[w][b][e*HOST_ENTRY_B_W+:HOST_B_KEY_W] == key[HOST_B_KEY_W-1:0]) begin
+              way = w;
+              bucket = b;
+            end
+    end
   endfunction
 
   // top len bits of the family's address field
@@ -348,7 +392,7 @@ package bf_table_test_pkg;
         "host_long_limit": test_host_long_limit();
         "host_kick_bound": test_host_kick_bound();
         "host_entry_counts": test_host_entry_counts();
-        "host_capacity": test_host_capacity();
+        "host_move_race": test_host_move_race();
         "acl_churn": test_acl_churn();
         "acl_directed": test_acl_directed();
         "acl_kick_bound": test_acl_kick_bound();
@@ -409,14 +453,14 @@ package bf_table_test_pkg;
       return steered;
     endfunction
 
-    task mixed_traffic_on(int mask);
+    task mixed_traffic_on(int mask, bit full_rate = 1'b0);
       feed_stop = 1'b0;
       for (int c = 0; c < card_count; c++) begin
         if (mask[c]) begin
           fork
             automatic int card = c;
             feed_mixed(card);
-            vary_gaps(card, 1 << 30);
+            if (!full_rate) vary_gaps(card, 1 << 30);
             tally_results(card);
           join_none
         end
@@ -504,6 +548,7 @@ package bf_table_test_pkg;
         agents[c].reg_expect(REG_IRQ_STATUS, 32'(1 << IRQ_FAILED), 32'(1 << IRQ_FAILED), "IRQ_STATUS batch failed");
       end
       coordinate(mask, b.number, table_lead, 400000, 600000, outcome);
+      if (COORD_EN) agents[SUPERVISOR].reg_expect(REG_COORD_VOTES, {16'(mask), 16'b0}, 32'hFFFF_FFFF, "COORD_VOTES of a failed batch");
       for (int c = 0; c < card_count; c++) begin
         if (!mask[c]) continue;
         check(outcome[c][IRQ_ABORT] && !outcome[c][IRQ_COMMIT], $sformatf("card %0d: outcome %h, expected abort", c, outcome[c]));
@@ -622,7 +667,7 @@ package bf_table_test_pkg;
       start(cards);
       fabric.drop_percent = 3;
       fabric.duplicate_percent = 3;
-      mixed_traffic_on(mask);
+      mixed_traffic_on(mask, 1'b1);
       commit_round(mask, first_batch(table_stim, 16'd1), table_lead, 1'b1);
       for (int n = 2; n <= 11; n++) begin
         commit_round(mask, host_batch(agents[0].model, 40, 60, 16'(n)), table_lead, 1'b1);
@@ -801,105 +846,6 @@ package bf_table_test_pkg;
       traffic_off(1);
     endtask
 
-    // the rated 32,768 /32 routes in table A, then more until an add fails
-    task test_host_capacity();
-      bf_card_agent a;
-      bf_batch b;
-      bf_tables state;
-      bit [31:0] status;
-      int number;
-      int rated;
-      int placed;
-      bit failed;
-      a = agents[0];
-      min_results = 2000;
-      start(1);
-      if (!HOST_EN) begin
-        check(1'b0, "host_capacity needs a build with host tables");
-        return;
-      end
-      rated = host_capacity(1'b0) * 8 / 10;
-      feed_stop = 1'b0;
-      fork
-        sparse_feed(0, 256);
-      join_none
-      commit_round(1, first_batch(table_stim, 16'd1), table_lead, 1'b1);
-      number = 2;
-      placed = 0;
-      failed = 1'b0;
-      while (!failed && placed < host_capacity(1'b0)) begin
-        int size;
-        bit [31:0] outcome[CARDS];
-        // batches of 1,024 routes, as in the update-rate figure, then smaller ones past the rated load
-        size = (placed < rated) ? 1024 : 256;
-        state = a.model.shadow().copy();
-        note_counts(1);
-        b = new(16'(number++));
-        while (b.records.size() < size) begin
-          prefix_s p;
-          p.vrf = VRF_W'(route_vrfs[$urandom_range(route_vrfs.size() - 1)]);
-          p.family = 1'b0;
-          p.len = 32;
-          p.addr = {96'b0, $urandom};
-          p.ecmp = 1'b0;
-          p.index = NH_W'($urandom_range(table_stim.nh_entries - 1));
-          if (state.find(p.vrf, p.family, p.addr, p.len) >= 0) continue;
-          state.add(p);
-          b.records.push_back(table_stim.route_add(p));
-        end
-        a.send_batch(b);
-        a.wait_batch_state(BATCH_PREPARED, 4000000, status);
-        if (status[2:0] == BATCH_FAILED) begin
-          failed = 1'b1;
-          $display("MEASURE host_capacity: first failed add in the batch that took table A from %0d to %0d routes (%0d to %0d %% of %0d entries), reason %0d",
-                   placed, placed + size, placed * 100 / host_capacity(1'b0), (placed + size) * 100 / host_capacity(1'b0),
-                   host_capacity(1'b0), status[7:4]);
-          check(placed >= rated, $sformatf("an add failed with %0d routes in table A, below the rated %0d", placed, rated));
-          failed_batch_done(1, b, REASON_NO_ENTRY);
-        end else begin
-          check(status[2:0] == BATCH_PREPARED, $sformatf("batch %0d of %0d routes: state %0d reason %0d", b.number, size,
-                                                        status[2:0], status[7:4]));
-          coordinate(1, b.number, table_lead, 400000, 600000, outcome);
-          check(outcome[0][IRQ_COMMIT], $sformatf("batch %0d not committed", b.number));
-          settle(1, 400000);
-          clear_irqs(1);
-          placed += size;
-          expect_table_counts(0);
-          if (placed == rated && rated % 1024 == 0) begin
-            $display("MEASURE host_capacity: %0d random /32 routes placed in table A of %0d entries", placed, host_capacity(1'b0));
-            cover_hit("host_rated_load");
-          end
-        end
-        if (status[2:0] != BATCH_PREPARED && status[2:0] != BATCH_FAILED) break;
-      end
-      check(cover_count("host_rated_load") > 0, "table A did not take the rated routes");
-      feed_stop = 1'b1;
-
-      // lookups of placed routes at full rate
-      a.drain();
-      for (int n = 0; n < 1500; n++) begin
-        request_t q;
-        prefix_s p;
-        int vrf_list[$];
-        p = a.model.tables[a.model.active].prefixes[$urandom_range(a.model.tables[a.model.active].prefixes.size() - 1)];
-        vrf_list = '{p.vrf};
-        q = table_stim.random_request(a.model.tables[a.model.active], vrf_list, 1'b0);
-        q.dst_addr[31:0] = p.addr[31:0];
-        while (a.requests.size() >= 8) @(negedge clock_if.clk);
-        a.requests.push_back(q);
-      end
-      a.drain();
-    endtask
-
-    task sparse_feed(int card, int spacing);
-      bf_card_agent a;
-      a = agents[card];
-      while (!feed_stop) begin
-        a.requests.push_back(table_stim.random_request(a.model.tables[a.model.active], lookup_vrfs, 1'b1));
-        repeat (spacing) @(negedge clock_if.clk);
-      end
-    endtask
-
     // entries in use through adds, changes and deletes within and across batches
     task test_host_entry_counts();
       prefix_s routes[$];
@@ -1029,6 +975,217 @@ package bf_table_test_pkg;
       traffic_off(1);
     endtask
 
+    // a host route that must move to make room, looked up in every cycle while it moves
+    bit race_window;
+    prefix_s race_route;
+    int race_accepted;
+    int race_strays;
+    int race_bubbles;
+
+    function request_t race_request(prefix_s p);
+      request_t q;
+      bit [127:0] noise;
+      q = table_stim.random_request(agents[0].model.tables[agents[0].model.active], lookup_vrfs, 1'b1);
+      noise = table_stim.random_address();
+      q.vrf = p.vrf;
+      q.family = p.family;
+      q.dst_addr = (p.addr & family_mask(p.family, p.len)) | (noise & ~family_mask(p.family, p.len));
+      if (!p.family) q.dst_addr[127:32] = noise[127:32];
+      return q;
+    endfunction
+
+    task race_feed();
+      bf_card_agent a;
+      a = agents[0];
+      while (!feed_stop) begin
+        while (a.requests.size() >= 16 && !feed_stop) @(negedge clock_if.clk);
+        a.requests.push_back(race_request(race_route));
+      end
+    endtask
+
+    // every cycle of the window that takes a lookup must take one of the moving route
+    task race_watch();
+      bf_card_agent a;
+      a = agents[0];
+      forever begin
+        @(posedge clock_if.clk);
+        if (!race_window) continue;
+        if (a.vif.s_req_tready && !a.vif.s_req_tvalid) race_bubbles++;
+        if (a.vif.s_req_tready && a.vif.s_req_tvalid) begin
+          request_t q;
+          q = request_t'(a.vif.s_req_tdata);
+          if ((q.vrf & VRF_MASK) == race_route.vrf && q.family == race_route.family &&
+              ((q.dst_addr ^ race_route.addr) & family_mask(race_route.family, race_route.len)) == '0)
+            race_accepted++;
+          else race_strays++;
+        end
+      end
+    endtask
+
+    function prefix_s host_route_in(bit table_b, bit [VRF_W-1:0] vrf, bit [63:0] upper);
+      prefix_s p;
+      p.vrf = vrf;
+      p.ecmp = 1'b0;
+      p.index = NH_W'($urandom_range(table_stim.nh_entries - 1));
+      if (table_b) begin
+        p.family = 1'b1;
+        p.len = $urandom_range(127, 65);
+        p.addr = prefix_clean(1'b1, {upper, $urandom, $urandom}, p.len);
+      end else begin
+        p.family = IPV6_EN ? 1'($urandom_range(1)) : 1'b0;
+        p.len = p.family ? 128 : 32;
+        p.addr = p.family ? table_stim.random_address() : {96'b0, $urandom};
+      end
+      return p;
+    endfunction
+
+    // a route with the buckets wanted and without those to avoid, -1 for none
+    function bit host_route_with(bit table_b, bit [VRF_W-1:0] vrf, bit [63:0] upper, int want0, int want1, int avoid0, int avoid1,
+                                 output prefix_s p);
+      for (int tries = 0; tries < 40000; tries++) begin
+        int b0;
+        int b1;
+        p = host_route_in(table_b, vrf, table_b && upper == '0 ? {$urandom, $urandom} : upper);
+        b0 = host_hash_bucket(p, 0);
+        b1 = host_hash_bucket(p, 1);
+        if ((want0 >= 0 && b0 != want0) || (want1 >= 0 && b1 != want1) || b0 == avoid0 || b1 == avoid1) continue;
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function bit [HOST_CODE_W-1:0] host_row_now(bit table_b, int way, int bucket);
+      bit [HOST_CODE_W-1:0] code;
+      backdoor.host(0, table_b, way, bucket, 1'b0, code);
+      return code;
+    endfunction
+
+    task race_round(bit table_b, bit [VRF_W-1:0] vrf, ref int number);
+      prefix_s pair_routes[$];
+      prefix_s rivals[$];
+      prefix_s outside[$];
+      prefix_s none[$];
+      prefix_s last;
+      prefix_s p;
+      bit [HOST_CODE_W-1:0] pair_before[2];
+      bit [HOST_CODE_W-1:0] alternate_before;
+      bit [63:0] upper;
+      int a0;
+      int b1;
+      int alternate_way;
+      int alternate_bucket;
+      int mover;
+      int fill;
+
+      // a bucket pair, and one rival sharing each of its two buckets
+      if (!host_route_with(table_b, vrf, '0, -1, -1, -1, -1, p)) return;
+      upper = p.addr[127:64];
+      a0 = host_hash_bucket(p, 0);
+      b1 = host_hash_bucket(p, 1);
+      pair_routes.push_back(p);
+      for (int w = 0; w < 2; w++) begin
+        prefix_s rival;
+        if (!host_route_with(table_b, vrf, '0, w == 0 ? a0 : -1, w == 0 ? -1 : b1, w == 0 ? -1 : a0, w == 0 ? b1 : -1, rival)) begin
+          check(1'b0, "no rival route found for a bucket pair");
+          return;
+        end
+        rivals.push_back(rival);
+      end
+      pair_before[0] = host_row_now(table_b, 0, a0);
+      pair_before[1] = host_row_now(table_b, 1, b1);
+      commit_round(1, routes_batch(rivals, none, agents[0].model.shadow(), 16'(number++)), table_lead, 1'b1);
+      expect_table_counts(0);
+
+      // the rival written into the pair is the one that must move
+      mover = -1;
+      if (host_row_now(table_b, 0, a0) != pair_before[0]) mover = 0;
+      if (host_row_now(table_b, 1, b1) != pair_before[1]) mover = (mover < 0) ? 1 : 2;
+      if (mover < 0 || mover > 1) begin
+        $display("NOTE host_move_race: %0d rivals placed in the pair, round skipped", mover < 0 ? 0 : 2);
+        commit_round(1, routes_batch(none, rivals, agents[0].model.shadow(), 16'(number++)), table_lead, 1'b1);
+        return;
+      end
+      alternate_way = mover == 0 ? 1 : 0;
+      alternate_bucket = host_hash_bucket(rivals[mover], alternate_way);
+      outside.push_back(rivals[1 - mover]);
+      commit_round(1, routes_batch(none, outside, agents[0].model.shadow(), 16'(number++)), table_lead, 1'b1);
+
+      // seven more keys of the pair fill it
+      fill = 2 * HOST_BUCKET_ENTRIES - 1;
+      while (pair_routes.size() < fill + 1) begin
+        bit duplicate;
+        if (!host_route_with(table_b, vrf, table_b ? upper : '0, a0, b1, -1, -1, p)) begin
+          check(1'b0, "no further key found for a bucket pair");
+          return;
+        end
+        duplicate = 1'b0;
+        foreach (pair_routes[i]) if (prefix_id(pair_routes[i]) == prefix_id(p)) duplicate = 1'b1;
+        if (!duplicate) pair_routes.push_back(p);
+      end
+      last = pair_routes.pop_back();
+      commit_round(1, routes_batch(pair_routes, none, agents[0].model.shadow(), 16'(number++)), table_lead, 1'b1);
+      expect_table_counts(0);
+
+      // the last key forces the rival out, under lookups of the rival alone
+      race_route = rivals[mover];
+      alternate_before = host_row_now(table_b, alternate_way, alternate_bucket);
+      agents[0].drain();
+      agents[0].gap_percent = 0;
+      feed_stop = 1'b0;
+      fork
+        race_feed();
+      join_none
+      repeat (64) @(negedge clock_if.clk);
+      race_window = 1'b1;
+      begin
+        prefix_s adds[$];
+        bit [31:0] status;
+        adds.push_back(last);
+        commit_round(1, routes_batch(adds, none, agents[0].model.shadow(), 16'(number++)), table_lead, 1'b1);
+        agents[0].wait_batch_state(BATCH_IDLE, 100000, status);
+      end
+      race_window = 1'b0;
+      feed_stop = 1'b1;
+      agents[0].drain();
+      check(host_row_now(table_b, alternate_way, alternate_bucket) != alternate_before,
+            $sformatf("table %s: the rival was not moved to way %0d bucket %0d", table_b ? "B" : "A", alternate_way, alternate_bucket));
+      cover_hit($sformatf("host_move_raced_table_%s", table_b ? "B" : "A"));
+      expect_table_counts(0);
+
+      // empty the table for the next round
+      pair_routes.push_back(last);
+      pair_routes.push_back(rivals[mover]);
+      commit_round(1, routes_batch(none, pair_routes, agents[0].model.shadow(), 16'(number++)), table_lead, 1'b1);
+      expect_table_counts(0);
+    endtask
+
+    task test_host_move_race();
+      int number;
+      min_results = 4000;
+      start(1);
+      if (!HOST_EN) begin
+        check(1'b0, "host_move_race needs a build with host tables");
+        return;
+      end
+      race_window = 1'b0;
+      race_accepted = 0;
+      race_strays = 0;
+      race_bubbles = 0;
+      fork
+        race_watch();
+      join_none
+      commit_round(1, first_batch(table_stim, 16'd1), table_lead, 1'b1);
+      number = 2;
+      for (int round = 0; round < 6; round++)
+        race_round(round % 2 == 0, VRF_W'(route_vrfs[round % route_vrfs.size()]), number);
+      check(race_strays == 0 && race_bubbles == 0,
+            $sformatf("%0d lookups of other routes and %0d idle cycles while a route moved", race_strays, race_bubbles));
+      for (int t = 0; t < 2; t++)
+        check(cover_count($sformatf("host_move_raced_table_%s", t ? "B" : "A")) >= 2,
+              $sformatf("fewer than two moves raced in table %s", t ? "B" : "A"));
+      $display("MEASURE host_move_race: %0d lookups of moving routes", race_accepted);
+    endtask
+
     // memory errors, one damaged word at a time
     typedef struct {
       int table_id;
@@ -1044,6 +1201,10 @@ package bf_table_test_pkg;
 
     bf_tree_image ecc_image;
     bf_tables ecc_tables;
+    bf_host_image ecc_host;
+
+    // bucket in the damaged way of every host key whose place there is known, by host_read_key
+    int host_way_bucket[string];
 
     // whether a lookup reads and counts the target, -1 where that is not known from the specification
     function int reads_target(request_t q, target_s target);
@@ -1063,6 +1224,13 @@ package bf_table_test_pkg;
         end
         TABLE_CODE_GROUP: return model.read_group == target.addr && (target.member < 0 || model.read_member == target.member);
         TABLE_CODE_NH: return model.read_nh == target.addr;
+        TABLE_CODE_HOST_A, TABLE_CODE_HOST_B: begin
+          string key;
+          if (target.table_id == TABLE_CODE_HOST_B && !q.family) return 0;
+          key = host_read_key(target.table_id == TABLE_CODE_HOST_B, q.vrf, q.family, q.dst_addr);
+          if (!host_way_bucket.exists(key)) return -1;
+          return host_way_bucket[key] == target.bucket;
+        end
         default: begin
           int rows[$];
           model.tables[epoch].acl.rows_read(q, rows);
@@ -1072,8 +1240,9 @@ package bf_table_test_pkg;
       endcase
     endfunction
 
-    // lookups found to read the target when it was picked
+    // lookups found to read the target when it was picked, and lookups known to miss it
     request_t onto_pool[$];
+    request_t off_pool[$];
 
     function request_t sample_request();
       request_t q;
@@ -1087,8 +1256,15 @@ package bf_table_test_pkg;
     // a lookup that reads the target, or any lookup whose reads of it are known
     function request_t window_request(target_s target, bit onto, output int counted);
       request_t q;
-      if (onto && onto_pool.size() > 0) begin
+      // with no lookup known to miss a host row, every lookup reads it
+      if ((onto || (target.table_id inside {TABLE_CODE_HOST_A, TABLE_CODE_HOST_B} && off_pool.size() == 0)) && onto_pool.size() > 0) begin
         q = onto_pool[$urandom_range(onto_pool.size() - 1)];
+        q.tag = table_stim.next_tag++;
+        counted = reads_target(q, target);
+        return q;
+      end
+      if (!onto && off_pool.size() > 0) begin
+        q = off_pool[$urandom_range(off_pool.size() - 1)];
         q.tag = table_stim.next_tag++;
         counted = reads_target(q, target);
         return q;
@@ -1112,6 +1288,8 @@ package bf_table_test_pkg;
       epoch = model.active;
       target = '{table_id: table_id, level: 0, addr: 0, member: -1, way: 0, bucket: 0, tuple: 0, key: '{default: 0}, name: ""};
       onto_pool.delete();
+      off_pool.delete();
+      host_way_bucket.delete();
       case (table_id)
         0, 1, 2, 3, 4, 5: begin
           longint keys[$];
@@ -1146,6 +1324,51 @@ package bf_table_test_pkg;
               onto_pool.push_back(q);
               break;
             end
+          end
+        end
+        TABLE_CODE_HOST_A, TABLE_CODE_HOST_B: begin
+          prefix_s held[$];
+          int ways[$];
+          int buckets[$];
+          int pick;
+          foreach (ecc_tables.prefixes[i]) begin
+            int way;
+            int bucket;
+            if (host_table(ecc_tables.prefixes[i]) != table_id - TABLE_CODE_HOST_A + 1) continue;
+            host_spot(ecc_host, ecc_tables.prefixes[i], way, bucket);
+            if (way < 0) continue;
+            held.push_back(ecc_tables.prefixes[i]);
+            ways.push_back(way);
+            buckets.push_back(bucket);
+          end
+          if (held.size() == 0) begin
+            target.table_id = -1;
+            return target;
+          end
+          pick = $urandom_range(held.size() - 1);
+          target.way = ways[pick];
+          target.bucket = buckets[pick];
+          target.addr = (target.way << 16) | target.bucket;
+
+          // every route held in the damaged way tells the bucket its key reads there
+          foreach (held[i]) begin
+            string key;
+            if (ways[i] != target.way) continue;
+            key = host_read_key(table_id == TABLE_CODE_HOST_B, held[i].vrf, held[i].family, held[i].addr);
+            host_way_bucket[key] = buckets[i];
+          end
+          for (int n = 0; n < 128; n++) begin
+            request_t q;
+            int i;
+            i = (n == 0) ? pick : $urandom_range(held.size() - 1);
+            if (ways[i] != target.way) continue;
+            q = table_stim.random_request(model.tables[epoch], lookup_vrfs, 1'b1);
+            q.vrf = held[i].vrf;
+            q.family = held[i].family;
+            q.dst_addr = table_id == TABLE_CODE_HOST_B ? {held[i].addr[127:64], 64'($urandom) << 32 | 64'($urandom)} : held[i].addr;
+            if (!held[i].family) q.dst_addr[127:32] = {$urandom, $urandom, $urandom};
+            if (buckets[i] == target.bucket) onto_pool.push_back(q);
+            else off_pool.push_back(q);
           end
         end
         default: begin
@@ -1231,6 +1454,18 @@ package bf_table_test_pkg;
           backdoor.nh(0, target.addr, 1'b1, nh_code);
           if (bits == 2) model.bad_nh[target.addr] = 1'b1;
         end
+        TABLE_CODE_HOST_A, TABLE_CODE_HOST_B: begin
+          bit [HOST_CODE_W-1:0] host_code;
+          bit table_b;
+          table_b = target.table_id == TABLE_CODE_HOST_B;
+          backdoor.host(0, table_b, target.way, target.bucket, 1'b0, host_code);
+          clean = ECC_WORD_W'(host_code);
+          code = clean;
+          flip_granule(code, table_b ? HOST_CODE_B_W : HOST_CODE_A_W, bits);
+          host_code = code[HOST_CODE_W-1:0];
+          backdoor.host(0, table_b, target.way, target.bucket, 1'b1, host_code);
+          if (bits == 2) foreach (host_way_bucket[key]) if (host_way_bucket[key] == target.bucket) model.bad_host_lookup[key] = 1'b1;
+        end
         default: begin
           backdoor.acl_row(0, target.tuple, target.way, target.bucket, 1'b0, code);
           clean = code;
@@ -1259,6 +1494,11 @@ package bf_table_test_pkg;
           bit [NH_CODE_W-1:0] nh_code;
           nh_code = clean[NH_CODE_W-1:0];
           backdoor.nh(0, target.addr, 1'b1, nh_code);
+        end
+        TABLE_CODE_HOST_A, TABLE_CODE_HOST_B: begin
+          bit [HOST_CODE_W-1:0] host_code;
+          host_code = clean[HOST_CODE_W-1:0];
+          backdoor.host(0, target.table_id == TABLE_CODE_HOST_B, target.way, target.bucket, 1'b1, host_code);
         end
         default: backdoor.acl_row(0, target.tuple, target.way, target.bucket, 1'b1, clean);
       endcase
@@ -1350,6 +1590,10 @@ package bf_table_test_pkg;
       ecc_image = image;
       load_tables(0, image, ecc_tables);
       a.model.image = image;
+      if (HOST_EN) begin
+        ecc_host = new();
+        if (!ecc_host.build(ecc_tables)) check(1'b0, $sformatf("host image build failed: %s", ecc_host.error));
+      end
       a.reg_write(REG_SCRUB, 32'h0);
       a.reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_UNCORRECTABLE));
 
@@ -1365,6 +1609,7 @@ package bf_table_test_pkg;
       end
 
       tables = '{0, 1, 2, 3, 4, 5, TABLE_CODE_GROUP, TABLE_CODE_GROUP, TABLE_CODE_NH};
+      if (HOST_EN) tables = {tables, TABLE_CODE_HOST_A, TABLE_CODE_HOST_B};
       if (ACL_EN) tables = {tables, TABLE_CODE_ACL};
       for (int round = 0; round < 2; round++)
         foreach (tables[i])
@@ -1379,45 +1624,91 @@ package bf_table_test_pkg;
         bit levels[int];
         foreach (ecc_image.nodes[key]) levels[int'(key >> 32)] = 1'b1;
         foreach (levels[l]) check(cover_count($sformatf("ecc_2_bit_table_%0d", l)) > 0, $sformatf("no error met in node level %0d", l));
+        if (HOST_EN)
+          for (int code = TABLE_CODE_HOST_A; code <= TABLE_CODE_HOST_B; code++)
+            for (int bits = 1; bits <= 2; bits++)
+              check(cover_count($sformatf("ecc_%0d_bit_table_%0d", bits, code)) > 0, $sformatf("no %0d-bit error met in host table %s",
+                                                                                           bits, code == TABLE_CODE_HOST_A ? "A" : "B"));
       end
 
-      // the scrubber counts a single-bit root error once and writes it back
-      scrub_trial();
+      // the scrubber counts a single-bit error once and writes it back, between batches
+      begin
+        target_s target;
+        int number;
+        int codes[$];
+        target = '{table_id: 0, level: 0, addr: 0, member: -1, way: 0, bucket: 0, tuple: 0, key: '{default: 0},
+                   name: "scrubbed root slot"};
+        target.addr = bf_tree_image::root_addr(a.model.active, (1 << VRF_IDX_W) - 1, 1'b0);
+        scrub_trial(target);
+        number = 3;
+        if (HOST_EN) codes = {TABLE_CODE_HOST_A, TABLE_CODE_HOST_B};
+        if (ACL_EN) codes.push_back(TABLE_CODE_ACL);
+        foreach (codes[i]) begin
+          commit_round(1, quiet_batch(16'(number++)), table_lead, 1'b1);
+          target = pick_target(codes[i]);
+          if (target.table_id < 0) begin
+            check(1'b0, $sformatf("no word of table %0d to scrub", codes[i]));
+            continue;
+          end
+          target.name = $sformatf("scrubbed row of table %0d address %h", target.table_id, target.addr);
+          scrub_trial(target);
+        end
+      end
     endtask
 
-    task scrub_trial();
+    // the stored codeword of a target, as inject reads it
+    task stored_word(target_s target, output bit [ECC_WORD_W-1:0] code);
+      code = '0;
+      case (target.table_id)
+        0, 1, 2, 3, 4, 5: begin
+          bit [NODE_CODE_W-1:0] node_code;
+          backdoor.node(0, target.level, target.addr, 1'b0, node_code);
+          code = ECC_WORD_W'(node_code);
+        end
+        TABLE_CODE_HOST_A, TABLE_CODE_HOST_B: begin
+          bit [HOST_CODE_W-1:0] host_code;
+          backdoor.host(0, target.table_id == TABLE_CODE_HOST_B, target.way, target.bucket, 1'b0, host_code);
+          code = ECC_WORD_W'(host_code);
+        end
+        TABLE_CODE_ACL: backdoor.acl_row(0, target.tuple, target.way, target.bucket, 1'b0, code);
+        default: check(1'b0, $sformatf("no scrubbed word in table %0d", target.table_id));
+      endcase
+    endtask
+
+    // a single-bit error the scrubber must count once and write back within two passes, with no batch open
+    task scrub_trial(target_s target);
       bf_card_agent a;
-      target_s target;
       bit [ECC_WORD_W-1:0] clean;
-      bit [NODE_CODE_W-1:0] now_code;
+      bit [ECC_WORD_W-1:0] now_code;
       bit [31:0] corr_before;
       bit [31:0] corr_after;
+      bit [31:0] where;
       bit [31:0] passes;
       bit [31:0] passes_start;
-      int vrf;
       a = agents[0];
       a.drain();
       repeat (64) @(negedge clock_if.clk);
-      target = '{table_id: 0, level: 0, addr: 0, member: -1, way: 0, bucket: 0, tuple: 0, key: '{default: 0},
-                 name: "scrubbed root slot"};
-      vrf = (1 << VRF_IDX_W) - 1;
-      target.addr = bf_tree_image::root_addr(a.model.active, vrf, 1'b0);
       a.reg_read(REG_CORR_COUNT, corr_before);
       inject(target, 1, clean);
-      a.reg_read(16'h007C, passes_start);
+      a.reg_read(REG_SCRUB_PASSES, passes_start);
       a.reg_write(REG_SCRUB, 32'h1);
       for (int n = 0; n < 2000; n++) begin
-        a.reg_read(16'h007C, passes);
+        a.reg_read(REG_SCRUB_PASSES, passes);
         if (passes - passes_start >= 2) break;
         repeat (64) @(negedge clock_if.clk);
       end
       a.reg_write(REG_SCRUB, 32'h0);
-      check(passes - passes_start >= 2, "the scrubber did not finish two passes");
+      check(passes - passes_start >= 2, $sformatf("%s: the scrubber did not finish two passes", target.name));
       a.reg_read(REG_CORR_COUNT, corr_after);
-      check(corr_after - corr_before == 1, $sformatf("scrubbed root slot: CORR_COUNT rose by %0d, expected 1", corr_after - corr_before));
-      backdoor.node(0, 0, target.addr, 1'b0, now_code);
-      check(now_code == clean[NODE_CODE_W-1:0], "the scrubber did not write the corrected root slot back");
-      cover_hit("ecc_scrub_write_back");
+      check(corr_after - corr_before == 1, $sformatf("%s: CORR_COUNT rose by %0d under the scrubber, expected 1", target.name,
+                                                     corr_after - corr_before));
+      a.reg_read(REG_CORR_WHERE, where);
+      check(where == {4'(target.table_id), 28'(target.addr)},
+            $sformatf("%s: CORR_WHERE %h after the scrubber, expected table %0d address %h", target.name, where, target.table_id,
+                      target.addr));
+      stored_word(target, now_code);
+      check(now_code == clean, $sformatf("%s: the scrubber did not write the corrected word back", target.name));
+      if (now_code == clean) cover_hit($sformatf("ecc_scrub_write_back_table_%0d", target.table_id));
       restore(target, clean);
     endtask
 
