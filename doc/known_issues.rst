@@ -37,7 +37,7 @@ Targets not met
 Weaknesses
 ----------
 
-- The ACL stage is large: 582,114 cells at the reduced size (``make synth UNIT=bf_acl``). Most of them are in the 832 granule decoders of its 32 banks, which every lookup reads, and in the write data of every bank, which the builder and the scrubber both drive. The builder's access port drives the address and write data of all 16 banks of a way, nets that meet the clock only with the buffering of the synthesis estimate (netlist slack −1,334 ps with ideal clocks).
+- The ACL stage is large: 530,028 cells at the reduced size (``make synth UNIT=bf_acl``), about half of them in the 832 granule decoders of its 32 banks, which every lookup reads. The write code of a way, chosen between the builder and the scrubber, drives the write data of all 16 banks of that way, and these nets meet the clock only with the buffering of the synthesis estimate (netlist slack −991 ps with ideal clocks, from the scrubber enable through the choice of the write code).
 - A sync in the ACL replay that meets a double-bit error leaves that row's shadow halves as they were, and the replay goes on. Only the error counters show it.
 - ACL adds and deletes go through the installer one at a time, and the parser waits for each, so a batch of ACL rules takes at least two frames a rule and holds route records behind it.
 

@@ -310,18 +310,33 @@ module bf_acl
     );
   end
 
+  // The builder and the scrubber never write one way in the same slot, so the write code is
+  // chosen once a way rather than at every bank.
+  logic [ACL_WAYS-1:0][ACL_ROW_CODE_W-1:0] write_code;
+
+  always_comb begin
+    for (int w = 0; w < ACL_WAYS; w++) begin
+      if (!init_done_q) begin
+        write_code[w] = '0;
+      end else if (scrub_write && scrub_bank[0] == 1'(w)) begin
+        write_code[w] = scrub_code_q;
+      end else begin
+        write_code[w] = access_code_q[w];
+      end
+    end
+  end
+
   always_comb begin
     for (int t = 0; t < ACL_TUPLES; t++) begin
       for (int w = 0; w < ACL_WAYS; w++) begin
         ram_enable[t][w] = valid_q[5] && possible_q[5][t];
         ram_write[t][w] = 1'b0;
         ram_addr[t][w] = bucket_c5[t][w];
-        ram_wdata[t][w] = access_code_q[w];
+        ram_wdata[t][w] = write_code[w];
         if (!init_done_q) begin
           ram_enable[t][w] = 1'b1;
           ram_write[t][w] = 1'b1;
           ram_addr[t][w] = clear_index_q;
-          ram_wdata[t][w] = '0;
         end else if (access_take_c5[w] && build_acl_access[w].tuple == ACL_TUPLE_W'(t)) begin
           ram_enable[t][w] = 1'b1;
           ram_write[t][w] = build_acl_access[w].write;
@@ -330,7 +345,6 @@ module bf_acl
           ram_enable[t][w] = 1'b1;
           ram_write[t][w] = scrub_write;
           ram_addr[t][w] = scrub_bucket;
-          ram_wdata[t][w] = scrub_code_q;
         end
       end
     end
