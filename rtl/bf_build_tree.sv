@@ -407,6 +407,8 @@ module bf_build_tree
     .seq_join_start((state_q == ST_COW) && path_seq_cow_done && (cow_return_q == ST_UNDERFLOW)),
     .join_seq_done(join_seq_done),
     .path_units_node(path_units_node),
+    .path_units_addr(path_units_addr),
+    .path_units_idx(path_units_idx),
     .join_shift_start(join_shift_start),
     .join_shift_level(join_shift_level),
     .shift_units_done(shift_units_done),

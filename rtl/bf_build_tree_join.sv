@@ -9,6 +9,8 @@ module bf_build_tree_join
   input  logic seq_join_start,
   output logic join_seq_done,
   input  wide_node_t path_units_node [LEVELS],
+  input  logic [LEVELS-1:0][PTR_W-1:0] path_units_addr,
+  input  logic [LEVELS-1:0][SLOT_IDX_W-1:0] path_units_idx,
 
   // sibling shift
   output logic join_shift_start,
@@ -52,6 +54,8 @@ module bf_build_tree_join
     J_MERGE,
     J_TRIM,
     J_LINK,
+    J_LOWER,
+    J_SEAT,
     J_FLUSH
   } join_state_e;
 
@@ -124,6 +128,27 @@ module bf_build_tree_join
   logic underfull;
   assign underfull = (level_q != '0) && (int'(path_units_node[level_q].count) < max_keys(family) / 2);
 
+  // a root left with one child hands its slot to that child
+  logic lower;
+  logic lower_go;
+  logic [LEVEL_W-1:0] child_level;
+  wide_node_t lowered_root;
+  wide_node_t lowered_root_q;
+  logic [LEVEL_W-1:0] lowered_level_q;
+  logic [SLOT_IDX_W-1:0] lowered_idx_q;
+  assign lower = (level_q == '0) && (height != '0) && (path_units_node[0].count == '0);
+  assign lower_go = state_q == J_SEAT;
+  assign child_level = walk_child('0, height);
+  always_comb begin
+    lowered_root = path_units_node[child_level];
+    lowered_root.height = height - 1'b1;
+    lowered_root.leaf = height == HEIGHT_W'(1);
+    for (int i = 0; i < WIDE_SLOTS; i++) begin
+      if (i <= int'(lowered_root.count))
+        lowered_root.result[i] = longer(lowered_root.result[i], path_units_node[0].result[0]);
+    end
+  end
+
   // sequencer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -149,7 +174,9 @@ module bf_build_tree_join
 
           // an underfull node joins its sibling or takes entries from it
           J_CHECK: begin
-            state_q <= underfull ? J_SHIFT : J_FLUSH;
+            if (underfull) state_q <= J_SHIFT;
+            else if (lower) state_q <= J_LOWER;
+            else state_q <= J_FLUSH;
           end
 
           J_SHIFT: begin
@@ -194,6 +221,19 @@ module bf_build_tree_join
             state_q <= J_CHECK;
           end
 
+          J_LOWER: begin
+            state_q <= J_SEAT;
+          end
+
+          // The child is a node of this batch, so it leaves through the replaced log as a joined sibling
+          // does. The flush still writes it once, which is harmless for the same reason.
+          J_SEAT: begin
+            replace_q[lowered_level_q] <= 1'b1;
+            abandon_q <= 1'b1;
+            touched_q <= 1'b1;
+            state_q <= J_CHECK;
+          end
+
           // spans below a rebalanced node may have moved, so the path is read again
           J_FLUSH: begin
             if (path_join_flush_ready) state_q <= J_IDLE;
@@ -222,6 +262,12 @@ module bf_build_tree_join
       join_slot_q <= join_slot;
     end
     if (state_q == J_LINK) replace_index_q[level_q] <= shift_units_sibling_addr;
+    if (state_q == J_LOWER) begin
+      lowered_root_q <= lowered_root;
+      lowered_level_q <= child_level;
+      lowered_idx_q <= path_units_idx[child_level];
+      replace_index_q[child_level] <= path_units_addr[child_level];
+    end
   end
 
   assign join_shift_start = (state_q == J_CHECK) && underfull;
@@ -249,6 +295,13 @@ module bf_build_tree_join
       join_path_entry.lo = merged_lo_q;
       join_path_entry.hi = merged_hi_q;
       join_path_entry.cpl = merged_cpl_q;
+    end
+    if (lower_go) begin
+      join_path_parent.valid = 1'b1;
+      join_path_parent.level = '0;
+      join_path_parent.node = lowered_root_q;
+      join_path_parent.idx_en = 1'b1;
+      join_path_parent.idx = lowered_idx_q;
     end
   end
 

@@ -530,13 +530,17 @@ module tb_build_tree;
   int count_shift;
   int count_rebalance;
   int count_join;
+  int count_lower;
+  bit lower_last;
   always @(posedge clk) begin
     if (rst_n) begin
+      if (u_dut.u_join.lower_go) count_lower++;
       if (u_dut.u_split.link_push) count_split++;
       if (u_dut.u_split.tri_push && (u_dut.u_split.tri_out == u_dut.u_split.tri_out_second_q)) count_tri++;
       if (u_dut.u_shift.link_go && !u_dut.u_shift.underflow_q) count_shift++;
       if (u_dut.u_shift.link_go && u_dut.u_shift.underflow_q) count_rebalance++;
-      if (u_dut.join_seq_replace_abandon) count_join++;
+      if (u_dut.join_seq_replace_abandon && !lower_last) count_join++;
+      lower_last = u_dut.u_join.lower_go;
     end
   end
 
@@ -1332,6 +1336,55 @@ module tb_build_tree;
     check_all(11, 1'b0, 256, "churn");
   endtask
 
+  task automatic check_free_counts(input int free_before[LEVELS], input string where);
+    for (int l = 1; l < LEVELS; l++) begin
+      if (limit[l] - used_count[l] != free_before[l]) begin
+        errors++;
+        $error("%s: level %0d has %0d free nodes, %0d before", where, l, limit[l] - used_count[l], free_before[l]);
+      end
+    end
+  endtask
+
+  // deletes that leave the root with one child, whose word then moves into the root slot
+  task automatic test_lower();
+    prefix_t routes[$];
+    int free_before[LEVELS];
+    int lowers_before;
+    node_t root;
+    clear_world();
+    for (int l = 0; l < LEVELS; l++) free_before[l] = limit[l] - used_count[l];
+    begin_batch();
+    for (int i = 0; i < 10; i++) begin
+      routes.push_back(v4(14, 32'h0a00_0000 + 32'(i) * 32'h0001_0000, 24, 40 + i));
+      add_route(routes[i], FAIL_NONE, 1'b1);
+    end
+    end_batch(1'b1, "lower");
+    root = read_node(0, root_address(!active_epoch, 14, 1'b0));
+    if (root.header.height != 1) begin
+      errors++;
+      $error("lower: 20 endpoints left the root at height %0d", root.header.height);
+    end
+    lowers_before = count_lower;
+    begin_batch();
+    for (int i = 0; i < 9; i++) begin
+      delete_route(routes[i], FAIL_NONE, 1'b1);
+      root = read_node(0, root_address(!active_epoch, 14, 1'b0));
+      if (root.header.height == 0 && count_lower == lowers_before) begin
+        errors++;
+        $error("lower: height 0 reached without a lowering");
+      end
+    end
+    end_batch(1'b1, "lower");
+    check_all(14, 1'b0, 128, "lower");
+    root = read_node(0, root_address(!active_epoch, 14, 1'b0));
+    if (count_lower == lowers_before || root.header.height != 0) begin
+      errors++;
+      $error("lower: one route left at height %0d after %0d lowerings", root.header.height,
+             count_lower - lowers_before);
+    end
+    check_free_counts(free_before, "lower");
+  endtask
+
   // update rate: random routes into one VRF while the slot schedule runs
   task automatic test_rate(input int routes);
     longint start;
@@ -1748,6 +1801,8 @@ module tb_build_tree;
     count_shift = 0;
     count_rebalance = 0;
     count_join = 0;
+    count_lower = 0;
+    lower_last = 1'b0;
     ops_failed = 0;
     rst_n = 1'b0;
     op_valid = 1'b0;
@@ -1794,6 +1849,8 @@ module tb_build_tree;
     $display("pool done, %0d errors", errors);
     test_uncorrectable();
     $display("uncorrectable done, %0d errors", errors);
+    test_lower();
+    $display("lower done, %0d errors", errors);
     if (!REDUCED) begin
       test_height();
       $display("height done, %0d errors", errors);
@@ -1804,6 +1861,7 @@ module tb_build_tree;
 
     $display("engine events: %0d splits, %0d splits of two into three, %0d shifts on insert, %0d rebalances, %0d joins",
              count_split, count_tri, count_shift, count_rebalance, count_join);
+    $display("engine events: %0d roots lowered", count_lower);
     $display("%0d keys checked, %0d errors", checks, errors);
     if (errors == 0) $display("RESULT: PASS tb_build_tree");
     else $display("RESULT: FAIL tb_build_tree");
