@@ -36,6 +36,7 @@ module bf_build_tree
     ST_COW,
     ST_INSERT,
     ST_SLOT,
+    ST_SEPARATOR,
     ST_PASS_END,
     ST_UNDERFLOW,
     ST_FLUSH,
@@ -139,6 +140,13 @@ module bf_build_tree
   logic slot_seq_removed;
   path_write_t slot_path_write;
 
+  logic sep_seq_done;
+  logic sep_seq_removed;
+  logic sep_path_probe;
+  logic sep_path_drain;
+  logic [KEY_W-1:0] sep_path_probe_key;
+  path_write_t sep_path_entry;
+
   logic split_seq_done;
   logic split_seq_fail;
   fail_reason_e split_seq_fail_reason;
@@ -194,6 +202,7 @@ module bf_build_tree
     if (split_path_entry.valid) units_path_entry = split_path_entry;
     if (shift_path_entry.valid) units_path_entry = shift_path_entry;
     if (join_path_entry.valid) units_path_entry = join_path_entry;
+    if (sep_path_entry.valid) units_path_entry = sep_path_entry;
     units_path_parent = split_path_parent;
     if (shift_path_parent.valid) units_path_parent = shift_path_parent;
     if (join_path_parent.valid) units_path_parent = join_path_parent;
@@ -241,9 +250,9 @@ module bf_build_tree
     .wq_path_full(wq_units_full),
     .wq_path_empty(wq_path_empty),
     .path_seq_root_touched(path_seq_root_touched),
-    .shift_path_probe(shift_path_probe),
-    .shift_path_drain(shift_path_drain),
-    .shift_path_probe_key(shift_path_probe_key),
+    .shift_path_probe(shift_path_probe || sep_path_probe),
+    .shift_path_drain(shift_path_drain || sep_path_drain),
+    .shift_path_probe_key((state_q == ST_SEPARATOR) ? sep_path_probe_key : shift_path_probe_key),
     .path_shift_probe_done(path_shift_probe_done),
     .probe(probe),
     .probe_taken(probe_taken),
@@ -297,6 +306,30 @@ module bf_build_tree
     .path_slot_eq(path_slot_eq),
     .slot_path_write(slot_path_write),
     .slot_path_route(slot_path_route)
+  );
+
+  // separator removal above the leaf
+  bf_build_tree_sep u_sep (
+    .clk(clk),
+    .rst_n(rst_n),
+    .seq_sep_family(op_q.family),
+    .seq_sep_key(pass_key),
+    .seq_sep_abort(abort),
+    .seq_sep_start((state_q == ST_SEPARATOR) && !slot_seq_removed),
+    .sep_seq_done(sep_seq_done),
+    .sep_seq_removed(sep_seq_removed),
+    .sep_path_probe(sep_path_probe),
+    .sep_path_drain(sep_path_drain),
+    .sep_path_probe_key(sep_path_probe_key),
+    .path_sep_probe_done(path_shift_probe_done),
+    .path_units_ret_valid(path_units_ret_valid),
+    .path_units_ret_addr(path_units_ret_addr),
+    .path_units_ret_word(path_units_ret_word),
+    .path_units_node(path_units_node),
+    .path_units_lo(path_units_lo),
+    .path_units_hi(path_units_hi),
+    .path_units_idx(path_units_idx),
+    .sep_path_entry(sep_path_entry)
   );
 
   // key insertion, two-way and three-way splits
@@ -566,11 +599,16 @@ module bf_build_tree
           end
 
           ST_SLOT: begin
-            if (slot_seq_done) state_q <= ST_PASS_END;
+            if (slot_seq_done) state_q <= (pass_kind == PASS_REMOVE) ? ST_SEPARATOR : ST_PASS_END;
+          end
+
+          ST_SEPARATOR: begin
+            if (slot_seq_removed || sep_seq_done) state_q <= ST_PASS_END;
           end
 
           ST_PASS_END: begin
-            cow_return_q <= ((pass_kind == PASS_REMOVE) && slot_seq_removed) ? ST_UNDERFLOW : ST_PASS;
+            cow_return_q <= ((pass_kind == PASS_REMOVE) && (slot_seq_removed || sep_seq_removed)) ? ST_UNDERFLOW
+                : ST_PASS;
             state_q <= ST_COW;
           end
 

@@ -19,7 +19,7 @@ module bf_build_tree_chk
   input logic [LEVELS-1:0] replace,
   input logic [LEVELS-1:0] replace_fresh,
   input logic replace_abandon,
-  input logic [3:0] entry_writers,
+  input logic [4:0] entry_writers,
   input logic [2:0] parent_writers,
   input logic [1:0] node_pushers,
   input logic route_write,
@@ -31,6 +31,8 @@ module bf_build_tree_chk
   input logic slot_awaited,
   input logic join_done,
   input logic join_awaited,
+  input logic sep_done,
+  input logic sep_awaited,
   input logic cow_done,
   input logic cow_awaited
 );
@@ -65,6 +67,7 @@ module bf_build_tree_chk
   a_split_done_awaited: assert property (@(posedge clk) disable iff (!rst_n) split_done |-> split_awaited);
   a_slot_done_awaited: assert property (@(posedge clk) disable iff (!rst_n) slot_done |-> slot_awaited);
   a_join_done_awaited: assert property (@(posedge clk) disable iff (!rst_n) join_done |-> join_awaited);
+  a_sep_done_awaited: assert property (@(posedge clk) disable iff (!rst_n) sep_done |-> sep_awaited);
   a_cow_done_awaited: assert property (@(posedge clk) disable iff (!rst_n) cow_done |-> cow_awaited);
 
   for (genvar j = 0; j < LEVELS; j++) begin : g_level
@@ -106,7 +109,8 @@ bind bf_build_tree bf_build_tree_chk u_chk (
   .replace(replace),
   .replace_fresh(replace_fresh),
   .replace_abandon(join_seq_replace_abandon),
-  .entry_writers({slot_path_write.valid, split_path_entry.valid, shift_path_entry.valid, join_path_entry.valid}),
+  .entry_writers({slot_path_write.valid, split_path_entry.valid, shift_path_entry.valid, join_path_entry.valid,
+                  sep_path_entry.valid}),
   .parent_writers({split_path_parent.valid, shift_path_parent.valid, join_path_parent.valid}),
   .node_pushers({split_wq_push.valid, shift_wq_push.valid}),
   .route_write(slot_path_route.valid),
@@ -118,6 +122,8 @@ bind bf_build_tree bf_build_tree_chk u_chk (
   .slot_awaited(state_q == ST_SLOT),
   .join_done(join_seq_done),
   .join_awaited(state_q == ST_UNDERFLOW),
+  .sep_done(sep_seq_done),
+  .sep_awaited(state_q == ST_SEPARATOR),
   .cow_done(path_seq_cow_done),
   .cow_awaited(state_q == ST_COW)
 );

@@ -39,6 +39,7 @@ rtl/bf_build_tree_split.sv
 rtl/bf_build_tree_rotate.sv
 rtl/bf_build_tree_shift.sv
 rtl/bf_build_tree_merge.sv
+rtl/bf_build_tree_sep.sv
 rtl/bf_build_tree_join.sv
 rtl/bf_build_tree.sv
 rtl/bf_tpc_link.sv

@@ -530,11 +530,21 @@ module tb_build_tree;
   int count_shift;
   int count_rebalance;
   int count_join;
+  int count_separator;
   int count_lower;
+  int separator_level;
+  int count_separator_drain;
+  int count_separator_stale;
   bit lower_last;
   always @(posedge clk) begin
     if (rst_n) begin
+      if (u_dut.u_sep.top_write) begin
+        count_separator++;
+        separator_level = int'(u_dut.u_sep.sep_level_q);
+      end
       if (u_dut.u_join.lower_go) count_lower++;
+      if (u_dut.u_sep.sep_path_drain) count_separator_drain++;
+      if (u_dut.u_sep.sep_seq_done && u_dut.u_sep.drained_q && (|u_dut.u_sep.stale_q)) count_separator_stale++;
       if (u_dut.u_split.link_push) count_split++;
       if (u_dut.u_split.tri_push && (u_dut.u_split.tri_out == u_dut.u_split.tri_out_second_q)) count_tri++;
       if (u_dut.u_shift.link_go && !u_dut.u_shift.underflow_q) count_shift++;
@@ -1336,6 +1346,123 @@ module tb_build_tree;
     check_all(11, 1'b0, 256, "churn");
   endtask
 
+  // whether any node of the shadow tree holds the key
+  function automatic bit tree_has_key(input int vrf, input bit family, input logic [KEY_W-1:0] k);
+    int stack_level[$];
+    int stack_addr[$];
+    int height;
+    height = int'(read_node(0, root_address(!active_epoch, vrf, family)).header.height);
+    stack_level.push_back(0);
+    stack_addr.push_back(root_address(!active_epoch, vrf, family));
+    while (stack_level.size() > 0) begin
+      int level;
+      node_t n;
+      level = stack_level.pop_back();
+      n = read_node(level, stack_addr.pop_back());
+      for (int i = 0; i < int'(n.header.count); i++) if (node_key(n, i, family) == k) return 1'b1;
+      if ((level == 0) ? (height != 0) : !n.header.leaf) begin
+        for (int i = 0; i <= int'(n.header.count); i++) begin
+          stack_level.push_back((level == 0) ? LEVELS - height : level + 1);
+          stack_addr.push_back(int'(n.child[i]));
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // an internal node of the given IPv4 keys and children, with no results
+  function automatic int preload_node(input int level, input logic [31:0] keys[$], input int children[$]);
+    node_t n;
+    int a;
+    n = '0;
+    n.header.height = HEIGHT_W'(LEVELS - 1 - level);
+    n.header.count = COUNT_W'(keys.size());
+    foreach (keys[i]) n = set_node_key(n, i, 1'b0, {33'h0, keys[i]});
+    foreach (children[i]) n.child[i] = PTR_W'(children[i]);
+    a = high_water[level];
+    high_water[level]++;
+    used[level][a] = 1'b1;
+    used_count[level]++;
+    bank[level][a] = n;
+    return a;
+  endfunction
+
+  // a level-4 node over one leaf per key run, separated by the given keys
+  function automatic int preload_twig(input logic [31:0] keys[$], input logic [31:0] leaf_keys[$][$]);
+    int leaves[$];
+    foreach (leaf_keys[i]) leaves.push_back(preload_leaf(leaf_keys[i]));
+    return preload_node(LEVELS - 2, keys, leaves);
+  endfunction
+
+  // A hand-built tree of height 4 holds 128.0.0.0 as the only key of a level-2 node. The /4 that starts
+  // there is deleted under a default route, so both sides of the key hold the default route.
+  task automatic test_separator();
+    prefix_t whole;
+    prefix_t inner;
+    node_t root;
+    logic [31:0] none[$];
+    logic [31:0] one[$];
+    int chain[$];
+    int left[$];
+    int right[$];
+    int sides[$];
+    int separators_before;
+    int lowers_before;
+    clear_world();
+    none.delete();
+    chain = '{preload_twig(none, '{'{32'h1000_0000, 32'h2000_0000}})};
+    chain = '{preload_node(3, none, chain)};
+    sides.push_back(preload_node(2, none, chain));
+    left = '{preload_twig(none, '{'{32'h5000_0000, 32'h5800_0000}}),
+             preload_twig(none, '{'{32'h7000_0000, 32'h7800_0000}})};
+    one = '{32'h9000_0000};
+    right = '{preload_twig(one, '{'{32'h8800_0000}, '{32'h9800_0000}}), preload_twig(none, '{'{32'hb000_0000}})};
+    one = '{32'h6000_0000};
+    chain = '{preload_node(3, one, left)};
+    one = '{32'ha000_0000};
+    chain.push_back(preload_node(3, one, right));
+    one = '{32'h8000_0000};
+    sides.push_back(preload_node(2, one, chain));
+    root = '0;
+    root.header.height = 3'd4;
+    root.header.count = 4'd1;
+    root = set_node_key(root, 0, 1'b0, {33'h0, 32'h4000_0000});
+    root.child[0] = PTR_W'(sides[0]);
+    root.child[1] = PTR_W'(sides[1]);
+    bank[0][root_address(active_epoch, 13, 1'b0)] = root;
+    bank[0][root_address(!active_epoch, 13, 1'b0)] = root;
+    snapshot_active();
+    whole = v4(13, 32'h0, 0, 30);
+    inner = v4(13, 32'h8000_0000, 4, 31);
+    begin_batch();
+    check_tree(!active_epoch, 13, 1'b0, 1'b1, "separator preload");
+    add_route(whole, FAIL_NONE, 1'b1);
+    add_route(inner, FAIL_NONE, 1'b1);
+    end_batch(1'b1, "separator");
+    check_all(13, 1'b0, 128, "separator");
+    separators_before = count_separator;
+    lowers_before = count_lower;
+    begin_batch();
+    delete_route(inner, FAIL_NONE, 1'b1);
+    end_batch(1'b1, "separator");
+    check_all(13, 1'b0, 128, "separator");
+    if (count_separator == separators_before || separator_level != 2) begin
+      errors++;
+      $error("separator: no separator was removed at level 2 (%0d removed, last at level %0d)",
+             count_separator - separators_before, separator_level);
+    end
+    if (tree_has_key(13, 1'b0, {33'h0, 32'h8000_0000}) || tree_has_key(13, 1'b0, {33'h0, 32'h9000_0000})) begin
+      errors++;
+      $error("separator: an endpoint of the deleted /4 is still a key");
+    end
+    // the joins below the removed key run up to a root with one child
+    root = read_node(0, root_address(!active_epoch, 13, 1'b0));
+    if (count_lower == lowers_before || root.header.height != 3) begin
+      errors++;
+      $error("separator: the root was not lowered to height 3 (height %0d)", root.header.height);
+    end
+  endtask
+
   task automatic check_free_counts(input int free_before[LEVELS], input string where);
     for (int l = 1; l < LEVELS; l++) begin
       if (limit[l] - used_count[l] != free_before[l]) begin
@@ -1383,6 +1510,65 @@ module tb_build_tree;
              count_lower - lowers_before);
     end
     check_free_counts(free_before, "lower");
+  endtask
+
+  // a tree grown to height 3 and deleted down to one route ends as one node in its root slot
+  task automatic test_shrink();
+    prefix_t routes[$];
+    int free_before[LEVELS];
+    int grown;
+    node_t root;
+    clear_world();
+    for (int l = 0; l < LEVELS; l++) free_before[l] = limit[l] - used_count[l];
+    grown = 0;
+    while (grown < 3 && routes.size() < 4000) begin
+      begin_batch();
+      for (int i = 0; i < 64; i++) begin
+        prefix_t p;
+        p = make_prefix(15, 1'b0, {32'h0, $urandom()}, 16 + ($urandom() % 17), NH_W'($urandom()));
+        if (find_prefix(p) >= 0) continue;
+        routes.push_back(p);
+        add_route(p, FAIL_NONE, 1'b0);
+      end
+      end_batch(1'b1, "shrink");
+      grown = int'(read_node(0, root_address(!active_epoch, 15, 1'b0)).header.height);
+    end
+    report_fill(15, 1'b0, "shrink grown");
+    check_all(15, 1'b0, 256, "shrink grown");
+    if (grown < 3) begin
+      errors++;
+      $error("shrink: %0d routes grew the tree to height %0d only", routes.size(), grown);
+    end
+    routes.shuffle();
+    while (routes.size() > 1) begin
+      prefix_t deleted[$];
+      prefix_t later[$];
+      begin_batch();
+      while (routes.size() > 1 && deleted.size() < 48) begin
+        prefix_t p;
+        bit ok;
+        p = routes.pop_back();
+        ok = 1'b1;
+        foreach (deleted[j]) if (contains(p, deleted[j])) ok = 1'b0;
+        if (!ok) begin
+          later.push_back(p);
+          continue;
+        end
+        deleted.push_back(p);
+        delete_route(p, FAIL_NONE, 1'b0);
+      end
+      end_batch(1'b1, "shrink");
+      foreach (later[j]) routes.push_back(later[j]);
+      check_all(15, 1'b0, 32, "shrink");
+    end
+    root = read_node(0, root_address(!active_epoch, 15, 1'b0));
+    $display("shrink: grown to height %0d, one route left at height %0d with %0d keys", grown, root.header.height,
+             root.header.count);
+    if (root.header.height != 0) begin
+      errors++;
+      $error("shrink: one route left at height %0d", root.header.height);
+    end
+    check_free_counts(free_before, "shrink");
   endtask
 
   // update rate: random routes into one VRF while the slot schedule runs
@@ -1801,7 +1987,11 @@ module tb_build_tree;
     count_shift = 0;
     count_rebalance = 0;
     count_join = 0;
+    count_separator = 0;
     count_lower = 0;
+    separator_level = -1;
+    count_separator_drain = 0;
+    count_separator_stale = 0;
     lower_last = 1'b0;
     ops_failed = 0;
     rst_n = 1'b0;
@@ -1849,8 +2039,12 @@ module tb_build_tree;
     $display("pool done, %0d errors", errors);
     test_uncorrectable();
     $display("uncorrectable done, %0d errors", errors);
+    test_separator();
+    $display("separator done, %0d errors", errors);
     test_lower();
     $display("lower done, %0d errors", errors);
+    test_shrink();
+    $display("shrink done, %0d errors, cycle %0d", errors, cycle);
     if (!REDUCED) begin
       test_height();
       $display("height done, %0d errors", errors);
@@ -1861,6 +2055,8 @@ module tb_build_tree;
 
     $display("engine events: %0d splits, %0d splits of two into three, %0d shifts on insert, %0d rebalances, %0d joins",
              count_split, count_tri, count_shift, count_rebalance, count_join);
+    $display("engine events: %0d separators removed above leaves, %0d left probes repeated, %0d kept on a stale one",
+             count_separator, count_separator_drain, count_separator_stale);
     $display("engine events: %0d roots lowered", count_lower);
     $display("%0d keys checked, %0d errors", checks, errors);
     if (errors == 0) $display("RESULT: PASS tb_build_tree");
