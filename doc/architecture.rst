@@ -154,10 +154,11 @@ Unit                 Contents
 ==================== ==================================================================================
 bf_build_tree        operation capture, pass schedule, sequencer, new-node maps, pool requests
 bf_build_tree_path   path cache of one node a level, walk, probes and their returns, copy-on-write
-bf_build_tree_slot   slot pass under the placement rule, cover fix, endpoint removal
+bf_build_tree_slot   slot pass under the placement rule, cover fix, endpoint removal in the leaf
+bf_build_tree_sep    endpoint removal above the leaves
 bf_build_tree_split  key insertion, two-way split, three-way split (datapath bf_build_tree_tri)
 bf_build_tree_shift  sibling probe and shift through the parent separator (datapath bf_build_tree_rotate)
-bf_build_tree_join   join of an underfull node with its sibling (datapath bf_build_tree_merge)
+bf_build_tree_join   join of an underfull node with its sibling (datapath bf_build_tree_merge), root lowering
 bf_build_tree_wq     one write queue of four nodes for each bank level
 ==================== ==================================================================================
 
@@ -170,6 +171,13 @@ Every unit meets the clock with its ports budgeted as the chip's units are, so a
 * The slot pass is a four-stage pipeline (fetch, bound compares, placement rule, cache write) that takes one level a cycle.
 * The common prefix length of a span takes two cycles: the bits in which its first and last address differ, then the count of equal leading bits.
 * A split, shift or join copies the node, its bounds and its parent into its own registers before it works on them. The three-way split merges the two nodes in key order in one cycle and cuts the three parts in the next.
+* Endpoint removal above the leaves finds the separator's level in one cycle, merges the results of each side in a cycle of its own, and then rewrites one level of the path in four cycles (new node with the bits in which its span differs, span length, lift, cache write).
+
+An endpoint that a delete cannot remove from its leaf may be a separator in an internal node. The walk of such a key ends in the leftmost leaf to its right, with the key as that leaf's low bound, and the deepest level above whose slot is not the first holds it. The result on the right side is the longest on the walked path. For the left side the engine probes the address one below the key and takes the longest of the shared ancestors, the separator's left slot and the last slot of every node below it on the probed path. When both sides are the same prefix, the first key of the leaf (its successor) takes the separator's place, the leaf drops its first interval, and every node between them then begins at the successor. A result that covers the whole of such a node's shortened span is lifted into its parent's first slot, as in a rebalance. The nodes on the left side are not rewritten: their spans grow by the dropped interval, and every result they hold that contains the address below the separator also contains that interval. The leaf is then joined or rebalanced like any leaf that has lost a key.
+
+The left-side probe reads the tree through the banks and the write queues, while nodes that the operation changed may still be only in the path cache. When the addresses it returns do not follow the separator's child pointer, the cache is queued, the queues are drained and the probe is repeated once. A separator whose probe is still stale is kept, and so is one whose successor leaf holds no key.
+
+When a join leaves the root with one child, the child's word moves into the root slot with a height one less, and the child is logged as replaced like a joined sibling. A tree whose endpoints fit in one node therefore returns to a single node in its root slot (height 0) and holds no pool node.
 
 Host tables
 -----------

@@ -6,7 +6,6 @@ Every item is a line and a reason. A failing test written here as ``- test ``NAM
 Not built
 ---------
 
-- The route engine removes an endpoint that has become a separator in an internal node only when a later join brings it back into a leaf, and a root never shrinks. This costs capacity under churn, not correctness.
 - The route engine tries only one sibling (the right one where it exists) before splitting or joining.
 - Line and branch coverage, formal proofs and layout (``make pnr``) have not been run.
 
@@ -31,6 +30,7 @@ Targets not met
 - bf_mem meets 1.739 ns on the synthesis estimate, by 5.0 ps at the reduced size (``make synth UNIT=bf_mem``) and by 15.5 ps at the full size (``make synth UNIT=bf_mem SIZE=full``). Its netlist slack with ideal clocks and unbuffered nets is still negative on the widest nets, which the estimate buffers: the read strobe and the scrubber enable into the enables of every macro of a bank (−1,661 ps reduced, −4,958 ps full) and the syndrome of the read-and-correct stage (−75 ps reduced).
 - The whole block misses 1.739 ns by 274 ps on the synthesis estimate at the reduced size (``make synth``), in the route engine's slot unit (from its level register to the span compare), with paths of the engine's path cache close behind. The tool then relaxes the other paths, so the figures of the units alone stand for them. That run came before the route engine was pipelined, and the whole block has not been synthesized since.
 - The route engine meets 1.739 ns only on the synthesis estimate with buffering. With ideal clocks and unbuffered nets its netlist slack is −690 ps as a whole (``make synth UNIT=bf_build_tree``), from the root's height through the level decode into the child pointers that the copy-on-write updates, and down to −401 ps inside its units (``make synth UNIT=bf_build_tree_wq`` and the other unit names), on the write-queue address compares, the mode selects of the sibling shift and three-way split, and the span decrements.
+- The route engine as a whole (``make synth UNIT=bf_build_tree``) has not been synthesized since separator removal and root lowering were added. Their units were, and meet 1.739 ns on the estimate (``make synth UNIT=bf_build_tree_sep`` and ``UNIT=bf_build_tree_join``).
 - The whole block has not been synthesized at the full size. Three runs of ``make synth`` were stopped by the machine running out of memory (the synthesis tool held 3.5 GB when the system, shared with other jobs, ran out). The route engine holds a register bit for every pool node (117,376 bits at the full size) and is the largest part of that run. The full-size units that were synthesized alone are listed in the README.
 - No unit has been placed and routed.
 
@@ -47,6 +47,8 @@ Weaknesses
 - A touched-log overflow (2,048 entries at the default size) fails the batch, so one batch cannot set more than about 2,000 next hops and groups.
 - The replay copies one touched entry at a time, two slots each, and copies an uncorrectable word as read without reporting it.
 - One VRF holding all 64K IPv6 routes needs a seventh level if every node falls to half fill.
+- A separator above the leaves is kept when the probe of its left side is still stale after one repeat, or when the leaf to its right holds no key. Neither happened in the 582 separator removals of ``unit_build_tree``.
+- The child of a lowered root is still written once by the flush of its operation, which costs one write slot of its bank.
 - With COORD_ACK_WAIT at 0, its reset value, a card that never acknowledges a decision still keeps the coordinator deciding.
 - A lagging card that is not reset never gets the decision of a batch that aborted while it lagged, and after a coordinator reset it never gets an older decision it owes. If it already holds such a batch, its builder waits on it until software resets the card.
 - Recovery that ends by COORD_TIMEOUT takes a card that has not reported as reporting nothing. If that card is alive but cut off and has activated the open batch while every card that reported only voted, recovery aborts a batch that card committed. The message model lets this timeout fire only for cards that were reset and can no longer answer.
