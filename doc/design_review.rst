@@ -160,7 +160,7 @@ Second reading
      - Deletes keep leaves only half full. Loading the rated routes, deleting a third of them so that leaves fall to half, and adding as many in other VRFs needs 80,782 leaves against 65,536.
      - high
      - Level 5 has 98,304 nodes and child pointers are 17 bits, sized for half-full leaves plus a batch's copies.
-     - ``make capacity``: after two rounds that each delete a third of the routes in one half of the VRFs (or of the address space) and add as many in the other, the rated routes in 4,096 VRFs take 63,218 leaves (71 % and 72 % full). One VRF holding all 64K IPv6 routes at half fill still needs a seventh level.
+     - ``make capacity``: after two rounds that each delete a third of the routes in one half of the VRFs (or of the address space) and add as many in the other, the rated routes in 4,096 VRFs take 61,200 leaves (71 % and 72 % full). One VRF holding all 64K IPv6 routes at half fill still needs a seventh level.
    * - R5
      - An incarnation cut to the 36 bits left in the header beat wraps every 68.7 s, so a card reset after a wrap looks older than before and its frames are dropped.
      - high
