@@ -12,9 +12,7 @@ Not built
 Failing tests
 -------------
 
-- test ``top_host_entry_counts``: a route added and deleted in one batch keeps its entry in the count. Once batch 2, which adds and deletes 10.0.0.1/32 in VRF 1, is committed and replayed, HOST_COUNT_A reads 1 where the interface specification frees the entry at once and expects 0 (seed 1, t=102844, edge 25,711). The /128 and /65 routes of the next two batches each leave one more entry in the same way.
 - test ``top_host_kick_bound``: table A takes 216 of its 224 entries before an add of batch 29 fails with reason 7 (seed 1). The batch is aborted, but 100,000 cycles later BATCH_STATUS still shows state 3 (failed) where the replay must have ended in state 0, and HOST_COUNT_A reads 220 where it read 216 before the batch (t=1434244, edge 358,561). The builder then never takes batch 30.
-- test ``top_host_churn``: every one of the 304,046 results matches the model, but from the second batch on HOST_COUNT_A and HOST_COUNT_B read more entries than the active tables hold once the replay has ended (seed 1, t=118520, edge 29,630: HOST_COUNT_A 7 where 3 are expected), which is the fault of ``top_host_entry_counts``.
 
 Deliberate test bugs that survive
 ---------------------------------
