@@ -28,6 +28,7 @@ package bf_recovery_pkg;
         "armed_prepare": test_armed_prepare(1'b0);
         "armed_prepare_queued": test_armed_prepare(1'b1);
         "lossy_commit": test_lossy_commit();
+        "armed_abort": test_armed_abort();
         default: super.run_more();
       endcase
     endtask
@@ -1495,6 +1496,121 @@ package bf_recovery_pkg;
       traffic_off(all_cards);
       check(cover_count("frame_dropped") > 0 && cover_count("frame_duplicated") > 0, "the fabric dropped or duplicated nothing");
       check(reordered_frames() > 0, "the fabric reordered no frames on a link");
+    endtask
+    // ABORT of the next batch while a COMMIT is armed
+    // the vote times out long before the flip, because every card waits while it is armed
+    task test_armed_abort();
+      bf_batch delta;
+      bf_batch next;
+      bit [31:0] outcome[CARDS];
+      bit [31:0] status;
+      bit [31:0] pools[CARDS][POOL_LEVELS+1];
+      int flips_before[CARDS];
+      longint unsigned start_time;
+      if (!COORD_EN) begin
+        check(1'b0, "armed_abort needs the coordinator build");
+        return;
+      end
+      min_results = 20000;
+      chassis_start();
+      for (int c = 0; c < card_count; c++) flips_before[c] = agents[c].flips;
+
+      // batch 3 armed on every card
+      delta = stim.random_batch(agents[1].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd3);
+      next = stim.random_batch(after(agents[1].model.shadow(), delta), vrfs, 20, stim.group_entries, IPV6_EN, 16'd4);
+      deliver_batch(all_cards, delta, BATCH_PREPARED);
+      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b1;
+      lead = 20000;
+      start_time = chassis_time_at(agents[SUPERVISOR].now);
+      start_commit(all_cards, 16'd3, 400000);
+      watch_own_commit(16'd3, lead, start_time, 200000);
+      begin
+        int n;
+        bit armed;
+        n = 0;
+        do begin
+          armed = 1'b1;
+          for (int c = 1; c < card_count; c++) if (!agents[c].pending) armed = 1'b0;
+          if (!armed) @(negedge clock_if.clk);
+          n++;
+        end while (!armed && n < 200000);
+        check(armed, "COMMIT of batch 3 did not reach every line card");
+      end
+      wait_coordinator_idle();
+
+      // batch 4 times out and its ABORT is held
+      start_commit(all_cards, 16'd4, 2000);
+      for (int c = 0; c < card_count; c++) begin
+        int n;
+        n = 0;
+        do begin
+          agents[c].reg_read(REG_PART_STATUS, status);
+          n++;
+        end while (!status[6] && agents[c].pending && n < 4000);
+        check(status[6] && status[2], $sformatf("card %0d: PART_STATUS %h, expected batch 3 armed and the ABORT of batch 4 held",
+                                                c, status));
+        check(agents[c].pending, $sformatf("card %0d activated batch 3 before the ABORT of batch 4 was held", c));
+      end
+      wait_coordinator_idle();
+      agents[SUPERVISOR].reg_read(REG_COORD_STATUS, status);
+      check(status[7] && status[5:4] == DECISION_ABORT && status[31:16] == 16'd4,
+            $sformatf("COORD_STATUS %h after the vote timeout of batch 4", status));
+      agents[SUPERVISOR].reg_expect(REG_COORD_VOTES, 32'h0, 32'hFFFF_FFFF, "COORD_VOTES with every card armed");
+      note("ABORT of batch 4 held on every card while batch 3 is armed");
+
+      begin
+        int n;
+        n = 0;
+        while (!all_flipped(all_cards, flips_before) && n < int'(lead_cycles(20000)) + 20000) begin
+          @(negedge clock_if.clk);
+          n++;
+        end
+        check(all_flipped(all_cards, flips_before), "batch 3 not activated on every card");
+      end
+      same_flip_edge(all_cards, 16'd3);
+      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b0;
+      repeat (50) @(negedge clock_if.clk);
+      for (int c = 0; c < card_count; c++) begin
+        agents[c].reg_read(REG_IRQ_STATUS, status);
+        check(status[IRQ_COMMIT] && !status[IRQ_LATE] && !status[IRQ_ABORT],
+              $sformatf("card %0d: IRQ_STATUS %h after batch 3", c, status));
+      end
+      check_protocol(all_cards, "after batch 3 with the ABORT of batch 4 held");
+      clear_irqs(all_cards);
+      for (int c = 0; c < card_count; c++) begin
+        agents[c].wait_batch_state(BATCH_IDLE, 200000, status);
+        read_pools(c, pools[c]);
+      end
+
+      // the held ABORT discards batch 4 once it is prepared
+      send_all(all_cards, next);
+      for (int c = 0; c < card_count; c++) begin
+        agents[c].wait_irq(1 << IRQ_ABORT, 400000, outcome[c]);
+        check(outcome[c][IRQ_ABORT] && !outcome[c][IRQ_COMMIT], $sformatf("card %0d: IRQ_STATUS %h, expected batch 4 aborted", c,
+                                                                        outcome[c]));
+      end
+      for (int c = 0; c < card_count; c++) begin
+        expect_pools(c, pools[c], "after the held ABORT of batch 4");
+        agents[c].reg_read(REG_PART_STATUS, status);
+        check(!status[6] && !status[2], $sformatf("card %0d: PART_STATUS %h after the held ABORT was taken", c, status));
+        check(agents[c].flips == flips_before[c] + 1, $sformatf("card %0d flipped on batch 4", c));
+      end
+      check(cover_count("held_abort_taken") >= card_count, "the model took no held ABORT");
+      audit_all("after the held ABORT of batch 4");
+      check_protocol(all_cards, "after the held ABORT of batch 4");
+      check_epochs(all_cards);
+      wait_coordinator_idle();
+      clear_irqs(all_cards);
+
+      // the same records commit
+      lead = 12000;
+      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b1;
+      commit_round(all_cards, renumber(next, 16'd5), lead, 1'b1);
+      same_flip_edge(all_cards, 16'd5);
+      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b0;
+      audit_all("after batch 5");
+      check_protocol(all_cards, "after batch 5");
+      traffic_off(all_cards);
     endtask
   endclass
 
