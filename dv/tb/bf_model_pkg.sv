@@ -1266,6 +1266,8 @@ package bf_model_pkg;
     bit [BATCH_W-1:0] open_batch;
     decision_e last_decision;
     bit [BATCH_W-1:0] last_batch;
+    bit committed;
+    bit [BATCH_W-1:0] committed_batch;
     bit held;
     bit [BATCH_W-1:0] held_batch;
     int errors;
@@ -1281,6 +1283,8 @@ package bf_model_pkg;
       open_batch = '0;
       last_decision = DECISION_NONE;
       last_batch = '0;
+      committed = 1'b0;
+      committed_batch = '0;
       held = 1'b0;
       held_batch = '0;
       errors = 0;
@@ -1313,11 +1317,19 @@ package bf_model_pkg;
         held = 1'b0;
         last_decision = decision;
         last_batch = batch;
+        if (kind == FRM_COMMIT) begin
+          committed = 1'b1;
+          committed_batch = batch;
+        end
         return (kind == FRM_COMMIT) ? TAKE_ARM : TAKE_DISCARD;
       end
-      if (kind == FRM_ABORT && !open && !(last_decision == DECISION_COMMIT && last_batch == batch)) begin
+
+      // a held ABORT is the last decision at once
+      if (kind == FRM_ABORT && !open && !(committed && committed_batch == batch)) begin
         held = 1'b1;
         held_batch = batch;
+        last_decision = DECISION_ABORT;
+        last_batch = batch;
         holds++;
         return TAKE_HOLD;
       end

@@ -348,6 +348,10 @@ package bf_recovery_pkg;
         check(part_status[6] == agents[victim].model.part.held,
               $sformatf("card %0d: PART_STATUS %h, the model %s an ABORT", victim, part_status,
                         agents[victim].model.part.held ? "holds" : "holds no"));
+        check(part_status[1:0] == agents[victim].model.part.last_decision &&
+              part_status[31:16] == agents[victim].model.part.last_batch,
+              $sformatf("card %0d: PART_STATUS %h, the model's last decision is %0d for batch %0d", victim, part_status,
+                        agents[victim].model.part.last_decision, agents[victim].model.part.last_batch));
         check_protocol(all_cards, "after the decision");
         check_epochs(all_cards);
         wait_coordinator_idle();
