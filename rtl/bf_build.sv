@@ -74,6 +74,7 @@ module bf_build import bf_pkg::*; (
   // route engine
   output logic build_engine_op_valid,
   output route_op_t build_engine_op,
+  output logic build_engine_op_high,
   input  logic engine_build_op_ready,
   input  logic engine_build_op_done,
   input  fail_reason_e engine_build_op_fail,
@@ -246,8 +247,8 @@ module bf_build import bf_pkg::*; (
     .idle(sort_idle)
   );
 
-  // one engine operation at each route's low endpoint
-  assign sort_out_ready = sort_out_high || engine_build_op_ready;
+  // every endpoint event goes to the engine, which counts a route op at its high endpoint
+  assign sort_out_ready = engine_build_op_ready;
 
   always_comb begin
     parse_access_held = parse_access;
@@ -455,14 +456,15 @@ module bf_build import bf_pkg::*; (
     if (!rst_n) begin
       outstanding_q <= '0;
     end else begin
-      outstanding_q <= outstanding_q + OPS_W'(build_engine_op_valid && engine_build_op_ready)
+      outstanding_q <= outstanding_q + OPS_W'(build_engine_op_valid && engine_build_op_ready && build_engine_op_high)
                        - OPS_W'(engine_build_op_done);
     end
   end
 
   // engine side
-  assign build_engine_op_valid = sort_out_valid && !sort_out_high;
+  assign build_engine_op_valid = sort_out_valid;
   assign build_engine_op = sort_out_op;
+  assign build_engine_op_high = sort_out_high;
   assign build_engine_batch_begin = begin_q;
   assign build_engine_shadow_epoch = !tpc_build_epoch;
 

@@ -1,11 +1,14 @@
 module bf_build_tree_chk
   import bf_pkg::*;
+  import bf_build_tree_pkg::*;
 (
   input logic clk,
   input logic rst_n,
   input logic op_valid,
   input logic op_ready,
+  input logic op_high,
   input logic op_done,
+  input logic [$clog2(OP_QUEUE_DEPTH):0] queue_count,
   input logic shadow_epoch,
   input logic batch_begin,
   input logic engine_idle,
@@ -19,7 +22,7 @@ module bf_build_tree_chk
   input logic [LEVELS-1:0] replace,
   input logic [LEVELS-1:0] replace_fresh,
   input logic replace_abandon,
-  input logic [4:0] entry_writers,
+  input logic [5:0] entry_writers,
   input logic [2:0] parent_writers,
   input logic [1:0] node_pushers,
   input logic route_write,
@@ -39,15 +42,17 @@ module bf_build_tree_chk
 
 `ifndef SYNTHESIS
 
-  // ops in flight
-  logic [1:0] open_ops_q;
+  // ops in flight, counted at their high endpoint
+  logic [4:0] open_ops_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) open_ops_q <= '0;
-    else open_ops_q <= open_ops_q + 2'(op_valid && op_ready) - 2'(op_done);
+    else open_ops_q <= open_ops_q + 5'(op_valid && op_ready && op_high) - 5'(op_done);
   end
 
-  a_one_op_at_a_time: assert property (@(posedge clk) disable iff (!rst_n) op_valid && op_ready |-> open_ops_q == 2'(op_done));
-  a_done_once_per_op: assert property (@(posedge clk) disable iff (!rst_n) op_done |-> open_ops_q == 2'd1);
+  a_ops_bounded: assert property (@(posedge clk) disable iff (!rst_n) open_ops_q <= 5'(OP_QUEUE_DEPTH + 1));
+  a_done_once_per_op: assert property (@(posedge clk) disable iff (!rst_n) op_done |-> open_ops_q != '0);
+  a_queue_counted: assert property (@(posedge clk) disable iff (!rst_n) 5'(queue_count) <= open_ops_q);
+  a_idle_no_ops: assert property (@(posedge clk) disable iff (!rst_n) engine_idle |-> open_ops_q == 5'(op_done));
   a_batch_begin_idle: assert property (@(posedge clk) disable iff (!rst_n) batch_begin |-> engine_idle);
 
   a_probe_held: assert property (@(posedge clk) disable iff (!rst_n)
@@ -95,7 +100,9 @@ bind bf_build_tree bf_build_tree_chk u_chk (
   .rst_n(rst_n),
   .op_valid(op_valid),
   .op_ready(op_ready),
+  .op_high(op_high),
   .op_done(op_done),
+  .queue_count(queue_count),
   .shadow_epoch(shadow_epoch),
   .batch_begin(batch_begin),
   .engine_idle(engine_idle),
@@ -109,8 +116,8 @@ bind bf_build_tree bf_build_tree_chk u_chk (
   .replace(replace),
   .replace_fresh(replace_fresh),
   .replace_abandon(join_seq_replace_abandon),
-  .entry_writers({slot_path_write.valid, split_path_entry.valid, shift_path_entry.valid, join_path_entry.valid,
-                  sep_path_entry.valid}),
+  .entry_writers({merge_path_entry.valid, slot_path_write.valid, split_path_entry.valid, shift_path_entry.valid,
+                  join_path_entry.valid, sep_path_entry.valid}),
   .parent_writers({split_path_parent.valid, shift_path_parent.valid, join_path_parent.valid}),
   .node_pushers({split_wq_push.valid, shift_wq_push.valid}),
   .route_write(slot_path_route.valid),

@@ -10,6 +10,9 @@ package bf_build_tree_pkg;
   localparam int SLOT_IDX_W = 5;
   localparam int KEY_IDX_W = 4;
 
+  // route ops held from their high endpoint until the leaf run ends
+  localparam int OP_QUEUE_DEPTH = 8;
+
   // The working node is an unpacked struct, so a simulator reaches a key, child or result by its
   // index instead of shifting the whole node.
   typedef struct {

@@ -162,6 +162,7 @@ module bf_top
   logic build_csr_failed_event;
   logic build_engine_op_valid;
   route_op_t build_engine_op;
+  logic build_engine_op_high;
   logic engine_build_op_ready;
   logic engine_build_op_done;
   fail_reason_e engine_build_op_fail;
@@ -440,6 +441,7 @@ module bf_top
     .build_csr_failed_event(build_csr_failed_event),
     .build_engine_op_valid(build_engine_op_valid),
     .build_engine_op(build_engine_op),
+    .build_engine_op_high(build_engine_op_high),
     .engine_build_op_ready(engine_build_op_ready),
     .engine_build_op_done(engine_build_op_done),
     .engine_build_op_fail(engine_build_op_fail),
@@ -461,6 +463,7 @@ module bf_top
     .rst_n(reset_n),
     .op_valid(build_engine_op_valid),
     .op(build_engine_op),
+    .op_high(build_engine_op_high),
     .op_ready(engine_build_op_ready),
     .op_done(engine_build_op_done),
     .op_fail(engine_build_op_fail),

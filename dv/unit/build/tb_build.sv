@@ -60,6 +60,7 @@ module tb_build;
   logic build_csr_failed_event;
   logic build_engine_op_valid;
   route_op_t build_engine_op;
+  logic build_engine_op_high;
   logic engine_build_op_ready;
   logic engine_build_op_done;
   fail_reason_e engine_build_op_fail;
@@ -132,6 +133,7 @@ module tb_build;
     .build_csr_failed_event(build_csr_failed_event),
     .build_engine_op_valid(build_engine_op_valid),
     .build_engine_op(build_engine_op),
+    .build_engine_op_high(build_engine_op_high),
     .engine_build_op_ready(engine_build_op_ready),
     .engine_build_op_done(engine_build_op_done),
     .engine_build_op_fail(engine_build_op_fail),
@@ -435,6 +437,7 @@ module tb_build;
 
   // expected op and table-write streams
   route_op_t expected_ops[$];
+  bit expected_highs[$];
   nh_access_t expected_writes[$];
   bit prefix_mode;
   bit expect_preset = 1'b0;
@@ -481,14 +484,20 @@ module tb_build;
           fail_check("route op not expected");
         end else begin
           route_op_t want;
+          bit want_high;
           want = expected_ops.pop_front();
-          if (build_engine_op != want) begin
-            fail_check($sformatf("route op %0d: got %h want %h", engine_accepted, build_engine_op, want));
+          want_high = expected_highs.pop_front();
+          if (build_engine_op != want || build_engine_op_high != want_high) begin
+            fail_check($sformatf("route event after op %0d: got %h high %0d want %h high %0d", engine_accepted,
+                                 build_engine_op, build_engine_op_high, want, want_high));
           end
         end
-        engine_queue.push_back(build_engine_op);
-        engine_index_queue.push_back(engine_accepted);
-        engine_accepted++;
+        // the engine counts an op at its high endpoint
+        if (build_engine_op_high) begin
+          engine_queue.push_back(build_engine_op);
+          engine_index_queue.push_back(engine_accepted);
+          engine_accepted++;
+        end
       end
 
       case (engine_state)
@@ -664,6 +673,7 @@ module tb_build;
   // batch staging
   logic [31:0] stage_words[$];
   route_op_t stage_ops[$];
+  bit stage_highs[$];
   route_op_t chunk_ops[$];
   nh_access_t stage_writes[$];
   host_change_t stage_host[$];
@@ -673,6 +683,7 @@ module tb_build;
   function automatic void stage_clear();
     stage_words.delete();
     stage_ops.delete();
+    stage_highs.delete();
     chunk_ops.delete();
     stage_writes.delete();
     stage_host.delete();
@@ -684,25 +695,33 @@ module tb_build;
     return {kind, 6'(words), body};
   endfunction
 
-  // routes reach the engine sorted by vrf, family and low endpoint, arrival order breaking ties,
-  // in chunks of 64 closed early by any other record or the batch end
-  function automatic bit route_before(input route_op_t a, input route_op_t b);
-    return {a.vrf, a.family, a.low} < {b.vrf, b.family, b.low};
+  // endpoint events reach the engine sorted by vrf, family and endpoint, arrival order and then the low
+  // endpoint first breaking ties, in chunks of 64 routes closed early by any other record or the batch end
+  function automatic logic [KEY_W-1:0] event_key(input route_op_t op, input bit high);
+    return high ? op.high : op.low;
   endfunction
 
   function automatic void close_chunk();
-    route_op_t op;
-    int j;
-    for (int i = 1; i < chunk_ops.size(); i++) begin
-      op = chunk_ops[i];
-      j = i - 1;
-      while (j >= 0 && route_before(op, chunk_ops[j])) begin
-        chunk_ops[j+1] = chunk_ops[j];
-        j--;
+    int events[$];
+    for (int e = 0; e < 2 * chunk_ops.size(); e++) begin
+      int at;
+      route_op_t a;
+      a = chunk_ops[e / 2];
+      at = events.size();
+      for (int j = 0; j < events.size(); j++) begin
+        route_op_t b;
+        b = chunk_ops[events[j] / 2];
+        if ({a.vrf, a.family, event_key(a, 1'(e % 2))} < {b.vrf, b.family, event_key(b, 1'(events[j] % 2))}) begin
+          at = j;
+          break;
+        end
       end
-      chunk_ops[j+1] = op;
+      events.insert(at, e);
     end
-    foreach (chunk_ops[i]) stage_ops.push_back(chunk_ops[i]);
+    foreach (events[i]) begin
+      stage_ops.push_back(chunk_ops[events[i] / 2]);
+      stage_highs.push_back(1'(events[i] % 2));
+    end
     chunk_ops.delete();
   endfunction
 
@@ -713,7 +732,7 @@ module tb_build;
   endfunction
 
   function automatic int stage_op_count();
-    return stage_ops.size() + chunk_ops.size();
+    return stage_ops.size() / 2 + chunk_ops.size();
   endfunction
 
   function automatic void stage_route(input bit remove, input bit family, input int length, input logic [127:0] address,
@@ -868,6 +887,7 @@ module tb_build;
   typedef struct {
     logic [31:0] words[$];
     route_op_t ops[$];
+    bit highs[$];
     nh_access_t writes[$];
     host_change_t host[$];
     int records;
@@ -878,6 +898,7 @@ module tb_build;
     batch_t b;
     b.words = stage_words;
     b.ops = stage_ops;
+    b.highs = stage_highs;
     b.writes = stage_writes;
     b.host = stage_host;
     b.records = stage_records;
@@ -943,6 +964,7 @@ module tb_build;
 
   task automatic mark_batch(input batch_t b);
     expected_ops = b.ops;
+    expected_highs = b.highs;
     expected_writes = b.writes;
     begins_mem = batch_begin_mem;
     begins_engine = batch_begin_engine;
@@ -974,7 +996,7 @@ module tb_build;
       if (build_csr_cycles != 32'(prepared_cycle - first_pop_cycle)) begin
         fail_check($sformatf("%s: cycles %0d want %0d", name, build_csr_cycles, prepared_cycle - first_pop_cycle));
       end
-      if (expected_ops.size() != 0) fail_check($sformatf("%s: %0d route ops missing", name, expected_ops.size()));
+      if (expected_ops.size() != 0) fail_check($sformatf("%s: %0d route events missing", name, expected_ops.size()));
       if (expected_writes.size() != 0) fail_check($sformatf("%s: %0d table writes missing", name,
                                                             expected_writes.size()));
       if (prepared_events != prepared_before + 1) fail_check($sformatf("%s: prepared event count", name));
@@ -995,7 +1017,7 @@ module tb_build;
       if (!(build_csr_batch_state inside {BATCH_FAILED, BATCH_REPLAY})) begin
         fail_check($sformatf("%s: state %0d after failure", name, build_csr_batch_state));
       end
-      if (!prefix && expected_ops.size() != 0) fail_check($sformatf("%s: %0d route ops missing", name,
+      if (!prefix && expected_ops.size() != 0) fail_check($sformatf("%s: %0d route events missing", name,
                                                                     expected_ops.size()));
       if (!prefix && expected_writes.size() != 0) fail_check($sformatf("%s: %0d table writes missing", name,
                                                                        expected_writes.size()));
@@ -1020,6 +1042,7 @@ module tb_build;
     decide(commit);
     while (!build_tpc_idle) @(posedge clk);
     expected_ops.delete();
+    expected_highs.delete();
     expected_writes.delete();
 
     if (retire_count != retires + 1) fail_check($sformatf("%s: %0d retirements", name, retire_count - retires));
@@ -1035,7 +1058,7 @@ module tb_build;
       host_check($sformatf("%s: host after replay", name), 1'b1, host_active);
     end
     $display("%0d: %s done (%s, %0d route ops, %0d host routes)", cycle, name,
-             want_reason == FAIL_NONE ? (commit ? "commit" : "abort") : "failed", b.ops.size(), b.host.size());
+             want_reason == FAIL_NONE ? (commit ? "commit" : "abort") : "failed", b.ops.size() / 2, b.host.size());
   endtask
 
   batch_t none;

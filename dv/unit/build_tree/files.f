@@ -1,4 +1,5 @@
 rtl/bf_pkg.sv
+rtl/bf_fifo.sv
 rtl/bf_build_tree_pkg.sv
 rtl/bf_build_tree_wq_level.sv
 rtl/bf_build_tree_wq.sv

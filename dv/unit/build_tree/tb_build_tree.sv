@@ -19,6 +19,7 @@ module tb_build_tree;
 
   logic op_valid;
   route_op_t op;
+  logic op_high;
   logic op_ready;
   logic op_done;
   fail_reason_e op_fail;
@@ -45,6 +46,7 @@ module tb_build_tree;
     .rst_n(rst_n),
     .op_valid(op_valid),
     .op(op),
+    .op_high(op_high),
     .op_ready(op_ready),
     .op_done(op_done),
     .op_fail(op_fail),
@@ -524,6 +526,24 @@ module tb_build_tree;
     end
   end
 
+  // ops answered, probes taken and leaves allocated, for the leaf-run checks
+  int count_done;
+  int count_done_failed;
+  int count_probe;
+  int count_leaf_alloc;
+  int count_merge;
+  int count_run;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (op_done) count_done++;
+      if (op_done && op_fail != FAIL_NONE) count_done_failed++;
+      if (probe.valid && probe_taken) count_probe++;
+      if (alloc[LEVELS-1]) count_leaf_alloc++;
+      if (u_dut.merge_write_q) count_merge++;
+      if (u_dut.state_q == u_dut.ST_RUN_OPEN) count_run++;
+    end
+  end
+
   // events seen in the engine, for the summary
   int count_split;
   int count_tri;
@@ -697,8 +717,7 @@ module tb_build_tree;
     check_tree(!active_epoch, vrf, family, 1'b1, where);
   endtask
 
-  // one op through the engine; returns its fail reason
-  task automatic apply(input prefix_t p, input bit remove, input route_t cover_route, output fail_reason_e fail);
+  function automatic route_op_t route_op(input prefix_t p, input bit remove, input route_t cover_route);
     route_op_t o;
     o = '0;
     o.remove = remove;
@@ -712,14 +731,28 @@ module tb_build_tree;
       o.result.valid = 1'b1;
       o.result.length = p.length;
     end
-    // op_ready is sampled at the falling edge before the edge that takes the op, so the op is offered
+    return o;
+  endfunction
+
+  // one endpoint event offered until the engine takes it
+  task automatic offer(input route_op_t o, input bit high);
+    // op_ready is sampled at the falling edge before the edge that takes the event, so the event is offered
     // exactly once; a caller that returns from a falling edge must not wait for the next one
     if (clk) @(negedge clk);
     op <= o;
+    op_high <= high;
     op_valid <= 1'b1;
     while (!op_ready) @(negedge clk);
     @(posedge clk);
     op_valid <= 1'b0;
+  endtask
+
+  // one op through the engine as its low and high endpoint events; returns its fail reason
+  task automatic apply(input prefix_t p, input bit remove, input route_t cover_route, output fail_reason_e fail);
+    route_op_t o;
+    o = route_op(p, remove, cover_route);
+    offer(o, 1'b0);
+    offer(o, 1'b1);
     forever begin
       @(negedge clk);
       if (op_done) break;
@@ -728,6 +761,63 @@ module tb_build_tree;
     if (fail != FAIL_NONE) batch_failed = 1'b1;
   endtask
 
+
+  // routes sent as the sorter sends them, every endpoint event back to back in key order, with arrival
+  // order breaking ties; returns the number of failed ops
+  task automatic apply_mixed(input prefix_t routes[$], input bit removes[$], output int failed);
+    int order[$];
+    int done_at_start;
+    int failed_at_start;
+    route_op_t ops[$];
+    prefix_t saved[$];
+    saved = table_q;
+    foreach (routes[i]) begin
+      int at;
+      at = find_prefix(routes[i]);
+      if (removes[i]) begin
+        if (at >= 0) table_q.delete(at);
+      end else if (at >= 0) begin
+        table_q[at] = routes[i];
+      end else begin
+        table_q.push_back(routes[i]);
+      end
+    end
+    foreach (routes[i]) ops.push_back(route_op(routes[i], removes[i], removes[i] ? cover_of(routes[i]) : '0));
+    for (int e = 0; e < 2 * routes.size(); e++) begin
+      int at;
+      at = order.size();
+      for (int j = 0; j < order.size(); j++) begin
+        prefix_t a;
+        prefix_t b;
+        logic [KEY_W-1:0] ka;
+        logic [KEY_W-1:0] kb;
+        a = routes[e / 2];
+        b = routes[order[j] / 2];
+        ka = (e % 2) ? a.high : a.low;
+        kb = (order[j] % 2) ? b.high : b.low;
+        if ({a.vrf, a.family, ka} < {b.vrf, b.family, kb}) begin
+          at = j;
+          break;
+        end
+      end
+      order.insert(at, e);
+    end
+    done_at_start = count_done;
+    failed_at_start = count_done_failed;
+    foreach (order[i]) offer(ops[order[i] / 2], 1'(order[i] % 2));
+    while (count_done < done_at_start + routes.size()) @(posedge clk);
+    failed = count_done_failed - failed_at_start;
+    if (failed != 0) begin
+      batch_failed = 1'b1;
+      table_q = saved;
+    end
+  endtask
+
+  task automatic apply_sorted(input prefix_t routes[$], output int failed);
+    bit removes[$];
+    foreach (routes[i]) removes.push_back(1'b0);
+    apply_mixed(routes, removes, failed);
+  endtask
 
   // add or replace a route, with the reference updated on success
   task automatic add_route(input prefix_t p, input fail_reason_e expect_fail, input bit check);
@@ -1571,6 +1661,107 @@ module tb_build_tree;
     check_free_counts(free_before, "shrink");
   endtask
 
+  // sorted runs of endpoints merged into their leaves
+  task automatic test_leaf_run();
+    prefix_t base [$];
+    prefix_t run [$];
+    node_t root;
+    logic [31:0] separator;
+    int failed;
+    int probes;
+    int allocs;
+    int merges;
+    int runs;
+    int reshapes;
+    clear_world();
+    begin_batch();
+    for (int i = 0; i < 10; i++) begin
+      base.push_back(v4(12, 32'h0a00_0000 + 32'(2 * i) * 32'h1_0000, 16, 1200 + i));
+      add_route(base[i], FAIL_NONE, 1'b0);
+    end
+    end_batch(1'b1, "leaf run");
+    check_all(12, 1'b0, 64, "leaf run");
+    root = read_node(0, root_address(active_epoch, 12, 1'b0));
+    if (root.header.height != 1 || root.header.count != 1) begin
+      errors++;
+      $error("leaf run: base tree has height %0d and %0d root keys, expected 1 and 1", root.header.height,
+             root.header.count);
+    end
+    separator = 32'(node_key(root, 0, 1'b0));
+
+    // /24s on both sides of the separator, none across it, make two runs, one in each leaf
+    begin_batch();
+    for (int i = -3; i < 3; i++) begin
+      if (i != -1) run.push_back(v4(12, separator + 32'(i * 256), 24, 1500 + i + 3));
+    end
+    probes = count_probe;
+    runs = count_run;
+    apply_sorted(run, failed);
+    while (!engine_idle) @(posedge clk);
+    if (failed != 0 || count_run - runs != 2 || count_probe - probes != 2) begin
+      errors++;
+      $error("leaf run straddle: %0d failed, %0d runs, %0d probes, expected 0, 2, 2", failed, count_run - runs,
+             count_probe - probes);
+    end
+    end_batch(1'b1, "leaf run straddle");
+    check_all(12, 1'b0, 128, "leaf run straddle");
+
+    // three /24s whose four new endpoints all lie in the first leaf
+    begin_batch();
+    run.delete();
+    for (int i = 1; i <= 3; i++) run.push_back(v4(12, 32'h0a00_0000 + 32'(i) * 32'h100, 24, 1300 + i));
+    probes = count_probe;
+    allocs = count_leaf_alloc;
+    merges = count_merge;
+    runs = count_run;
+    apply_sorted(run, failed);
+    while (!engine_idle) @(posedge clk);
+    if (failed != 0 || count_probe - probes != 1 || count_leaf_alloc - allocs != 1 || count_merge - merges != 3
+        || count_run - runs != 1) begin
+      errors++;
+      $error("leaf run: %0d failed, %0d probes, %0d leaf copies, %0d merged keys, %0d runs, expected 0, 1, 1, 3, 1",
+             failed, count_probe - probes, count_leaf_alloc - allocs, count_merge - merges, count_run - runs);
+    end
+    end_batch(1'b1, "leaf run");
+    check_all(12, 1'b0, 64, "leaf run");
+
+    // twelve adjacent /24s overflow the first leaf, which must split or shift
+    begin_batch();
+    run.delete();
+    for (int i = 0; i < 12; i++) run.push_back(v4(12, 32'h0a02_1000 + 32'(i) * 32'h100, 24, 1400 + i));
+    reshapes = count_split + count_shift + count_tri;
+    merges = count_merge;
+    apply_sorted(run, failed);
+    while (!engine_idle) @(posedge clk);
+    if (failed != 0 || count_split + count_shift + count_tri == reshapes || count_merge == merges) begin
+      errors++;
+      $error("leaf run overflow: %0d failed, %0d splits or shifts, %0d merged keys", failed,
+             count_split + count_shift + count_tri - reshapes, count_merge - merges);
+    end
+    end_batch(1'b1, "leaf run overflow");
+    check_all(12, 1'b0, 128, "leaf run overflow");
+
+    // A delete removes the endpoint that an add later in the same run has already merged, so the add
+    // must insert it again.
+    begin_batch();
+    add_route(v4(12, 32'h0a00_4000, 24, 1600), FAIL_NONE, 1'b0);
+    end_batch(1'b1, "leaf run shared");
+    begin_batch();
+    run.delete();
+    run.push_back(v4(12, 32'h0a00_4000, 24, 1600));
+    run.push_back(v4(12, 32'h0a00_4100, 24, 1601));
+    apply_mixed(run, '{1'b1, 1'b0}, failed);
+    while (!engine_idle) @(posedge clk);
+    if (failed != 0) begin
+      errors++;
+      $error("leaf run shared: %0d failed", failed);
+    end
+    end_batch(1'b1, "leaf run shared");
+    check_all(12, 1'b0, 128, "leaf run shared");
+    check_around(run[0], "leaf run shared");
+    check_around(run[1], "leaf run shared");
+  endtask
+
   // update rate: random routes into one VRF while the slot schedule runs
   task automatic test_rate(input int routes);
     longint start;
@@ -1975,6 +2166,40 @@ module tb_build_tree;
 
   string capacity_name;
 
+  // the same with the routes sorted in chunks of 64, as the sorter hands them over
+  task automatic test_rate_sorted(input int routes);
+    longint start;
+    longint stop;
+    prefix_t chunk [$];
+    int failed;
+    clear_world();
+    begin_batch();
+    start = cycle;
+    for (int i = 0; i < routes; i++) begin
+      prefix_t p;
+      bit fresh;
+      p = make_prefix(10, 1'b0, {32'h0, $urandom()}, 16 + ($urandom() % 17), NH_W'(i));
+      fresh = find_prefix(p) < 0;
+      foreach (chunk[j]) if (chunk[j].low == p.low && chunk[j].length == p.length) fresh = 1'b0;
+      if (fresh) chunk.push_back(p);
+      if (chunk.size() == 64 || (i == routes - 1 && chunk.size() != 0)) begin
+        apply_sorted(chunk, failed);
+        if (failed != 0) begin
+          errors++;
+          $error("sorted rate: %0d ops failed", failed);
+        end
+        chunk.delete();
+      end
+    end
+    while (!engine_idle) @(posedge clk);
+    stop = cycle;
+    $display("sorted rate: %0d routes in %0d cycles, %0d cycles a route", table_q.size(), stop - start,
+             (stop - start) / table_q.size());
+    end_batch(1'b1, "sorted rate");
+    report_fill(10, 1'b0, "sorted rate");
+    check_all(10, 1'b0, 1024, "sorted rate");
+  endtask
+
   initial begin
     errors = 0;
     checks = 0;
@@ -1996,6 +2221,7 @@ module tb_build_tree;
     ops_failed = 0;
     rst_n = 1'b0;
     op_valid = 1'b0;
+    op_high = 1'b0;
     op = '0;
     batch_begin = 1'b0;
     shadow_epoch = 1'b1;
@@ -2029,6 +2255,8 @@ module tb_build_tree;
     $display("leaf boundary done, %0d errors", errors);
     test_back_to_back();
     $display("back to back done, %0d errors", errors);
+    test_leaf_run();
+    $display("leaf run done, %0d errors", errors);
     test_random(12, 40, 3, 1'b1, 1'b0);
     $display("random done, %0d errors", errors);
     test_random(10, 60, 1, 1'b1, 1'b1);
@@ -2052,6 +2280,7 @@ module tb_build_tree;
       $display("height: not run in the reduced build, whose levels 1 and 2 hold 8 nodes");
     end
     test_rate(1024);
+    test_rate_sorted(1024);
 
     $display("engine events: %0d splits, %0d splits of two into three, %0d shifts on insert, %0d rebalances, %0d joins",
              count_split, count_tri, count_shift, count_rebalance, count_join);
