@@ -147,12 +147,18 @@ The builder's write request to a bank is registered in bf_mem, and a request is 
 Route engine
 ------------
 
-The route engine applies one route operation at a time. An add runs four passes: the insert of its low endpoint, the insert of its high endpoint, and a slot pass along the path of each. A delete runs its two slot passes first and then tries to remove each endpoint. A pass walks the path of its key, acts on the path, copies the nodes it changed that belong to the active tree, and hands over to the next pass. At the end of the operation every changed node on the path is queued for its bank.
+The route engine takes the sorted endpoint events of the update sorter, low and high endpoints alike, and merges each leaf's run of new endpoints into the leaf before it places any result. A route operation then runs its passes. An add runs a slot pass along the path of each endpoint. A delete runs its two slot passes first and then tries to remove each endpoint. A pass walks the path of its key, acts on the path, copies the nodes it changed that belong to the active tree, and hands over to the next pass. At the end of the operation every changed node on the path is queued for its bank.
+
+A run starts with the first endpoint of an add that does not lie in the open leaf. It walks that endpoint's path, copies the path, and inserts the endpoint with the fill rules (shift into a sibling, split in two, two full siblings into three). The leaf it ends in, with its bounds, is then held open. Every following add endpoint of the same VRF and family that lies at or above the leaf's lower bound and below its upper separator is merged into the held leaf in three cycles (key compares, the count of keys at or below it, the insert), and the leaf is written back to the path cache in the next cycle. An endpoint that is already stored, in the leaf or as its lower bound, changes nothing. An endpoint that finds the leaf full goes through the insert with its fill rules, and the run goes on in the leaf that holds it afterwards. A run that stays within its leaf therefore costs one probe and one copy of the path, however many endpoints it merges.
+
+Delete events merge nothing. A route operation is queued at its high endpoint, once that endpoint has been merged, and the queue of eight operations runs when the run ends: at an endpoint outside the leaf, when the queue is full, or when no event is offered. Inserting an endpoint only splits an interval into two with the same result, so merging the endpoints of later routes ahead of their operations changes no lookup result. Until the first delete of the batch runs, every endpoint of an add is still stored when its operation runs, and the add leaves out its own inserts. From then on an add inserts its endpoints again, because a delete between the merge and the add may have taken one out.
+
+A failure answers the operation that met it, and every later operation of the batch is answered with the same reason without touching the tree.
 
 ==================== ==================================================================================
 Unit                 Contents
 ==================== ==================================================================================
-bf_build_tree        operation capture, pass schedule, sequencer, new-node maps, pool requests
+bf_build_tree        event capture, leaf-run merge, operation queue, sequencer, new-node maps, pool requests
 bf_build_tree_path   path cache of one node a level, walk, probes and their returns, copy-on-write
 bf_build_tree_slot   slot pass under the placement rule, cover fix, endpoint removal in the leaf
 bf_build_tree_sep    endpoint removal above the leaves
@@ -234,7 +240,7 @@ A token that leaves the array at the end of pass p is looked up by its index in 
 
 The last pass writes the chunk's order of event indices into a list per bank. A reader walks that list at the pace of the consumer, reads each record from the bank and presents it with its high-endpoint bit and route number. A bank is free again once its last event has been taken. A full chunk occupies the array for 3 × 128 + 2 = 386 cycles, about 6 cycles a route (257 without IPv6), and full chunks follow each other with no idle cycle between them.
 
-bf_build hands the engine one operation at each low endpoint and drops high endpoints at one a cycle. It flushes the open chunk at the batch end and at any record that is not a route, and holds that record until the sorter is empty, which gives the order rules of the interface document. When a batch fails, the sorter is emptied and the routes waiting in it are not applied.
+bf_build hands every endpoint event to the route engine and counts a route operation at its high endpoint. It flushes the open chunk at the batch end and at any record that is not a route, and holds that record until the sorter is empty, which gives the order rules of the interface document. When a batch fails, the sorter is emptied and the routes waiting in it are not applied.
 
 ACL stage
 ---------
