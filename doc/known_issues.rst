@@ -12,7 +12,7 @@ Not built
 Failing tests
 -------------
 
-- test ``top_host_kick_bound``: table A takes 216 of its 224 entries before an add of batch 29 fails with reason 7 (seed 1). The batch is aborted, but 100,000 cycles later BATCH_STATUS still shows state 3 (failed) where the replay must have ended in state 0, and HOST_COUNT_A reads 220 where it read 216 before the batch (t=1434244, edge 358,561). The builder then never takes batch 30.
+No test is known to fail.
 
 Deliberate test bugs that survive
 ---------------------------------
@@ -61,6 +61,7 @@ Weaknesses
 - The host tables meet 1.739 ns on the synthesis estimate by 0.6 ps (``make synth UNIT=bf_host``), but their netlist slack with ideal clocks and unbuffered nets is −497.8 ps, on the path from the builder's access valid through the scrubber's choice of the slot to the bank address.
 - The host and ACL scrubbers read one row in a frame, and only in frames whose slot the installer leaves free on that way. An idle pass over host table A takes 10,240 frames (163,840 cycles) at the default size and one over the ACL rows 5,120 frames, so SCRUB_PASSES rises far less often than the node scrubber alone finishes its passes.
 - Each host installer takes one route at a time: two frames for a route whose buckets have room, and up to about 95 frames at the search bound. The next route's reads do not overlap the previous route's write.
+- A host route that the parser holds when its batch fails is still taken by the installer during the discard, and the restore waits for it, which at the search bound adds up to about 95 frames. The route is undone by the replay.
 - The installer's search is a random walk with one victim per bucket read, not a breadth-first search, and a bucket whose four entries are all on the path ends the search as a bound failure.
 - The replay copies each logged host row with one read and one write, and a row written several times in a batch is logged and copied that many times. The host log holds 2,048 rows a table at the default size (256 reduced), and an overflow fails the batch with reason 5.
 - The top-level tests that preload tables by hierarchical reference place host routes without moves, and such a load fails when both buckets of a route are full.

@@ -563,10 +563,9 @@ module bf_build import bf_pkg::*; (
       S_DECISION: build_csr_batch_state = BATCH_FAILED;
       default: build_csr_batch_state = BATCH_REPLAY;
     endcase
+    // a drain that outlasts the batch end counts as part of the restore, so failed is shown only after the replay
     if (failed_q && !closed_q) begin
       build_csr_batch_state = BATCH_DISCARDING;
-    end else if (state_q == S_DRAIN) begin
-      build_csr_batch_state = BATCH_FAILED;
     end
   end
 

@@ -647,6 +647,8 @@ module tb_build;
   int first_pop_cycle = 0;
   int prepared_cycle = 0;
   bit prepared_seen_q = 1'b0;
+  batch_state_e state_seen_q = BATCH_IDLE;
+  bit host_full_case = 1'b0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -661,6 +663,10 @@ module tb_build;
       if (build_csr_word_pop && build_csr_batch_state == BATCH_REPLAY) begin
         fail_check("record taken during the replay");
       end
+      if (state_seen_q == BATCH_FAILED && build_csr_batch_state == BATCH_REPLAY) begin
+        fail_check("failed state shown before the replay");
+      end
+      state_seen_q <= build_csr_batch_state;
       if (build_key_range_write.valid) begin
         fail_check("range write");
       end
@@ -669,6 +675,37 @@ module tb_build;
       end
     end
   end
+
+  // table A filled around its routes, so every new key meets the search bound
+  logic [HOST_A_ROW_W-1:0] host_saved_a[2][HOST_A_BUCKETS];
+  logic [HOST_DATA_W-1:0] host_saved_active[logic [HOST_KEY_MAX_W:0]];
+  logic [15:0] host_saved_count_a;
+
+  function automatic void host_fill_a();
+    host_saved_a = host_rows_a;
+    host_saved_active = host_active;
+    host_saved_count_a = build_csr_host_count_a;
+    for (int w = 0; w < 2; w++) begin
+      for (int b = 0; b < HOST_A_BUCKETS; b++) begin
+        for (int e = 0; e < HOST_ENTRIES; e++) begin
+          logic [HOST_ENTRY_A_W-1:0] entry;
+          logic [HOST_HALF_W-1:0] half;
+          logic [HOST_A_KEY_W-1:0] key;
+          entry = host_rows_a[w][b][e*HOST_ENTRY_A_W+:HOST_ENTRY_A_W];
+          if (entry[HOST_A_KEY_W+HOST_HALF_W-1] || entry[HOST_ENTRY_A_W-1]) continue;
+          key = HOST_A_KEY_W'({16'hf111, 1'(w), 16'(b), 8'(e)});
+          half = {1'b1, HOST_DATA_W'(b * HOST_ENTRIES + e)};
+          host_rows_a[w][b][e*HOST_ENTRY_A_W+:HOST_ENTRY_A_W] = {half, half, key};
+          host_active[{1'b0, HOST_KEY_MAX_W'(key)}] = half[HOST_DATA_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  function automatic void host_restore_a();
+    host_rows_a = host_saved_a;
+    host_active = host_saved_active;
+  endfunction
 
   // batch staging
   logic [31:0] stage_words[$];
@@ -1282,6 +1319,19 @@ module tb_build;
         plan.commit = id == 40;
         plan.late = 2 + $urandom % (LATE_MAX - 1);
       end
+      42: begin
+        if (HOST_EN) begin
+          host_fill_a();
+          host_full_case = 1'b1;
+          stage_route(1'b0, 1'b0, 32, 128'h0a63_0001, 12'd4, 32'h8000_0021);
+          stage_route(1'b0, 1'b0, 32, 128'h0a63_0002, 12'd4, 32'h8000_0022);
+          plan = plan_default("host adds at the search bound", FAIL_CUCKOO, 1'b0);
+          plan.follow = FOLLOW_NONE;
+        end else begin
+          stage_mixed(4);
+          plan = plan_default("random 42", FAIL_NONE, 1'b0);
+        end
+      end
       default: begin
         stage_mixed(5 + $urandom % 12);
         plan = plan_default($sformatf("random %0d", id), FAIL_NONE, 1'b0);
@@ -1376,6 +1426,14 @@ module tb_build;
       run_batch(plan.name, main_batch, plan.commit, plan.reason, plan.prefix, follow_batch,
                 plan.follow == FOLLOW_WHILE_WAITING);
       return_late = 0;
+      if (host_full_case) begin
+        if (build_csr_host_count_a != host_saved_count_a) begin
+          fail_check($sformatf("%s: HOST_COUNT_A %0d after the abort, %0d before", plan.name, build_csr_host_count_a,
+                               host_saved_count_a));
+        end
+        host_restore_a();
+        host_full_case = 1'b0;
+      end
       if (plan.late > 0 && late_returns - late_before != 10) begin
         fail_check($sformatf("%s: %0d late reads", plan.name, late_returns - late_before));
       end
