@@ -12,7 +12,8 @@ Not built
 Failing tests
 -------------
 
-No test is known to fail.
+- test ``top_nack_pool``: line card 2's batch 3 runs pool level 4 out as intended (seed 1), but BATCH_STATUS reads 0x00030063 at t=361808 and the card's NACK carries reason 6 (an uncorrectable error met by a probe) where the pool failure gives reason 1. The test passes with the removal of separators in the route engine and fails from the change that added the leaf-run merge on, so the fault lies in the merge's handling of a pool failure, whose cause has not been analysed further.
+- test ``top_lossy_commit``: the same fault in its pool-exhaustion batch (seed 1). Card 2's batch 6 shows reason 6 in BATCH_STATUS (0x00060063) and in its NACK at t=646540 and t=649588, where reason 1 is expected. Every other check of the test holds.
 
 Deliberate test bugs that survive
 ---------------------------------
