@@ -86,7 +86,7 @@ Registers
 Register      Bits    Meaning
 ============= ======= =====================================================
 COORD_STATUS  2:0     0 idle, 1 recovery, 2 preparing, 3 computing the time, 4 deciding
-COORD_STATUS  5:4     last outcome (decision_e)
+COORD_STATUS  5:4     outcome of the last decision finished (decision_e), set as the deciding state is left
 COORD_STATUS  6       recovery done since reset
 COORD_STATUS  7       the last vote or recovery ended by the timeout
 COORD_STATUS  8       the last decision finished without every acknowledgement

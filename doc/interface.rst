@@ -449,7 +449,7 @@ Bits    Field          Meaning
 63:48   batch          batch number of the frame
 ======= ============== ===========================================
 
-The time beat holds the activation time of a COMMIT, and in a STATUS or VOTE frame the activation time of the last decided batch. The receive side hands at most one frame in any seven cycles to the commit unit.
+The time beat holds the activation time of a COMMIT, and in a STATUS or VOTE frame the activation time of the last decided batch. The receive side hands at most one frame in any six cycles to the commit unit.
 
 Sequence numbers, acknowledgements, retransmission, incarnations, the participant's and the coordinator's rules, their recovery after a reset, the COORD_STATUS, COORD_VOTES and PART_STATUS layouts and the protocol models are specified in the Commit protocol document of this folder. COORD_TIMEOUT bounds the coordinator's recovery after its own reset as well as the vote.
 
