@@ -41,7 +41,6 @@ Weaknesses
 
 - Every simulation runs at the reduced table size. The full size is linted and read by the synthesis checker, and only the route engine's unit test, its capacity run (``make capacity``) and the ACL capacity test (``unit_acl_capacity``) have been run at full size.
 - No top-level test of ``bf_top`` runs under Verilator, so ``dv/verilator.list`` holds only the model self-test and coverage cannot yet be measured on the top-level tests. Two builds of the five-card testbench (default build, reduced size) were tried through ``dv/verilator.sh``. The plain build held 15.4 GB in Verilator's own front end and had not finished it after 10 minutes, when it was stopped. A build that made bf_build, bf_tree, bf_key and bf_tpc hierarchical blocks was refused by Verilator 5.052, which does not take hierarchical blocks together with ``--timing`` when the design has delays. The testbench's backdoor reaches into bf_mem, bf_nh, the host tables and the ACL stage by hierarchical reference, so those cannot be hierarchical blocks either.
-- The route engine's own unit testbench does not build under Verilator, because the tool copies the testbench's checking tasks into every place that calls them (over 200 MB of C++ before the run was stopped by the memory limit). The engine itself builds there at the default optimization.
 - A touched-log overflow (2,048 entries at the default size) fails the batch, so one batch cannot set more than about 2,000 next hops and groups.
 - The replay copies one touched entry at a time, two slots each, and copies an uncorrectable word as read without reporting it.
 - One VRF holding all 64K IPv6 routes needs a seventh level if every node falls to half fill.

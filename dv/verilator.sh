@@ -32,9 +32,10 @@ dir="$root/$name"
 mkdir -p "$dir"
 
 # The generated C++ is split into small files and functions and compiled two at a time, so the
-# compiler stays within memory on the five-card testbench.
+# compiler stays within memory on the five-card testbench. Testbench tasks marked no_inline_task
+# still read and write module variables, which the timing scheduler handles, so IMPURE is off.
 flags=(--cc --exe --main --timing --assert --top-module "$top" -Wno-fatal -Wno-lint -Wno-style
-  --x-assign unique --x-initial unique --output-split 20000 --output-split-cfuncs 2000
+  --x-assign unique --x-initial unique -Wno-IMPURE --output-split 20000 --output-split-cfuncs 2000
   --build --build-jobs "${VERILATOR_JOBS:-2}" -Mdir "$dir/obj")
 for d in "${defines[@]}"; do flags+=("+define+$d"); done
 

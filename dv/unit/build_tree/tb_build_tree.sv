@@ -196,6 +196,7 @@ module tb_build_tree;
   endfunction
 
   task automatic check_key(input int vrf, input bit family, input logic [KEY_W-1:0] k, input string where);
+    /*verilator no_inline_task*/
     route_t got;
     route_t want;
     logic [KEY_W-1:0] top;
@@ -227,6 +228,7 @@ module tb_build_tree;
 
   // structure, placement rule and reachability of one tree
   task automatic check_tree(input bit epoch, input int vrf, input bit family, input bit shadow, input string where);
+    /*verilator no_inline_task*/
     int stack_level[$];
     int stack_addr[$];
     logic [KEY_W:0] stack_lo[$];
@@ -318,6 +320,7 @@ module tb_build_tree;
 
   // nodes reachable from every active root, with their words
   task automatic snapshot_active();
+    /*verilator no_inline_task*/
     node_t roots [int];
     for (int l = 0; l < LEVELS; l++) begin
       active_reach[l].delete();
@@ -360,6 +363,7 @@ module tb_build_tree;
   endtask
 
   task automatic check_active_unchanged(input string where);
+    /*verilator no_inline_task*/
     for (int l = 0; l < LEVELS; l++) begin
       node_t image [int];
       image = active_image[l];
@@ -576,6 +580,7 @@ module tb_build_tree;
 
   // batches
   task automatic begin_batch();
+    /*verilator no_inline_task*/
     while (!engine_idle) @(posedge clk);
     snapshot_active();
     for (int l = 0; l < LEVELS; l++) begin
@@ -597,6 +602,7 @@ module tb_build_tree;
 
   // replay copies every active root slot into the shadow copy
   task automatic replay_roots();
+    /*verilator no_inline_task*/
     node_t roots [int];
     roots = bank[0];
     foreach (roots[addr]) begin
@@ -608,6 +614,7 @@ module tb_build_tree;
   endtask
 
   task automatic end_batch(input bit commit, input string where);
+    /*verilator no_inline_task*/
     while (!engine_idle) @(posedge clk);
     repeat (2) @(posedge clk);
     check_active_unchanged(where);
@@ -692,6 +699,7 @@ module tb_build_tree;
   endfunction
 
   task automatic check_around(input prefix_t p, input string where);
+    /*verilator no_inline_task*/
     check_key(int'(p.vrf), p.family, p.low, where);
     if (p.low != 0) check_key(int'(p.vrf), p.family, p.low - 1, where);
     check_key(int'(p.vrf), p.family, p.low + 1, where);
@@ -710,6 +718,7 @@ module tb_build_tree;
 
   // every endpoint neighbourhood and random keys of one tree
   task automatic check_all(input int vrf, input bit family, input int random_keys, input string where);
+    /*verilator no_inline_task*/
     foreach (table_q[i]) begin
       if (int'(table_q[i].vrf) == vrf && table_q[i].family == family) check_around(table_q[i], where);
     end
@@ -736,6 +745,7 @@ module tb_build_tree;
 
   // one endpoint event offered until the engine takes it
   task automatic offer(input route_op_t o, input bit high);
+    /*verilator no_inline_task*/
     // op_ready is sampled at the falling edge before the edge that takes the event, so the event is offered
     // exactly once; a caller that returns from a falling edge must not wait for the next one
     if (clk) @(negedge clk);
@@ -749,6 +759,7 @@ module tb_build_tree;
 
   // one op through the engine as its low and high endpoint events; returns its fail reason
   task automatic apply(input prefix_t p, input bit remove, input route_t cover_route, output fail_reason_e fail);
+    /*verilator no_inline_task*/
     route_op_t o;
     o = route_op(p, remove, cover_route);
     offer(o, 1'b0);
@@ -765,6 +776,7 @@ module tb_build_tree;
   // routes sent as the sorter sends them, every endpoint event back to back in key order, with arrival
   // order breaking ties; returns the number of failed ops
   task automatic apply_mixed(input prefix_t routes[$], input bit removes[$], output int failed);
+    /*verilator no_inline_task*/
     int order[$];
     int done_at_start;
     int failed_at_start;
@@ -814,6 +826,7 @@ module tb_build_tree;
   endtask
 
   task automatic apply_sorted(input prefix_t routes[$], output int failed);
+    /*verilator no_inline_task*/
     bit removes[$];
     foreach (routes[i]) removes.push_back(1'b0);
     apply_mixed(routes, removes, failed);
@@ -821,6 +834,7 @@ module tb_build_tree;
 
   // add or replace a route, with the reference updated on success
   task automatic add_route(input prefix_t p, input fail_reason_e expect_fail, input bit check);
+    /*verilator no_inline_task*/
     fail_reason_e fail;
     int at;
     apply(p, 1'b0, '0, fail);
@@ -844,6 +858,7 @@ module tb_build_tree;
   endtask
 
   task automatic delete_route(input prefix_t p, input fail_reason_e expect_fail, input bit check);
+    /*verilator no_inline_task*/
     fail_reason_e fail;
     int at;
     route_t cover_route;
@@ -875,6 +890,7 @@ module tb_build_tree;
 
   // world reset between test groups
   task automatic clear_world();
+    /*verilator no_inline_task*/
     while (!engine_idle) @(posedge clk);
     for (int l = 0; l < LEVELS; l++) begin
       bank[l].delete();
@@ -908,6 +924,7 @@ module tb_build_tree;
 
   // review case: two full leaves split into three, and the middle one lies inside a /8 that no slot holds
   task automatic test_review();
+    /*verilator no_inline_task*/
     prefix_t a;
     prefix_t b;
     prefix_t c;
@@ -970,6 +987,7 @@ module tb_build_tree;
 
   // equal results on adjacent equal-length routes
   task automatic test_adjacent();
+    /*verilator no_inline_task*/
     prefix_t p1;
     prefix_t p2;
     prefix_t inner;
@@ -1007,6 +1025,7 @@ module tb_build_tree;
 
   // default route and the top address
   task automatic test_edges();
+    /*verilator no_inline_task*/
     prefix_t d;
     prefix_t top;
     clear_world();
@@ -1032,6 +1051,7 @@ module tb_build_tree;
 
   // deletes that join neighbouring ranges across leaf boundaries
   task automatic test_leaf_boundary();
+    /*verilator no_inline_task*/
     prefix_t outer;
     prefix_t run [$];
     int joins_before;
@@ -1060,6 +1080,7 @@ module tb_build_tree;
 
   // nested adds and deletes across splits
   task automatic test_nested();
+    /*verilator no_inline_task*/
     prefix_t outer;
     prefix_t inner [$];
     clear_world();
@@ -1093,6 +1114,7 @@ module tb_build_tree;
 
   // adjacent routes back to back in one batch, checked only at the end
   task automatic test_back_to_back();
+    /*verilator no_inline_task*/
     clear_world();
     begin_batch();
     for (int i = 0; i < 64; i++) begin
@@ -1113,6 +1135,7 @@ module tb_build_tree;
   // random batches; a batch never touches a prefix twice nor one that holds a prefix it deleted
   task automatic test_random(input int batches, input int ops_per_batch, input int vrfs, input bit check_each,
                             input bit dense);
+    /*verilator no_inline_task*/
     clear_world();
     for (int b = 0; b < batches; b++) begin
       prefix_t deleted[$];
@@ -1163,6 +1186,7 @@ module tb_build_tree;
 
   // exhaust the leaf level one committed add at a time, then deletes must pass through the reserve
   task automatic test_pool();
+    /*verilator no_inline_task*/
     prefix_t added[$];
     int k;
     bit full;
@@ -1208,6 +1232,7 @@ module tb_build_tree;
 
   // probe that meets an uncorrectable word
   task automatic test_uncorrectable();
+    /*verilator no_inline_task*/
     fail_reason_e fail;
     prefix_t p;
     clear_world();
@@ -1272,6 +1297,7 @@ module tb_build_tree;
   // a hand-built tree with one full path from the root to a leaf, and a full right neighbour at every level
   int preload_count;
   task automatic preload_path(input int vrf, input int height, input logic [31:0] base);
+    /*verilator no_inline_task*/
     int addr [LEVELS];
     int maxk;
     logic [KEY_W-1:0] step;
@@ -1342,6 +1368,7 @@ module tb_build_tree;
 
   // growth to height 5, then past it
   task automatic test_height();
+    /*verilator no_inline_task*/
     clear_world();
     preload_path(8, 4, 32'h4000_0000);
     snapshot_active();
@@ -1365,6 +1392,7 @@ module tb_build_tree;
 
   // leaf count and fill of one tree
   task automatic report_fill(input int vrf, input bit family, input string where);
+    /*verilator no_inline_task*/
     int stack_level[$];
     int stack_addr[$];
     node_t root;
@@ -1406,6 +1434,7 @@ module tb_build_tree;
 
   // many routes under one cover, removed in batches and added back
   task automatic test_churn();
+    /*verilator no_inline_task*/
     prefix_t outer;
     prefix_t inner [$];
     clear_world();
@@ -1487,6 +1516,7 @@ module tb_build_tree;
   // A hand-built tree of height 4 holds 128.0.0.0 as the only key of a level-2 node. The /4 that starts
   // there is deleted under a default route, so both sides of the key hold the default route.
   task automatic test_separator();
+    /*verilator no_inline_task*/
     prefix_t whole;
     prefix_t inner;
     node_t root;
@@ -1554,6 +1584,7 @@ module tb_build_tree;
   endtask
 
   task automatic check_free_counts(input int free_before[LEVELS], input string where);
+    /*verilator no_inline_task*/
     for (int l = 1; l < LEVELS; l++) begin
       if (limit[l] - used_count[l] != free_before[l]) begin
         errors++;
@@ -1564,6 +1595,7 @@ module tb_build_tree;
 
   // deletes that leave the root with one child, whose word then moves into the root slot
   task automatic test_lower();
+    /*verilator no_inline_task*/
     prefix_t routes[$];
     int free_before[LEVELS];
     int lowers_before;
@@ -1604,6 +1636,7 @@ module tb_build_tree;
 
   // a tree grown to height 3 and deleted down to one route ends as one node in its root slot
   task automatic test_shrink();
+    /*verilator no_inline_task*/
     prefix_t routes[$];
     int free_before[LEVELS];
     int grown;
@@ -1663,6 +1696,7 @@ module tb_build_tree;
 
   // sorted runs of endpoints merged into their leaves
   task automatic test_leaf_run();
+    /*verilator no_inline_task*/
     prefix_t base [$];
     prefix_t run [$];
     node_t root;
@@ -1764,6 +1798,7 @@ module tb_build_tree;
 
   // update rate: random routes into one VRF while the slot schedule runs
   task automatic test_rate(input int routes);
+    /*verilator no_inline_task*/
     longint start;
     longint stop;
     clear_world();
@@ -1861,12 +1896,14 @@ module tb_build_tree;
 
   task automatic capacity_op(input prefix_t p, input bit remove, input route_t cover_route,
                              output fail_reason_e fail);
+    /*verilator no_inline_task*/
     apply(p, remove, cover_route, fail);
     watchdog_at = cycle + 64'd1000000;
   endtask
 
   // one committed batch of new routes; a failed op aborts it and stops the case
   task automatic capacity_adds(input prefix_t routes[$], input string where);
+    /*verilator no_inline_task*/
     fail_reason_e fail;
     begin_batch();
     foreach (routes[i]) model_add(routes[i]);
@@ -1889,6 +1926,7 @@ module tb_build_tree;
 
   // one committed batch of deletes, each with its cover in the batch's final state
   task automatic capacity_deletes(input prefix_t routes[$], input string where);
+    /*verilator no_inline_task*/
     fail_reason_e fail;
     route_t covers[$];
     begin_batch();
@@ -1929,6 +1967,7 @@ module tb_build_tree;
 
   // new routes up to the given counts, in batches
   task automatic capacity_fill(input int target4, input int target6, input int region, input string where);
+    /*verilator no_inline_task*/
     int have4;
     int have6;
     have4 = 0;
@@ -1954,6 +1993,7 @@ module tb_build_tree;
 
   // random routes of one region out, in batches
   task automatic capacity_remove(input int count, input int region, input string where);
+    /*verilator no_inline_task*/
     int candidates[$];
     foreach (capacity_routes[i]) if (capacity_region(capacity_routes[i]) == region) candidates.push_back(i);
     candidates.shuffle();
@@ -1974,6 +2014,7 @@ module tb_build_tree;
   endtask
 
   task automatic capacity_key(input int vrf, input bit family, input logic [KEY_W-1:0] k, input string where);
+    /*verilator no_inline_task*/
     route_t got;
     route_t want;
     if (k >= (KEY_W'(1) << width_of(family))) return;
@@ -1990,6 +2031,7 @@ module tb_build_tree;
 
   // every route at both ends and just outside them, random keys, then a walk of every tree from both epochs
   task automatic capacity_census(input string where, input int random_keys);
+    /*verilator no_inline_task*/
     int reached [LEVELS];
     int leaves [2];
     int keys [2];
@@ -2115,6 +2157,7 @@ module tb_build_tree;
 
   // load to the rating, then delete a share of the routes and add new ones back to the rating
   task automatic test_capacity(input string name);
+    /*verilator no_inline_task*/
     int routes4;
     int routes6;
     int rounds;
@@ -2168,6 +2211,7 @@ module tb_build_tree;
 
   // the same with the routes sorted in chunks of 64, as the sorter hands them over
   task automatic test_rate_sorted(input int routes);
+    /*verilator no_inline_task*/
     longint start;
     longint stop;
     prefix_t chunk [$];
