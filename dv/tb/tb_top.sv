@@ -225,7 +225,7 @@ module tb_top;
 `else
   // backdoor into the RAM macros of the synthesized netlist, card 0 at the reduced size
   // Node and group words lie across 256-bit macros of 64 words, and level 5 across two rows of
-  // 256 words. The next hops fill one 2048 x 39 macro.
+  // 256 words. Host rows take four such macros a way. The next hops fill one 2048 x 39 macro.
   class tb_backdoor extends bf_backdoor;
     static function void tile(int key, int addr, bit write, inout bit [255:0] data);
       case (key)
@@ -277,6 +277,22 @@ module tb_top;
         603: if (write) g_card[0].dut.\u_nh.u_group_ram.g_tiled.g_row[0].g_col[3].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_nh.u_group_ram.g_tiled.g_row[0].g_col[3].g_m.u_macro .mem_q[addr];
         604: if (write) g_card[0].dut.\u_nh.u_group_ram.g_tiled.g_row[0].g_col[4].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_nh.u_group_ram.g_tiled.g_row[0].g_col[4].g_m.u_macro .mem_q[addr];
         605: if (write) g_card[0].dut.\u_nh.u_group_ram.g_tiled.g_row[0].g_col[5].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\u_nh.u_group_ram.g_tiled.g_row[0].g_col[5].g_m.u_macro .mem_q[addr];
+        700: if (write) g_card[0].dut.\g_host.u_host.u_table_a.g_way[0].u_ram.g_tiled.g_row[0].g_col[0].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\g_host.u_host.u_table_a.g_way[0].u_ram.g_tiled.g_row[0].g_col[0].g_m.u_macro .mem_q[addr];
+        701: if (write) g_card[0].dut.\g_host.u_host.u_table_a.g_way[0].u_ram.g_tiled.g_row[0].g_col[1].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\g_host.u_host.u_table_a.g_way[0].u_ram.g_tiled.g_row[0].g_col[1].g_m.u_macro .mem_q[addr];
+        702: if (write) g_card[0].dut.\g_host.u_host.u_table_a.g_way[0].u_ram.g_tiled.g_row[0].g_col[2].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\g_host.u_host.u_table_a.g_way[0].u_ram.g_tiled.g_row[0].g_col[2].g_m.u_macro .mem_q[addr];
+        703: if (write) g_card[0].dut.\g_host.u_host.u_table_a.g_way[0].u_ram.g_tiled.g_row[0].g_col[3].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\g_host.u_host.u_table_a.g_way[0].u_ram.g_tiled.g_row[0].g_col[3].g_m.u_macro .mem_q[addr];
+        710: if (write) g_card[0].dut.\g_host.u_host.u_table_a.g_way[1].u_ram.g_tiled.g_row[0].g_col[0].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\g_host.u_host.u_table_a.g_way[1].u_ram.g_tiled.g_row[0].g_col[0].g_m.u_macro .mem_q[addr];
+        711: if (write) g_card[0].dut.\g_host.u_host.u_table_a.g_way[1].u_ram.g_tiled.g_row[0].g_col[1].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\g_host.u_host.u_table_a.g_way[1].u_ram.g_tiled.g_row[0].g_col[1].g_m.u_macro .mem_q[addr];
+        712: if (write) g_card[0].dut.\g_host.u_host.u_table_a.g_way[1].u_ram.g_tiled.g_row[0].g_col[2].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\g_host.u_host.u_table_a.g_way[1].u_ram.g_tiled.g_row[0].g_col[2].g_m.u_macro .mem_q[addr];
+        713: if (write) g_card[0].dut.\g_host.u_host.u_table_a.g_way[1].u_ram.g_tiled.g_row[0].g_col[3].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\g_host.u_host.u_table_a.g_way[1].u_ram.g_tiled.g_row[0].g_col[3].g_m.u_macro .mem_q[addr];
+        720: if (write) g_card[0].dut.\g_host.u_host.u_table_b.g_way[0].u_ram.g_tiled.g_row[0].g_col[0].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\g_host.u_host.u_table_b.g_way[0].u_ram.g_tiled.g_row[0].g_col[0].g_m.u_macro .mem_q[addr];
+        721: if (write) g_card[0].dut.\g_host.u_host.u_table_b.g_way[0].u_ram.g_tiled.g_row[0].g_col[1].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\g_host.u_host.u_table_b.g_way[0].u_ram.g_tiled.g_row[0].g_col[1].g_m.u_macro .mem_q[addr];
+        722: if (write) g_card[0].dut.\g_host.u_host.u_table_b.g_way[0].u_ram.g_tiled.g_row[0].g_col[2].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\g_host.u_host.u_table_b.g_way[0].u_ram.g_tiled.g_row[0].g_col[2].g_m.u_macro .mem_q[addr];
+        723: if (write) g_card[0].dut.\g_host.u_host.u_table_b.g_way[0].u_ram.g_tiled.g_row[0].g_col[3].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\g_host.u_host.u_table_b.g_way[0].u_ram.g_tiled.g_row[0].g_col[3].g_m.u_macro .mem_q[addr];
+        730: if (write) g_card[0].dut.\g_host.u_host.u_table_b.g_way[1].u_ram.g_tiled.g_row[0].g_col[0].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\g_host.u_host.u_table_b.g_way[1].u_ram.g_tiled.g_row[0].g_col[0].g_m.u_macro .mem_q[addr];
+        731: if (write) g_card[0].dut.\g_host.u_host.u_table_b.g_way[1].u_ram.g_tiled.g_row[0].g_col[1].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\g_host.u_host.u_table_b.g_way[1].u_ram.g_tiled.g_row[0].g_col[1].g_m.u_macro .mem_q[addr];
+        732: if (write) g_card[0].dut.\g_host.u_host.u_table_b.g_way[1].u_ram.g_tiled.g_row[0].g_col[2].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\g_host.u_host.u_table_b.g_way[1].u_ram.g_tiled.g_row[0].g_col[2].g_m.u_macro .mem_q[addr];
+        733: if (write) g_card[0].dut.\g_host.u_host.u_table_b.g_way[1].u_ram.g_tiled.g_row[0].g_col[3].g_m.u_macro .mem_q[addr] = data; else data = g_card[0].dut.\g_host.u_host.u_table_b.g_way[1].u_ram.g_tiled.g_row[0].g_col[3].g_m.u_macro .mem_q[addr];
         default: $fatal(1, "netlist backdoor: no macro %0d", key);
       endcase
     endfunction
@@ -313,6 +329,20 @@ module tb_top;
       if (card != 0) $fatal(1, "netlist backdoor: card %0d", card);
       if (write) g_card[0].dut.\u_nh.u_nh_ram.g_tiled.g_row[0].g_col[0].g_m.u_macro .mem_q[addr] = code;
       else code = g_card[0].dut.\u_nh.u_nh_ram.g_tiled.g_row[0].g_col[0].g_m.u_macro .mem_q[addr];
+    endfunction
+
+    virtual function void host(int card, bit table_b, int way, int bucket, bit write,
+                               inout bit [HOST_CODE_W-1:0] code);
+      bit [4*256-1:0] wide;
+      bit [255:0] data;
+      if (card != 0) $fatal(1, "netlist backdoor: card %0d", card);
+      wide = (4 * 256)'(code);
+      for (int c = 0; c < 4; c++) begin
+        data = wide[c*256+:256];
+        tile(700 + 20 * table_b + 10 * way + c, bucket, write, data);
+        wide[c*256+:256] = data;
+      end
+      code = wide[HOST_CODE_W-1:0];
     endfunction
 
     // the checkers are not bound to a netlist, so no node is known to be free
