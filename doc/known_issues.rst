@@ -27,9 +27,9 @@ Targets not met
 ---------------
 
 - bf_mem meets 1.739 ns on the synthesis estimate, by 5.0 ps at the reduced size (``make synth UNIT=bf_mem``) and by 15.5 ps at the full size (``make synth UNIT=bf_mem SIZE=full``). Its netlist slack with ideal clocks and unbuffered nets is still negative on the widest nets, which the estimate buffers: the read strobe and the scrubber enable into the enables of every macro of a bank (−1,661 ps reduced, −4,958 ps full) and the syndrome of the read-and-correct stage (−75 ps reduced).
-- The whole block meets 1.739 ns on the synthesis estimate at the reduced size by 33.2 ps (``make synth``), with its worst path in the ACL stage, but its netlist slack with ideal clocks and unbuffered nets is −2,123 ps, from the builder's replay state into the enables of the bank macros. That run was made with the pipelined route engine, before host routes, the removal of separators and the leaf-run merge were added.
-- The route engine meets 1.739 ns only on the synthesis estimate with buffering. With ideal clocks and unbuffered nets its netlist slack is −251 ps as a whole (``make synth UNIT=bf_build_tree``), from the sibling shift's side select into the join's merged node, and down to −401 ps inside its units (``make synth UNIT=bf_build_tree_wq`` and the other unit names), on the write-queue address compares, the mode selects of the sibling shift and three-way split, and the span decrements. These figures were taken before the leaf-run merge was added. The merge alone, without the removal of separators, synthesized at +93.1 ps on the estimate, −385 ps netlist slack and 581,422 cells, and the engine with both has not been synthesized.
-- The whole block has not been synthesized at the full size. Three runs of ``make synth`` were stopped by the machine running out of memory (the synthesis tool held 3.5 GB when the system, shared with other jobs, ran out). The route engine holds a register bit for every pool node (117,376 bits at the full size) and is the largest part of that run. The full-size units that were synthesized alone are listed in the README.
+- The whole block meets 1.739 ns on the synthesis estimate at the reduced size by 48.4 ps (``make synth UNIT=bf_top``), with its worst path in the route engine's leaf-run merge (from ``event_key_q`` to ``merge_le_q`` of bf_build_tree). Its netlist slack with ideal clocks and unbuffered nets is −1,517.6 ps at 76,913 failing endpoints, from the ACL stage's ``init_done_q`` through the read enable of a tuple into the row register of its RAM wrapper.
+- The route engine meets 1.739 ns only on the synthesis estimate with buffering. With ideal clocks and unbuffered nets its netlist slack is −251 ps as a whole (``make synth UNIT=bf_build_tree``), from the sibling shift's side select into the join's merged node, and down to −401 ps inside its units (``make synth UNIT=bf_build_tree_wq`` and the other unit names), on the write-queue address compares, the mode selects of the sibling shift and three-way split, and the span decrements. These figures were taken before the leaf-run merge was added. The merge alone, without the removal of separators, synthesized at +93.1 ps on the estimate, −385 ps netlist slack and 581,422 cells, and the engine with both has been synthesized only inside the whole block.
+- The whole block has not been synthesized at the full size. Three runs of ``make synth`` were stopped by the machine running out of memory (the synthesis tool held 3.5 GB when the system, shared with other jobs, ran out). The route engine holds a register bit for every pool node (117,376 bits at the full size against 608 at the reduced size) and is the largest part of that run. It was not tried again, because the reduced run alone held 4.3 GB at its peak, so a full-size run within 10 GB could not be shown. The full-size units that were synthesized alone are listed in the README.
 - No unit has been placed and routed.
 
 Weaknesses
