@@ -211,7 +211,7 @@ Cycle       Work
 
 The installer (bf_build_cuckoo, one for each table) takes host routes from the record parser and works one route at a time through the banks' slot accesses. It reads both buckets of the key in one frame. A present key has its shadow half written in place. A new key goes into a free entry, one invalid in both epochs, so the active copy of another route is never overwritten. When both buckets are full the installer walks: it takes a victim entry not yet on the path, hashes the victim's key to find its bucket in the other way, reads that bucket in the next frame, and stops at a bucket with a free entry. The search reads at most 32 buckets, the first two included, and on reaching that bound it has written nothing. The moves then run from the free end back to the new key. Each move reads the destination and source rows (they are in different ways, so one frame) and writes the destination row with a copy of the source entry, both halves included. The source entry is overwritten only by the next move, so a moving route is found in both epochs in every cycle and its two copies give the same answer. Every written row is logged. After the decision, the replay copies the active half of every entry of each logged row into its shadow half, and a log that overflowed turns the replay into a copy of every row.
 
-The installer holds no RAM and no hash. Its table owner gives it one access port per way, taken only in the slot, and a hash port, so the ACL stage's tuple tables can use it unchanged.
+The installer holds no RAM and no hash. Its table owner gives it one access port per way, taken only in the slot, and a hash port, so the ACL stage's tuple tables can use it unchanged. The host tables choose the bank inputs of the slot and register them a cycle before the slot reaches the banks, so an access is taken only when it was already offered in that cycle, and the host scrubbers make their choice of row in that cycle too.
 
 Update sorter
 -------------

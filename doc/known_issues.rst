@@ -58,7 +58,6 @@ Weaknesses
 - Routes are sorted only within a chunk of 64, and a next-hop or group record between routes ends the chunk and waits until the sorter is empty, so batches that interleave the two gain little from sorting.
 - The update sorter's ordering has not been proved formally. Its checkers and unit test check the order, counts and checksums of every chunk in simulation only.
 - A lookup is flagged uncorrectable when any host row it reads holds a double-bit error, even a row that cannot hold its route.
-- The host tables meet 1.739 ns on the synthesis estimate by 0.6 ps (``make synth UNIT=bf_host``), but their netlist slack with ideal clocks and unbuffered nets is −497.8 ps, on the path from the builder's access valid through the scrubber's choice of the slot to the bank address.
 - The host and ACL scrubbers read one row in a frame, and only in frames whose slot the installer leaves free on that way. An idle pass over host table A takes 10,240 frames (163,840 cycles) at the default size and one over the ACL rows 5,120 frames, so SCRUB_PASSES rises far less often than the node scrubber alone finishes its passes.
 - Each host installer takes one route at a time: two frames for a route whose buckets have room, and up to about 95 frames at the search bound. The next route's reads do not overlap the previous route's write.
 - A host route that the parser holds when its batch fails is still taken by the installer during the discard, and the restore waits for it, which at the search bound adds up to about 95 frames. The route is undone by the replay.

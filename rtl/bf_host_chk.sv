@@ -26,6 +26,13 @@ module bf_host_chk import bf_pkg::*; (
 
   // builder rows move only in the slot, and a read returns two cycles later
   for (genvar w = 0; w < 2; w++) begin : g_way
+    // the tables choose the slot's access a cycle ahead, so an offered access must hold until done
+    a_a_held: assert property (build_host_a_access.valid[w] && !host_build_a_return.done[w] |=>
+                               build_host_a_access.valid[w] && $stable(build_host_a_access.write[w]) &&
+                               $stable(build_host_a_access.bucket[w]));
+    a_b_held: assert property (build_host_b_access.valid[w] && !host_build_b_return.done[w] |=>
+                               build_host_b_access.valid[w] && $stable(build_host_b_access.write[w]) &&
+                               $stable(build_host_b_access.bucket[w]));
     a_a_done_slot: assert property (host_build_a_return.done[w] |-> slot_q[4] && build_host_a_access.valid[w]);
     a_b_done_slot: assert property (host_build_b_return.done[w] |-> slot_q[4] && build_host_b_access.valid[w]);
     a_a_return: assert property (host_build_a_return.done[w] && !build_host_a_access.write[w] |->

@@ -7,10 +7,10 @@ module bf_host_table #(
   input  logic rst_n,
   output logic init_done,
 
-  // lookup read and the slot, cycle 4
+  // lookup read, cycle 4, and the slot one cycle ahead
   input  logic lookup_read_c4,
   input  logic [1:0][BUCKET_W-1:0] lookup_bucket_c4,
-  input  logic slot_c4,
+  input  logic slot_c3,
 
   // scrubber in the slots the builder leaves free
   input  logic scrub_enable,
@@ -54,18 +54,27 @@ module bf_host_table #(
 
   assign init_done = init_done_q;
 
-  // scrubber
+  // The bank inputs of the slot are chosen and registered in the cycle before it, so the
+  // builder's valid and the scrubber's choice never reach the macro pins in the slot itself. An
+  // access is therefore taken only when it was already offered in the cycle before the slot.
+  logic [1:0] take;
   logic scrub_read;
   logic scrub_write;
   logic scrub_way;
   logic [BUCKET_W-1:0] scrub_bucket;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic scrub_capture;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic scrub_pass_begin_c3;
   logic [1:0] scrub_read_c5_q;
   logic [1:0] scrub_read_c6_q;
   logic [1:0] build_write;
-  logic [ROW_W-1:0] scrub_row_q;
+  logic [DATA_W-1:0] scrub_data;
+  logic [CODE_W-1:0] scrub_code;
+  logic [CODE_W-1:0] scrub_code_q;
 
-  assign build_write = {2{slot_c4 && init_done_q}} & access_valid & access_write;
+  assign take = {2{slot_c3 && init_done_q}} & access_valid;
+  assign build_write = take & access_write;
 
   bf_row_scrub #(
     .BANKS(2),
@@ -74,7 +83,7 @@ module bf_host_table #(
     .clk(clk),
     .rst_n(rst_n),
     .enable(scrub_enable && init_done_q),
-    .slot(slot_c4),
+    .slot(slot_c3),
     .bank_busy(access_valid),
     .build_write(build_write),
     .build_write_bucket(access_bucket),
@@ -85,12 +94,33 @@ module bf_host_table #(
     .scrub_bank(scrub_way),
     .scrub_bucket(scrub_bucket),
     .scrub_capture(scrub_capture),
-    .scrub_pass_begin(scrub_pass_begin)
+    .scrub_pass_begin(scrub_pass_begin_c3)
   );
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_pass_begin <= 1'b0;
+    end else begin
+      scrub_pass_begin <= scrub_pass_begin_c3;
+    end
+  end
+
+  // Every scrub read loads the code of its corrected row. A held write-back is never replaced,
+  // because the scrubber reads no row while one is pending.
+  assign scrub_data = DATA_W'(row_c6[scrub_read_c6_q[1]]);
+
+  for (genvar g = 0; g < GRANULES; g++) begin : g_scrub_encode
+    bf_secded_enc #(
+      .DATA_W(64)
+    ) u_enc (
+      .data(scrub_data[g*64+:64]),
+      .code(scrub_code[g*72+:72])
+    );
+  end
+
   always_ff @(posedge clk) begin
-    if (scrub_capture) begin
-      scrub_row_q <= row_c6[scrub_read_c6_q[1]];
+    if (scrub_read_c6_q != '0) begin
+      scrub_code_q <= scrub_code;
     end
   end
 
@@ -104,9 +134,13 @@ module bf_host_table #(
   logic [1:0] uncorrectable_q;
 
   for (genvar w = 0; w < 2; w++) begin : g_way
-    logic take;
-    logic scrub_read_here;
-    logic scrub_write_here;
+    logic scrub_here;
+    logic take_q;
+    logic slot_enable_q;
+    logic slot_write_q;
+    logic scrub_read_q;
+    logic scrub_write_q;
+    logic [BUCKET_W-1:0] slot_addr_q;
     logic enable;
     logic write;
     logic [BUCKET_W-1:0] addr;
@@ -118,19 +152,42 @@ module bf_host_table #(
     logic [GRANULES-1:0] granule_corrected;
     logic [GRANULES-1:0] granule_uncorrectable;
 
-    // the slot serves the builder or else the scrubber, every other cycle a lookup
-    assign take = slot_c4 && access_valid[w] && init_done_q;
-    assign scrub_read_here = scrub_read && scrub_way == 1'(w);
-    assign scrub_write_here = scrub_write && scrub_way == 1'(w);
-    assign enable = !init_done_q || take || scrub_read_here || scrub_write_here || lookup_read_c4;
-    assign write = !init_done_q || (take && access_write[w]) || scrub_write_here;
+    // slot choice, cycle 3: the builder, else the scrubber
+    assign scrub_here = (scrub_read || scrub_write) && scrub_way == 1'(w);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        take_q <= 1'b0;
+        slot_enable_q <= 1'b0;
+        slot_write_q <= 1'b0;
+        scrub_read_q <= 1'b0;
+        scrub_write_q <= 1'b0;
+      end else begin
+        take_q <= take[w];
+        slot_enable_q <= take[w] || scrub_here;
+        slot_write_q <= build_write[w] || (scrub_write && scrub_way == 1'(w));
+        scrub_read_q <= scrub_read && scrub_way == 1'(w);
+        scrub_write_q <= scrub_write && scrub_way == 1'(w);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (take[w] || scrub_here) begin
+        slot_addr_q <= take[w] ? access_bucket[w] : scrub_bucket;
+      end
+    end
+
+    // bank port, cycle 4: the reset sweep, else the slot, else a lookup
+    assign enable = !init_done_q || slot_enable_q || lookup_read_c4;
+    assign write = !init_done_q || slot_write_q;
     assign addr = !init_done_q ? sweep_q :
-                  take ? access_bucket[w] :
-                  (scrub_read_here || scrub_write_here) ? scrub_bucket :
+                  slot_enable_q ? slot_addr_q :
                   lookup_bucket_c4[w];
-    assign write_data = DATA_W'(scrub_write_here ? scrub_row_q : access_row[w]);
-    assign wdata = init_done_q ? write_code : '0;
-    assign access_done[w] = take;
+    assign write_data = DATA_W'(access_row[w]);
+    assign wdata = !init_done_q ? '0 :
+                   scrub_write_q ? scrub_code_q :
+                   write_code;
+    assign access_done[w] = take_q;
 
     for (genvar g = 0; g < GRANULES; g++) begin : g_granule
       bf_secded_enc #(
@@ -171,10 +228,10 @@ module bf_host_table #(
         scrub_read_c5_q[w] <= 1'b0;
         scrub_read_c6_q[w] <= 1'b0;
       end else begin
-        scrub_read_c5_q[w] <= scrub_read_here;
+        scrub_read_c5_q[w] <= scrub_read_q;
         scrub_read_c6_q[w] <= scrub_read_c5_q[w];
         read_c5_q[w] <= init_done_q && enable && !write;
-        build_read_c5_q[w] <= take && !access_write[w];
+        build_read_c5_q[w] <= take_q && !slot_write_q;
         read_c6_q[w] <= read_c5_q[w];
         build_read_c6_q[w] <= build_read_c5_q[w];
       end
