@@ -168,18 +168,30 @@ module bf_acl
     end
   end
 
-  // cycle 5: bank ports, the reset sweep first, then the builder in the slot, then lookups
-  logic access_c5;
+  // cycle 4: the slot's choice between builder and scrubber
+  // Every bank input of the slot is chosen and registered here, a cycle before the banks, so
+  // neither the builder's valid nor the scrubber's choice reaches the wide write buses. The
+  // builder holds an access until done, so one offered now is still offered in the slot.
+  logic access_c4;
+  logic [ACL_WAYS-1:0] access_take_c4;
   logic [ACL_WAYS-1:0] access_take_c5;
   logic [ACL_WAYS-1:0][ACL_ROW_CODE_W-1:0] access_code;
-  logic [ACL_WAYS-1:0][ACL_ROW_CODE_W-1:0] access_code_q;
-  logic [ACL_WAYS-1:0] access_held_q;
+  logic [ACL_WAYS-1:0][ACL_ROW_CODE_W-1:0] write_code_q;
+  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0] slot_enable_q;
+  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0] slot_write_q;
+  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0][ACL_BUCKET_W-1:0] slot_addr_q;
   logic [ACL_TUPLES-1:0][ACL_WAYS-1:0] ram_enable;
   logic [ACL_TUPLES-1:0][ACL_WAYS-1:0] ram_write;
   logic [ACL_TUPLES-1:0][ACL_WAYS-1:0][ACL_BUCKET_W-1:0] ram_addr;
   logic [ACL_TUPLES-1:0][ACL_WAYS-1:0][ACL_ROW_CODE_W-1:0] ram_wdata;
 
-  assign access_c5 = slot_q[5] && init_done_q;
+  assign access_c4 = slot_q[4] && init_done_q;
+
+  always_comb begin
+    for (int w = 0; w < ACL_WAYS; w++) begin
+      access_take_c4[w] = access_c4 && build_acl_access[w].valid && !acl_build_access_done[w];
+    end
+  end
 
   for (genvar w = 0; w < ACL_WAYS; w++) begin : g_encode
     for (genvar g = 0; g < ACL_GRANULES; g++) begin : g_granule
@@ -192,33 +204,6 @@ module bf_acl
     end
   end
 
-  // The write code fans out to every tuple's bank, so it is registered a cycle ahead. An access
-  // is taken only when it was already offered in the cycle before, which a new access after done
-  // always is by the next slot.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      access_held_q <= '0;
-    end else begin
-      for (int w = 0; w < ACL_WAYS; w++) begin
-        access_held_q[w] <= build_acl_access[w].valid && !acl_build_access_done[w];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int w = 0; w < ACL_WAYS; w++) begin
-      if (build_acl_access[w].valid) begin
-        access_code_q[w] <= access_code[w];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int w = 0; w < ACL_WAYS; w++) begin
-      access_take_c5[w] = access_c5 && build_acl_access[w].valid && access_held_q[w];
-    end
-  end
-
   // scrubber over banks t * 2 + w (way w of tuple t)
   logic [BANKS-1:0] scrub_busy;
   logic [BANKS-1:0] scrub_build_write;
@@ -227,10 +212,11 @@ module bf_acl
   logic scrub_write;
   logic [$clog2(BANKS)-1:0] scrub_bank;
   logic [ACL_BUCKET_W-1:0] scrub_bucket;
-  logic scrub_capture;
-  logic scrub_encode_q;
+  logic scrub_pass_begin_c4;
+  logic scrub_read_c5;
   logic scrub_read_c6;
-  logic [$clog2(BANKS)-1:0] scrub_bank_c6;
+  logic scrub_encode_q;
+  logic [$clog2(BANKS)-1:0] scrub_bank_q;
   acl_row_t [ACL_TUPLES-1:0][ACL_WAYS-1:0] row_c6;
   logic [ACL_TUPLES-1:0][ACL_WAYS-1:0] row_corrected_c6;
   logic [ACL_TUPLES-1:0][ACL_WAYS-1:0] row_uncorrectable_c6;
@@ -244,8 +230,8 @@ module bf_acl
   always_comb begin
     for (int t = 0; t < ACL_TUPLES; t++) begin
       for (int w = 0; w < ACL_WAYS; w++) begin
-        scrub_busy[t*ACL_WAYS+w] = access_take_c5[w];
-        scrub_build_write[t*ACL_WAYS+w] = access_take_c5[w] && build_acl_access[w].write &&
+        scrub_busy[t*ACL_WAYS+w] = access_take_c4[w];
+        scrub_build_write[t*ACL_WAYS+w] = access_take_c4[w] && build_acl_access[w].write &&
             build_acl_access[w].tuple == ACL_TUPLE_W'(t);
         scrub_build_bucket[t*ACL_WAYS+w] = build_acl_access[w].bucket;
       end
@@ -263,38 +249,68 @@ module bf_acl
       .clk(clk),
       .rst_n(rst_n),
       .enable(csr_acl_scrub_enable && init_done_q),
-      .slot(access_c5),
+      .slot(access_c4),
       .bank_busy(scrub_busy),
       .build_write(scrub_build_write),
       .build_write_bucket(scrub_build_bucket),
       .return_valid(scrub_read_c6),
-      .return_corrected(bank_corrected_c6[scrub_bank_c6] && !bank_uncorrectable_c6[scrub_bank_c6]),
+      .return_corrected(bank_corrected_c6[scrub_bank_q] && !bank_uncorrectable_c6[scrub_bank_q]),
       .scrub_read(scrub_read),
       .scrub_write(scrub_write),
       .scrub_bank(scrub_bank),
       .scrub_bucket(scrub_bucket),
-      .scrub_capture(scrub_capture),
-      .scrub_pass_begin(acl_passes_begin)
+      .scrub_pass_begin(scrub_pass_begin_c4)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      access_take_c5 <= '0;
+      slot_enable_q <= '0;
+      slot_write_q <= '0;
+      scrub_read_c5 <= 1'b0;
       scrub_read_c6 <= 1'b0;
       scrub_encode_q <= 1'b0;
+      acl_passes_begin <= 1'b0;
     end else begin
-      scrub_read_c6 <= scrub_read;
-      scrub_encode_q <= scrub_capture;
+      access_take_c5 <= access_take_c4;
+      scrub_read_c5 <= scrub_read;
+      scrub_read_c6 <= scrub_read_c5;
+      scrub_encode_q <= scrub_read_c6;
+      acl_passes_begin <= scrub_pass_begin_c4;
+      for (int t = 0; t < ACL_TUPLES; t++) begin
+        for (int w = 0; w < ACL_WAYS; w++) begin
+          logic build_here;
+          logic scrub_here;
+          build_here = access_take_c4[w] && build_acl_access[w].tuple == ACL_TUPLE_W'(t);
+          scrub_here = (scrub_read || scrub_write) && int'(scrub_bank) == t * ACL_WAYS + w;
+          slot_enable_q[t][w] <= build_here || scrub_here;
+          slot_write_q[t][w] <= build_here ? build_acl_access[w].write : scrub_here && scrub_write;
+        end
+      end
     end
   end
 
-  // the corrected row is encoded again in the cycle after it is held, and the code is
-  // registered because it fans out to every bank of its way
+  // slot addresses, one register per bank
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < ACL_TUPLES; t++) begin
+      for (int w = 0; w < ACL_WAYS; w++) begin
+        if (access_take_c4[w] && build_acl_access[w].tuple == ACL_TUPLE_W'(t)) begin
+          slot_addr_q[t][w] <= build_acl_access[w].bucket;
+        end else if ((scrub_read || scrub_write) && int'(scrub_bank) == t * ACL_WAYS + w) begin
+          slot_addr_q[t][w] <= scrub_bucket;
+        end
+      end
+    end
+  end
+
+  // Every scrub read loads its corrected row, and the code follows a cycle later. A held
+  // write-back is never replaced, because the scrubber reads no row while one is pending.
   always_ff @(posedge clk) begin
     if (scrub_read) begin
-      scrub_bank_c6 <= scrub_bank;
+      scrub_bank_q <= scrub_bank;
     end
-    if (scrub_capture) begin
-      scrub_row_q <= bank_row_c6[scrub_bank_c6];
+    if (scrub_read_c6) begin
+      scrub_row_q <= bank_row_c6[scrub_bank_q];
     end
     if (scrub_encode_q) begin
       scrub_code_q <= scrub_code;
@@ -310,42 +326,36 @@ module bf_acl
     );
   end
 
-  // The builder and the scrubber never write one way in the same slot, so the write code is
-  // chosen once a way rather than at every bank.
-  logic [ACL_WAYS-1:0][ACL_ROW_CODE_W-1:0] write_code;
-
-  always_comb begin
-    for (int w = 0; w < ACL_WAYS; w++) begin
-      if (!init_done_q) begin
-        write_code[w] = '0;
-      end else if (scrub_write && scrub_bank[0] == 1'(w)) begin
-        write_code[w] = scrub_code_q;
-      end else begin
-        write_code[w] = access_code_q[w];
+  // The write code of a way is registered every cycle. A builder that offers an access owns
+  // the way's slot, and the scrubber writes only a way that the builder leaves free, so the
+  // builder's valid alone chooses between the two codes. The code is reset because the sweep
+  // writes it from the first cycle out of reset.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_code_q <= '0;
+    end else begin
+      for (int w = 0; w < ACL_WAYS; w++) begin
+        if (!init_done_q) begin
+          write_code_q[w] <= '0;
+        end else if (build_acl_access[w].valid) begin
+          write_code_q[w] <= access_code[w];
+        end else begin
+          write_code_q[w] <= scrub_code_q;
+        end
       end
     end
   end
 
+  // cycle 5: bank ports, the reset sweep first, then the slot, then lookups
   always_comb begin
     for (int t = 0; t < ACL_TUPLES; t++) begin
       for (int w = 0; w < ACL_WAYS; w++) begin
-        ram_enable[t][w] = valid_q[5] && possible_q[5][t];
-        ram_write[t][w] = 1'b0;
-        ram_addr[t][w] = bucket_c5[t][w];
-        ram_wdata[t][w] = write_code[w];
-        if (!init_done_q) begin
-          ram_enable[t][w] = 1'b1;
-          ram_write[t][w] = 1'b1;
-          ram_addr[t][w] = clear_index_q;
-        end else if (access_take_c5[w] && build_acl_access[w].tuple == ACL_TUPLE_W'(t)) begin
-          ram_enable[t][w] = 1'b1;
-          ram_write[t][w] = build_acl_access[w].write;
-          ram_addr[t][w] = build_acl_access[w].bucket;
-        end else if ((scrub_read || scrub_write) && int'(scrub_bank) == t * ACL_WAYS + w) begin
-          ram_enable[t][w] = 1'b1;
-          ram_write[t][w] = scrub_write;
-          ram_addr[t][w] = scrub_bucket;
-        end
+        ram_enable[t][w] = !init_done_q || slot_enable_q[t][w] || (valid_q[5] && possible_q[5][t]);
+        ram_write[t][w] = !init_done_q || slot_write_q[t][w];
+        ram_addr[t][w] = !init_done_q ? clear_index_q :
+                         slot_enable_q[t][w] ? slot_addr_q[t][w] :
+                         bucket_c5[t][w];
+        ram_wdata[t][w] = write_code_q[w];
       end
     end
   end

@@ -62,9 +62,6 @@ module bf_host_table #(
   logic scrub_write;
   logic scrub_way;
   logic [BUCKET_W-1:0] scrub_bucket;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic scrub_capture;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic scrub_pass_begin_c3;
   logic [1:0] scrub_read_c5_q;
   logic [1:0] scrub_read_c6_q;
@@ -93,7 +90,6 @@ module bf_host_table #(
     .scrub_write(scrub_write),
     .scrub_bank(scrub_way),
     .scrub_bucket(scrub_bucket),
-    .scrub_capture(scrub_capture),
     .scrub_pass_begin(scrub_pass_begin_c3)
   );
 

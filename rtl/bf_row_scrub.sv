@@ -25,7 +25,6 @@ module bf_row_scrub #(
   output logic scrub_write,
   output logic [BANK_W-1:0] scrub_bank,
   output logic [BUCKET_W-1:0] scrub_bucket,
-  output logic scrub_capture,
   output logic scrub_pass_begin
 );
 
@@ -38,6 +37,7 @@ module bf_row_scrub #(
   logic [BUCKET_W-1:0] pending_bucket_q;
   logic last_row;
   logic overwritten;
+  logic scrub_capture;
 
   assign scrub_write = enable && slot && pending_q && !bank_busy[pending_bank_q];
   assign scrub_read = enable && slot && !pending_q && !waiting_q && !bank_busy[bank_q];
