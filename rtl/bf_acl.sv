@@ -262,11 +262,17 @@ module bf_acl
       .scrub_pass_begin(scrub_pass_begin_c4)
   );
 
+  // The reset sweep goes through the same per-bank registers, a row ahead, so the banks see
+  // no init flag. They come out of reset set to write row 0.
+  logic sweep_next;
+
+  assign sweep_next = !init_done_q && clear_index_q != ACL_BUCKET_W'(ACL_BUCKETS - 1);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       access_take_c5 <= '0;
-      slot_enable_q <= '0;
-      slot_write_q <= '0;
+      slot_enable_q <= '1;
+      slot_write_q <= '1;
       scrub_read_c5 <= 1'b0;
       scrub_read_c6 <= 1'b0;
       scrub_encode_q <= 1'b0;
@@ -283,21 +289,27 @@ module bf_acl
           logic scrub_here;
           build_here = access_take_c4[w] && build_acl_access[w].tuple == ACL_TUPLE_W'(t);
           scrub_here = (scrub_read || scrub_write) && int'(scrub_bank) == t * ACL_WAYS + w;
-          slot_enable_q[t][w] <= build_here || scrub_here;
-          slot_write_q[t][w] <= build_here ? build_acl_access[w].write : scrub_here && scrub_write;
+          slot_enable_q[t][w] <= sweep_next || build_here || scrub_here;
+          slot_write_q[t][w] <= sweep_next || (build_here ? build_acl_access[w].write : scrub_here && scrub_write);
         end
       end
     end
   end
 
   // slot addresses, one register per bank
-  always_ff @(posedge clk) begin
-    for (int t = 0; t < ACL_TUPLES; t++) begin
-      for (int w = 0; w < ACL_WAYS; w++) begin
-        if (access_take_c4[w] && build_acl_access[w].tuple == ACL_TUPLE_W'(t)) begin
-          slot_addr_q[t][w] <= build_acl_access[w].bucket;
-        end else if ((scrub_read || scrub_write) && int'(scrub_bank) == t * ACL_WAYS + w) begin
-          slot_addr_q[t][w] <= scrub_bucket;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_addr_q <= '0;
+    end else begin
+      for (int t = 0; t < ACL_TUPLES; t++) begin
+        for (int w = 0; w < ACL_WAYS; w++) begin
+          if (sweep_next) begin
+            slot_addr_q[t][w] <= clear_index_q + 1'b1;
+          end else if (access_take_c4[w] && build_acl_access[w].tuple == ACL_TUPLE_W'(t)) begin
+            slot_addr_q[t][w] <= build_acl_access[w].bucket;
+          end else if ((scrub_read || scrub_write) && int'(scrub_bank) == t * ACL_WAYS + w) begin
+            slot_addr_q[t][w] <= scrub_bucket;
+          end
         end
       end
     end
@@ -346,15 +358,13 @@ module bf_acl
     end
   end
 
-  // cycle 5: bank ports, the reset sweep first, then the slot, then lookups
+  // cycle 5: bank ports, the reset sweep or the slot, else lookups
   always_comb begin
     for (int t = 0; t < ACL_TUPLES; t++) begin
       for (int w = 0; w < ACL_WAYS; w++) begin
-        ram_enable[t][w] = !init_done_q || slot_enable_q[t][w] || (valid_q[5] && possible_q[5][t]);
-        ram_write[t][w] = !init_done_q || slot_write_q[t][w];
-        ram_addr[t][w] = !init_done_q ? clear_index_q :
-                         slot_enable_q[t][w] ? slot_addr_q[t][w] :
-                         bucket_c5[t][w];
+        ram_enable[t][w] = slot_enable_q[t][w] || (valid_q[5] && possible_q[5][t]);
+        ram_write[t][w] = slot_write_q[t][w];
+        ram_addr[t][w] = slot_enable_q[t][w] ? slot_addr_q[t][w] : bucket_c5[t][w];
         ram_wdata[t][w] = write_code_q[w];
       end
     end
