@@ -263,7 +263,7 @@ Cycle       Work
 
 An entry holds the masked key (308 bits) and one half per epoch of 48 bits: valid, 14-bit priority, action, 14-bit count index and the redirect target. Four entries make 1,616 data bits, stored as 26 granules of 72,64 SECDED, 1,872 bits a row. The descriptors and the default action are registers with a copy per epoch, and the 32 + 32 port ranges stay in bf_key, which also gives the builder the overlaps of one shadow range with the others of its port for the batch-end check.
 
-The builder's bank port takes at most one access per way in each slot cycle, aimed at one tuple, and returns the corrected row two cycles later. The write code is encoded and registered a cycle before the banks, so an access is taken only when it was already offered in the cycle before the slot reaches them. bf_build_acl runs the project's cuckoo installer (bf_build_cuckoo) for ACL adds and deletes, one rule at a time, with its own copy of the hash two cycles behind the installer's key. It keeps a bit per bucket row for the rows the installer wrote in the batch, and at replay it syncs each marked row once, copying the active halves to the shadow halves in two frames a row. The entry count of a tuple follows every row write: the entries in use in the written row less those in the same row as the installer last read it.
+The builder's bank port takes at most one access per way in each slot cycle, aimed at one tuple, and returns the corrected row two cycles later. The write code, the scrubber's choice of row and every bank's enable, write and address for the slot are registered a cycle before the banks, so an access is taken only when it was already offered in the cycle before the slot reaches them. bf_build_acl runs the project's cuckoo installer (bf_build_cuckoo) for ACL adds and deletes, one rule at a time, with its own copy of the hash two cycles behind the installer's key. It keeps a bit per bucket row for the rows the installer wrote in the batch, and at replay it syncs each marked row once, copying the active halves to the shadow halves in two frames a row. The entry count of a tuple follows every row write: the entries in use in the written row less those in the same row as the installer last read it.
 
 Epochs and recovery
 -------------------

@@ -27,6 +27,7 @@ Targets not met
 ---------------
 
 - bf_mem meets 1.739 ns on the synthesis estimate, by 5.0 ps at the reduced size (``make synth UNIT=bf_mem``) and by 15.5 ps at the full size (``make synth UNIT=bf_mem SIZE=full``). Its netlist slack with ideal clocks and unbuffered nets is still negative on the widest nets, which the estimate buffers: the read strobe and the scrubber enable into the enables of every macro of a bank (−1,661 ps reduced, −4,958 ps full) and the syndrome of the read-and-correct stage (−75 ps reduced).
+- The ACL stage meets 1.739 ns on the synthesis estimate by 10.3 ps (``make synth UNIT=bf_acl``), but its netlist slack with ideal clocks and unbuffered nets is −435.5 ps after two attempts. The choice between builder and scrubber, the write code and the reset sweep are registered a cycle ahead of the banks, so the scrubber enable no longer reaches the write data. The worst paths left are on the lookup side: the read enable of a tuple's banks into their macros and row registers (−435.5 ps), the reduction of the tuple hits (−410 ps), the tuple hashes (−358 ps) and the compare of a read row (−330 ps). Each bit of a way's registered write code drives the write data of its 16 banks, at −72.7 ps on 59,904 macro pins. Copies of that register per group of tuples would remove these, but synthesis joins equal registers unless they are marked to be kept, which neither the RTL nor the synthesis script does yet.
 - The whole block meets 1.739 ns on the synthesis estimate at the reduced size by 48.4 ps (``make synth UNIT=bf_top``), with its worst path in the route engine's leaf-run merge (from ``event_key_q`` to ``merge_le_q`` of bf_build_tree). Its netlist slack with ideal clocks and unbuffered nets is −1,517.6 ps at 76,913 failing endpoints, from the ACL stage's ``init_done_q`` through the read enable of a tuple into the row register of its RAM wrapper.
 - The route engine meets 1.739 ns only on the synthesis estimate with buffering. With ideal clocks and unbuffered nets its netlist slack is −251 ps as a whole (``make synth UNIT=bf_build_tree``), from the sibling shift's side select into the join's merged node, and down to −401 ps inside its units (``make synth UNIT=bf_build_tree_wq`` and the other unit names), on the write-queue address compares, the mode selects of the sibling shift and three-way split, and the span decrements. These figures were taken before the leaf-run merge was added. The merge alone, without the removal of separators, synthesized at +93.1 ps on the estimate, −385 ps netlist slack and 581,422 cells, and the engine with both has been synthesized only inside the whole block.
 - The whole block has not been synthesized at the full size. Three runs of ``make synth`` were stopped by the machine running out of memory (the synthesis tool held 3.5 GB when the system, shared with other jobs, ran out). The route engine holds a register bit for every pool node (117,376 bits at the full size against 608 at the reduced size) and is the largest part of that run. It was not tried again, because the reduced run alone held 4.3 GB at its peak, so a full-size run within 10 GB could not be shown. The full-size units that were synthesized alone are listed in the README.
@@ -35,7 +36,7 @@ Targets not met
 Weaknesses
 ----------
 
-- The ACL stage is large: 530,028 cells at the reduced size (``make synth UNIT=bf_acl``), about half of them in the 832 granule decoders of its 32 banks, which every lookup reads. The write code of a way, chosen between the builder and the scrubber, drives the write data of all 16 banks of that way, and these nets meet the clock only with the buffering of the synthesis estimate (netlist slack −991 ps with ideal clocks, from the scrubber enable through the choice of the write code).
+- The ACL stage is large: 517,602 cells at the reduced size (``make synth UNIT=bf_acl``), about half of them in the 832 granule decoders of its 32 banks, which every lookup reads.
 - A sync in the ACL replay that meets a double-bit error leaves that row's shadow halves as they were, and the replay goes on. Only the error counters show it.
 - ACL adds and deletes go through the installer one at a time, and the parser waits for each, so a batch of ACL rules takes at least two frames a rule and holds route records behind it.
 
