@@ -76,7 +76,7 @@ module bf_ram_sp #(
     logic [MACRO_ADDR_W-1:0] macro_addr;
     logic [ROW_W-1:0] row;
     logic [ROW_W-1:0] row_q;
-    logic [ROWS-1:0][COLUMNS*MACRO_WIDTH-1:0] row_rdata;
+    logic [2**ROW_W-1:0][COLUMNS*MACRO_WIDTH-1:0] row_rdata;
 
     assign wdata_wide = (COLUMNS * MACRO_WIDTH)'(wdata);
     assign macro_addr = MACRO_ADDR_W'(addr);
@@ -151,6 +151,12 @@ module bf_ram_sp #(
           );
         end
       end
+    end
+
+    // Rows past the last one read as zero, so the select is defined for every row_q, also
+    // before the first read sets it.
+    for (genvar r = ROWS; r < 2**ROW_W; r++) begin : g_pad
+      assign row_rdata[r] = '0;
     end
 
     // The row select adds a mux after the macro outputs in deep tables. At the reduced
