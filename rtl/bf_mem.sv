@@ -98,6 +98,7 @@ module bf_mem import bf_pkg::*; #(
   logic [LEVELS-1:0] scrub_read;
   logic [LEVELS-1:0] scrub_write;
   logic [LEVELS-1:0] slot_write;
+  logic [LEVELS-1:0] scrub_hit;
   logic [LEVELS-1:0] write_held_q;
   logic [LEVELS-1:0][PTR_W-1:0] write_addr_q;
   logic [LEVELS-1:0][NODE_CODE_W-1:0] write_code_q;
@@ -166,6 +167,8 @@ module bf_mem import bf_pkg::*; #(
       write_addr_q[level] <= build_mem_write[level].addr;
       write_code_q[level] <= build_code;
     end
+
+    assign scrub_hit[level] = scrub_bank_q[level] && write_addr_q[level] == scrub_addr_q;
 
     // The lookup address and the slot access meet in one mux in front of the RAM. Everything
     // else on the way to the macro pins is settled before the read strobe arrives.
@@ -268,8 +271,8 @@ module bf_mem import bf_pkg::*; #(
   // while the scrubber is stopped. An abort can end a batch before some of its nodes are written,
   // so the pool takes the batch's fresh nodes back below the mark and returns only reused ones.
   assign scrub_on = init_done_q && !batch_open_q && csr_mem_scrub_enable;
-  assign scrub_cancel = slot_write[scrub_level_q] && write_addr_q[scrub_level_q] == scrub_addr_q;
-  assign scrub_fix = corrected_s2[scrub_level_q];
+  assign scrub_cancel = |(slot_write & scrub_hit);
+  assign scrub_fix = |(corrected_s2 & scrub_bank_q);
 
   // written words per level, every root slot after the sweep
   assign scrub_mark[0] = (PTR_W + 1)'(ROOT_SLOTS);
@@ -300,7 +303,7 @@ module bf_mem import bf_pkg::*; #(
     case (scrub_q)
       SCRUB_CHECK: scrub_next = scrub_cancel;
       SCRUB_COPY: scrub_next = scrub_cancel || !scrub_fix;
-      SCRUB_WRITE: scrub_next = scrub_cancel || scrub_write[scrub_level_q];
+      SCRUB_WRITE: scrub_next = scrub_cancel || |scrub_write;
       default: scrub_next = 1'b0;
     endcase
   end
@@ -329,7 +332,7 @@ module bf_mem import bf_pkg::*; #(
     end else begin
       case (scrub_q)
         SCRUB_READ: begin
-          if (scrub_read[scrub_level_q]) begin
+          if (|scrub_read) begin
             scrub_q <= SCRUB_CHECK;
           end
         end
@@ -362,7 +365,12 @@ module bf_mem import bf_pkg::*; #(
   logic [NODE_DATA_W-1:0] scrub_word;
   logic [NODE_CODE_W-1:0] scrub_code;
 
-  assign scrub_word = mem_tree_word[scrub_level_q];
+  always_comb begin
+    scrub_word = '0;
+    for (int level = 0; level < LEVELS; level++) begin
+      scrub_word |= scrub_bank_q[level] ? NODE_DATA_W'(mem_tree_word[level]) : '0;
+    end
+  end
 
   for (genvar g = 0; g < GRANULES; g++) begin : g_scrub_enc
     bf_secded_enc #(
