@@ -118,12 +118,14 @@ module bf_build_cuckoo #(
   // first set bit of a slot vector, from a rotating start
   function automatic logic [SLOT_W-1:0] pick_slot(input logic [ENTRIES-1:0] slots, input logic [SLOT_W-1:0] start);
     logic [SLOT_W-1:0] index;
+    logic [SLOT_W-1:0] position;
     logic found;
     index = '0;
     found = 1'b0;
     for (int k = 0; k < ENTRIES; k++) begin
-      if (!found && slots[(int'(start) + k) % ENTRIES]) begin
-        index = SLOT_W'((int'(start) + k) % ENTRIES);
+      position = SLOT_W'((int'(start) + k) % ENTRIES);
+      if (!found && slots[position]) begin
+        index = position;
         found = 1'b1;
       end
     end
