@@ -63,10 +63,16 @@ module bf_build_acl_rows
   logic [ACL_BUCKET_W-1:0] bucket_q;
   logic [BANKS-1:0] bank_touched_q;
   logic [BANKS-1:0][ACL_BUCKETS-1:0] row_touched_q;
+  logic [2**ACL_BUCKET_W-1:0] scan_row;
+  logic scan_touched;
   logic last_bucket;
   logic last_bank;
 
   assign last_bucket = bucket_q == ACL_BUCKET_W'(ACL_BUCKETS - 1);
+
+  // scanned row, padded with zeros to the range of the bucket index
+  assign scan_row = (2**ACL_BUCKET_W)'(row_touched_q[bank_q]);
+  assign scan_touched = scan_row[bucket_q];
   assign last_bank = bank_q == BANK_W'(BANKS - 1);
   assign replay_busy = replay_q != R_IDLE;
 
@@ -220,14 +226,14 @@ module bf_build_acl_rows
           end
         end
         R_SCAN: begin
-          if (!bank_touched_q[bank_q] || last_bucket && !row_touched_q[bank_q][bucket_q]) begin
+          if (!bank_touched_q[bank_q] || last_bucket && !scan_touched) begin
             bank_touched_q[bank_q] <= 1'b0;
             bucket_q <= '0;
             bank_q <= bank_q + 1'b1;
             if (last_bank) begin
               replay_q <= R_IDLE;
             end
-          end else if (row_touched_q[bank_q][bucket_q]) begin
+          end else if (scan_touched) begin
             replay_q <= R_ISSUE;
           end else begin
             bucket_q <= bucket_q + 1'b1;
