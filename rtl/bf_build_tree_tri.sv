@@ -30,26 +30,35 @@ module bf_build_tree_tri
 
   always_ff @(posedge clk) begin
     if (merge) begin
-      int lc;
-      lc = int'(left.count);
-      total_q <= TOTAL_W'(lc + int'(right.count) + 1);
+      int unsigned lc;
+      lc = 32'(left.count);
+      total_q <= TOTAL_W'(lc + 32'(right.count) + 1);
       leaf_q <= left.leaf;
       height_q <= left.height;
+
+      // right node and separator, then the left node below the separator
+      // The right index is unsigned, so at or below the separator it wraps and fails its bound.
+      // The left loops stop at the node's own size. No select can then pass an end.
       for (int t = 0; t < ALL_KEYS; t++) begin
         all_key_q[t] <= '0;
-        if (t < lc) all_key_q[t] <= left.key[t];
-        else if (t == lc) all_key_q[t] <= separator;
+        if (t == lc) all_key_q[t] <= separator;
         else if (t - lc - 1 < WIDE_KEYS) all_key_q[t] <= right.key[t-lc-1];
+      end
+      for (int t = 0; t < WIDE_KEYS; t++) begin
+        if (t < lc) all_key_q[t] <= left.key[t];
       end
       for (int t = 0; t < ALL_SLOTS; t++) begin
         all_child_q[t] <= '0;
         all_result_q[t] <= '0;
+        if (t - lc - 1 < WIDE_SLOTS) begin
+          all_child_q[t] <= right.child[t-lc-1];
+          all_result_q[t] <= longer(right.result[t-lc-1], right_span_result);
+        end
+      end
+      for (int t = 0; t < WIDE_SLOTS; t++) begin
         if (t <= lc) begin
           all_child_q[t] <= left.child[t];
           all_result_q[t] <= longer(left.result[t], left_span_result);
-        end else if (t - lc - 1 < WIDE_SLOTS) begin
-          all_child_q[t] <= right.child[t-lc-1];
-          all_result_q[t] <= longer(right.result[t-lc-1], right_span_result);
         end
       end
     end
@@ -58,7 +67,9 @@ module bf_build_tree_tri
   // parts of (total - 2) / 3 keys, the last takes the rest
   logic [SLOT_IDX_W-1:0] part;
   always_comb begin
+    int unsigned part_size;
     part = SLOT_IDX_W'((int'(total_q) - 2) / 3);
+    part_size = 32'(part);
     first = '{default: '0};
     first.leaf = leaf_q;
     first.height = height_q;
@@ -69,19 +80,19 @@ module bf_build_tree_tri
     third.count = WIDE_COUNT_W'(int'(total_q) - 2 * int'(part) - 2);
     for (int i = 0; i < WIDE_KEYS; i++) begin
       first.key[i] = all_key_q[i];
-      second.key[i] = (i + int'(part) + 1 < ALL_KEYS) ? all_key_q[i+int'(part)+1] : '0;
-      third.key[i] = (i + 2 * int'(part) + 2 < ALL_KEYS) ? all_key_q[i+2*int'(part)+2] : '0;
+      second.key[i] = (i + part_size + 1 < ALL_KEYS) ? all_key_q[i+part_size+1] : '0;
+      third.key[i] = (i + 2 * part_size + 2 < ALL_KEYS) ? all_key_q[i+2*part_size+2] : '0;
     end
     for (int i = 0; i < WIDE_SLOTS; i++) begin
       first.child[i] = all_child_q[i];
       first.result[i] = all_result_q[i];
-      second.child[i] = (i + int'(part) + 1 < ALL_SLOTS) ? all_child_q[i+int'(part)+1] : '0;
-      second.result[i] = (i + int'(part) + 1 < ALL_SLOTS) ? all_result_q[i+int'(part)+1] : '0;
-      third.child[i] = (i + 2 * int'(part) + 2 < ALL_SLOTS) ? all_child_q[i+2*int'(part)+2] : '0;
-      third.result[i] = (i + 2 * int'(part) + 2 < ALL_SLOTS) ? all_result_q[i+2*int'(part)+2] : '0;
+      second.child[i] = (i + part_size + 1 < ALL_SLOTS) ? all_child_q[i+part_size+1] : '0;
+      second.result[i] = (i + part_size + 1 < ALL_SLOTS) ? all_result_q[i+part_size+1] : '0;
+      third.child[i] = (i + 2 * part_size + 2 < ALL_SLOTS) ? all_child_q[i+2*part_size+2] : '0;
+      third.result[i] = (i + 2 * part_size + 2 < ALL_SLOTS) ? all_result_q[i+2*part_size+2] : '0;
     end
     first_separator = all_key_q[part];
-    second_separator = all_key_q[2*int'(part)+1];
+    second_separator = (2 * part_size + 1 < ALL_KEYS) ? all_key_q[2*part_size+1] : '0;
   end
 
 endmodule
