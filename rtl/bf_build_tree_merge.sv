@@ -14,22 +14,22 @@ module bf_build_tree_merge
 
   // a span result moves down only where it does not cover the merged span
   always_comb begin
-    int lc;
+    int unsigned lc;
     logic push_left;
     logic push_right;
-    lc = int'(left.count);
+    lc = 32'(left.count);
     push_left = !covers_span(left_span_result.length, merged_cpl);
     push_right = !covers_span(right_span_result.length, merged_cpl);
     merged = left;
     for (int i = 0; i < WIDE_KEYS; i++) begin
       if (i == lc) merged.key[i] = separator;
-      else if (i > lc) merged.key[i] = right.key[i-lc-1];
+      else if (i - lc - 1 < WIDE_KEYS) merged.key[i] = right.key[i-lc-1];
     end
     for (int i = 0; i < WIDE_SLOTS; i++) begin
       if (i <= lc) begin
         merged.child[i] = left.child[i];
         merged.result[i] = push_left ? longer(left.result[i], left_span_result) : left.result[i];
-      end else begin
+      end else if (i - lc - 1 < WIDE_SLOTS) begin
         merged.child[i] = right.child[i-lc-1];
         merged.result[i] = push_right ? longer(right.result[i-lc-1], right_span_result) : right.result[i-lc-1];
       end
