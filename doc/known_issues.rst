@@ -42,7 +42,7 @@ Weaknesses
 - ACL adds and deletes go through the installer one at a time, and the parser waits for each, so a batch of ACL rules takes at least two frames a rule and holds route records behind it.
 
 - Every simulation runs at the reduced table size. The full size is linted and read by the synthesis checker, and only the route engine's unit test, its capacity run (``make capacity``) and the ACL capacity test (``unit_acl_capacity``) have been run at full size.
-- No top-level test of ``bf_top`` runs under Verilator, so ``dv/verilator.list`` holds only the model self-test and coverage cannot yet be measured on the top-level tests. Two builds of the five-card testbench (default build, reduced size) were tried through ``dv/verilator.sh``. The plain build held 15.4 GB in Verilator's own front end and had not finished it after 10 minutes, when it was stopped. A build that made bf_build, bf_tree, bf_key and bf_tpc hierarchical blocks was refused by Verilator 5.052, which does not take hierarchical blocks together with ``--timing`` when the design has delays. The testbench's backdoor reaches into bf_mem, bf_nh, the host tables and the ACL stage by hierarchical reference, so those cannot be hierarchical blocks either.
+- Only seven top-level tests run under Verilator (``dv/verilator.list``), so coverage can be measured on those alone, because the Verilator rows must fit the time that CI leaves. Their speed against the simulator varies by test: ``top_lookup_random`` took 145 s there, ``top_ecc`` 573 s and ``top_late_commit`` 588 s, where earlier simulator runs took about 100 s, 34 to 47 s and 84 to 194 s from start to end. ``top_commit_chassis`` passed under Verilator after 1,080 s of simulation (229 s and 296 s in the simulator) and is left out of the list for that reason. The other top-level rows have not been run under Verilator.
 - A touched-log overflow (2,048 entries at the default size) fails the batch, so one batch cannot set more than about 2,000 next hops and groups.
 - The replay copies one touched entry at a time, two slots each, and copies an uncorrectable word as read without reporting it.
 - One VRF holding all 64K IPv6 routes needs a seventh level if every node falls to half fill.

@@ -21,6 +21,26 @@ while [ $# -gt 0 ]; do
     *) sources+=("$1"); shift ;;
   esac
 done
+
+# A source file marked as a hierarchical block, its module named after the file, is built first on
+# its own with the design's lists (rtl/), into a library that the testbench links in its place.
+# Verilator's own --hierarchical would give the block the testbench packages too, and it refuses
+# a library whose sources hold delays.
+block=""
+design=()
+testbench=()
+for ((i = 0; i < ${#sources[@]}; i++)); do
+  s="${sources[i]}"
+  if [ "$s" = -f ]; then
+    i=$((i + 1))
+    [[ "${sources[i]}" == rtl/* ]] && design+=(-f "${sources[i]}")
+    testbench+=(-f "${sources[i]}")
+  elif [[ "$s" == *.sv ]] && grep -q "verilator hier_block" "$s"; then
+    block="$s"
+  else
+    testbench+=("$s")
+  fi
+done
 [ -n "$top" ] || { echo "verilator.sh: no top given" >&2; exit 2; }
 command -v verilator >/dev/null || { echo "verilator.sh: verilator not installed" >&2; exit 2; }
 
@@ -31,20 +51,57 @@ name="${name}_$(echo "${sources[*]}" | cksum | cut -d' ' -f1)"
 dir="$root/$name"
 mkdir -p "$dir"
 
-# The generated C++ is split into small files and functions and compiled two at a time, so the
-# compiler stays within memory on the five-card testbench. Testbench tasks marked no_inline_task
-# still read and write module variables, which the timing scheduler handles, so IMPURE is off.
-flags=(--cc --exe --main --timing --assert --top-module "$top" -Wno-fatal -Wno-lint -Wno-style
-  --x-assign unique --x-initial unique -Wno-IMPURE --output-split 20000 --output-split-cfuncs 2000
-  --build --build-jobs "${VERILATOR_JOBS:-2}" -Mdir "$dir/obj")
-for d in "${defines[@]}"; do flags+=("+define+$d"); done
+# The generated C++ is split into small files and functions and compiled four at a time, so the
+# compiler stays within memory. Testbench tasks marked no_inline_task still read and write module
+# variables, which the timing scheduler handles, so IMPURE is off.
+flags=(--cc --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -Wno-IMPURE
+  --output-split 20000 --output-split-cfuncs 2000 --build --build-jobs "${VERILATOR_JOBS:-4}")
+testbench_defines=()
+block_defines=()
+for d in "${defines[@]}"; do
+  testbench_defines+=("+define+$d")
+  [[ "$d" == BF_TB_* ]] || block_defines+=("+define+$d")
+done
 
-build() {
-  echo "verilator ${flags[*]} ${sources[*]}" > "$dir/build.log"
-  /usr/bin/time -v verilator "${flags[@]}" "${sources[@]}" ${VERILATOR_FLAGS:-} >> "$dir/build.log" 2>&1
+# Defines named BF_TB_ shape only the testbench, so the block is built without them, once for
+# every row that differs from another only in those.
+if [ -n "$block" ]; then
+  module=$(basename "$block" .sv)
+  block_dir="$root/${module}$(printf '_%s' "${block_defines[@]#+define+}")_$(echo "${design[*]} $block" | cksum | cut -d' ' -f1)"
+fi
+
+build_block() {
+  [ -e "$block_dir/built" ] && return 0
+  [ -e "$block_dir/failed" ] && return 1
+  mkdir -p "$block_dir"
+  echo "verilator ${flags[*]} ${block_defines[*]} --lib-create $module --top-module $module ${design[*]} $block" \
+    > "$block_dir/build.log"
+  if /usr/bin/time -v verilator "${flags[@]}" "${block_defines[@]}" --lib-create "$module" --top-module "$module" \
+       -Mdir "$block_dir/obj" "${design[@]}" "$block" ${VERILATOR_FLAGS:-} >> "$block_dir/build.log" 2>&1 \
+     && [ -e "$block_dir/obj/lib$module.a" ]; then
+    touch "$block_dir/built"
+  else
+    touch "$block_dir/failed"
+    return 1
+  fi
 }
 
-(
+build() {
+  if [ -n "$block" ] && ! build_block; then
+    echo "block $module failed, log in $block_dir/build.log" > "$dir/build.log"
+    grep -m 20 -E "^%Error|error:|Killed" "$block_dir/build.log" >> "$dir/build.log"
+    return 1
+  fi
+  if [ -n "$block" ]; then
+    testbench+=("$block_dir/obj/$module.sv" "$(realpath "$block_dir/obj/lib$module.a")")
+  fi
+  echo "verilator ${flags[*]} ${testbench_defines[*]} --exe --main --top-module $top ${testbench[*]}" > "$dir/build.log"
+  /usr/bin/time -v verilator "${flags[@]}" "${testbench_defines[@]}" --exe --main --top-module "$top" -Mdir "$dir/obj" \
+    "${testbench[@]}" ${VERILATOR_FLAGS:-} >> "$dir/build.log" 2>&1
+}
+
+# a row whose build is already made does not wait behind another build
+[ -e "$dir/built" ] || (
   flock 9
   if [ -e "$dir/failed" ]; then
     exit 1

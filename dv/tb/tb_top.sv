@@ -41,7 +41,11 @@ module tb_top;
   for (genvar c = 0; c < CARD_COUNT; c++) begin : g_card
     bf_card_if cif (.clk(clk));
 
+`ifdef BF_TB_CARD_BLOCK
+    bf_tb_card dut (
+`else
     bf_top dut (
+`endif
       .clk(clk),
       .rst_n(cif.rst_n),
       .s_req_tvalid(cif.s_req_tvalid),
@@ -98,6 +102,64 @@ module tb_top;
   bf_fabric fabric;
   bf_table_tests tests;
 
+`ifdef BF_TB_CARD_BLOCK
+  // backdoor through the functions that each card block exports
+  import "DPI-C" context function int bf_tb_node(input int card, input int level, input int addr, input bit write,
+                                                 inout bit [NODE_CODE_W-1:0] code);
+  import "DPI-C" context function int bf_tb_group(input int card, input int addr, input bit write,
+                                                  inout bit [GROUP_WORD_W-1:0] code);
+  import "DPI-C" context function int bf_tb_nh(input int card, input int addr, input bit write,
+                                               inout bit [NH_CODE_W-1:0] code);
+  import "DPI-C" context function int bf_tb_is_free(input int card, input int level, input int index,
+                                                    output bit result);
+  import "DPI-C" context function int bf_tb_acl_row(input int card, input int tuple, input int way, input int addr,
+                                                    input bit write, inout bit [4095:0] code);
+  import "DPI-C" context function int bf_tb_host(input int card, input bit table_b, input int way, input int addr,
+                                                 input bit write, inout bit [4095:0] code);
+
+  class tb_backdoor extends bf_backdoor;
+    static function void found(int missing, int card);
+      if (missing != 0) $fatal(1, "backdoor: no card %0d", card);
+    endfunction
+
+    virtual function void node(int card, int level, int addr, bit write, inout bit [NODE_CODE_W-1:0] code);
+      found(bf_tb_node(card, level, addr, write, code), card);
+    endfunction
+
+    virtual function void group(int card, int addr, bit write, inout bit [GROUP_WORD_W-1:0] code);
+      found(bf_tb_group(card, addr, write, code), card);
+    endfunction
+
+    virtual function void nh(int card, int addr, bit write, inout bit [NH_CODE_W-1:0] code);
+      found(bf_tb_nh(card, addr, write, code), card);
+    endfunction
+
+    virtual function bit is_free(int card, int level, int index);
+      bit result;
+      result = 1'b0;
+`ifndef BF_TB_NO_FREE_MAP
+      found(bf_tb_is_free(card, level, index, result), card);
+`endif
+      return result;
+    endfunction
+
+    virtual function void acl_row(int card, int tuple, int way, int bucket, bit write, inout bit [4095:0] code);
+      if (card == 0) found(bf_tb_acl_row(card, tuple, way, bucket, write, code), card);
+    endfunction
+
+    virtual function int acl_row_width();
+      return ACL_EN ? ACL_ROW_CODE_W : 0;
+    endfunction
+
+    virtual function void host(int card, bit table_b, int way, int bucket, bit write,
+                               inout bit [HOST_CODE_W-1:0] code);
+      bit [4095:0] word;
+      word = 4096'(code);
+      found(bf_tb_host(card, table_b, way, bucket, write, word), card);
+      code = word[HOST_CODE_W-1:0];
+    endfunction
+  endclass
+`else
 `ifndef BF_TB_NETLIST
   // backdoor into the tables
 `define BF_NODE_RAM(C, L) g_card[C].dut.u_mem.g_bank[L].u_ram.mem_q
@@ -350,6 +412,7 @@ module tb_top;
       return 1'b0;
     endfunction
   endclass
+`endif
 `endif
 
   function automatic void add_agent(int index, virtual bf_card_if card_if);
