@@ -347,6 +347,12 @@ module tb_build_tree;
           node_t n;
           level = stack_level.pop_back();
           a = stack_addr.pop_back();
+          // a leaf whose header says otherwise would lead the walk past the last level without end
+          if (level >= LEVELS) begin
+            errors++;
+            $error("active tree of root %0d deeper than level 5", addr);
+            continue;
+          end
           if (active_reach[level].exists(a)) continue;
           n = read_node(level, a);
           active_reach[level][a] = 1'b1;
@@ -1477,6 +1483,10 @@ module tb_build_tree;
       int level;
       node_t n;
       level = stack_level.pop_back();
+      if (level >= LEVELS) begin
+        void'(stack_addr.pop_back());
+        continue;
+      end
       n = read_node(level, stack_addr.pop_back());
       for (int i = 0; i < int'(n.header.count); i++) if (node_key(n, i, family) == k) return 1'b1;
       if ((level == 0) ? (height != 0) : !n.header.leaf) begin
