@@ -1094,6 +1094,22 @@ module tb_build;
       host_check($sformatf("%s: host after replay", name), 1'b0, host_active);
       host_check($sformatf("%s: host after replay", name), 1'b1, host_active);
     end
+
+    // entries in use once the replay has freed those of deleted and undone keys
+    if (HOST_EN && !host_full_case) begin
+      int keys_a;
+      int keys_b;
+      keys_a = 0;
+      keys_b = 0;
+      foreach (host_active[k]) begin
+        if (k[HOST_KEY_MAX_W]) keys_b++;
+        else keys_a++;
+      end
+      if (build_csr_host_count_a != 16'(keys_a) || build_csr_host_count_b != 16'(keys_b)) begin
+        fail_check($sformatf("%s: HOST_COUNT_A %0d and HOST_COUNT_B %0d want %0d and %0d", name,
+                             build_csr_host_count_a, build_csr_host_count_b, keys_a, keys_b));
+      end
+    end
     $display("%0d: %s done (%s, %0d route ops, %0d host routes)", cycle, name,
              want_reason == FAIL_NONE ? (commit ? "commit" : "abort") : "failed", b.ops.size() / 2, b.host.size());
   endtask
