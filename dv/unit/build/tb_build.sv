@@ -1348,6 +1348,19 @@ module tb_build;
           plan = plan_default("random 42", FAIL_NONE, 1'b0);
         end
       end
+      43: begin
+        if (HOST_EN) begin
+          // each key is added and deleted again, so the host log fills while table A stays almost empty
+          for (int i = 0; i < 136; i++) begin
+            stage_route(1'b0, 1'b0, 32, 128'(32'h0a64_0100 + i), 12'd6, 32'h8000_0100 + i);
+            stage_route(1'b1, 1'b0, 32, 128'(32'h0a64_0100 + i), 12'd6, 32'h0);
+          end
+          plan = plan_default("host log overflow", FAIL_LOG, 1'b1);
+        end else begin
+          stage_mixed(4);
+          plan = plan_default("random 43", FAIL_NONE, 1'b0);
+        end
+      end
       default: begin
         stage_mixed(5 + $urandom % 12);
         plan = plan_default($sformatf("random %0d", id), FAIL_NONE, 1'b0);
