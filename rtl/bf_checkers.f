@@ -6,6 +6,7 @@ rtl/bf_build_cuckoo_chk.sv
 rtl/bf_build_tree_chk.sv
 rtl/bf_build_tree_path_chk.sv
 rtl/bf_build_tree_shift_chk.sv
+rtl/bf_build_tree_slot_chk.sv
 rtl/bf_build_tree_wq_chk.sv
 rtl/bf_csr_chk.sv
 rtl/bf_csr_frame_chk.sv

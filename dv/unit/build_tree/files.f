@@ -16,4 +16,5 @@ rtl/bf_build_tree.sv
 rtl/bf_build_tree_chk.sv
 rtl/bf_build_tree_path_chk.sv
 rtl/bf_build_tree_shift_chk.sv
+rtl/bf_build_tree_slot_chk.sv
 rtl/bf_build_tree_wq_chk.sv
