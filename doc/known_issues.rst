@@ -22,6 +22,15 @@ Deliberate test bugs that survive
 - mutant ``27``: proved equivalent by eqy (``mutants/equiv/27.eqy``), because the widened part-select is truncated to the root index width.
 - mutant ``45``: proved equivalent by eqy (``mutants/equiv/45.eqy``), because the extra granule decoder it adds reads past the end of the row and drives nothing.
 - mutant ``33``: the commit unit's hold flag for its own card's reply is reloaded at the first edge after reset, and the coordinator ignores that input while it is idle, which every reset forces, so its reset value cannot reach a port. This rests on reading the RTL, and no equivalence proof was run.
+- mutant ``48``: proved equivalent by eqy (``mutants/equiv/48.eqy``), because the host lookup's widened VRF select is truncated to the VRF index width, as in mutant 27.
+- mutant ``95``: proved equivalent by eqy (``mutants/equiv/95.eqy``) at every data width the design uses, because the extra step of the encoder's position function only counts from position 256 on.
+- mutant ``49``: the host tables' reset sweep runs two rows past the last bucket and raises init_done two cycles late. The extra rows lie outside the table, and the delay stays within the root-slot sweep and within the bound of ``unit_host`` (HOST_A_BUCKETS + 2 cycles). At the full size table B has 512 buckets, where the changed end count wraps to 1 and the sweep would stop after two rows, but no host test runs at the full size.
+- mutant ``58``: the installer loads its free and on-path flags of a walk step in every state but S_WALK_CHECK. Row_q cannot change in the last cycle of S_WALK_READ, because settled needs every read returned, so the flags seen in S_WALK_DECIDE are those of the clean design. ``unit_cuckoo`` gave exactly the clean figures. This rests on reading the RTL.
+- mutant ``59``: the installer's victim slot no longer advances after a placement decision, only after a walk step, so the random walk picks other victims. Every check of ``unit_cuckoo`` still passes, and the fill case still reaches 80 % with no bound failure. The order of victims is not specified, so no check can fail on it.
+- mutant ``70``: the route engine no longer leaves out an op's own inserts before the first delete of a batch, and runs them. The trees, results and engine events of ``unit_build_tree`` are unchanged, and the rate case takes 108 instead of 94 cycles a route, which no unit check bounds. This rests on reading the RTL and the test's results.
+- mutant ``71``: the route engine's run-pass flag comes out of reset set, but batch_begin clears it before the first op, and it is read only while an op is in progress. This rests on reading the RTL, and no equivalence proof was run.
+- mutant ``72``: the join loads its merged span registers in every state but J_SPAN. Their sources are registers of the sibling shift, which hold from the shift's done until the join has used them, so the loads give the same values as in the clean design. This rests on reading the RTL, and no equivalence proof was run.
+- mutant ``76``: the sibling shift's first probe of a left sibling takes the separator plus one, which leads into the node itself. The returned address differs from the expected child, so the shift marks the sibling stale and probes again with the right key. Only time changes (95 instead of 94 cycles a route in the rate case of ``unit_build_tree``).
 
 Targets not met
 ---------------
