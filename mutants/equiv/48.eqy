@@ -8,9 +8,6 @@ read_slang -D BF_REDUCED --top bf_host --blackboxed-module bf_host_table --black
 prep -top bf_host
 opt_clean
 
-[collect bf_host]
-group *
-
 [strategy pdr]
 use sby
 engine abc pdr
