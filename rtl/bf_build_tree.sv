@@ -655,7 +655,8 @@ module bf_build_tree
         run_pass_q <= 1'b0;
       end
 
-      if (unit_fail) begin
+      // the first failure of a batch is the one reported
+      if (unit_fail && (state_q != ST_FAIL)) begin
         fail_q <= unit_fail_reason;
         state_q <= ST_FAIL;
       end else begin
@@ -830,7 +831,7 @@ module bf_build_tree
             end
             if (run_pass_q) event_pending_q <= 1'b1;
             op_active_q <= 1'b0;
-            fail_hold_q <= fail_q;
+            if (!fail_held) fail_hold_q <= fail_q;
             run_open_q <= 1'b0;
             run_pass_q <= 1'b0;
             draining_q <= 1'b1;

@@ -35,10 +35,19 @@ module bf_build_tree_wq
     assign push_word[j] = pack_node(node, unit_push ? seq_wq_family : path_wq_family);
   end
 
+  // A level writes only once every deeper level has written. A word in the banks then never points
+  // to a node whose own word is still queued, which a probe would otherwise read unwritten.
+  logic [LEVELS-1:0] deeper_pending;
+  always_comb begin
+    deeper_pending[LEVELS-1] = 1'b0;
+    for (int j = LEVELS - 2; j >= 0; j--) deeper_pending[j] = deeper_pending[j+1] || !wq_path_empty[j+1];
+  end
+
   for (genvar j = 0; j < LEVELS; j++) begin : g_level
     bf_build_tree_wq_level u_level (
       .clk(clk),
       .rst_n(rst_n),
+      .hold(deeper_pending[j]),
       .push(push[j]),
       .push_addr(push_addr[j]),
       .push_word(push_word[j]),

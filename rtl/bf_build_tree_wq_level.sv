@@ -4,6 +4,7 @@ module bf_build_tree_wq_level
 (
   input  logic clk,
   input  logic rst_n,
+  input  logic hold,
   input  logic push,
   input  logic [PTR_W-1:0] push_addr,
   input  node_t push_word,
@@ -29,7 +30,9 @@ module bf_build_tree_wq_level
   assign full = count_q == (IDX_W + 1)'(WQ_DEPTH);
   assign empty = count_q == '0;
 
-  assign write.valid = !empty;
+  // a write may start only outside a hold, and once started it stays until the bank takes it
+  logic started_q;
+  assign write.valid = !empty && (started_q || !hold);
   assign write.addr = addr_q[head_q];
   assign write.word = word_q[head_q];
 
@@ -40,7 +43,9 @@ module bf_build_tree_wq_level
       head_q <= '0;
       tail_q <= '0;
       count_q <= '0;
+      started_q <= 1'b0;
     end else begin
+      started_q <= write.valid && !write_done;
       if (push && !full) begin
         used_q[tail_q] <= 1'b1;
         tail_q <= tail_q + 1'b1;

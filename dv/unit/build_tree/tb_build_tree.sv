@@ -102,6 +102,9 @@ module tb_build_tree;
   int checks;
   int unc_level;
   int unc_addr;
+  int count_refused;
+  int count_refused_in_run;
+  int refused_level;
 
   function automatic int root_address(input bit epoch, input int vrf, input bit family);
     return (int'(epoch) << (VRF_IDX_W + 1)) | ((vrf & ((1 << VRF_IDX_W) - 1)) << 1) | int'(family);
@@ -393,6 +396,7 @@ module tb_build_tree;
   int ret_addr [LEVELS];
   longint ret_time [LEVELS];
   bit ret_pending [LEVELS];
+  bit ret_unwritten [LEVELS];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -423,6 +427,13 @@ module tb_build_tree;
             int a;
             a = (l == 0) ? root_address(probe_hold.epoch, int'(probe_hold.vrf), probe_hold.family) : probe_addr;
             w = read_node(l, a);
+            // A pool node that was never written holds whatever the macro powered up with, which the bank
+            // decodes as uncorrectable, so the model answers it that way and the read itself is an error.
+            ret_unwritten[l] = (l != 0) && !bank[l].exists(a);
+            if (ret_unwritten[l]) begin
+              errors++;
+              $error("probe read of level %0d node %0d, which was never written", l, a);
+            end
             ret_word[l] = w;
             ret_addr[l] = a;
             ret_time[l] = cycle + 2;
@@ -465,7 +476,7 @@ module tb_build_tree;
           r.valid = 1'b1;
           r.addr = PTR_W'(ret_addr[l]);
           r.word = ret_word[l];
-          r.uncorrectable = (unc_level == l) && (unc_addr == ret_addr[l]);
+          r.uncorrectable = ((unc_level == l) && (unc_addr == ret_addr[l])) || ret_unwritten[l];
           probe_return[l] <= r;
           ret_pending[l] = 1'b0;
         end
@@ -494,6 +505,11 @@ module tb_build_tree;
           above = free_at_begin[l] - RESERVE;
           if (above < 0) above = 0;
           ok = (free_now > 0) && ((free_now - 1 >= RESERVE) || (batch_replaced[l] + above >= batch_allocs[l] + 1));
+          if (!ok) begin
+            count_refused++;
+            refused_level = l;
+            if (u_dut.run_open_q || u_dut.run_pass_q) count_refused_in_run++;
+          end
           idx = 0;
           if (ok) begin
             if (free_list[l].size() > 0) idx = free_list[l].pop_front();
@@ -543,10 +559,16 @@ module tb_build_tree;
   int count_leaf_alloc;
   int count_merge;
   int count_run;
+  fail_reason_e first_fail;
+  int count_other_fail;
   always @(posedge clk) begin
     if (rst_n) begin
       if (op_done) count_done++;
-      if (op_done && op_fail != FAIL_NONE) count_done_failed++;
+      if (op_done && op_fail != FAIL_NONE) begin
+        count_done_failed++;
+        if (first_fail == FAIL_NONE) first_fail = op_fail;
+        else if (op_fail != first_fail) count_other_fail++;
+      end
       if (probe.valid && probe_taken) count_probe++;
       if (alloc[LEVELS-1]) count_leaf_alloc++;
       if (u_dut.merge_write_q) count_merge++;
@@ -1234,6 +1256,105 @@ module tb_build_tree;
       end_batch(1'b1, "pool deletes");
     end
     check_all(6, 1'b0, 128, "pool deletes");
+  endtask
+
+  // A sorted run that needs more leaves than the pool holds. The batch must fail with the pool reason,
+  // answer every op, and leave the active tree, the pool and the shadow tree as they were.
+  task automatic test_pool_run();
+    prefix_t base[$];
+    prefix_t run[$];
+    int free_before[LEVELS];
+    int failed;
+    int refused;
+    int refused_in_run;
+    int done;
+    fail_reason_e expect_fail;
+    clear_world();
+    begin_batch();
+    for (int i = 0; i < 10; i++) begin
+      base.push_back(v4(15, 32'h0a00_0000 + 32'(i) * 32'h1_0000, 16, 1700 + i));
+      add_route(base[i], FAIL_NONE, 1'b0);
+    end
+    end_batch(1'b1, "pool run base");
+    check_all(15, 1'b0, 64, "pool run base");
+
+    // two leaves above the reserve
+    limit[LEVELS-1] = used_count[LEVELS-1] + RESERVE + 2;
+    for (int l = 0; l < LEVELS; l++) free_before[l] = limit[l] - used_count[l];
+    for (int i = 0; i < 48; i++) run.push_back(v4(15, 32'h0a00_1000 + 32'(i) * 32'h20, 28, 1800 + i));
+    begin_batch();
+    refused = count_refused;
+    refused_in_run = count_refused_in_run;
+    done = count_done;
+    first_fail = FAIL_NONE;
+    count_other_fail = 0;
+    apply_sorted(run, failed);
+    while (!engine_idle) @(posedge clk);
+    expect_fail = (count_refused != refused) ? FAIL_POOL : FAIL_NONE;
+    if (count_refused_in_run == refused_in_run) begin
+      errors++;
+      $error("pool run: no allocation was refused while a leaf run was open (%0d refused in all)",
+             count_refused - refused);
+    end
+    if (expect_fail == FAIL_NONE || failed == 0 || first_fail != expect_fail || count_other_fail != 0) begin
+      errors++;
+      $error("pool run: %0d of %0d ops failed, first reason %s and %0d other reasons, expected %s", failed,
+             count_done - done, first_fail.name(), count_other_fail, expect_fail.name());
+    end
+    end_batch(1'b0, "pool run abort");
+    check_free_counts(free_before, "pool run abort");
+    check_all(15, 1'b0, 128, "pool run abort");
+
+    // the same run once the level has room
+    limit[LEVELS-1] = level_nodes(LEVELS-1);
+    begin_batch();
+    apply_sorted(run, failed);
+    if (failed != 0) begin
+      errors++;
+      $error("pool run retry: %0d ops failed", failed);
+    end
+    end_batch(1'b1, "pool run retry");
+    check_all(15, 1'b0, 128, "pool run retry");
+
+    // Host routes in sorted chunks fill one batch until the level above the leaves runs out. Most
+    // nodes it takes on the way were never written before.
+    clear_world();
+    limit[LEVELS-2] = 24;
+    for (int l = 0; l < LEVELS; l++) free_before[l] = limit[l] - used_count[l];
+    begin_batch();
+    refused = count_refused;
+    refused_in_run = count_refused_in_run;
+    first_fail = FAIL_NONE;
+    count_other_fail = 0;
+    failed = 0;
+    begin
+      logic [31:0] key;
+      int added;
+      key = 32'h4000_0000;
+      added = 0;
+      while (failed == 0 && added < 4000) begin
+        run.delete();
+        for (int k = 0; k < 32; k++) begin
+          key += 32'($urandom_range(1000, 2));
+          run.push_back(v4(16, key, 32, 1900 + k));
+        end
+        apply_sorted(run, failed);
+        added += run.size();
+      end
+      while (!engine_idle) @(posedge clk);
+      expect_fail = (count_refused != refused) ? FAIL_POOL : FAIL_NONE;
+      $display("pool run: batch failed after %0d host routes, level %0d refused last", added, refused_level);
+    end
+    if (count_refused_in_run == refused_in_run || expect_fail == FAIL_NONE || first_fail != expect_fail
+        || count_other_fail != 0) begin
+      errors++;
+      $error("pool host run: %0d allocations refused, %0d in a run, first reason %s and %0d other reasons, expected %s",
+             count_refused - refused, count_refused_in_run - refused_in_run, first_fail.name(), count_other_fail,
+             expect_fail.name());
+    end
+    end_batch(1'b0, "pool host run abort");
+    check_free_counts(free_before, "pool host run abort");
+    check_all(16, 1'b0, 128, "pool host run abort");
   endtask
 
   // probe that meets an uncorrectable word
@@ -2272,6 +2393,10 @@ module tb_build_tree;
     count_separator_drain = 0;
     count_separator_stale = 0;
     lower_last = 1'b0;
+    count_refused = 0;
+    count_refused_in_run = 0;
+    first_fail = FAIL_NONE;
+    count_other_fail = 0;
     ops_failed = 0;
     rst_n = 1'b0;
     op_valid = 1'b0;
@@ -2319,6 +2444,8 @@ module tb_build_tree;
     $display("churn done, %0d errors", errors);
     test_pool();
     $display("pool done, %0d errors", errors);
+    test_pool_run();
+    $display("pool run done, %0d errors", errors);
     test_uncorrectable();
     $display("uncorrectable done, %0d errors", errors);
     test_separator();
