@@ -153,7 +153,9 @@ A run starts with the first endpoint of an add that does not lie in the open lea
 
 Delete events merge nothing. A route operation is queued at its high endpoint, once that endpoint has been merged, and the queue of eight operations runs when the run ends: at an endpoint outside the leaf, when the queue is full, or when no event is offered. Inserting an endpoint only splits an interval into two with the same result, so merging the endpoints of later routes ahead of their operations changes no lookup result. Until the first delete of the batch runs, every endpoint of an add is still stored when its operation runs, and the add leaves out its own inserts. From then on an add inserts its endpoints again, because a delete between the merge and the add may have taken one out.
 
-A failure answers the operation that met it, and every later operation of the batch is answered with the same reason without touching the tree.
+A failure answers the operation that met it, and every later operation of the batch is answered with the same reason without touching the tree. Only the first failure of a batch is reported.
+
+Changed nodes reach the banks through one write queue a level, and the queues drain from the leaves up. A level starts its next write only when every deeper level's queue is empty, so a word in the banks never points to a pool node whose own word is still queued. A probe that overtakes a queued write then reads an older word, which the walk finds stale and repeats, and never a node that has not been written, whose random contents the bank would report as uncorrectable.
 
 ==================== ==================================================================================
 Unit                 Contents

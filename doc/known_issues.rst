@@ -12,8 +12,7 @@ Not built
 Failing tests
 -------------
 
-- test ``top_nack_pool``: line card 2's batch 3 runs pool level 4 out as intended (seed 1), but BATCH_STATUS reads 0x00030063 at t=361808 and the card's NACK carries reason 6 (an uncorrectable error met by a probe) where the pool failure gives reason 1. The test passes with the removal of separators in the route engine and fails from the change that added the leaf-run merge on, so the fault lies in the merge's handling of a pool failure, whose cause has not been analysed further.
-- test ``top_lossy_commit``: the same fault in its pool-exhaustion batch (seed 1). Card 2's batch 6 shows reason 6 in BATCH_STATUS (0x00060063) and in its NACK at t=646540 and t=649588, where reason 1 is expected. Every other check of the test holds.
+No test is known to fail.
 
 Deliberate test bugs that survive
 ---------------------------------
@@ -55,7 +54,7 @@ Weaknesses
 - A touched-log overflow (2,048 entries at the default size) fails the batch, so one batch cannot set more than about 2,000 next hops and groups.
 - The replay copies one touched entry at a time, two slots each, and copies an uncorrectable word as read without reporting it.
 - One VRF holding all 64K IPv6 routes needs a seventh level if every node falls to half fill.
-- A separator above the leaves is kept when the probe of its left side is still stale after one repeat, or when the leaf to its right holds no key. Neither happened in the 582 separator removals of ``unit_build_tree``.
+- A separator above the leaves is kept when the probe of its left side is still stale after one repeat, or when the leaf to its right holds no key. Neither happened in the 499 separator removals of ``unit_build_tree``.
 - The child of a lowered root is still written once by the flush of its operation, which costs one write slot of its bank.
 - With COORD_ACK_WAIT at 0, its reset value, a card that never acknowledges a decision still keeps the coordinator deciding.
 - A lagging card that is not reset never gets the decision of a batch that aborted while it lagged, and after a coordinator reset it never gets an older decision it owes. If it already holds such a batch, its builder waits on it until software resets the card.
@@ -65,6 +64,7 @@ Weaknesses
 - The interface specification gives no reserve size per pool level, so ``top_pool_exhaust`` requires only that a batch of deletes needing every free node of the exhausted level prepares. A batch of deletes that needs more copies at a level than the level has free nodes fails with reason 1 (seen with 9 copies at level 4 against 8 free nodes), although the architecture says that a batch of deletes can always prepare.
 - The testbench accepts either epoch for up to 256 cycles around a COMMIT that arrives less than 256 cycles before its activation time or after it.
 - Dropped receive frames are counted only by the simulation checker, not in a register.
+- The route engine's write queues drain from the leaves up, so the root of a changed path reaches its bank a frame or more after its leaf, and a walk that probes right after an operation meets a stale path and repeats its probe more often. With the testbench of ``unit_build_tree`` before this order was added (seed 1), the sorted rate went from 90 to 95 cycles a route and the rate one route at a time from 94 to 95.
 - The leaf-run merge saves work only where a chunk puts several endpoints into one leaf. The 1,024 random routes of ``top_update_rate`` are spread over 16 trees, so a chunk of 64 seldom does, and there the engine's handling of every endpoint event costs about as much as the merge saves.
 - Routes are sorted only within a chunk of 64, and a next-hop or group record between routes ends the chunk and waits until the sorter is empty, so batches that interleave the two gain little from sorting.
 - The update sorter's ordering has not been proved formally. Its checkers and unit test check the order, counts and checksums of every chunk in simulation only.
