@@ -5,4 +5,5 @@ dv/tb/bf_tests.sv
 dv/tb/bf_update_tests.sv
 dv/tb/bf_recovery_tests.sv
 dv/tb/bf_table_tests.sv
+dv/tb/bf_sorted_tests.sv
 dv/tb/tb_top.sv
