@@ -36,6 +36,7 @@ package bf_sorted_test_pkg;
         "sorted_vrf_refill": test_sorted_vrf_refill();
         "sorted_height": test_sorted_height();
         "sorted_pool": test_sorted_pool();
+        "sorted_nested_delete": test_sorted_nested_delete();
         default: super.run_more();
       endcase
     endtask
@@ -498,9 +499,9 @@ package bf_sorted_test_pkg;
       traffic_off(sorted_mask);
     endtask
 
-    // Every pool node is free and every tree is back in its root slot. A key left in an emptied root must have been a
-    // separator before the batch, because a separator whose successor leaf holds no key is kept; any other key left
-    // behind is an error.
+    // Every pool node is free and every tree is back in its root slot. A key left in an emptied root passes only if it
+    // was a separator before the batch, because the route engine keeps a separator whose successor leaf holds no key.
+    // Any other key left behind is an error.
     task expect_empty(int card, bf_census c, bf_census previous, string where);
       bit [31:0] free[POOL_LEVELS+1];
       read_pools(card, free);
@@ -546,6 +547,32 @@ package bf_sorted_test_pkg;
           if (t != null) expect_no_keys(card, t, previous, where);
         end
     endfunction
+
+    // small trees deleted whole, with and without their covers in the same chunk
+    task test_sorted_nested_delete();
+      bf_census after[CARDS];
+      bf_census previous[CARDS];
+      bf_record records[$];
+      prefix_s cases[8][$];
+      min_results = 10000;
+      sorted_start(1);
+      cases[1] = '{route4(1, 32'h0, 0, 1), route4(1, 32'h0A00_0000, 8, 2)};
+      cases[2] = '{route4(2, 32'h0A00_0000, 8, 2)};
+      cases[3] = '{route4(3, 32'h0, 1, 1), route4(3, 32'h0A00_0000, 8, 2)};
+      cases[4] = '{route4(4, 32'h0A00_0000, 8, 1), route4(4, 32'h0A01_0000, 16, 2)};
+      cases[5] = '{route4(5, 32'h0, 0, 1), route4(5, 32'h0, 24, 2), route4(5, 32'hFFFF_FF00, 24, 3)};
+      cases[6] = '{route4(6, 32'h0A00_0000, 8, 1), route4(6, 32'h0B00_0000, 8, 2), route4(6, 32'h0C00_0000, 8, 3)};
+      cases[7] = '{route4(7, 32'h0, 0, 1), route4(7, 32'h0A00_0000, 8, 2), route4(7, 32'h0A01_0000, 16, 3)};
+      records.delete();
+      foreach (cases[v]) foreach (cases[v][i]) records.push_back(add_record(cases[v][i]));
+      commit_probed(batch_of(records), "after the small trees", after);
+      records.delete();
+      foreach (cases[v]) foreach (cases[v][i]) records.push_back(delete_record(cases[v][i]));
+      previous = after;
+      commit_probed(batch_of(records), "after deleting the small trees", after);
+      for (int c = 0; c < card_count; c++) if (sorted_mask[c]) expect_empty(c, after[c], previous[c], "after deleting the small trees");
+      traffic_off(sorted_mask);
+    endtask
 
     // a VRF emptied by one batch and filled by the next, then both in one batch
     task test_sorted_vrf_refill();
@@ -703,9 +730,8 @@ package bf_sorted_test_pkg;
       traffic_off(sorted_mask);
     endtask
 
-    // Routes that run out the chosen level first. Level 4: IPv6 routes in rising order, which leave every node half
-    // full, so 64 nodes of level 4 hold fewer than 512 leaves. Level 5: IPv4 routes at random, which keep level-4
-    // nodes about two-thirds full, so 512 leaves need fewer than 64 nodes of level 4.
+    // Routes that run out the chosen level first. Rising IPv6 routes leave about seven leaves under a level-4 node, so
+    // level 4 runs out before 512 leaves are taken. Random IPv4 routes leave more than eight, so level 5 runs out first.
     function prefix_s growth_route(int level, int k);
       if (level == 4) return route6(1 + k % 2, 64'h2001_0DB8_0000_0000 + (64'(k / 2) << 9), 56, 1 + k % 14);
       return route4(1 + k % 4, $urandom, $urandom_range(28, 20), 1 + k % 14);
