@@ -224,7 +224,7 @@ package bf_sorted_test_pkg;
       prefix_s targets[$];
       bf_record records[$];
       min_results = 40000;
-      sorted_start(1);
+      sorted_start(2);
 
       // targets with one address in several VRFs and both families, half of them present before the changes
       for (int k = 0; k < 12; k++) begin
@@ -339,8 +339,8 @@ package bf_sorted_test_pkg;
       int members[$];
       prefix_s p;
       prefix_s q;
-      min_results = 20000;
-      sorted_start(1);
+      min_results = 40000;
+      sorted_start(2);
       for (int i = 0; i < stim.nh_entries; i++) members.push_back(i);
       members.push_back(20);
       members.push_back(21);
