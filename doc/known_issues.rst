@@ -33,7 +33,7 @@ Deliberate test bugs that survive
 - mutant ``70``: the route engine no longer leaves out an op's own inserts before the first delete of a batch, and runs them. The trees, results and engine events of ``unit_build_tree`` are unchanged, and the rate case takes 108 instead of 94 cycles a route, which no unit check bounds. This rests on reading the RTL and the test's results.
 - mutant ``71``: the route engine's run-pass flag comes out of reset set, but batch_begin clears it before the first op, and it is read only while an op is in progress. This rests on reading the RTL, and no equivalence proof was run.
 - mutant ``72``: the join loads its merged span registers in every state but J_SPAN. Their sources are registers of the sibling shift, which hold from the shift's done until the join has used them, so the loads give the same values as in the clean design. This rests on reading the RTL, and no equivalence proof was run.
-- mutant ``76``: the sibling shift's first probe of a left sibling takes the separator plus one, which leads into the node itself. The returned address differs from the expected child, so the shift marks the sibling stale and probes again with the right key. Only time changes (95 instead of 94 cycles a route in the rate case of ``unit_build_tree``).
+- mutant ``76``: the sibling shift's first probe of a left sibling takes the separator plus one, which leads into the node itself. The returned address differs from the expected child, so the shift marks the sibling stale and probes again with the right key. Only time changes (96 instead of 94 cycles a route in the rate case of ``unit_build_tree``).
 
 Targets not met
 ---------------
