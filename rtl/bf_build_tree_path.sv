@@ -229,9 +229,30 @@ module bf_build_tree_path
   logic walk_ready;
   logic walk_stale;
   logic walk_load;
+
+  // entries of the walked level
+  // Only a root word with a corrupt height of 7 sends the walk past the leaf level, in a pass
+  // that its probe then fails. Such a level reads the leaf level's entries.
+  logic walk_ret_valid;
+  logic [PTR_W-1:0] walk_ret_addr;
+  node_t walk_ret_word;
+  logic walk_ret_fresh;
+  wide_node_t walk_cache_node;
+  logic [SPAN_W-1:0] walk_cache_lo;
+  logic [SPAN_W-1:0] walk_cache_hi;
   always_comb begin
-    walk_ready = ret_valid_q[walk_q];
-    walk_stale = walk_ready ? ((walk_q != '0) && (ret_addr_q[walk_q] != expect_q)) : !probe_busy;
+    walk_ret_valid = ret_valid_q[level_index(walk_q)];
+    walk_ret_addr = ret_addr_q[level_index(walk_q)];
+    walk_ret_word = ret_word_q[level_index(walk_q)];
+    walk_ret_fresh = seq_path_ret_fresh[level_index(walk_q)];
+    walk_cache_node = c_node_q[level_index(walk_q)];
+    walk_cache_lo = c_lo_q[level_index(walk_q)];
+    walk_cache_hi = c_hi_q[level_index(walk_q)];
+  end
+
+  always_comb begin
+    walk_ready = walk_ret_valid;
+    walk_stale = walk_ready ? ((walk_q != '0) && (walk_ret_addr != expect_q)) : !probe_busy;
   end
 
   assign walk_probe = (walk_state_q == W_EVICT) && push_ready;
@@ -354,12 +375,12 @@ module bf_build_tree_path
   // the level's word and bounds are registered before its compares
   always_ff @(posedge clk) begin
     if (walk_state_q == W_SEL) begin
-      walk_node_q <= c_node_q[walk_q];
-      walk_lo_q <= c_lo_q[walk_q];
-      walk_hi_q <= c_hi_q[walk_q];
+      walk_node_q <= walk_cache_node;
+      walk_lo_q <= walk_cache_lo;
+      walk_hi_q <= walk_cache_hi;
     end
     if (walk_load) begin
-      walk_node_q <= unpack_node(ret_word_q[walk_q], family);
+      walk_node_q <= unpack_node(walk_ret_word, family);
       if (walk_q == '0) begin
         walk_node_q.leaf <= ret_word_q[0].header.height == '0;
         walk_lo_q <= '0;
@@ -557,7 +578,7 @@ module bf_build_tree_path
       if (walk_load) begin
         c_valid_q[walk_q] <= 1'b1;
         c_dirty_q[walk_q] <= 1'b0;
-        c_fresh_q[walk_q] <= seq_path_ret_fresh[walk_q];
+        c_fresh_q[walk_q] <= walk_ret_fresh;
         if (walk_q == '0) begin
           tag_vrf_q <= seq_path_vrf;
           tag_family_q <= seq_path_family;
@@ -598,8 +619,8 @@ module bf_build_tree_path
   // Cache contents. A stale return is loaded as well, but its level is left invalid.
   always_ff @(posedge clk) begin
     if (walk_load) begin
-      c_addr_q[walk_q] <= ret_addr_q[walk_q];
-      c_node_q[walk_q] <= unpack_node(ret_word_q[walk_q], family);
+      c_addr_q[walk_q] <= walk_ret_addr;
+      c_node_q[walk_q] <= unpack_node(walk_ret_word, family);
       if (walk_q == '0) begin
         c_node_q[0].leaf <= ret_word_q[0].header.height == '0;
         c_lo_q[0] <= '0;

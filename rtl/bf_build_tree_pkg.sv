@@ -112,6 +112,16 @@ package bf_build_tree_pkg;
     return (j == LEAF_LEVEL) || ((j == '0) && (h == '0));
   endfunction
 
+  // Levels and slots past the last one read the last entry, so a read by such an index is defined
+  // and costs no gate.
+  function automatic logic [LEVEL_W-1:0] level_index(input logic [LEVEL_W-1:0] j);
+    return (j <= LEAF_LEVEL) ? j : LEAF_LEVEL;
+  endfunction
+
+  function automatic logic [SLOT_IDX_W-1:0] slot_index(input logic [SLOT_IDX_W-1:0] i);
+    return (i < SLOT_IDX_W'(WIDE_SLOTS)) ? i : SLOT_IDX_W'(WIDE_SLOTS - 1);
+  endfunction
+
   function automatic logic [LEVEL_W-1:0] walk_child(input logic [LEVEL_W-1:0] j, input logic [HEIGHT_W-1:0] h);
     return (j == '0) ? LEVEL_W'(LEVELS) - LEVEL_W'(h) : j + 1'b1;
   endfunction
