@@ -82,6 +82,22 @@ module bf_build_tree_slot
   assign leaf_level = leaf_level_of(height);
   assign issue_last = walk_last(level_q, height);
 
+  // the leaf is the root or the last level, so its node is picked by constant indexes
+  wide_node_t leaf_node;
+  assign leaf_node = (height == '0) ? path_units_node[0] : path_units_node[LEAF_LEVEL];
+
+  // entries of the issued level
+  wide_node_t issue_node;
+  logic [SPAN_W-1:0] issue_lo;
+  logic [SPAN_W-1:0] issue_hi;
+  span_cpl_t issue_cpl;
+  always_comb begin
+    issue_node = path_units_node[level_index(level_q)];
+    issue_lo = path_units_lo[level_index(level_q)];
+    issue_hi = path_units_hi[level_index(level_q)];
+    issue_cpl = path_slot_cpl[level_index(level_q)];
+  end
+
   // placement rule on one path node
   wide_node_t slot_node;
   logic slot_changed;
@@ -125,6 +141,7 @@ module bf_build_tree_slot
 
   // nearest ancestor that may hold the cover
   logic [LEVEL_W-1:0] cover_level;
+  logic [SLOT_IDX_W-1:0] cover_slot;
   logic cover_replaces;
   always_comb begin
     logic old_valid;
@@ -133,8 +150,9 @@ module bf_build_tree_slot
     for (int j = 1; j < LEVELS; j++) begin
       if (level_real(LEVEL_W'(j), height) && allow_cover_q[j]) cover_level = LEVEL_W'(j);
     end
-    old_valid = path_units_node[cover_level].result[path_units_idx[cover_level]].valid;
-    old_length = path_units_node[cover_level].result[path_units_idx[cover_level]].length;
+    cover_slot = path_units_idx[level_index(cover_level)];
+    old_valid = path_units_node[level_index(cover_level)].result[slot_index(cover_slot)].valid;
+    old_length = path_units_node[level_index(cover_level)].result[slot_index(cover_slot)].length;
     cover_replaces = !old_valid || (old_length <= seq_slot_cover.length);
   end
 
@@ -147,8 +165,8 @@ module bf_build_tree_slot
     route_t right_result;
     remove_idx = ones_count(path_slot_le);
     remove_key_idx = remove_idx - 1'b1;
-    left_result = path_units_node[leaf_level].result[remove_key_idx];
-    right_result = path_units_node[leaf_level].result[remove_idx];
+    left_result = leaf_node.result[slot_index(remove_key_idx)];
+    right_result = leaf_node.result[slot_index(remove_idx)];
     remove_ok = (|path_slot_eq) && (remove_idx != '0) && (left_result == right_result)
         && (!left_result.valid || !block_start(seq_slot_key, left_result.length, family));
   end
@@ -230,10 +248,10 @@ module bf_build_tree_slot
     if ((state_q == S_RUN) && issuing_q) begin
       fetch_last_q <= issue_last;
       fetch_level_q <= level_q;
-      fetch_node_q <= path_units_node[level_q];
-      fetch_lo_q <= path_units_lo[level_q];
-      fetch_hi_q <= path_units_hi[level_q];
-      fetch_cpl_q <= path_slot_cpl[level_q];
+      fetch_node_q <= issue_node;
+      fetch_lo_q <= issue_lo;
+      fetch_hi_q <= issue_hi;
+      fetch_cpl_q <= issue_cpl;
     end
 
     if (fetch_valid_q) begin
@@ -257,14 +275,14 @@ module bf_build_tree_slot
     end
 
     if (state_q == S_REMOVE) begin
-      removed_node_q <= remove_key(path_units_node[leaf_level], remove_key_idx);
+      removed_node_q <= remove_key(leaf_node, remove_key_idx);
       removed_idx_q <= remove_key_idx;
     end
 
     if (state_q == S_COVER) begin
       cover_write_q.valid <= need_up_q && cover_replaces;
       cover_write_q.level <= cover_level;
-      cover_write_q.slot <= path_units_idx[cover_level];
+      cover_write_q.slot <= cover_slot;
       cover_write_q.route <= seq_slot_cover;
     end
   end
