@@ -15,10 +15,13 @@ module bf_build_tree_rotate
 );
 
   // amount entries leave the donor; the separator and amount - 1 donor keys enter the receiver
+  // Each source place is taken as an unsigned index and checked against its array, so a place
+  // outside the node keeps the value the receiver or donor already holds.
   always_comb begin
     int n;
     int s;
     int k;
+    int unsigned from;
     n = int'(over.count);
     s = int'(sibling.count);
     k = int'(amount);
@@ -27,43 +30,65 @@ module bf_build_tree_rotate
     moved_key = '0;
 
     if (to_right) begin
-      moved_key = over.key[n-k];
+      from = n - k;
+      if (from < WIDE_KEYS) moved_key = over.key[from];
       donor.count = WIDE_COUNT_W'(n - k);
       for (int i = 0; i < WIDE_KEYS; i++) begin
-        if (i < k - 1) receiver.key[i] = over.key[n-k+1+i];
-        else if (i == k - 1) receiver.key[i] = separator;
-        else receiver.key[i] = sibling.key[i-k];
+        if (i < k - 1) begin
+          from = n - k + 1 + i;
+          if (from < WIDE_KEYS) receiver.key[i] = over.key[from];
+        end else if (i == k - 1) begin
+          receiver.key[i] = separator;
+        end else begin
+          from = i - k;
+          if (from < WIDE_KEYS) receiver.key[i] = sibling.key[from];
+        end
       end
       for (int i = 0; i < WIDE_SLOTS; i++) begin
         if (i < k) begin
-          receiver.child[i] = over.child[n-k+1+i];
-          receiver.result[i] = longer(over.result[n-k+1+i], donor_span_result);
+          from = n - k + 1 + i;
+          if (from < WIDE_SLOTS) begin
+            receiver.child[i] = over.child[from];
+            receiver.result[i] = longer(over.result[from], donor_span_result);
+          end
         end else begin
-          receiver.child[i] = sibling.child[i-k];
-          receiver.result[i] = longer(sibling.result[i-k], sibling_span_result);
+          from = i - k;
+          if (from < WIDE_SLOTS) begin
+            receiver.child[i] = sibling.child[from];
+            receiver.result[i] = longer(sibling.result[from], sibling_span_result);
+          end
         end
       end
     end else begin
-      moved_key = over.key[k-1];
+      from = k - 1;
+      if (from < WIDE_KEYS) moved_key = over.key[from];
       donor.count = WIDE_COUNT_W'(n - k);
       for (int i = 0; i < WIDE_KEYS; i++) begin
-        if (i + k < WIDE_KEYS) donor.key[i] = over.key[i+k];
+        from = i + k;
+        if (from < WIDE_KEYS) donor.key[i] = over.key[from];
       end
       for (int i = 0; i < WIDE_SLOTS; i++) begin
-        if (i + k < WIDE_SLOTS) begin
-          donor.child[i] = over.child[i+k];
-          donor.result[i] = over.result[i+k];
+        from = i + k;
+        if (from < WIDE_SLOTS) begin
+          donor.child[i] = over.child[from];
+          donor.result[i] = over.result[from];
         end
       end
       for (int i = 0; i < WIDE_KEYS; i++) begin
         if (i == s) receiver.key[i] = separator;
-        else if (i > s && i - s - 1 < k - 1) receiver.key[i] = over.key[i-s-1];
+        else if (i > s && i - s - 1 < k - 1) begin
+          from = i - s - 1;
+          if (from < WIDE_KEYS) receiver.key[i] = over.key[from];
+        end
       end
       for (int i = 0; i < WIDE_SLOTS; i++) begin
         if (i <= s) receiver.result[i] = longer(sibling.result[i], sibling_span_result);
         else if (i - s - 1 < k) begin
-          receiver.child[i] = over.child[i-s-1];
-          receiver.result[i] = longer(over.result[i-s-1], donor_span_result);
+          from = i - s - 1;
+          if (from < WIDE_SLOTS) begin
+            receiver.child[i] = over.child[from];
+            receiver.result[i] = longer(over.result[from], donor_span_result);
+          end
         end
       end
     end
