@@ -109,9 +109,11 @@ module bf_build_tree_join
   always_comb begin
     route_t left_result;
     route_t right_result;
+    logic [SLOT_IDX_W-1:0] right_idx;
     key_idx = shift_units_right ? shift_join_path_node.count : shift_units_sibling.count;
-    left_result = merged_q.result[key_idx];
-    right_result = merged_q.result[key_idx+1'b1];
+    right_idx = key_idx + 1'b1;
+    left_result = merged_q.result[slot_index(key_idx)];
+    right_result = merged_q.result[slot_index(right_idx)];
     trim = (level_q == leaf_level) && (left_result == right_result)
         && (!left_result.valid || !block_start(shift_units_separator, left_result.length, family));
     merged_node = trim ? remove_key(merged_q, key_idx) : merged_q;
@@ -126,7 +128,8 @@ module bf_build_tree_join
   end
 
   logic underfull;
-  assign underfull = (level_q != '0) && (int'(path_units_node[level_q].count) < max_keys(family) / 2);
+  assign underfull = (level_q != '0)
+      && (int'(path_units_node[level_index(level_q)].count) < max_keys(family) / 2);
 
   // a root left with one child hands its slot to that child
   logic lower;
@@ -140,7 +143,7 @@ module bf_build_tree_join
   assign lower_go = state_q == J_SEAT;
   assign child_level = walk_child('0, height);
   always_comb begin
-    lowered_root = path_units_node[child_level];
+    lowered_root = path_units_node[level_index(child_level)];
     lowered_root.height = height - 1'b1;
     lowered_root.leaf = height == HEIGHT_W'(1);
     for (int i = 0; i < WIDE_SLOTS; i++) begin
@@ -265,8 +268,8 @@ module bf_build_tree_join
     if (state_q == J_LOWER) begin
       lowered_root_q <= lowered_root;
       lowered_level_q <= child_level;
-      lowered_idx_q <= path_units_idx[child_level];
-      replace_index_q[child_level] <= path_units_addr[child_level];
+      lowered_idx_q <= path_units_idx[level_index(child_level)];
+      replace_index_q[child_level] <= path_units_addr[level_index(child_level)];
     end
   end
 
