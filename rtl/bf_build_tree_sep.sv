@@ -74,20 +74,43 @@ module bf_build_tree_sep
   assign family = seq_sep_family;
   assign height = path_units_node[0].height;
   assign leaf_level = leaf_level_of(height);
-  assign leaf = path_units_node[leaf_level];
+  assign leaf = (height == '0) ? path_units_node[0] : path_units_node[LEAF_LEVEL];
   assign parent = parent_level(level_q, height);
 
   // The walk of a key that is stored above the leaf ends in the leftmost leaf right of it, with the key as
   // the leaf's low bound. The deepest level whose slot is not the first holds the key.
   logic candidate;
   logic [LEVEL_W-1:0] find_level;
+  logic [SLOT_IDX_W-1:0] find_slot;
   always_comb begin
     find_level = '0;
+    find_slot = path_units_idx[0];
     for (int j = 1; j < LEVELS - 1; j++) begin
-      if (level_real(LEVEL_W'(j), height) && (path_units_idx[j] != '0)) find_level = LEVEL_W'(j);
+      if (level_real(LEVEL_W'(j), height) && (path_units_idx[j] != '0)) begin
+        find_level = LEVEL_W'(j);
+        find_slot = path_units_idx[j];
+      end
     end
-    candidate = (leaf_level != '0) && (path_units_idx[leaf_level] == '0) && (leaf.count != '0)
-        && (path_units_lo[leaf_level] == {1'b0, seq_sep_key}) && (path_units_idx[find_level] != '0);
+    candidate = (leaf_level != '0) && (path_units_idx[LEAF_LEVEL] == '0) && (leaf.count != '0)
+        && (path_units_lo[LEAF_LEVEL] == {1'b0, seq_sep_key}) && (find_slot != '0);
+  end
+
+  // entries of the separator's level and of the level being rewritten
+  wide_node_t sep_node;
+  logic [PTR_W-1:0] sep_child;
+  route_t sep_result;
+  route_t sep_next_result;
+  wide_node_t level_entry;
+  logic [SPAN_W-1:0] level_hi;
+  always_comb begin
+    logic [SLOT_IDX_W-1:0] next_slot;
+    next_slot = sep_slot_q + 1'b1;
+    sep_node = path_units_node[level_index(sep_level_q)];
+    sep_child = sep_node.child[slot_index(sep_slot_q)];
+    sep_result = sep_node.result[slot_index(sep_slot_q)];
+    sep_next_result = sep_node.result[slot_index(next_slot)];
+    level_entry = path_units_node[level_index(level_q)];
+    level_hi = path_units_hi[level_index(level_q)];
   end
 
   // results on the walked path, above the separator's node and in all
@@ -125,7 +148,7 @@ module bf_build_tree_sep
     for (int j = 1; j < LEVELS; j++) begin
       if (level_real(LEVEL_W'(j), height) && (LEVEL_W'(j) > sep_level_q)) begin
         if (LEVEL_W'(j) == walk_child(sep_level_q, height))
-          expect_addr = path_units_node[sep_level_q].child[sep_slot_q];
+          expect_addr = sep_child;
         else expect_addr = path_units_ret_word[j-1].child[path_units_ret_word[j-1].header.count];
         chain_stale[j] = !path_units_ret_valid[j] || (path_units_ret_addr[j] != expect_addr);
         chain_edge[j] = path_units_ret_word[j].result[path_units_ret_word[j].header.count];
@@ -154,7 +177,7 @@ module bf_build_tree_sep
   // the leaf gives up its first key and interval, and every node up to the separator's begins at that key
   wide_node_t level_node;
   always_comb begin
-    level_node = path_units_node[level_q];
+    level_node = level_entry;
     if (level_q == leaf_level) begin
       for (int i = 0; i < WIDE_KEYS - 1; i++) level_node.key[i] = leaf.key[i+1];
       for (int i = 0; i < WIDE_SLOTS - 1; i++) level_node.result[i] = leaf.result[i+1];
@@ -254,8 +277,8 @@ module bf_build_tree_sep
     case (state_q)
       R_FIND: begin
         sep_level_q <= find_level;
-        sep_slot_q <= path_units_idx[find_level] - 1'b1;
-        for (int j = 0; j < LEVELS; j++) path_route_q[j] <= path_units_node[j].result[path_units_idx[j]];
+        sep_slot_q <= find_slot - 1'b1;
+        for (int j = 0; j < LEVELS; j++) path_route_q[j] <= path_units_node[j].result[slot_index(path_units_idx[j])];
         successor_q <= leaf.key[0];
         below_key_q <= seq_sep_key - 1'b1;
         level_q <= leaf_level;
@@ -264,7 +287,7 @@ module bf_build_tree_sep
       R_RIGHT: begin
         shared_q <= shared;
         right_q <= right;
-        sep_left_q <= path_units_node[sep_level_q].result[sep_slot_q];
+        sep_left_q <= sep_result;
       end
 
       R_CHAIN: begin
@@ -282,7 +305,7 @@ module bf_build_tree_sep
 
       R_NODE: begin
         node_q <= level_node;
-        span_diff_q <= span_diff({1'b0, successor_q}, path_units_hi[level_q], family);
+        span_diff_q <= span_diff({1'b0, successor_q}, level_hi, family);
       end
 
       R_CPL: begin
@@ -300,9 +323,9 @@ module bf_build_tree_sep
 
       // the separator's node takes the moved key and what its first child lifted
       R_SEAT: begin
-        node_q <= path_units_node[sep_level_q];
+        node_q <= sep_node;
         node_q.key[KEY_IDX_W'(sep_slot_q)] <= successor_q;
-        node_q.result[sep_slot_q+1'b1] <= longer(path_units_node[sep_level_q].result[sep_slot_q+1'b1], lifted_q);
+        node_q.result[sep_slot_q+1'b1] <= longer(sep_next_result, lifted_q);
       end
 
       default: ;
@@ -329,7 +352,7 @@ module bf_build_tree_sep
       sep_path_entry.node = node_q;
       sep_path_entry.span_en = 1'b1;
       sep_path_entry.lo = {1'b0, successor_q};
-      sep_path_entry.hi = path_units_hi[level_q];
+      sep_path_entry.hi = level_hi;
       sep_path_entry.cpl = cpl_q;
     end
     if (top_write) begin
