@@ -144,6 +144,42 @@ module bf_build_tree_shift
   assign height = path_units_node[0].height;
   assign parent = parent_level(level_q, height);
 
+  // entries of the shifted level and its parent
+  logic level_ret_valid;
+  logic [PTR_W-1:0] level_ret_addr;
+  node_t level_ret_word;
+  logic level_ret_fresh;
+  logic level_wq_full;
+  logic level_alloc_valid;
+  logic level_alloc_ok;
+  logic [PTR_W-1:0] level_alloc_index;
+  wide_node_t level_node;
+  logic [PTR_W-1:0] level_addr;
+  logic [SPAN_W-1:0] level_lo;
+  logic [SPAN_W-1:0] level_hi;
+  wide_node_t parent_node;
+  logic [SLOT_IDX_W-1:0] parent_idx;
+  logic [SPAN_W-1:0] parent_lo;
+  logic [SPAN_W-1:0] parent_hi;
+  always_comb begin
+    level_ret_valid = path_units_ret_valid[level_index(level_q)];
+    level_ret_addr = path_units_ret_addr[level_index(level_q)];
+    level_ret_word = path_units_ret_word[level_index(level_q)];
+    level_ret_fresh = seq_units_ret_fresh[level_index(level_q)];
+    level_wq_full = wq_units_full[level_index(level_q)];
+    level_alloc_valid = alloc_valid[level_index(level_q)];
+    level_alloc_ok = alloc_ok[level_index(level_q)];
+    level_alloc_index = alloc_index[level_index(level_q)];
+    level_node = path_units_node[level_index(level_q)];
+    level_addr = path_units_addr[level_index(level_q)];
+    level_lo = path_units_lo[level_index(level_q)];
+    level_hi = path_units_hi[level_index(level_q)];
+    parent_node = path_units_node[level_index(parent)];
+    parent_idx = path_units_idx[level_index(parent)];
+    parent_lo = path_units_lo[level_index(parent)];
+    parent_hi = path_units_hi[level_index(parent)];
+  end
+
   // an underfull node takes entries from its sibling, so the sibling is the donor
   wide_node_t shift_donor;
   wide_node_t shift_receiver;
@@ -173,8 +209,8 @@ module bf_build_tree_shift
   // the sibling's word from the probe
   wide_node_t sibling;
   logic sibling_stale;
-  assign sibling = unpack_node(path_units_ret_word[level_q], family);
-  assign sibling_stale = !path_units_ret_valid[level_q] || (path_units_ret_addr[level_q] != sib_expect_q);
+  assign sibling = unpack_node(level_ret_word, family);
+  assign sibling_stale = !level_ret_valid || (level_ret_addr != sib_expect_q);
 
   // a right sibling first, else the left one
   logic has_right;
@@ -188,7 +224,25 @@ module bf_build_tree_shift
   logic [KEY_IDX_W-1:0] far_slot;
   assign sep_slot = KEY_IDX_W'(has_right ? slot_q : slot_q - 1'b1);
   assign far_slot = KEY_IDX_W'(has_right ? slot_q + 1'b1 : slot_q - SLOT_IDX_W'(2));
-  assign link_go = (state_q == H_LINK) && !wq_units_full[level_q];
+  assign link_go = (state_q == H_LINK) && !level_wq_full;
+
+  // the parent's slots of the path node and its two siblings
+  route_t slot_span;
+  logic [PTR_W-1:0] right_child;
+  route_t right_span;
+  logic [PTR_W-1:0] left_child;
+  route_t left_span;
+  always_comb begin
+    logic [SLOT_IDX_W-1:0] right_slot;
+    logic [SLOT_IDX_W-1:0] left_slot;
+    right_slot = slot_q + 1'b1;
+    left_slot = slot_q - 1'b1;
+    slot_span = parent_q.result[slot_index(slot_q)];
+    right_child = parent_q.child[slot_index(right_slot)];
+    right_span = parent_q.result[slot_index(right_slot)];
+    left_child = parent_q.child[slot_index(left_slot)];
+    left_span = parent_q.result[slot_index(left_slot)];
+  end
 
   logic joinable;
   logic sibling_full;
@@ -257,7 +311,7 @@ module bf_build_tree_shift
           end
 
           H_ANSWER: begin
-            if (alloc_valid[level_q]) state_q <= alloc_ok[level_q] ? H_ROTATE : H_IDLE;
+            if (level_alloc_valid) state_q <= level_alloc_ok ? H_ROTATE : H_IDLE;
           end
 
           H_ROTATE: begin
@@ -297,47 +351,47 @@ module bf_build_tree_shift
       H_START: begin
         over_q <= split_shift_over;
         over_idx_q <= split_shift_over_idx;
-        path_node_q <= path_units_node[level_q];
-        path_addr_q <= path_units_addr[level_q];
-        path_lo_q <= path_units_lo[level_q];
-        path_hi_q <= path_units_hi[level_q];
-        parent_q <= path_units_node[parent];
-        slot_q <= path_units_idx[parent];
-        parent_lo_q <= path_units_lo[parent];
-        parent_hi_q <= path_units_hi[parent];
+        path_node_q <= level_node;
+        path_addr_q <= level_addr;
+        path_lo_q <= level_lo;
+        path_hi_q <= level_hi;
+        parent_q <= parent_node;
+        slot_q <= parent_idx;
+        parent_lo_q <= parent_lo;
+        parent_hi_q <= parent_hi;
       end
 
       H_SELECT: begin
-        path_span_q <= parent_q.result[slot_q];
+        path_span_q <= slot_span;
         sep_q <= parent_q.key[sep_slot];
         sep_slot_q <= sep_slot;
         if (has_right) begin
           right_q <= 1'b1;
           sib_idx_q <= slot_q + 1'b1;
-          sib_expect_q <= parent_q.child[slot_q+1'b1];
+          sib_expect_q <= right_child;
           sib_key_q <= parent_q.key[sep_slot];
           sib_lo_q <= {1'b0, parent_q.key[sep_slot]};
           sib_hi_q <= (slot_q + 1'b1 < parent_q.count) ? {1'b0, parent_q.key[far_slot]} : parent_hi_q;
-          sib_span_q <= parent_q.result[slot_q+1'b1];
+          sib_span_q <= right_span;
         end else if (has_left) begin
           right_q <= 1'b0;
           sib_idx_q <= slot_q - 1'b1;
-          sib_expect_q <= parent_q.child[slot_q-1'b1];
+          sib_expect_q <= left_child;
           sib_key_q <= parent_q.key[sep_slot] - 1'b1;
           sib_lo_q <= (slot_q > 5'd1) ? {1'b0, parent_q.key[far_slot]} : parent_lo_q;
           sib_hi_q <= {1'b0, parent_q.key[sep_slot]};
-          sib_span_q <= parent_q.result[slot_q-1'b1];
+          sib_span_q <= left_span;
         end
       end
 
       // half the difference moves, at least one entry
       H_CHECK: begin
         sib_q <= sibling;
-        sib_addr_q <= path_units_ret_addr[level_q];
+        sib_addr_q <= level_ret_addr;
         stale_q <= sibling_stale;
         joinable_q <= joinable;
         full_q <= sibling_full;
-        fresh_q <= seq_units_ret_fresh[level_q];
+        fresh_q <= level_ret_fresh;
         amount_q <= underflow_q ? (sibling.count - path_node_q.count) >> 1 : (over_q.count - sibling.count) >> 1;
       end
 
@@ -346,7 +400,7 @@ module bf_build_tree_shift
       end
 
       H_ANSWER: begin
-        if (alloc_valid[level_q] && alloc_ok[level_q]) sib_addr_q <= alloc_index[level_q];
+        if (level_alloc_valid && level_alloc_ok) sib_addr_q <= level_alloc_index;
       end
 
       H_ROTATE: begin
@@ -435,7 +489,7 @@ module bf_build_tree_shift
     end
   end
 
-  assign shift_seq_fail = (state_q == H_ANSWER) && alloc_valid[level_q] && !alloc_ok[level_q];
+  assign shift_seq_fail = (state_q == H_ANSWER) && level_alloc_valid && !level_alloc_ok;
   assign shift_seq_alloc = alloc_q;
   assign shift_seq_replace = replace_q;
   assign shift_seq_replace_index = replace_index_q;
