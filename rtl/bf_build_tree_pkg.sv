@@ -301,7 +301,7 @@ package bf_build_tree_pkg;
 
   function automatic wide_node_t split_right(input wide_node_t n, input logic family);
     wide_node_t r;
-    int half;
+    int unsigned half;
     half = split_half(family);
     r = '{default: '0};
     r.leaf = n.leaf;

@@ -135,11 +135,49 @@ module bf_build_tree_split
   assign half_level = (split_level_q == '0) ? top_pool_level - 1'b1 : split_level_q;
   assign parent = parent_level(split_level_q, height);
 
+  // entries of the split level, the level that takes the new half and the parent
+  logic level_wq_full;
+  logic level_alloc_valid;
+  logic level_alloc_ok;
+  logic [PTR_W-1:0] level_alloc_index;
+  logic level_ret_fresh;
+  logic [SPAN_W-1:0] level_lo;
+  logic [SPAN_W-1:0] level_hi;
+  logic [PTR_W-1:0] level_addr;
+  logic half_wq_full;
+  logic half_alloc_valid;
+  logic half_alloc_ok;
+  logic [PTR_W-1:0] half_alloc_index;
+  wide_node_t parent_node;
+  logic [SLOT_IDX_W-1:0] parent_idx;
+  always_comb begin
+    level_wq_full = wq_units_full[level_index(split_level_q)];
+    level_alloc_valid = alloc_valid[level_index(split_level_q)];
+    level_alloc_ok = alloc_ok[level_index(split_level_q)];
+    level_alloc_index = alloc_index[level_index(split_level_q)];
+    level_ret_fresh = seq_units_ret_fresh[level_index(split_level_q)];
+    level_lo = path_units_lo[level_index(split_level_q)];
+    level_hi = path_units_hi[level_index(split_level_q)];
+    level_addr = path_units_addr[level_index(split_level_q)];
+    half_wq_full = wq_units_full[level_index(half_level)];
+    half_alloc_valid = alloc_valid[level_index(half_level)];
+    half_alloc_ok = alloc_ok[level_index(half_level)];
+    half_alloc_index = alloc_index[level_index(half_level)];
+    parent_node = path_units_node[level_index(parent)];
+    parent_idx = path_units_idx[level_index(parent)];
+  end
+
+  // the leaf is the root or the last level, so its entries are picked by constant indexes
+  wide_node_t leaf_node;
+  logic [SLOT_IDX_W-1:0] leaf_idx;
+  assign leaf_node = (height == '0) ? path_units_node[0] : path_units_node[LEAF_LEVEL];
+  assign leaf_idx = (height == '0) ? path_units_idx[0] : path_units_idx[LEAF_LEVEL];
+
   // the parent with a split's separator and two children
   wide_node_t link_parent;
   always_comb begin
     route_t old;
-    old = parent_q.result[parent_idx_q];
+    old = parent_q.result[slot_index(parent_idx_q)];
     link_parent = insert_key(parent_q, parent_idx_q, sep_q);
     link_parent.child[parent_idx_q] = left_addr_q;
     link_parent.child[parent_idx_q+1] = right_addr_q;
@@ -191,9 +229,28 @@ module bf_build_tree_split
   logic link_push;
   logic tri_push;
   logic [1:0] tri_out;
-  assign link_push = (state_q == I_SPLIT_LINK) && !wq_units_full[half_level];
-  assign tri_push = ((state_q == I_TRI_LINK) || (state_q == I_TRI_PUSH)) && !wq_units_full[split_level_q];
+  assign link_push = (state_q == I_SPLIT_LINK) && !half_wq_full;
+  assign tri_push = ((state_q == I_TRI_LINK) || (state_q == I_TRI_PUSH)) && !level_wq_full;
   assign tri_out = (state_q == I_TRI_LINK) ? tri_out_first_q : tri_out_second_q;
+
+  // the node of the three that holds the key, and the one pushed to the write queue
+  // A fourth place reads the third node, so the selects need no gate.
+  wide_node_t tri_path_node;
+  logic [PTR_W-1:0] tri_path_addr;
+  logic [SPAN_W-1:0] tri_path_lo;
+  logic [SPAN_W-1:0] tri_path_hi;
+  span_cpl_t tri_path_cpl;
+  wide_node_t tri_out_node;
+  logic [PTR_W-1:0] tri_out_addr;
+  always_comb begin
+    tri_path_node = tri_node_q[(tri_path_q < 2'd3) ? tri_path_q : 2'd2];
+    tri_path_addr = tri_addr_q[(tri_path_q < 2'd3) ? tri_path_q : 2'd2];
+    tri_path_lo = tri_lo_q[(tri_path_q < 2'd3) ? tri_path_q : 2'd2];
+    tri_path_hi = tri_hi_q[(tri_path_q < 2'd3) ? tri_path_q : 2'd2];
+    tri_path_cpl = tri_cpl_q[(tri_path_q < 2'd3) ? tri_path_q : 2'd2];
+    tri_out_node = tri_node_q[(tri_out < 2'd3) ? tri_out : 2'd2];
+    tri_out_addr = tri_addr_q[(tri_out < 2'd3) ? tri_out : 2'd2];
+  end
 
   logic fits;
   assign fits = int'(over_q.count) <= max_keys(family);
@@ -244,8 +301,8 @@ module bf_build_tree_split
           end
 
           I_SPLIT_ANSWER: begin
-            if (alloc_valid[half_level]) begin
-              if (!alloc_ok[half_level]) begin
+            if (half_alloc_valid) begin
+              if (!half_alloc_ok) begin
                 state_q <= I_IDLE;
               end else if (split_first_q) begin
                 split_first_q <= 1'b0;
@@ -273,7 +330,7 @@ module bf_build_tree_split
           end
 
           I_SPLIT_LINK: begin
-            if (!wq_units_full[half_level]) state_q <= (split_level_q == '0) ? I_IDLE : I_FIT;
+            if (!half_wq_full) state_q <= (split_level_q == '0) ? I_IDLE : I_FIT;
           end
 
           I_TRI_START: begin
@@ -282,10 +339,10 @@ module bf_build_tree_split
           end
 
           I_TRI_ANSWER: begin
-            if (alloc_valid[split_level_q]) begin
-              if (!alloc_ok[split_level_q]) begin
+            if (level_alloc_valid) begin
+              if (!level_alloc_ok) begin
                 state_q <= I_IDLE;
-              end else if (seq_units_ret_fresh[split_level_q]) begin
+              end else if (level_ret_fresh) begin
                 state_q <= I_TRI_MERGE;
               end else begin
                 replace_q[split_level_q] <= 1'b1;
@@ -300,7 +357,7 @@ module bf_build_tree_split
           end
 
           I_TRI_COPY: begin
-            if (alloc_valid[split_level_q]) state_q <= alloc_ok[split_level_q] ? I_TRI_MERGE : I_IDLE;
+            if (level_alloc_valid) state_q <= level_alloc_ok ? I_TRI_MERGE : I_IDLE;
           end
 
           I_TRI_MERGE: begin
@@ -342,29 +399,29 @@ module bf_build_tree_split
   always_ff @(posedge clk) begin
     case (state_q)
       I_LEAF: begin
-        over_q <= insert_key(path_units_node[leaf_level], path_units_idx[leaf_level], seq_split_key);
-        over_idx_q <= path_units_idx[leaf_level] + 1'b1;
+        over_q <= insert_key(leaf_node, leaf_idx, seq_split_key);
+        over_idx_q <= leaf_idx + 1'b1;
         split_level_q <= leaf_level;
       end
 
       // the node's bounds, address and parent hold still until the link
       I_SPLIT_GO, I_TRI_START: begin
         tri_sib_addr_q <= shift_units_sibling_addr;
-        split_lo_q <= path_units_lo[split_level_q];
-        split_hi_q <= path_units_hi[split_level_q];
-        split_addr_q <= path_units_addr[split_level_q];
+        split_lo_q <= level_lo;
+        split_hi_q <= level_hi;
+        split_addr_q <= level_addr;
         if (split_level_q != '0) begin
-          parent_q <= path_units_node[parent];
-          parent_idx_q <= path_units_idx[parent];
+          parent_q <= parent_node;
+          parent_idx_q <= parent_idx;
         end
       end
 
       I_SPLIT_ANSWER: begin
-        if (alloc_valid[half_level] && alloc_ok[half_level]) begin
+        if (half_alloc_valid && half_alloc_ok) begin
           if (split_first_q) begin
-            left_addr_q <= alloc_index[half_level];
+            left_addr_q <= half_alloc_index;
           end else begin
-            right_addr_q <= alloc_index[half_level];
+            right_addr_q <= half_alloc_index;
             if (split_level_q != '0) left_addr_q <= split_addr_q;
           end
         end
@@ -407,7 +464,7 @@ module bf_build_tree_split
       end
 
       I_SPLIT_LINK: begin
-        if (!wq_units_full[half_level] && (split_level_q != '0)) begin
+        if (!half_wq_full && (split_level_q != '0)) begin
           over_q <= link_parent;
           over_idx_q <= parent_idx_q + SLOT_IDX_W'(go_right_q);
           split_level_q <= parent;
@@ -415,14 +472,14 @@ module bf_build_tree_split
       end
 
       I_TRI_ANSWER: begin
-        if (alloc_valid[split_level_q] && alloc_ok[split_level_q]) begin
-          tri_addr_q[2] <= alloc_index[split_level_q];
+        if (level_alloc_valid && level_alloc_ok) begin
+          tri_addr_q[2] <= level_alloc_index;
           replace_index_q[split_level_q] <= tri_sib_addr_q;
         end
       end
 
       I_TRI_COPY: begin
-        if (alloc_valid[split_level_q] && alloc_ok[split_level_q]) tri_sib_addr_q <= alloc_index[split_level_q];
+        if (level_alloc_valid && level_alloc_ok) tri_sib_addr_q <= level_alloc_index;
       end
 
       I_TRI_FORM: begin
@@ -491,7 +548,7 @@ module bf_build_tree_split
   // results
   assign split_seq_done = ((state_q == I_FIT) && fits)
       || ((state_q == I_SHIFT) && shift_units_done && (shift_units_outcome == SIB_SHIFTED))
-      || ((state_q == I_SPLIT_LINK) && !wq_units_full[half_level] && (split_level_q == '0));
+      || ((state_q == I_SPLIT_LINK) && !half_wq_full && (split_level_q == '0));
 
   always_comb begin
     split_seq_fail = 1'b0;
@@ -500,9 +557,9 @@ module bf_build_tree_split
       split_seq_fail = 1'b1;
       split_seq_fail_reason = FAIL_HEIGHT;
     end
-    if (((state_q == I_SPLIT_ANSWER) && alloc_valid[half_level] && !alloc_ok[half_level])
-        || (((state_q == I_TRI_ANSWER) || (state_q == I_TRI_COPY)) && alloc_valid[split_level_q]
-            && !alloc_ok[split_level_q]))
+    if (((state_q == I_SPLIT_ANSWER) && half_alloc_valid && !half_alloc_ok)
+        || (((state_q == I_TRI_ANSWER) || (state_q == I_TRI_COPY)) && level_alloc_valid
+            && !level_alloc_ok))
       split_seq_fail = 1'b1;
   end
 
@@ -570,21 +627,21 @@ module bf_build_tree_split
       split_path_entry.valid = 1'b1;
       split_path_entry.level = split_level_q;
       split_path_entry.enter = 1'b1;
-      split_path_entry.node = tri_node_q[tri_path_q];
+      split_path_entry.node = tri_path_node;
       split_path_entry.addr_en = 1'b1;
-      split_path_entry.addr = tri_addr_q[tri_path_q];
+      split_path_entry.addr = tri_path_addr;
       split_path_entry.span_en = 1'b1;
-      split_path_entry.lo = tri_lo_q[tri_path_q];
-      split_path_entry.hi = tri_hi_q[tri_path_q];
-      split_path_entry.cpl = tri_cpl_q[tri_path_q];
+      split_path_entry.lo = tri_path_lo;
+      split_path_entry.hi = tri_path_hi;
+      split_path_entry.cpl = tri_path_cpl;
       split_path_entry.idx_en = 1'b1;
       split_path_entry.idx = tri_path_idx_q;
     end
     if (tri_push) begin
       split_wq_push.valid = 1'b1;
       split_wq_push.level = split_level_q;
-      split_wq_push.addr = tri_addr_q[tri_out];
-      split_wq_push.node = tri_node_q[tri_out];
+      split_wq_push.addr = tri_out_addr;
+      split_wq_push.node = tri_out_node;
     end
   end
 
