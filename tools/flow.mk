@@ -15,6 +15,19 @@ synth_unit = rm -rf $(3) && mkdir -p $(3) && \
   || { tail -20 $(3)/synth.log; echo "synthesis of $(1) failed, log in $(3)/synth.log"; exit 1; }; \
   cat $(3)/summary.txt
 
+# reads that can pass an array's end and x literals that can reach a test, for every module of
+# the list synthesized on its own at its default parameters, because a run shows at most 20
+# messages of one kind and one per array
+# $(1) file list, $(2) defines, $(3) output folder
+synth_reads = rm -rf $(3) && mkdir -p $(3) && \
+  for m in $$(sed -n 's|^rtl/\(bf_[a-z0-9_]*\)\.sv$$|\1|p' $(1) | grep -v '_pkg$$'); do \
+    gatesyn lint --top $$m --rules chip $(foreach d,$(2),-D $(d)) \
+      $(foreach m,$(wildcard rtl/macro/*.sv),--ours $(m)) -f $(1) > $(3)/$$m.txt 2>&1 \
+      || { cat $(3)/$$m.txt; echo "check of $$m failed"; exit 1; }; \
+  done; \
+  cat $(3)/*.txt | grep -E '^Warning: \[SV-(276|295|255)\]' | sort -u > $(3)/reads.txt; \
+  cat $(3)/reads.txt; echo "$$(wc -l < $(3)/reads.txt) places, list in $(3)/reads.txt"
+
 tool_versions = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
 
 .PHONY: tools-check
