@@ -9,7 +9,7 @@ SIZE ?= reduced
 size_define = $(if $(filter full,$(1)),,BF_REDUCED)
 size_suffix = $(if $(filter full,$(1)),_full)
 
-.PHONY: ci lint test elab synth gls model mutants capacity clean
+.PHONY: ci lint test elab synth reads gls model mutants capacity clean
 
 ci: lint elab mutants test
 
@@ -55,6 +55,10 @@ ifeq ($(UNIT),)
 else
 	$(call synth_unit,$(UNIT),rtl/bf_default.f,$(BUILD)/synth/$(UNIT)$(call size_suffix,$(SIZE)),$(call size_define,$(SIZE)))
 endif
+
+# reads past an array's end and x literals that reach a test, every unit at the reduced size
+reads:
+	@$(call synth_reads,rtl/bf_default.f,BF_REDUCED,$(BUILD)/reads)
 
 # the netlist of the whole block at the reduced size in top_lookup_random, started from X on the
 # platform's cell models and the project's macro models, outside CI
