@@ -76,7 +76,8 @@ module bf_ram_sp #(
     logic [MACRO_ADDR_W-1:0] macro_addr;
     logic [ROW_W-1:0] row;
     logic [ROW_W-1:0] row_q;
-    logic [2**ROW_W-1:0][COLUMNS*MACRO_WIDTH-1:0] row_rdata;
+    logic [ROWS-1:0][COLUMNS*MACRO_WIDTH-1:0] row_rdata;
+    logic [2**ROW_W-1:0][COLUMNS*MACRO_WIDTH-1:0] row_padded;
 
     assign wdata_wide = (COLUMNS * MACRO_WIDTH)'(wdata);
     assign macro_addr = MACRO_ADDR_W'(addr);
@@ -153,15 +154,15 @@ module bf_ram_sp #(
       end
     end
 
-    // Rows past the last one read as zero, so the select is defined for every row_q, also
-    // before the first read sets it.
-    for (genvar r = ROWS; r < 2**ROW_W; r++) begin : g_pad
-      assign row_rdata[r] = '0;
+    // Rows past the last one repeat it, so the select is defined for every row_q and a single
+    // row needs no gate after the macro outputs.
+    for (genvar r = 0; r < 2**ROW_W; r++) begin : g_pad
+      assign row_padded[r] = row_rdata[(r < ROWS) ? r : ROWS - 1];
     end
 
     // The row select adds a mux after the macro outputs in deep tables. At the reduced
     // sizes it is 2:1 at most.
-    assign rdata = row_rdata[row_q][WIDTH-1:0];
+    assign rdata = row_padded[row_q][WIDTH-1:0];
   end
 
 endmodule
