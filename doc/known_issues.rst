@@ -38,7 +38,7 @@ Deliberate test bugs that survive
 Targets not met
 ---------------
 
-- bf_mem meets 1.739 ns on the synthesis estimate, by 5.0 ps at the reduced size (``make synth UNIT=bf_mem``) and by 15.5 ps at the full size (``make synth UNIT=bf_mem SIZE=full``). Its netlist slack with ideal clocks and unbuffered nets is still negative on the widest nets, which the estimate buffers: the read strobe and the scrubber enable into the enables of every macro of a bank (−1,661 ps reduced, −4,958 ps full) and the syndrome of the read-and-correct stage (−75 ps reduced).
+- bf_mem meets 1.739 ns on the synthesis estimate, by 1.8 ps at the reduced size (``make synth UNIT=bf_mem``) and by 15.5 ps at the full size (``make synth UNIT=bf_mem SIZE=full``). Its netlist slack with ideal clocks and unbuffered nets is still negative on the widest nets, which the estimate buffers: the read strobe and the scrubber enable into the enables of every macro of a bank (−1,773.5 ps reduced, −4,958 ps full) and the syndrome of the read-and-correct stage (−75 ps reduced).
 - Two attempts to shorten these nets inside bf_mem were synthesized and not kept. Both registered the SCRUB bit for the node scrubber, settled the slot's choice between builder and scrubber from registers before the read strobe, and took the reported read address from the tree's and the scrubber's addresses instead of the macro address. The second reached −485.1 ps of netlist slack and +13.7 ps on the estimate at the reduced size, with the read-and-correct stage at −37.1 ps. At the full size it missed the estimate by 33.5 ps, on the pool's path from the builder's replace request into the credit count of level 1, and its netlist slack fell to −9,418 ps, where the unchanged design gave +15.5 ps and −4,957.7 ps in the same run (``make synth UNIT=bf_mem`` and ``make synth UNIT=bf_mem SIZE=full``, on the changed and on the unchanged RTL). What is left in both is the tree's read strobe, which arrives with the read cycle and must reach the chip enable, write enable and address of every macro of its bank within that cycle. Registering it in bf_mem would add a cycle to every level. It can start from registers only if the tree computes each level's strobe and address a cycle early, in the level above, with a copy for each group of macros, and synthesis is kept from joining the copies. Neither the RTL nor the synthesis script marks registers to be kept yet.
 - The ACL stage meets 1.739 ns on the synthesis estimate by 10.3 ps (``make synth UNIT=bf_acl``), but its netlist slack with ideal clocks and unbuffered nets is −435.5 ps after two attempts. The choice between builder and scrubber, the write code and the reset sweep are registered a cycle ahead of the banks, so the scrubber enable no longer reaches the write data. The worst paths left are on the lookup side: the read enable of a tuple's banks into their macros and row registers (−435.5 ps), the reduction of the tuple hits (−410 ps), the tuple hashes (−358 ps) and the compare of a read row (−330 ps). Each bit of a way's registered write code drives the write data of its 16 banks, at −72.7 ps on 59,904 macro pins. Copies of that register per group of tuples would remove these, but synthesis joins equal registers unless they are marked to be kept, which neither the RTL nor the synthesis script does yet.
 - The whole block meets 1.739 ns on the synthesis estimate at the reduced size by 48.4 ps (``make synth UNIT=bf_top``), with its worst path in the route engine's leaf-run merge (from ``event_key_q`` to ``merge_le_q`` of bf_build_tree). Its netlist slack with ideal clocks and unbuffered nets is −1,517.6 ps at 76,913 failing endpoints, from the ACL stage's ``init_done_q`` through the read enable of a tuple into the row register of its RAM wrapper.
