@@ -6,4 +6,5 @@ dv/tb/bf_update_tests.sv
 dv/tb/bf_recovery_tests.sv
 dv/tb/bf_table_tests.sv
 dv/tb/bf_sorted_tests.sv
+dv/tb/bf_mixed_tests.sv
 dv/tb/tb_top.sv

@@ -7,6 +7,7 @@ module tb_top;
   import bf_recovery_pkg::*;
   import bf_table_test_pkg::*;
   import bf_sorted_test_pkg::*;
+  import bf_mixed_test_pkg::*;
 
   // one card builds faster for the lookup tests
 `ifdef BF_TB_ONE_CARD
@@ -101,7 +102,7 @@ module tb_top;
 
   bf_card_agent agents[$];
   bf_fabric fabric;
-  bf_sorted_tests tests;
+  bf_mixed_tests tests;
 
 `ifdef BF_TB_CARD_BLOCK
   // backdoor through the functions that each card block exports
