@@ -220,11 +220,42 @@ package bf_mixed_test_pkg;
         if (mask[c] && outcome[c][IRQ_ABORT]) agents[c].abort_delivered(batch_number);
     endfunction
 
+    // lookups at the routes and rules of aborted batches, once a later batch is active, so a leftover in a shadow copy shows
+    bf_batch discarded[$];
+
+    task probe_discarded();
+      for (int c = 0; c < card_count; c++) begin
+        bf_card_agent a;
+        a = agents[c];
+        if (feed_paused[c]) continue;
+        foreach (discarded[n])
+          foreach (discarded[n].records[i]) begin
+            bf_record r;
+            request_t q;
+            bf_tables t;
+            r = discarded[n].records[i];
+            if (r.kind != REC_ROUTE_ADD && r.kind != REC_ACL_ADD) continue;
+            t = a.model.tables[a.model.active];
+            q = table_stim.random_request(t, lookup_vrfs, 1'b1);
+            if (r.kind == REC_ROUTE_ADD) begin
+              q.vrf = r.vrf;
+              q.family = r.family;
+              q.dst_addr = r.addr;
+            end else q = acl_stim.request_for(t.acl, r.tuple, r.acl_key, q);
+            while (a.requests.size() >= 16) @(negedge clock_if.clk);
+            a.requests.push_back(q);
+            cover_hit("mixed_discarded_probed");
+          end
+      end
+      discarded.delete();
+    endtask
+
     // rounds
     task commit_mixed();
       bf_batch b;
       b = mixed_batch(number++);
       commit_round(chassis, b, table_lead, 1'b1);
+      probe_discarded();
       audit_cards(chassis);
     endtask
 
@@ -250,6 +281,7 @@ package bf_mixed_test_pkg;
       insert_at_random(b, r);
       note($sformatf("batch %0d: malformed record of kind %0d at a random place", b.number, kind));
       failing_round(chassis, b, FAIL_MALFORMED);
+      discarded.push_back(b);
       audit_cards(chassis);
     endtask
 
@@ -259,6 +291,7 @@ package bf_mixed_test_pkg;
       b.count_adjust = int'($urandom_range(2, 1)) * (($urandom_range(1) == 0) ? -1 : 1);
       note($sformatf("batch %0d: batch end count off by %0d", b.number, b.count_adjust));
       failing_round(chassis, b, FAIL_COUNT);
+      discarded.push_back(b);
       audit_cards(chassis);
     endtask
 
@@ -279,6 +312,7 @@ package bf_mixed_test_pkg;
       cover_hit("mixed_descriptor_change_refused");
       note($sformatf("batch %0d: descriptor change of tuple %0d, which holds %0d rules", b.number, tuple, t.acl.rules[tuple].size()));
       failing_round(chassis, b, FAIL_MALFORMED);
+      discarded.push_back(b);
       audit_cards(chassis);
     endtask
 
@@ -296,6 +330,7 @@ package bf_mixed_test_pkg;
       expect_outcome(chassis, outcome, 1'b0, b.number);
       check(outcome[SUPERVISOR][IRQ_VOTE_TIMEOUT], $sformatf("no vote timeout with the vote of card %0d lost", muted));
       abort_in_model(chassis, outcome, b.number);
+      discarded.push_back(b);
       settle(chassis, 200000);
       wait_coordinator_idle();
       fabric.mute_source = -1;
@@ -387,6 +422,7 @@ package bf_mixed_test_pkg;
       agents[SUPERVISOR].reg_expect(REG_COORD_VOTES, {16'(1 << SUPERVISOR), 16'(line_cards)}, 32'hFFFF_FFFF,
                                     "COORD_VOTES with the supervisor's NACK");
       abort_in_model(chassis, outcome, b.number);
+      discarded.push_back(b);
       settle(chassis, 200000);
       agents[SUPERVISOR].wait_batch_state(BATCH_IDLE, 200000, status);
       agents[SUPERVISOR].reg_read(REG_UNCORR_COUNT, uncorr_after);
@@ -439,6 +475,7 @@ package bf_mixed_test_pkg;
       expect_outcome(others, outcome, 1'b0, delta.number);
       if (COORD_EN) check(outcome[SUPERVISOR][IRQ_VOTE_TIMEOUT], "no vote timeout with a card reset in mid-batch");
       abort_in_model(others, outcome, delta.number);
+      discarded.push_back(delta);
       settle(chassis, 400000);
       begin
         int n;
@@ -793,7 +830,7 @@ package bf_mixed_test_pkg;
       specials.shuffle();
       foreach (specials[i]) begin
         schedule.push_back(specials[i]);
-        if (i % 2 == 1) schedule.push_back(ROUND_COMMIT);
+        if (i % 2 == 1 || i == specials.size() - 1) schedule.push_back(ROUND_COMMIT);
       end
       if (!$value$plusargs("rounds=%d", rounds)) rounds = schedule.size();
       scrubbed = 1'b0;
