@@ -228,6 +228,9 @@ package bf_mixed_test_pkg;
         bf_card_agent a;
         a = agents[c];
         if (feed_paused[c]) continue;
+
+        // the feeder is held meanwhile, because it would refill the request queue first in every cycle
+        feed_paused[c] = 1'b1;
         foreach (discarded[n])
           foreach (discarded[n].records[i]) begin
             bf_record r;
@@ -246,17 +249,26 @@ package bf_mixed_test_pkg;
             a.requests.push_back(q);
             cover_hit("mixed_discarded_probed");
           end
+        feed_paused[c] = 1'b0;
       end
       discarded.delete();
+      step("aborted batches probed");
     endtask
+
+    function void step(string what);
+      note(what);
+      $fflush();
+    endfunction
 
     // rounds
     task commit_mixed();
       bf_batch b;
       b = mixed_batch(number++);
       commit_round(chassis, b, table_lead, 1'b1);
+      step($sformatf("batch %0d committed", b.number));
       probe_discarded();
       audit_cards(chassis);
+      step($sformatf("batch %0d audited", b.number));
     endtask
 
     task malformed_round();
@@ -637,6 +649,7 @@ package bf_mixed_test_pkg;
           target = pick_target(table_id);
           if (target.table_id < 0) continue;
           ecc_trial(named(target, "between batches"), bits, 60);
+          step($sformatf("trial of %s, %0d-bit error", target.name, bits));
         end
       end
       agents[SUPERVISOR].model.image = null;
@@ -662,7 +675,7 @@ package bf_mixed_test_pkg;
         commit_round(chassis, b, table_lead, 1'b1);
         audit_cards(chassis & ~(1 << SUPERVISOR));
       end
-      for (int n = 0; n < 4000; n++) begin
+      for (int n = 0; n < 1500; n++) begin
         a.reg_read(REG_SCRUB_PASSES, passes);
         if (passes - passes_start >= 2) break;
         a.wait_cycles(64);
@@ -715,12 +728,13 @@ package bf_mixed_test_pkg;
       end
       a.reg_read(REG_SCRUB_PASSES, passes_start);
       a.reg_write(REG_SCRUB, 32'h1);
-      for (int n = 0; n < 4000; n++) begin
+      for (int n = 0; n < 1500; n++) begin
         a.reg_read(REG_SCRUB_PASSES, passes);
         if (passes - passes_start >= 2) break;
         a.wait_cycles(64);
       end
       a.reg_write(REG_SCRUB, 32'h0);
+      step($sformatf("SCRUB_PASSES from %0d to %0d", passes_start, passes));
       check(passes - passes_start >= 2, "the scrubbers did not finish two passes between batches");
       a.reg_read(REG_CORR_COUNT, corr_after);
       check(corr_after - corr_before == 32'(targets.size()),
@@ -810,6 +824,14 @@ package bf_mixed_test_pkg;
         return;
       end
       chassis = (1 << card_count) - 1;
+
+      // the log is flushed now and then, so a long run shows how far it got
+      fork
+        forever begin
+          repeat (4000) @(negedge clock_if.clk);
+          $fflush();
+        end
+      join_none
       min_results = 100000;
       if ($value$plusargs("fabric_loss=%d", loss)) begin
         fabric.drop_percent = loss;
@@ -837,7 +859,7 @@ package bf_mixed_test_pkg;
       wanted = '{0, POOL_LEVELS, TABLE_CODE_GROUP, TABLE_CODE_NH, TABLE_CODE_HOST_A, TABLE_CODE_HOST_B, TABLE_CODE_ACL};
 
       for (int i = 0; i < rounds && i < schedule.size(); i++) begin
-        note($sformatf("round %0d: %s from batch %0d", i, schedule[i].name(), number));
+        step($sformatf("round %0d: %s from batch %0d", i, schedule[i].name(), number));
         case (schedule[i])
           ROUND_COMMIT: begin
             commit_mixed();
