@@ -244,7 +244,16 @@ package bf_mixed_test_pkg;
               q.vrf = r.vrf;
               q.family = r.family;
               q.dst_addr = r.addr;
-            end else q = acl_stim.request_for(t.acl, r.tuple, r.acl_key, q);
+            end else begin
+              acl_tuple_s d;
+
+              // a key written under an earlier descriptor may hold a port above the last range label
+              d = t.acl.tuples[r.tuple];
+              if ((d.src_mode == ACL_PORT_RANGE && r.acl_key.src_port >= PORT_RANGES) ||
+                  (d.dst_mode == ACL_PORT_RANGE && r.acl_key.dst_port >= PORT_RANGES))
+                continue;
+              q = acl_stim.request_for(t.acl, r.tuple, r.acl_key, q);
+            end
             while (a.requests.size() >= 16) @(negedge clock_if.clk);
             a.requests.push_back(q);
             cover_hit("mixed_discarded_probed");
