@@ -657,7 +657,8 @@ package bf_mixed_test_pkg;
           target_s target;
           target = pick_target(table_id);
           if (target.table_id < 0) continue;
-          ecc_trial(named(target, "between batches"), bits, 60);
+          target = named(target, "between batches");
+          ecc_trial(target, bits, 60);
           step($sformatf("trial of %s, %0d-bit error", target.name, bits));
         end
       end
@@ -854,7 +855,21 @@ package bf_mixed_test_pkg;
       paced_traffic_on(chassis);
       commit_round(chassis, acl_setup_batch(16'd1), table_lead, 1'b1);
       number = 2;
-      commit_mixed();
+
+      // one tree of each family grows past its root, so that leaves of level 5 are read
+      begin
+        bf_batch b;
+        b = mixed_batch(number++);
+        for (int f = 0; f < 2; f++)
+          for (int n = 0; n < 30; n++) begin
+            prefix_s p;
+            p = table_stim.random_prefix(VRF_W'(route_vrfs[f]), f[0], table_stim.group_entries);
+            if (host_table(p) == 0) b.records.push_back(table_stim.route_add(p));
+          end
+        b.fill_covers(agents[SUPERVISOR].model.shadow());
+        commit_round(chassis, b, table_lead, 1'b1);
+        audit_cards(chassis);
+      end
 
       specials = '{ROUND_MALFORMED, ROUND_COUNT, ROUND_DESCRIPTOR, ROUND_LOST_VOTE, ROUND_ACL_ERROR, ROUND_HOST_ERROR, ROUND_CARD_RESET,
                    ROUND_SCRUB_DURING, ROUND_LOOKUP_ERROR_DURING};
