@@ -292,8 +292,10 @@ package bf_mixed_test_pkg;
         r.raw_kind = REC_ACL_ADD;
         r.raw_words = 2;
       end else if (kind == 1) begin
-        r = table_stim.route_add(route4(route_vrfs[$urandom_range(route_vrfs.size() - 1)], 32'h0A00_0000 | $urandom_range(255, 1), 24,
+        // an address bit set below the prefix length
+        r = table_stim.route_add(route4(route_vrfs[$urandom_range(route_vrfs.size() - 1)], 32'h0A00_0000, 24,
                                         $urandom_range(table_stim.nh_entries - 1)));
+        r.addr[7:0] = 8'($urandom_range(255, 1));
       end else begin
         r = table_stim.random_group($urandom_range(table_stim.group_entries - 1));
         r.size = 0;
