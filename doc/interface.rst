@@ -213,7 +213,7 @@ Range set: word 1 holds the low port in bits 15:0 and the high port in bits 31:1
 
 An action of 0 is permit, 1 deny and 2 redirect. The redirect index and ECMP flag are stored for every action and used only by a redirect.
 
-A record is malformed when its kind is unknown or reserved, its word count differs from the table, a length is out of range, an address has bits set below the prefix length, an IPv6 route arrives in the build without IPv6, or a group size is 0 or above 64. A batch whose record count differs from the batch end's count is malformed as well.
+A record is malformed when its kind is unknown or reserved, its word count differs from the table, a length is out of range, an address has bits set below the prefix length, an IPv6 route arrives in the build without IPv6, or a group size is 0 or above 64. A batch whose record count differs from the batch end's count fails with its own reason (4, count mismatch).
 
 ACL records are malformed in the build without the ACL stage, and also when:
 
