@@ -42,7 +42,7 @@ Targets not met
 - Two attempts to shorten these nets inside bf_mem were synthesized and not kept. Both registered the SCRUB bit for the node scrubber, settled the slot's choice between builder and scrubber from registers before the read strobe, and took the reported read address from the tree's and the scrubber's addresses instead of the macro address. The second reached −485.1 ps of netlist slack and +13.7 ps on the estimate at the reduced size, with the read-and-correct stage at −37.1 ps. At the full size it missed the estimate by 33.5 ps, on the pool's path from the builder's replace request into the credit count of level 1, and its netlist slack fell to −9,418 ps, where the unchanged design gave +15.5 ps and −4,957.7 ps in the same run (``make synth UNIT=bf_mem`` and ``make synth UNIT=bf_mem SIZE=full``, on the changed and on the unchanged RTL). What is left in both is the tree's read strobe, which arrives with the read cycle and must reach the chip enable, write enable and address of every macro of its bank within that cycle. Registering it in bf_mem would add a cycle to every level. It can start from registers only if the tree computes each level's strobe and address a cycle early, in the level above, with a copy for each group of macros, and synthesis is kept from joining the copies. Neither the RTL nor the synthesis script marks registers to be kept yet.
 - The ACL stage meets 1.739 ns on the synthesis estimate by 10.3 ps (``make synth UNIT=bf_acl``), but its netlist slack with ideal clocks and unbuffered nets is −435.5 ps after two attempts. The choice between builder and scrubber, the write code and the reset sweep are registered a cycle ahead of the banks, so the scrubber enable no longer reaches the write data. The worst paths left are on the lookup side: the read enable of a tuple's banks into their macros and row registers (−435.5 ps), the reduction of the tuple hits (−410 ps), the tuple hashes (−358 ps) and the compare of a read row (−330 ps). Each bit of a way's registered write code drives the write data of its 16 banks, at −72.7 ps on 59,904 macro pins. Copies of that register per group of tuples would remove these, but synthesis joins equal registers unless they are marked to be kept, which neither the RTL nor the synthesis script does yet.
 - The whole block meets 1.739 ns on the synthesis estimate at the reduced size by 48.4 ps (``make synth UNIT=bf_top``), with its worst path in the route engine's leaf-run merge (from ``event_key_q`` to ``merge_le_q`` of bf_build_tree). Its netlist slack with ideal clocks and unbuffered nets is −1,517.6 ps at 76,913 failing endpoints, from the ACL stage's ``init_done_q`` through the read enable of a tuple into the row register of its RAM wrapper.
-- The route engine meets 1.739 ns only on the synthesis estimate with buffering, by 45.1 ps as a whole (``make synth UNIT=bf_build_tree``). With ideal clocks and unbuffered nets its netlist slack is −493.9 ps as a whole, from the cached root's height into its results, and −276.8 ps in the write queues (``make synth UNIT=bf_build_tree_wq``), from a queue's head pointer through the address compares of a probe return. The path, slot, split, shift, join and separator units have not changed since the figures of the README were taken, and their netlist slacks then reached −401 ps. The whole engine was synthesized before the bounds on the source places of bf_build_tree_merge and bf_build_tree_tri were added, which were then synthesized alone.
+- The route engine meets 1.739 ns only on the synthesis estimate with buffering, by 59.5 ps as a whole (``make synth UNIT=bf_build_tree``). With ideal clocks and unbuffered nets its netlist slack is −337.8 ps as a whole, from the run flag through the pass key into the separator unit's key register, and −276.8 ps in the write queues (``make synth UNIT=bf_build_tree_wq``), from a queue's head pointer through the address compares of a probe return. The path, slot, split, shift, join and separator units have not changed since the figures of the README were taken, and their netlist slacks then reached −401 ps.
 - The shift datapath bf_build_tree_rotate misses 1.739 ns when synthesized alone, by 180.4 ps on the estimate (``make synth UNIT=bf_build_tree_rotate``), from the shift amount through the index arithmetic of the moved entries to the receiving node. It missed by 158.5 ps before its source places were bounded to the node, and the checks of those bounds lie on this path. It holds no registers, so alone it has the port budgets of a unit (30 % of the cycle at each side), while in bf_build_tree_shift it lies between that unit's registers. No change was tried for the clock. bf_build_tree_shift, which holds it between registers, meets the clock by 1.4 ps (``make synth UNIT=bf_build_tree_shift``).
 - The whole block has not been synthesized at the full size. Three runs of ``make synth`` were stopped by the machine running out of memory (the synthesis tool held 3.5 GB when the system, shared with other jobs, ran out). The route engine holds a register bit for every pool node (117,376 bits at the full size against 608 at the reduced size) and is the largest part of that run. It was not tried again, because the reduced run alone held 4.3 GB at its peak, so a full-size run within 10 GB could not be shown. The full-size units that were synthesized alone are listed in the README.
 - No unit has been placed and routed.
