@@ -64,11 +64,18 @@ module bf_build_tree_tri
     end
   end
 
-  // parts of (total - 2) / 3 keys, the last takes the rest
+  // parts of (total - 2) / 3 keys, the last takes the rest; the third is taken as a multiply by
+  // 171 / 512, which is exact for every value below 256
+  if (TOTAL_W > 8) begin : g_third_range
+    $error("the multiply by 171 / 512 takes a third only below 256");
+  end
+
   logic [SLOT_IDX_W-1:0] part;
   always_comb begin
     int unsigned part_size;
-    part = SLOT_IDX_W'((int'(total_q) - 2) / 3);
+    int unsigned shared_keys;
+    shared_keys = (total_q > TOTAL_W'(2)) ? 32'(total_q) - 32'd2 : 32'd0;
+    part = SLOT_IDX_W'((shared_keys * 32'd171) >> 9);
     part_size = 32'(part);
     first = '{default: '0};
     first.leaf = leaf_q;
