@@ -7,7 +7,7 @@ lint_off -rule UNUSEDPARAM -file "*/bf_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/bf_top.sv" -match "*key_req_c1*"
 lint_off -rule UNUSEDSIGNAL -file "*/bf_top.sv" -match "*key_acl_*_match_c2*"
 
-// the route engine's helpers take whole node words and read only the fields each step needs
+// the route engine's functions take whole node words and read only the fields each step needs
 lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree_merge.sv" -match "*'right'*"
 lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree_tri.sv" -match "*'right'*"

@@ -174,7 +174,7 @@ package bf_test_pkg;
           end
     endtask
 
-    // stimulus helpers
+    // stimulus tasks
     function bf_tables random_tables(bf_stimulus stim, int vrfs[$], int low, int high);
       bf_tables t;
       t = new();
