@@ -184,18 +184,101 @@ module bf_build_tree_shift
   wide_node_t shift_donor;
   wide_node_t shift_receiver;
   logic [KEY_W-1:0] shift_moved_key;
-  bf_build_tree_rotate u_rotate (
-    .over(underflow_q ? sib_q : over_q),
-    .sibling(underflow_q ? path_node_q : sib_q),
-    .to_right(underflow_q ? !right_q : right_q),
-    .amount(amount_q),
-    .separator(sep_q),
-    .donor_span_result(underflow_q ? sib_span_q : path_span_q),
-    .sibling_span_result(underflow_q ? path_span_q : sib_span_q),
-    .donor(shift_donor),
-    .receiver(shift_receiver),
-    .moved_key(shift_moved_key)
-  );
+  wide_node_t rotate_over;
+  wide_node_t rotate_sibling;
+  logic rotate_to_right;
+  logic [SLOT_IDX_W-1:0] rotate_amount;
+  logic [KEY_W-1:0] rotate_separator;
+  route_t rotate_donor_span;
+  route_t rotate_sibling_span;
+  assign rotate_over = underflow_q ? sib_q : over_q;
+  assign rotate_sibling = underflow_q ? path_node_q : sib_q;
+  assign rotate_to_right = underflow_q ? !right_q : right_q;
+  assign rotate_amount = amount_q;
+  assign rotate_separator = sep_q;
+  assign rotate_donor_span = underflow_q ? sib_span_q : path_span_q;
+  assign rotate_sibling_span = underflow_q ? path_span_q : sib_span_q;
+
+  // amount entries leave the donor; the separator and amount - 1 donor keys enter the receiver
+  // Each source place is taken as an unsigned index and checked against its array, so a place
+  // outside the node keeps the value the receiver or donor already holds.
+  always_comb begin
+    int n;
+    int s;
+    int k;
+    int unsigned from;
+    n = int'(rotate_over.count);
+    s = int'(rotate_sibling.count);
+    k = int'(rotate_amount);
+    shift_donor = rotate_over;
+    shift_receiver = rotate_sibling;
+    shift_moved_key = '0;
+
+    if (rotate_to_right) begin
+      from = n - k;
+      if (from < WIDE_KEYS) shift_moved_key = rotate_over.key[from];
+      shift_donor.count = WIDE_COUNT_W'(n - k);
+      for (int i = 0; i < WIDE_KEYS; i++) begin
+        if (i < k - 1) begin
+          from = n - k + 1 + i;
+          if (from < WIDE_KEYS) shift_receiver.key[i] = rotate_over.key[from];
+        end else if (i == k - 1) begin
+          shift_receiver.key[i] = rotate_separator;
+        end else begin
+          from = i - k;
+          if (from < WIDE_KEYS) shift_receiver.key[i] = rotate_sibling.key[from];
+        end
+      end
+      for (int i = 0; i < WIDE_SLOTS; i++) begin
+        if (i < k) begin
+          from = n - k + 1 + i;
+          if (from < WIDE_SLOTS) begin
+            shift_receiver.child[i] = rotate_over.child[from];
+            shift_receiver.result[i] = longer(rotate_over.result[from], rotate_donor_span);
+          end
+        end else begin
+          from = i - k;
+          if (from < WIDE_SLOTS) begin
+            shift_receiver.child[i] = rotate_sibling.child[from];
+            shift_receiver.result[i] = longer(rotate_sibling.result[from], rotate_sibling_span);
+          end
+        end
+      end
+    end else begin
+      from = k - 1;
+      if (from < WIDE_KEYS) shift_moved_key = rotate_over.key[from];
+      shift_donor.count = WIDE_COUNT_W'(n - k);
+      for (int i = 0; i < WIDE_KEYS; i++) begin
+        from = i + k;
+        if (from < WIDE_KEYS) shift_donor.key[i] = rotate_over.key[from];
+      end
+      for (int i = 0; i < WIDE_SLOTS; i++) begin
+        from = i + k;
+        if (from < WIDE_SLOTS) begin
+          shift_donor.child[i] = rotate_over.child[from];
+          shift_donor.result[i] = rotate_over.result[from];
+        end
+      end
+      for (int i = 0; i < WIDE_KEYS; i++) begin
+        if (i == s) shift_receiver.key[i] = rotate_separator;
+        else if (i > s && i - s - 1 < k - 1) begin
+          from = i - s - 1;
+          if (from < WIDE_KEYS) shift_receiver.key[i] = rotate_over.key[from];
+        end
+      end
+      for (int i = 0; i < WIDE_SLOTS; i++) begin
+        if (i <= s) shift_receiver.result[i] = longer(rotate_sibling.result[i], rotate_sibling_span);
+        else if (i - s - 1 < k) begin
+          from = i - s - 1;
+          if (from < WIDE_SLOTS) begin
+            shift_receiver.child[i] = rotate_over.child[from];
+            shift_receiver.result[i] = longer(rotate_over.result[from], rotate_donor_span);
+          end
+        end
+      end
+    end
+    shift_receiver.count = WIDE_COUNT_W'(s + k);
+  end
 
   // whether the pass key's entry moved to the sibling, and its slot afterwards
   logic moved;
