@@ -97,7 +97,7 @@ A result r is stored in a slot (a child's span result or a leaf interval) only i
 
 * Add: endpoints are inserted, then every slot on the two boundary paths that the prefix covers and where the rule allows it takes the result where the stored length is shorter or equal.
 * Delete: the record carries the cover, the longest prefix that contains the deleted one in the batch's final state. Every slot on the boundary paths holding the deleted prefix takes the cover where the rule allows it and is cleared otherwise. Where the rule bars the cover from a slot, the cover is also written into the nearest ancestor slot that allows it, unless a longer result is there. This handles a cover that was shadowed by longer routes when a split moved its span.
-* An endpoint e is removed only when the effective results on both sides are the same prefix, that is the same result and length l with e not a multiple of 2^(W − l). This holds across a leaf boundary.
+* An endpoint e is removed when no result stored on either side has e as a boundary, that is each side's effective result is absent or has a length l with e not a multiple of 2^(W − l). In a consistent tree this is the same as requiring the same prefix on both sides, because both sides of a key at which no route starts or ends lie in the same longest prefix. It holds across a leaf boundary. The sides can still differ while a batch runs, because a delete writes the cover of the batch's final state while a longer container that a later delete of the batch removes is still stored beside it, or before the add that gives the cover its final result. The merged interval then keeps the shorter of the two results, which covers both intervals, and the later operation brings it to its final value. A route added later in the batch with e as an endpoint inserts e again. After a batch, every endpoint of a live route is a key, and no endpoint of a deleted route that no live route shares is left, except a separator above the leaves that the rules below keep.
 * A split lifts to the parent any result that now covers a whole half. A join pushes a span result down only when it does not cover the merged span. A rebalance pushes the donor's span result into the entries it gives away and the receiver's into its own old entries.
 * Inserts shift keys into a sibling with room before splitting, and split two full siblings into three. Deletes join or rebalance a node that falls below half full.
 
@@ -165,7 +165,7 @@ bf_build_tree_path   path cache of one node a level, walk, probes and their retu
 bf_build_tree_slot   slot pass under the placement rule, cover fix, endpoint removal in the leaf
 bf_build_tree_sep    endpoint removal above the leaves
 bf_build_tree_split  key insertion, two-way split, three-way split (datapath bf_build_tree_tri)
-bf_build_tree_shift  sibling probe and shift through the parent separator (datapath bf_build_tree_rotate)
+bf_build_tree_shift  sibling probe and shift through the parent separator
 bf_build_tree_join   join of an underfull node with its sibling (datapath bf_build_tree_merge), root lowering
 bf_build_tree_wq     one write queue of four nodes for each bank level
 ==================== ==================================================================================
@@ -181,7 +181,7 @@ Every unit meets the clock with its ports budgeted as the chip's units are, so a
 * A split, shift or join copies the node, its bounds and its parent into its own registers before it works on them. The three-way split merges the two nodes in key order in one cycle and cuts the three parts in the next.
 * Endpoint removal above the leaves finds the separator's level in one cycle, merges the results of each side in a cycle of its own, and then rewrites one level of the path in four cycles (new node with the bits in which its span differs, span length, lift, cache write).
 
-An endpoint that a delete cannot remove from its leaf may be a separator in an internal node. The walk of such a key ends in the leftmost leaf to its right, with the key as that leaf's low bound, and the deepest level above whose slot is not the first holds it. The result on the right side is the longest on the walked path. For the left side the engine probes the address one below the key and takes the longest of the shared ancestors, the separator's left slot and the last slot of every node below it on the probed path. When both sides are the same prefix, the first key of the leaf (its successor) takes the separator's place, the leaf drops its first interval, and every node between them then begins at the successor. A result that covers the whole of such a node's shortened span is lifted into its parent's first slot, as in a rebalance. The nodes on the left side are not rewritten: their spans grow by the dropped interval, and every result they hold that contains the address below the separator also contains that interval. The leaf is then joined or rebalanced like any leaf that has lost a key.
+An endpoint that a delete cannot remove from its leaf may be a separator in an internal node. The walk of such a key ends in the leftmost leaf to its right, with the key as that leaf's low bound, and the deepest level above whose slot is not the first holds it. The result on the right side is the longest on the walked path. For the left side the engine probes the address one below the key and takes the longest of the shared ancestors, the separator's left slot and the last slot of every node below it on the probed path. When neither side has the key as a boundary and the left side's result is no longer than the right side's, the first key of the leaf (its successor) takes the separator's place, the leaf drops its first interval, and every node between them then begins at the successor. A result that covers the whole of such a node's shortened span is lifted into its parent's first slot, as in a rebalance. The nodes on the left side are not rewritten. Their spans grow by the dropped interval, and every result they hold that contains the address below the separator also contains the right side's longest result, and so that interval. The leaf is then joined or rebalanced like any leaf that has lost a key.
 
 The left-side probe reads the tree through the banks and the write queues, while nodes that the operation changed may still be only in the path cache. When the addresses it returns do not follow the separator's child pointer, the cache is queued, the queues are drained and the probe is repeated once. A separator whose probe is still stale is kept, and so is one whose successor leaf holds no key.
 

@@ -102,9 +102,10 @@ module bf_build_tree_join
   logic [SLOT_IDX_W-1:0] join_slot;
   assign join_slot = shift_units_right ? shift_join_path_slot : shift_units_sibling_slot;
 
-  // a separator that comes down into a leaf goes when both its sides hold the same prefix
+  // a separator that comes down into a leaf goes under the rule of an endpoint removal in the leaf
   logic [SLOT_IDX_W-1:0] key_idx;
   logic trim;
+  logic trim_take_right;
   wide_node_t merged_node;
   always_comb begin
     route_t left_result;
@@ -114,9 +115,10 @@ module bf_build_tree_join
     right_idx = key_idx + 1'b1;
     left_result = merged_q.result[slot_index(key_idx)];
     right_result = merged_q.result[slot_index(right_idx)];
-    trim = (level_q == leaf_level) && (left_result == right_result)
-        && (!left_result.valid || !block_start(shift_units_separator, left_result.length, family));
-    merged_node = trim ? remove_key(merged_q, key_idx) : merged_q;
+    trim = (level_q == leaf_level) && crosses_key(left_result, shift_units_separator, family)
+        && crosses_key(right_result, shift_units_separator, family);
+    trim_take_right = right_is_shorter(left_result, right_result);
+    merged_node = trim ? remove_endpoint(merged_q, key_idx, trim_take_right) : merged_q;
   end
 
   // the parent loses the separator and the sibling's slot

@@ -283,6 +283,25 @@ package bf_build_tree_pkg;
     return r;
   endfunction
 
+  // r is absent or contains both e - 1 and e, so e is no boundary of it
+  function automatic logic crosses_key(input route_t r, input logic [KEY_W-1:0] e, input logic family);
+    return !r.valid || !block_start(e, r.length, family);
+  endfunction
+
+  // of two results that both cross a key, the shorter covers the intervals on both its sides
+  function automatic logic right_is_shorter(input route_t left, input route_t right);
+    return left.valid && (!right.valid || (right.length < left.length));
+  endfunction
+
+  // key j goes out, and slot j keeps the result of the left or of the right interval
+  function automatic wide_node_t remove_endpoint(input wide_node_t n, input logic [SLOT_IDX_W-1:0] j,
+                                                 input logic take_right);
+    wide_node_t r;
+    r = remove_key(n, j);
+    if (take_right) r.result[slot_index(j)] = n.result[slot_index(j + 1'b1)];
+    return r;
+  endfunction
+
   function automatic wide_node_t split_left(input wide_node_t n, input logic family);
     wide_node_t r;
     int half;

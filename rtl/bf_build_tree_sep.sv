@@ -169,10 +169,12 @@ module bf_build_tree_sep
     left = pick[0];
   end
 
-  // both sides must give the same prefix, or none
+  // No result on either side may end or start at the key. The left side's nodes keep their results and
+  // take over the leaf's first interval, so their longest result must be no longer than the right side's,
+  // which covers that interval.
   logic same_sides;
-  assign same_sides = (!left_q.valid && !right_q.valid)
-      || ((left_q == right_q) && !block_start(seq_sep_key, left_q.length, family));
+  assign same_sides = crosses_key(left_q, seq_sep_key, family) && crosses_key(right_q, seq_sep_key, family)
+      && !right_is_shorter(left_q, right_q);
 
   // the leaf gives up its first key and interval, and every node up to the separator's begins at that key
   wide_node_t level_node;

@@ -156,8 +156,12 @@ module bf_build_tree_slot
     cover_replaces = !old_valid || (old_length <= seq_slot_cover.length);
   end
 
-  // endpoint removal in the leaf
+  // Endpoint removal in the leaf. The key goes when no result on either side ends or starts at it. The
+  // sides may still differ, because a delete writes the cover of the batch's final state while a longer
+  // container that the batch deletes later is still stored beside it, so the merged interval keeps the
+  // shorter result, which covers both.
   logic remove_ok;
+  logic remove_take_right;
   logic [SLOT_IDX_W-1:0] remove_idx;
   logic [SLOT_IDX_W-1:0] remove_key_idx;
   always_comb begin
@@ -167,8 +171,9 @@ module bf_build_tree_slot
     remove_key_idx = remove_idx - 1'b1;
     left_result = leaf_node.result[slot_index(remove_key_idx)];
     right_result = leaf_node.result[slot_index(remove_idx)];
-    remove_ok = (|path_slot_eq) && (remove_idx != '0) && (left_result == right_result)
-        && (!left_result.valid || !block_start(seq_slot_key, left_result.length, family));
+    remove_ok = (|path_slot_eq) && (remove_idx != '0) && crosses_key(left_result, seq_slot_key, family)
+        && crosses_key(right_result, seq_slot_key, family);
+    remove_take_right = right_is_shorter(left_result, right_result);
   end
 
   // sequencer
@@ -275,7 +280,7 @@ module bf_build_tree_slot
     end
 
     if (state_q == S_REMOVE) begin
-      removed_node_q <= remove_key(leaf_node, remove_key_idx);
+      removed_node_q <= remove_endpoint(leaf_node, remove_key_idx, remove_take_right);
       removed_idx_q <= remove_key_idx;
     end
 
