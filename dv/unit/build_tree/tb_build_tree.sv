@@ -1927,6 +1927,120 @@ module tb_build_tree;
     check_around(run[1], "leaf run shared");
   endtask
 
+  // Every endpoint of a live route is a key, and an endpoint of a deleted route that no live route shares
+  // is not.
+  task automatic check_endpoint_keys(input prefix_t gone[$], input string where);
+    /*verilator no_inline_task*/
+    foreach (gone[i]) begin
+      logic [KEY_W-1:0] ends[2];
+      ends[0] = gone[i].low;
+      ends[1] = gone[i].high;
+      foreach (ends[e]) begin
+        bit shared;
+        shared = 1'b0;
+        foreach (table_q[j]) begin
+          if (table_q[j].vrf == gone[i].vrf && table_q[j].family == gone[i].family
+              && (table_q[j].low == ends[e] || table_q[j].high == ends[e]))
+            shared = 1'b1;
+        end
+        if (!shared && tree_has_key(int'(gone[i].vrf), gone[i].family, ends[e])) begin
+          errors++;
+          $error("%s: vrf %0d keeps %h, an endpoint of the deleted %h/%0d that no live route has", where,
+                 gone[i].vrf, ends[e], gone[i].low, gone[i].length);
+        end
+      end
+    end
+    foreach (table_q[j]) begin
+      foreach (gone[i]) begin
+        if (table_q[j].vrf == gone[i].vrf && table_q[j].family == gone[i].family) begin
+          if (table_q[j].low != '0 && !tree_has_key(int'(table_q[j].vrf), table_q[j].family, table_q[j].low)) begin
+            errors++;
+            $error("%s: vrf %0d lost %h, the first address of %h/%0d", where, table_q[j].vrf, table_q[j].low,
+                   table_q[j].low, table_q[j].length);
+          end
+          if (!tree_has_key(int'(table_q[j].vrf), table_q[j].family, table_q[j].high)) begin
+            errors++;
+            $error("%s: vrf %0d lost %h, the end of %h/%0d", where, table_q[j].vrf, table_q[j].high,
+                   table_q[j].low, table_q[j].length);
+          end
+          break;
+        end
+      end
+    end
+  endtask
+
+  // routes added in one batch, then the changes of the next batch in one sorted chunk
+  task automatic nested_case(input prefix_t first[$], input prefix_t second[$], input bit removes[$],
+                             input string where);
+    /*verilator no_inline_task*/
+    prefix_t gone[$];
+    bit families[2];
+    int failed;
+    begin_batch();
+    apply_sorted(first, failed);
+    end_batch(1'b1, where);
+    begin_batch();
+    apply_mixed(second, removes, failed);
+    if (failed != 0) begin
+      errors++;
+      $error("%s: %0d ops failed", where, failed);
+    end
+    end_batch(1'b1, where);
+    foreach (second[i]) begin
+      if (removes[i]) gone.push_back(second[i]);
+      families[second[i].family] = 1'b1;
+    end
+    foreach (families[f]) if (families[f]) check_all(int'(second[0].vrf), f[0], 64, where);
+    check_endpoint_keys(gone, where);
+  endtask
+
+  // routes deleted in the batch that deletes a prefix containing them, or that adds or changes their cover
+  task automatic test_nested_delete();
+    /*verilator no_inline_task*/
+    prefix_t routes[$];
+    prefix_t changes[$];
+    bit removes[$];
+    clear_world();
+
+    routes = '{v4(1, 32'h0, 0, 1), v4(1, 32'h0a00_0000, 8, 2)};
+    nested_case(routes, routes, '{1'b1, 1'b1}, "nested /0 and /8");
+    routes = '{v4(2, 32'h0a00_0000, 8, 1), v4(2, 32'h0a01_0000, 16, 2)};
+    nested_case(routes, routes, '{1'b1, 1'b1}, "nested /8 and /16");
+    routes = '{v4(3, 32'h0, 1, 1), v4(3, 32'h0a00_0000, 8, 2)};
+    nested_case(routes, routes, '{1'b1, 1'b1}, "nested /1 and /8");
+    routes = '{v4(4, 32'h0, 0, 1), v4(4, 32'h0, 24, 2), v4(4, 32'hffff_ff00, 24, 3)};
+    nested_case(routes, routes, '{1'b1, 1'b1, 1'b1}, "nested /0 and /24s");
+    routes = '{v4(5, 32'h0, 0, 1), v4(5, 32'h0a00_0000, 8, 2), v4(5, 32'h0a01_0000, 16, 3)};
+    nested_case(routes, routes, '{1'b1, 1'b1, 1'b1}, "nested /0, /8 and /16");
+
+    // the inner delete runs before the add of its cover, or before the cover's new result
+    routes = '{v4(6, 32'h0a00_0000, 8, 2)};
+    changes = '{v4(6, 32'h0, 0, 1), v4(6, 32'h0a00_0000, 8, 2)};
+    nested_case(routes, changes, '{1'b0, 1'b1}, "cover added");
+    routes = '{v4(7, 32'h0, 0, 1), v4(7, 32'h0a00_0000, 8, 2)};
+    changes = '{v4(7, 32'h0, 0, 9), v4(7, 32'h0a00_0000, 8, 2)};
+    nested_case(routes, changes, '{1'b0, 1'b1}, "cover changed");
+
+    // the outer route alone goes, and the inner one keeps its endpoints
+    routes = '{v4(8, 32'h0, 0, 1), v4(8, 32'h0a00_0000, 8, 2), v4(8, 32'h0a01_0000, 16, 3)};
+    changes = '{v4(8, 32'h0a00_0000, 8, 2)};
+    nested_case(routes, changes, '{1'b1}, "outer deleted");
+
+    // extreme routes of both families, all deleted in one batch
+    routes = '{v4(9, 32'h0, 0, 1), v4(9, 32'h0, 31, 2), v4(9, 32'h0a00_0000, 8, 3), v4(9, 32'h7fff_fffe, 31, 4),
+               v4(9, 32'hffff_ff00, 24, 5), v4(9, 32'hffff_fffe, 31, 6), v4(9, 32'h8000_0000, 1, 7)};
+    if (IPV6_EN) begin
+      routes.push_back(make_prefix(9, 1'b1, 64'h0, 0, 11));
+      routes.push_back(make_prefix(9, 1'b1, 64'h0000_0000_0001_0000, 48, 12));
+      routes.push_back(make_prefix(9, 1'b1, 64'h0000_0000_ffff_fffe, 63, 13));
+      routes.push_back(make_prefix(9, 1'b1, 64'hffff_ffff_ffff_ffff, 64, 14));
+      routes.push_back(make_prefix(9, 1'b1, 64'h0a00_0000_0000_0000, 8, 15));
+    end
+    removes.delete();
+    foreach (routes[i]) removes.push_back(1'b1);
+    nested_case(routes, routes, removes, "extremes");
+  endtask
+
   // update rate: random routes into one VRF while the slot schedule runs
   task automatic test_rate(input int routes);
     /*verilator no_inline_task*/
@@ -2436,6 +2550,8 @@ module tb_build_tree;
     $display("back to back done, %0d errors", errors);
     test_leaf_run();
     $display("leaf run done, %0d errors", errors);
+    test_nested_delete();
+    $display("nested delete done, %0d errors", errors);
     test_random(12, 40, 3, 1'b1, 1'b0);
     $display("random done, %0d errors", errors);
     test_random(10, 60, 1, 1'b1, 1'b1);
