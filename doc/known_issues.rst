@@ -35,6 +35,7 @@ Targets not met
 - The ACL stage meets 1.739 ns on the synthesis estimate by 10.3 ps (``make synth UNIT=bf_acl``), but its netlist slack with ideal clocks and unbuffered nets is −435.5 ps after two attempts. The choice between builder and scrubber, the write code and the reset sweep are registered a cycle ahead of the banks, so the scrubber enable no longer reaches the write data. The worst paths left are on the lookup side: the read enable of a tuple's banks into their macros and row registers (−435.5 ps), the reduction of the tuple hits (−410 ps), the tuple hashes (−358 ps) and the compare of a read row (−330 ps). Each bit of a way's registered write code drives the write data of its 16 banks, at −72.7 ps on 59,904 macro pins. Copies of that register per group of tuples would remove these, but synthesis joins equal registers unless they are marked to be kept, which neither the RTL nor the synthesis script does yet.
 - The whole block meets 1.739 ns on the synthesis estimate at the reduced size by 48.4 ps (``make synth UNIT=bf_top``), with its worst path in the route engine's leaf-run merge (from ``event_key_q`` to ``merge_le_q`` of bf_build_tree). Its netlist slack with ideal clocks and unbuffered nets is −1,517.6 ps at 76,913 failing endpoints, from the ACL stage's ``init_done_q`` through the read enable of a tuple into the row register of its RAM wrapper.
 - The route engine meets 1.739 ns only on the synthesis estimate with buffering, by 59.5 ps as a whole (``make synth UNIT=bf_build_tree``). With ideal clocks and unbuffered nets its netlist slack is −337.8 ps as a whole, from the run flag through the pass key into the separator unit's key register, and −276.8 ps in the write queues (``make synth UNIT=bf_build_tree_wq``), from a queue's head pointer through the address compares of a probe return. The path, slot, split, shift, join and separator units have not changed since the figures of the README were taken, and their netlist slacks then reached −401 ps.
+- Since the endpoint removal rule changed, only ``unit_build_tree``, ``unit_build_tree_min`` and the four rows ``top_sorted_nested_delete``, ``top_sorted_extremes`` and their minimal builds have been run. The other ``top_sorted_*`` rows, ``top_leaf_join``, ``top_leaf_join_minimal``, ``top_nested_routes``, ``top_equal_neighbours``, ``top_adjacent_batch``, ``top_churn``, ``top_update_rate`` and ``top_update_rate_loaded`` have not, and neither have the route engine's deliberate test bugs, whose lines moved.
 - The sibling shift's datapath is no longer a unit of its own, because it held no registers and served bf_build_tree_shift alone. It is now logic of bf_build_tree_shift between that unit's registers, where it met 1.739 ns by 1.4 ps on the estimate before the move (``make synth UNIT=bf_build_tree_shift``). The shift has not been synthesized since the move, and neither have the separator removal and the join since their endpoint rule changed. The slot pass meets the clock by 27.2 ps with the new rule, at 33,190 cells (``make synth UNIT=bf_build_tree_slot``).
 - The whole block has not been synthesized at the full size. Three runs of ``make synth`` were stopped by the machine running out of memory (the synthesis tool held 3.5 GB when the system, shared with other jobs, ran out). The route engine holds a register bit for every pool node (117,376 bits at the full size against 608 at the reduced size) and is the largest part of that run. It was not tried again, because the reduced run alone held 4.3 GB at its peak, so a full-size run within 10 GB could not be shown. The full-size units that were synthesized alone are listed in the README.
 - No unit has been placed and routed.
