@@ -1255,7 +1255,8 @@ package bf_model_pkg;
     TAKE_DISCARD,
     TAKE_HOLD,
     TAKE_REPEAT,
-    TAKE_ERROR
+    TAKE_ERROR,
+    TAKE_LOST
   } take_e;
 
   // participant decision table
@@ -1274,6 +1275,16 @@ package bf_model_pkg;
     int repeats;
     int holds;
 
+    // the coordinator's finished record, and the last batch this card voted YES on
+    bit finished;
+    bit [BATCH_W-1:0] finished_batch;
+    decision_e finished_decision;
+    longint unsigned finished_time;
+    bit voted_yes;
+    bit [BATCH_W-1:0] yes_batch;
+    bit out_of_sync;
+    bit [BATCH_W-1:0] lost_batch;
+
     function new();
       reset();
     endfunction
@@ -1290,6 +1301,57 @@ package bf_model_pkg;
       errors = 0;
       repeats = 0;
       holds = 0;
+      finished = 1'b0;
+      finished_batch = '0;
+      finished_decision = DECISION_NONE;
+      finished_time = 0;
+      voted_yes = 1'b0;
+      yes_batch = '0;
+      out_of_sync = 1'b0;
+      lost_batch = '0;
+    endfunction
+
+    // 16-bit serial order of batch numbers
+    static function bit earlier(bit [BATCH_W-1:0] a, bit [BATCH_W-1:0] b);
+      bit [BATCH_W-1:0] diff;
+      diff = b - a;
+      return diff != 0 && !diff[BATCH_W-1];
+    endfunction
+
+    function void voted(bit [BATCH_W-1:0] batch);
+      voted_yes = 1'b1;
+      yes_batch = batch;
+    endfunction
+
+    function void learn(bit [BATCH_W-1:0] batch, decision_e decision, longint unsigned activation);
+      finished = 1'b1;
+      finished_batch = batch;
+      finished_decision = decision;
+      finished_time = activation;
+    endfunction
+
+    // the held batch against the finished record, taken as prepared because the tests settle only prepared batches
+    function take_e settle();
+      if (!open || !finished || earlier(finished_batch, open_batch)) return TAKE_REPEAT;
+      if (open_batch == finished_batch) begin
+        open = 1'b0;
+        last_batch = open_batch;
+        last_decision = finished_decision;
+        if (finished_decision == DECISION_ABORT) return TAKE_DISCARD;
+        committed = 1'b1;
+        committed_batch = open_batch;
+        return TAKE_ARM;
+      end
+      open = 1'b0;
+      last_batch = open_batch;
+      if (voted_yes && yes_batch == open_batch) begin
+        out_of_sync = 1'b1;
+        lost_batch = open_batch;
+        last_decision = DECISION_NONE;
+        return TAKE_LOST;
+      end
+      last_decision = DECISION_ABORT;
+      return TAKE_DISCARD;
     endfunction
 
     // 1 when a held ABORT names the batch, so the builder discards it as soon as it shows it
@@ -1324,8 +1386,9 @@ package bf_model_pkg;
         return (kind == FRM_COMMIT) ? TAKE_ARM : TAKE_DISCARD;
       end
 
-      // a held ABORT is the last decision at once
-      if (kind == FRM_ABORT && !open && !(committed && committed_batch == batch)) begin
+      // a held ABORT is the last decision at once, also behind an earlier batch that waits to be settled
+      if (kind == FRM_ABORT && ((!open && !(committed && committed_batch == batch)) || (open && earlier(open_batch, batch))))
+      begin
         held = 1'b1;
         held_batch = batch;
         last_decision = DECISION_ABORT;

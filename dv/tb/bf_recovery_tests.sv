@@ -366,12 +366,10 @@ package bf_recovery_pkg;
           deliver_batch(others, delta, BATCH_PREPARED);
           deliver_batch(1 << victim, reload, BATCH_PREPARED);
         join
-        for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b1;
         coordinate(all_cards, number, lead, 400000, 600000, outcome);
         expect_outcome(all_cards, outcome, 1'b1, number);
         settle(all_cards, 400000);
         for (int c = 0; c < card_count; c++) begin
-          agents[c].strict_activation = 1'b0;
           check(agents[c].flip_edge == agents[1].flip_edge,
                 $sformatf("card %0d activated batch %0d at edge %0d, card 1 at %0d", c, number, agents[c].flip_edge,
                           agents[1].flip_edge));
@@ -672,12 +670,10 @@ package bf_recovery_pkg;
         deliver_batch(lines, delta, BATCH_PREPARED);
         deliver_batch(1 << SUPERVISOR, reload, BATCH_PREPARED);
       join
-      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b1;
       coordinate(all_cards, 16'd5, lead, 400000, 600000, outcome);
       expect_outcome(all_cards, outcome, 1'b1, 16'd5);
       settle(all_cards, 400000);
       for (int c = 0; c < card_count; c++) begin
-        agents[c].strict_activation = 1'b0;
         check(agents[c].flips == flips_before[c] + 1, $sformatf("card %0d flipped %0d times since batch 3", c,
                                                              agents[c].flips - flips_before[c]));
       end
@@ -711,7 +707,6 @@ package bf_recovery_pkg;
       deliver_batch(all_cards, delta, BATCH_PREPARED);
       fabric.cut_kind = FRM_COMMIT;
       fabric.cut_mask = (1 << 3) | (1 << 4);
-      for (int c = 1; c < card_count; c++) agents[c].strict_activation = 1'b1;
       start_commit(all_cards, 16'd3, 400000);
       begin
         int n;
@@ -785,7 +780,6 @@ package bf_recovery_pkg;
         end
       end
       for (int c = 1; c < card_count; c++) begin
-        agents[c].strict_activation = 1'b0;
         check(agents[c].flip_edge == agents[1].flip_edge,
               $sformatf("card %0d activated batch 4 at edge %0d, card 1 at %0d", c, agents[c].flip_edge, agents[1].flip_edge));
       end
@@ -806,11 +800,9 @@ package bf_recovery_pkg;
         deliver_batch(lines, delta, BATCH_PREPARED);
         deliver_batch(1 << SUPERVISOR, reload, BATCH_PREPARED);
       join
-      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b1;
       coordinate(all_cards, 16'd5, lead, 400000, 600000, outcome);
       expect_outcome(all_cards, outcome, 1'b1, 16'd5);
       settle(all_cards, 400000);
-      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b0;
       same_tables(SUPERVISOR, 1);
       check_epochs(all_cards);
       for (int c = 0; c < card_count; c++) check_reachable(c);
@@ -1041,11 +1033,9 @@ package bf_recovery_pkg;
         deliver_batch(others, delta, BATCH_PREPARED);
         deliver_batch(all_cards & ~others, reload, BATCH_PREPARED);
       join
-      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b1;
       coordinate(all_cards, 16'd3, lead, 400000, 600000, outcome);
       expect_outcome(all_cards, outcome, 1'b1, 16'd3);
       settle(all_cards, 400000);
-      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b0;
       same_tables(3, 1);
       same_tables(SUPERVISOR, 1);
       check_epochs(all_cards);
@@ -1195,12 +1185,10 @@ package bf_recovery_pkg;
         deliver_batch(others, delta, BATCH_PREPARED);
         deliver_batch(1 << silent, reload, BATCH_PREPARED);
       join
-      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b1;
       coordinate(all_cards, 16'd6, lead, 400000, 600000, outcome);
       expect_outcome(all_cards, outcome, 1'b1, 16'd6);
       settle(all_cards, 400000);
       for (int c = 0; c < card_count; c++) begin
-        agents[c].strict_activation = 1'b0;
         check(agents[c].flip_edge == agents[1].flip_edge,
               $sformatf("card %0d activated batch 6 at edge %0d, card 1 at %0d", c, agents[c].flip_edge, agents[1].flip_edge));
       end
@@ -1244,7 +1232,6 @@ package bf_recovery_pkg;
       delta = stim.random_batch(agents[1].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd3);
       next = stim.random_batch(after(agents[1].model.shadow(), delta), vrfs, 20, stim.group_entries, IPV6_EN, 16'd4);
       deliver_batch(all_cards, delta, BATCH_PREPARED);
-      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b1;
       lead = 20000;
       start_time = chassis_time_at(agents[SUPERVISOR].now);
       start_commit(all_cards, 16'd3, 400000);
@@ -1324,7 +1311,6 @@ package bf_recovery_pkg;
       end
       expect_outcome(all_cards, outcome, 1'b1, 16'd4);
       settle(all_cards, 400000);
-      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b0;
       same_flip_edge(all_cards, 16'd4);
 
       // votes given only on the prepared batch
@@ -1394,7 +1380,6 @@ package bf_recovery_pkg;
       lead = 30000;
 
       // exact activation
-      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b1;
       delta = stim.random_batch(agents[1].model.shadow(), vrfs, 30, stim.group_entries, IPV6_EN, 16'd3);
       commit_round(all_cards, delta, lead, 1'b1);
       same_flip_edge(all_cards, 16'd3);
@@ -1421,7 +1406,6 @@ package bf_recovery_pkg;
       note("duplicate COMMITs of batch 4 changed nothing");
 
       // COMMIT reaching one card after its time
-      agents[victim].strict_activation = 1'b0;
       fabric.hold_kind = FRM_COMMIT;
       fabric.hold_target = victim;
       fabric.hold_cycles = int'(lead_cycles(lead)) + 3000;
@@ -1441,7 +1425,6 @@ package bf_recovery_pkg;
       check_epochs(all_cards);
       wait_coordinator_idle();
       clear_irqs(all_cards);
-      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b0;
       note("late COMMIT of batch 5 activated at once");
 
       // NACK from an exhausted pool
@@ -1490,10 +1473,8 @@ package bf_recovery_pkg;
 
       // retry commits
       delta = renumber(delta, 16'd8);
-      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b1;
       commit_round(all_cards, delta, lead, 1'b1);
       same_flip_edge(all_cards, 16'd8);
-      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b0;
       probe(victim, grown, 100);
       audit_all("after the retry");
       check_protocol(all_cards, "after the retry");
@@ -1523,7 +1504,6 @@ package bf_recovery_pkg;
       delta = stim.random_batch(agents[1].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd3);
       next = stim.random_batch(after(agents[1].model.shadow(), delta), vrfs, 20, stim.group_entries, IPV6_EN, 16'd4);
       deliver_batch(all_cards, delta, BATCH_PREPARED);
-      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b1;
       lead = 20000;
       start_time = chassis_time_at(agents[SUPERVISOR].now);
       start_commit(all_cards, 16'd3, 400000);
@@ -1572,7 +1552,6 @@ package bf_recovery_pkg;
         check(all_flipped(all_cards, flips_before), "batch 3 not activated on every card");
       end
       same_flip_edge(all_cards, 16'd3);
-      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b0;
       repeat (50) @(negedge clock_if.clk);
       for (int c = 0; c < card_count; c++) begin
         agents[c].reg_read(REG_IRQ_STATUS, status);
@@ -1608,10 +1587,8 @@ package bf_recovery_pkg;
 
       // the same records commit
       lead = 12000;
-      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b1;
       commit_round(all_cards, renumber(next, 16'd5), lead, 1'b1);
       same_flip_edge(all_cards, 16'd5);
-      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b0;
       audit_all("after batch 5");
       check_protocol(all_cards, "after batch 5");
       traffic_off(all_cards);

@@ -37,16 +37,16 @@ package bf_tb_pkg;
   localparam bit [1:0] RESP_OKAY = 2'd0;
   localparam bit [1:0] RESP_SLVERR = 2'd2;
 
-  // cycles a card may take to act on a delivered COMMIT
-  localparam int COMMIT_SETTLE = 256;
+  // cycles from the last beat of a COMMIT, or of a PREPARE or STATUS request whose finished record arms it, to the
+  // earliest activation cycle
+  localparam int SPEC_COMMIT_FLIP = 9;
+  localparam int SPEC_FINISHED_FLIP = 10;
   localparam int AXIL_TIMEOUT = 4000;
 
   typedef struct {
     request_t request;
     longint due;
     result_t expected;
-    result_t alternate;
-    bit ambiguous;
   } expect_s;
 
   class bf_card_agent;
@@ -79,13 +79,10 @@ package bf_tb_pkg;
     bit pending;
     longint unsigned pending_time;
     longint delivered_edge;
-    bit window;
-    bit window_seen_new;
-    bit strict_activation;
+    longint flip_due;
     bit late_expected;
     longint flip_edge;
     int flips;
-    int windows;
 
     // batches written behind the open one
     bf_batch queued[$];
@@ -118,12 +115,10 @@ package bf_tb_pkg;
       batch_open = 1'b0;
       pending = 1'b0;
       delivered_edge = -1;
-      window = 1'b0;
-      strict_activation = 1'b0;
+      flip_due = -1;
       late_expected = 1'b0;
       flip_edge = -1;
       flips = 0;
-      windows = 0;
     endfunction
 
     function bit in_reset();
@@ -163,8 +158,8 @@ package bf_tb_pkg;
       first_accept_cycle = -1;
       batch_open = 1'b0;
       pending = 1'b0;
-      window = 1'b0;
       delivered_edge = -1;
+      flip_due = -1;
       queued.delete();
     endfunction
 
@@ -194,76 +189,107 @@ package bf_tb_pkg;
       model.activate();
       pending = 1'b0;
       batch_open = 1'b0;
-      window = 1'b0;
       delivered_edge = -1;
+      flip_due = -1;
       flips++;
       flip_edge = k;
       if (last_accept_edge == k - 1) cover_hit("accept_one_cycle_before_tick");
       open_queued();
     endfunction
 
-    // the cycle accepted at now k started at now k - 1
+    // the lookup accepted at edge k entered in the cycle that edge k - 1 started
     function void update_epoch(longint k);
-      bit settled;
-      if (!pending) return;
-      if (chassis_time_at(k - 1) < pending_time) return;
-      settled = (delivered_edge >= 0) && (delivered_edge + COMMIT_SETTLE <= k);
-      if (!window && settled) begin
-        flip(k);
-        cover_hit("exact_activation");
-        return;
-      end
-      if (!window) begin
-        window = 1'b1;
-        window_seen_new = 1'b0;
-        windows++;
-        if ($test$plusargs("fabric_trace")) $display("EPOCH card %0d window opens at edge %0d", id, k);
-        cover_hit("activation_window");
-        if (strict_activation)
-          check(1'b0, $sformatf("card %0d: COMMIT not delivered %0d cycles before its activation time", id, COMMIT_SETTLE));
-      end
-      if (settled) flip(k);
+      if (!pending || k < flip_due) return;
+      cycle_check(k == flip_due, $sformatf("card %0d: flip due at edge %0d taken at %0d", id, flip_due, k));
+      flip(k);
     endfunction
 
-    function void commit_delivered(bit [BATCH_W-1:0] batch, longint unsigned activation, longint k);
+    // first agent edge whose lookup sees a time at or past the activation time
+    static function longint tick_edge(longint unsigned activation);
+      longint k;
+      if (activation <= time_base) return 1;
+      k = longint'(((activation - time_base) * 1000) / 1739);
+      while (k > 1 && chassis_time_at(k - 2) >= activation) k--;
+      while (chassis_time_at(k - 1) < activation) k++;
+      return k;
+    endfunction
+
+    // k is the edge that took the COMMIT's last beat, or for the supervisor's own participant the edge at which the
+    // testbench learned of the decision, which must then leave the activation exact
+    function void commit_delivered(bit [BATCH_W-1:0] batch, longint unsigned activation, longint k, bit internal = 1'b0);
       if (model.part.decide(FRM_COMMIT, batch) != TAKE_ARM) return;
+      arm(batch, activation, k, internal ? 0 : SPEC_COMMIT_FLIP);
+    endfunction
+
+    // a delay of 0 is the supervisor's own participant, which the testbench must see before the tick
+    function void arm(bit [BATCH_W-1:0] batch, longint unsigned activation, longint k, int delay);
+      longint tick;
+      tick = tick_edge(activation);
       pending = 1'b1;
       pending_time = activation;
       delivered_edge = k;
-      late_expected = chassis_time_at(k) >= activation;
+      if (delay == 0)
+        check(k + 16 < tick, $sformatf("card %0d: own COMMIT of batch %0d seen at edge %0d, activation at edge %0d", id, batch,
+                                       k, tick));
+      late_expected = k + delay > tick;
+      flip_due = late_expected ? k + delay : tick;
+      cover_hit(late_expected ? "late_activation" : "exact_activation");
+      if ($test$plusargs("fabric_trace"))
+        $display("EPOCH card %0d COMMIT %0d taken at edge %0d, tick at edge %0d, flip due at %0d", id, batch, k, tick, flip_due);
+    endfunction
+
+    // a held batch settled from the coordinator's finished record
+    function void settle_finished(longint k);
+      case (model.part.settle())
+        TAKE_ARM: begin
+          arm(model.part.last_batch, model.part.finished_time, k, SPEC_FINISHED_FLIP);
+          cover_hit("finished_record_commit");
+        end
+        TAKE_DISCARD: begin
+          discard_open();
+          cover_hit("finished_record_abort");
+        end
+        TAKE_LOST: begin
+          discard_open();
+          cover_hit("finished_record_out_of_sync");
+        end
+        default: ;
+      endcase
+    endfunction
+
+    function void discard_open();
+      model.discard();
+      batch_open = 1'b0;
+      delivered_edge = -1;
+      open_queued();
     endfunction
 
     function void abort_delivered(bit [BATCH_W-1:0] batch);
       if (model.part.decide(FRM_ABORT, batch) != TAKE_DISCARD) return;
-      model.discard();
-      batch_open = 1'b0;
-      delivered_edge = -1;
       cover_hit("abort_seen");
-      open_queued();
+      discard_open();
     endfunction
 
-    // link rules, then the decision table
+    // link rules, then the decision table or the finished record
     function void frame_in(frame_t f, longint k);
       if (!model.link.receive(f)) return;
-      if (f.header.kind == FRM_COMMIT) commit_delivered(f.info.batch, f.time_ns, k);
-      else if (f.header.kind == FRM_ABORT) abort_delivered(f.info.batch);
+      case (f.header.kind)
+        FRM_COMMIT: commit_delivered(f.info.batch, f.time_ns, k);
+        FRM_ABORT: abort_delivered(f.info.batch);
+        FRM_PREPARE, FRM_STATUS_REQ: begin
+          if (f.info.last_decision != DECISION_NONE) begin
+            model.part.learn(f.info.last_batch, f.info.last_decision, f.time_ns);
+            if (batch_open && !pending) settle_finished(k);
+          end
+        end
+        default: ;
+      endcase
     endfunction
 
     function void check_result(expect_s e, result_t observed, longint k);
-      bit ok;
-      ok = (observed == e.expected);
-      if (e.ambiguous && e.alternate != e.expected) begin
-        if (observed == e.alternate) begin
-          window_seen_new = 1'b1;
-          ok = 1'b1;
-        end else if (ok && window_seen_new) begin
-          ok = 1'b0;
-        end
-      end
       result_checks++;
-      check(ok, $sformatf("card %0d edge %0d: %s\n  expected %s\n  observed %s%s", id, k, request_text(e.request),
-                          result_text(e.expected), result_text(observed),
-                          e.ambiguous ? $sformatf("\n  or       %s", result_text(e.alternate)) : ""));
+      check(observed == e.expected, $sformatf("card %0d edge %0d: %s\n  expected %s\n  observed %s", id, k,
+                                              request_text(e.request), result_text(e.expected), result_text(observed)));
     endfunction
 
     function void sample();
@@ -326,8 +352,6 @@ package bf_tb_pkg;
           e.request = request_t'(vif.s_req_tdata);
           e.due = k + SPEC_LATENCY;
           e.expected = model.answer(e.request, model.active);
-          e.ambiguous = window;
-          e.alternate = window ? model.answer(e.request, !model.active) : e.expected;
           expected.push_back(e);
           accepts++;
           if (first_accept_cycle < 0) first_accept_cycle = c;
@@ -633,6 +657,7 @@ package bf_tb_pkg;
     int cut_kind;
     int cut_mask;
     bit closed[CARDS];
+    bit cut[CARDS];
 
     // counts
     int sent;
@@ -675,6 +700,7 @@ package bf_tb_pkg;
       cut_kind = -1;
       cut_mask = 0;
       foreach (closed[c]) closed[c] = 1'b0;
+      foreach (cut[c]) cut[c] = 1'b0;
       sent = 0;
       dropped = 0;
       delivered = 0;
@@ -712,6 +738,24 @@ package bf_tb_pkg;
       inbox[f.target].insert(at, f);
     endfunction
 
+    // both directions of one card's link, with every frame in flight on it lost
+    function void cut_link(int card);
+      cut[card] = 1'b1;
+      for (int c = 0; c < CARDS; c++) begin
+        int held;
+        held = inbox[c].size();
+        if (c == card) inbox[c].delete();
+        else inbox[c] = inbox[c].find(f) with (f.source != card);
+        dropped += held - inbox[c].size();
+      end
+      if (coordinator != null) coordinator.inbox = coordinator.inbox.find(f) with (f.source != card);
+      cover_hit("link_cut");
+    endfunction
+
+    function void restore_link(int card);
+      cut[card] = 1'b0;
+    endfunction
+
     function void inject(int target, beats_t beats, bit corrupt, longint now);
       bf_frame f;
       f = new();
@@ -740,7 +784,7 @@ package bf_tb_pkg;
             commit_time = body.time_ns;
             commit_edge = now;
             // the coordinator's own participant takes the decision internally
-            if (f.source >= 0) cards[f.source].commit_delivered(body.info.batch, body.time_ns, now);
+            if (f.source >= 0) cards[f.source].commit_delivered(body.info.batch, body.time_ns, now, 1'b1);
           end else if (body.info.batch == commit_batch) begin
             check(body.time_ns == commit_time, $sformatf("COMMIT times differ: %0d and %0d", commit_time, body.time_ns));
           end
@@ -750,6 +794,7 @@ package bf_tb_pkg;
           abort_seen = 1'b1;
         end
         FRM_VOTE: begin
+          if (body.info.vote == VOTE_YES && f.source >= 0) cards[f.source].model.part.voted(body.info.batch);
           if (body.info.vote == VOTE_YES) votes_yes[body.header.src]++;
           if (body.info.vote == VOTE_NACK) votes_nack[body.header.src]++;
         end
@@ -785,6 +830,11 @@ package bf_tb_pkg;
       if (mute_source >= 0 && f.source == mute_source && now < mute_until) begin
         dropped++;
         cover_hit("frame_muted");
+        return;
+      end
+      if ((f.source >= 0 && f.source < CARDS && cut[f.source]) || cut[f.target]) begin
+        dropped++;
+        cover_hit("link_cut_drop");
         return;
       end
       if (int'(body.header.kind) == cut_kind && cut_mask[f.target]) begin
@@ -834,19 +884,15 @@ package bf_tb_pkg;
       end
     endfunction
 
-    // a card may act on a late COMMIT within cycles of its last beat, so the model learns of it at the first
-    function void starting(bf_frame f, longint now);
-      frame_t body;
-      if (trace) $display("FRAME %0d starts into card %0d: %s", now, f.target, f.text());
-      if (f.corrupt) return;
-      body = f.body();
-      cards[f.target].frame_in(body, now);
-    endfunction
-
-    function void arrived(bf_frame f, longint now);
+    // the model takes a frame at the edge that takes its last beat
+    function void arrived(bf_frame f, longint taken_at);
       delivered++;
-      if (trace) $display("FRAME %0d delivered to card %0d%s: %s", now, f.target, f.corrupt ? " corrupt" : "", f.text());
-      if (f.corrupt) corrupted_to[f.target]++;
+      if (trace) $display("FRAME %0d delivered to card %0d%s: %s", taken_at, f.target, f.corrupt ? " corrupt" : "", f.text());
+      if (f.corrupt) begin
+        corrupted_to[f.target]++;
+        return;
+      end
+      cards[f.target].frame_in(f.body(), taken_at);
     endfunction
 
     task run_transmit(int c);
@@ -902,12 +948,20 @@ package bf_tb_pkg;
       bf_card_agent a;
       bf_frame current;
       int beat;
+      longint taken_at;
       a = cards[c];
       current = null;
       beat = 0;
       forever begin
         @(negedge a.vif.clk);
         if (manual[c]) continue;
+
+        // the agent counts the coming edge as now, and the sampler may run first at that edge
+        taken_at = a.now;
+        if (current != null && cut[c]) begin
+          current = null;
+          dropped++;
+        end
         if (current == null && !closed[c] && inbox[c].size() > 0 && inbox[c][0].due <= a.now) begin
           current = inbox[c].pop_front();
           beat = 0;
@@ -924,10 +978,10 @@ package bf_tb_pkg;
         @(posedge a.vif.clk);
         if (!a.vif.rst_n) current = null;
         else if (current != null && a.vif.s_fab_tvalid && a.vif.s_fab_tready) begin
-          if (beat == 0) starting(current, a.now);
+          if (beat == 0 && trace) $display("FRAME %0d starts into card %0d: %s", taken_at, current.target, current.text());
           beat++;
           if (beat > FRAME_BEATS) begin
-            arrived(current, a.now);
+            arrived(current, taken_at);
             current = null;
           end
         end

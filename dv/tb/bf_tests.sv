@@ -351,7 +351,7 @@ package bf_test_pkg;
           check({high, low} >= start_time + lead_ns && {high, low} <= chassis_time_at(s.now) + lead_ns,
                 $sformatf("activation time %0d is not the chassis time at the decision plus the lead %0d", {high, low},
                           lead_ns));
-          s.commit_delivered(number, {high, low}, s.now);
+          s.commit_delivered(number, {high, low}, s.now, 1'b1);
           cover_hit("own_commit_armed");
           break;
         end
@@ -950,7 +950,6 @@ package bf_test_pkg;
       stim = front_door_stimulus();
       fabric.max_delay = 120;
       start_cards(card_count, 1'b1);
-      for (int c = 0; c < card_count; c++) agents[c].strict_activation = 1'b1;
       tables_vrfs(vrfs, request_vrfs);
       traffic_on(mask, stim, request_vrfs);
       for (int n = 1; n <= 4; n++) begin
@@ -1095,7 +1094,6 @@ package bf_test_pkg;
       min_results = 10000;
       stim = front_door_stimulus();
       start_cards(3, 1'b1);
-      agents[1].strict_activation = 1'b1;
       tables_vrfs(vrfs, request_vrfs);
       traffic_on(mask, stim, request_vrfs);
       commit_round(mask, first_batch(stim, 16'd1), lead, 1'b1);
