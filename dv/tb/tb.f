@@ -7,4 +7,5 @@ dv/tb/bf_recovery_tests.sv
 dv/tb/bf_table_tests.sv
 dv/tb/bf_sorted_tests.sv
 dv/tb/bf_mixed_tests.sv
+dv/tb/bf_protocol_tests.sv
 dv/tb/tb_top.sv

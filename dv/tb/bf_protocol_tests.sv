@@ -1,0 +1,420 @@
+package bf_protocol_test_pkg;
+  import bf_pkg::*;
+  import bf_model_pkg::*;
+  import bf_tb_pkg::*;
+  import bf_test_pkg::*;
+  import bf_update_test_pkg::*;
+  import bf_recovery_pkg::*;
+  import bf_table_test_pkg::*;
+  import bf_sorted_test_pkg::*;
+  import bf_mixed_test_pkg::*;
+
+  localparam bit [15:0] REG_COORD_SILENT = 16'h012C;
+  localparam int IRQ_SILENT = 9;
+  localparam int IRQ_OUT_OF_SYNC = 10;
+
+  class bf_protocol_tests extends bf_mixed_tests;
+    function new(bf_card_agent cards[$], bf_fabric network, bf_backdoor tables, string name);
+      super.new(cards, network, tables, name);
+    endfunction
+
+    virtual task run_more();
+      case (test_name)
+        "recovery_cut_link": test_recovery_cut_link(1'b0);
+        "recovery_cut_unmask": test_recovery_cut_link(1'b1);
+        "lagging_abort": test_lagging_abort();
+        "lagging_reset": test_lagging_reset();
+        default: super.run_more();
+      endcase
+    endtask
+
+    task wait_flips(int mask, int flips_before[CARDS], int count, int limit, string what);
+      int n;
+      bit done;
+      n = 0;
+      do begin
+        done = 1'b1;
+        for (int c = 0; c < card_count; c++) if (mask[c] && agents[c].flips < flips_before[c] + count) done = 1'b0;
+        if (!done) @(negedge clock_if.clk);
+        n++;
+      end while (!done && n < limit);
+      check(done, $sformatf("%s: not every card of %b activated within %0d cycles", what, mask, limit));
+    endtask
+
+    function int decision_count(frame_kind_e kind, bit [BATCH_W-1:0] number, longint unsigned incarnation, int target);
+      int count;
+      count = 0;
+      foreach (fabric.log[i]) begin
+        frame_t f;
+        f = fabric.log[i].body();
+        if (fabric.log[i].source == SUPERVISOR && f.header.kind == kind && f.info.batch == number &&
+            f.incarnation == incarnation && (target < 0 || int'(f.header.dst) == target))
+          count++;
+      end
+      return count;
+    endfunction
+
+    task expect_irq(int card, int bit_index, bit value, string when);
+      bit [31:0] status;
+      agents[card].reg_read(REG_IRQ_STATUS, status);
+      check(status[bit_index] == value, $sformatf("card %0d %s: IRQ_STATUS %h, bit %0d expected %0d", card, when, status,
+                                                  bit_index, value));
+    endtask
+
+    // frames of the supervisor's current incarnation
+    function longint unsigned supervisor_incarnation();
+      return agents[SUPERVISOR].rule_incarnation;
+    endfunction
+
+    // COMMIT of batch 3 reaches card 1 alone, the supervisor is reset and card 1 is cut off while recovery runs
+    task test_recovery_cut_link(bit unmask);
+      int silent;
+      int lines;
+      int others;
+      int flips_before[CARDS];
+      int recovery_timeout;
+      longint unsigned activation;
+      longint start_edge;
+      bit [31:0] status;
+      bf_batch delta;
+      bf_batch next;
+      if (!COORD_EN) begin
+        check(1'b0, "recovery_cut_link needs the coordinator build");
+        return;
+      end
+      silent = 1;
+      recovery_timeout = 3000;
+      min_results = 30000;
+      chassis_start();
+      lines = all_cards & ~(1 << SUPERVISOR);
+      others = lines & ~(1 << silent);
+      for (int c = 0; c < card_count; c++) flips_before[c] = agents[c].flips;
+
+      // the activation time passes while card 1 is cut off
+      lead = 30000;
+      delta = stim.random_batch(agents[1].model.shadow(), vrfs, 30, stim.group_entries, IPV6_EN, 16'd3);
+      deliver_batch(all_cards, delta, BATCH_PREPARED);
+      fabric.cut_kind = FRM_COMMIT;
+      fabric.cut_mask = unmask ? lines : others;
+      start_commit(all_cards, 16'd3, 400000);
+      begin
+        int n;
+        n = 0;
+        while (!(unmask ? fabric.commit_seen : agents[silent].pending) && n < 200000) begin
+          @(negedge clock_if.clk);
+          n++;
+        end
+        check(unmask || agents[silent].pending, "COMMIT of batch 3 did not reach card 1");
+        check(fabric.commit_seen, "no COMMIT of batch 3 sent");
+      end
+      activation = fabric.commit_time;
+      reset_card(SUPERVISOR);
+      fabric.cut_kind = -1;
+      fabric.cut_link(silent);
+      check_empty(SUPERVISOR);
+      fabric.closed[SUPERVISOR] = 1'b0;
+      for (int c = 0; c < card_count; c++)
+        if (others[c] || (unmask && c == silent))
+          check(!agents[c].pending, $sformatf("COMMIT of batch 3 reached card %0d", c));
+      note($sformatf("COMMIT of batch 3 reached %s, activation at %0d, link of card %0d cut", unmask ? "no card" : "card 1 alone",
+                     activation, silent));
+
+      // recovery waits for the silent card past its timeout
+      next = stim.random_batch(agents[2].model.shadow(), vrfs, 30, stim.group_entries, IPV6_EN, 16'd4);
+      send_all(unmask ? others : lines, next);
+      fabric.clear_decisions();
+      start_edge = agents[SUPERVISOR].now;
+      start_commit(lines, 16'd4, recovery_timeout);
+      if (!unmask) wait_flips(1 << silent, flips_before, 1, 200000, "card 1 on batch 3 while cut off");
+      while (agents[SUPERVISOR].now < start_edge + 3 * recovery_timeout) @(negedge clock_if.clk);
+      for (int c = 0; c < card_count; c++) begin
+        if (!others[c]) continue;
+        check(agents[c].flips == flips_before[c], $sformatf("card %0d activated while card %0d was cut off", c, silent));
+        check(agents[c].batch_open, $sformatf("model: card %0d no longer holds batch 3 while card %0d is cut off", c, silent));
+        expect_irq(c, IRQ_ABORT, 1'b0, "while the silent card is cut off");
+      end
+      check(decision_count(FRM_ABORT, 16'd3, supervisor_incarnation(), -1) == 0,
+            "recovery sent ABORT of batch 3 while a card that holds its COMMIT was silent");
+      agents[SUPERVISOR].reg_read(REG_COORD_STATUS, status);
+      check(status[2:0] == 3'd1 && status[9] && !status[7],
+            $sformatf("COORD_STATUS %h while card %0d is silent, expected recovery waiting past its timeout", status, silent));
+      agents[SUPERVISOR].reg_expect(REG_COORD_SILENT, 32'(1 << silent), 32'hFFFF_FFFF, "COORD_SILENT");
+      agents[SUPERVISOR].reg_read(REG_IRQ_STATUS, status);
+      check(status[IRQ_SILENT] && !status[IRQ_VOTE_TIMEOUT],
+            $sformatf("supervisor IRQ_STATUS %h while card %0d is silent, expected interrupt %0d alone", status, silent,
+                      IRQ_SILENT));
+
+      // raised again at every further timeout
+      agents[SUPERVISOR].reg_write(REG_IRQ_STATUS, 32'(1 << IRQ_SILENT));
+      agents[SUPERVISOR].wait_cycles(recovery_timeout + 200);
+      agents[SUPERVISOR].reg_read(REG_IRQ_STATUS, status);
+      check(status[IRQ_SILENT], $sformatf("supervisor IRQ_STATUS %h, interrupt %0d not raised again", status, IRQ_SILENT));
+      note("recovery still waits for the silent card");
+
+      if (unmask) begin
+        // card 1 holds no COMMIT, which its PART_STATUS shows, so software takes it out of recovery and batch 4
+        agents[silent].reg_read(REG_PART_STATUS, status);
+        check(!status[2] && status[31:16] == 16'd2 && status[1:0] == DECISION_COMMIT,
+              $sformatf("card %0d: PART_STATUS %h, expected batch 2 its last decision and nothing armed", silent, status));
+        agents[SUPERVISOR].reg_write(REG_COORD_MASK, 32'(others));
+        for (int c = 0; c < card_count; c++) begin
+          bit [31:0] outcome;
+          if (!others[c]) continue;
+          agents[c].wait_irq(1 << IRQ_ABORT, 200000, outcome);
+          check(outcome[IRQ_ABORT] && !outcome[IRQ_COMMIT],
+                $sformatf("card %0d: IRQ_STATUS %h, expected batch 3 aborted once card %0d left the mask", c, outcome, silent));
+        end
+        wait_flips(others, flips_before, 1, 400000, "batch 4 without the card taken out");
+        same_flip_edge(others, 16'd4);
+        settle(others, 100000);
+        agents[SUPERVISOR].reg_read(REG_COORD_STATUS, status);
+        check(status[6] && !status[9] && status[5:4] == DECISION_COMMIT && status[31:16] == 16'd4,
+              $sformatf("COORD_STATUS %h after recovery without card %0d and batch 4", status, silent));
+        agents[SUPERVISOR].reg_expect(REG_COORD_SILENT, 32'h0, 32'hFFFF_FFFF, "COORD_SILENT after recovery");
+        agents[SUPERVISOR].reg_expect(REG_COORD_VOTES, {16'h0, 16'(others)}, 32'hFFFF_FFFF, "COORD_VOTES of batch 4");
+        foreach (fabric.log[i]) begin
+          frame_t f;
+          f = fabric.log[i].body();
+          if (int'(f.header.dst) == silent && f.info.batch == 16'd4 && f.header.kind != FRM_ACK)
+            check(1'b0, $sformatf("card %0d, taken out of the mask, was sent %s", silent, fabric.log[i].text()));
+        end
+        check(agents[silent].flips == flips_before[silent] && agents[silent].batch_open,
+              $sformatf("card %0d left batch 3 while out of the mask", silent));
+        fabric.restore_link(silent);
+        check_protocol(lines, "after recovery without the silent card");
+        check_epochs(lines);
+        wait_coordinator_idle();
+        cover_hit("recovery_unmasked");
+        for (int c = 1; c < card_count; c++) check_reachable(c);
+        traffic_off(all_cards);
+        return;
+      end
+
+      // the link comes back and recovery finishes with COMMIT of batch 3 at its time
+      fabric.restore_link(silent);
+      wait_flips(others, flips_before, 1, 200000, "batch 3 after the link came back");
+      for (int c = 0; c < card_count; c++) begin
+        bit [31:0] low;
+        bit [31:0] high;
+        if (!lines[c]) continue;
+        agents[c].reg_read(REG_PART_TIME_LO, low);
+        agents[c].reg_read(REG_PART_TIME_HI, high);
+        check({high, low} == activation, $sformatf("card %0d: PART_TIME %0d, batch 3 was armed for %0d", c, {high, low},
+                                                   activation));
+        expect_irq(c, IRQ_ABORT, 1'b0, "after recovery");
+        if (others[c]) expect_irq(c, IRQ_LATE, 1'b1, "after the late COMMIT of batch 3");
+      end
+      clear_irqs(lines);
+      note("batch 3 activated on every line card after the link came back");
+
+      // batch 4 follows on every line card
+      wait_flips(lines, flips_before, 2, 400000, "batch 4 after recovery");
+      for (int c = 0; c < card_count; c++)
+        if (lines[c])
+          check(agents[c].flip_edge == agents[2].flip_edge,
+                $sformatf("card %0d activated batch 4 at edge %0d, card 2 at %0d", c, agents[c].flip_edge, agents[2].flip_edge));
+      settle(lines, 100000);
+      agents[SUPERVISOR].reg_read(REG_COORD_STATUS, status);
+      check(status[6] && status[5:4] == DECISION_COMMIT && status[31:16] == 16'd4,
+            $sformatf("COORD_STATUS %h after recovery and batch 4", status));
+      check_protocol(lines, "after recovery");
+      check_epochs(lines);
+      wait_coordinator_idle();
+      cover_hit("recovery_waited_for_silent_card");
+      for (int c = 1; c < card_count; c++) check_reachable(c);
+      traffic_off(all_cards);
+    endtask
+
+    // ABORT of batch 3 lost on a cut link, so card 3 lags with batch 3 held and batch 4 written behind it
+    task lag_on_abort(int lagging, int ack_wait, output bf_batch next);
+      int failing;
+      bit [31:0] outcome[CARDS];
+      bit [31:0] status;
+      bf_batch delta;
+      bf_batch bad;
+      failing = 4;
+      agents[SUPERVISOR].reg_write(REG_COORD_ACK_WAIT, 32'(ack_wait));
+      delta = stim.random_batch(agents[1].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd3);
+      bad = new(16'd3);
+      foreach (delta.records[i]) begin
+        bad.records.push_back(delta.records[i]);
+        if (i == delta.records.size() / 2) begin
+          bf_record r;
+          r = new(REC_BATCH_END);
+          r.raw_kind = REC_ACL_ADD;
+          r.raw_words = 2;
+          bad.records.push_back(r);
+        end
+      end
+      fork
+        deliver_batch(all_cards & ~(1 << failing), delta, BATCH_PREPARED);
+        deliver_batch(1 << failing, bad, BATCH_FAILED);
+      join
+
+      // the vote of the lagging card is in before its link goes
+      fabric.clear_decisions();
+      fork
+        decide(all_cards, all_cards & ~(1 << lagging), 16'd3, 400000, outcome);
+        begin
+          int n;
+          n = 0;
+          while (fabric.votes_yes[lagging] == 0 && n < 200000) begin
+            @(negedge clock_if.clk);
+            n++;
+          end
+          repeat (fabric.max_delay + 40) @(negedge clock_if.clk);
+          fabric.cut_link(lagging);
+        end
+      join
+      expect_outcome(all_cards & ~(1 << lagging), outcome, 1'b0, 16'd3);
+      begin
+        int n;
+        n = 0;
+        do begin
+          agents[SUPERVISOR].reg_read(REG_COORD_STATUS, status);
+          if (status[2:0] != 3'd0) agents[SUPERVISOR].wait_cycles(256);
+          n += 256;
+        end while (status[2:0] != 3'd0 && n < 4 * ack_wait + 20000);
+      end
+      check(status[2:0] == 3'd0 && status[8] && status[5:4] == DECISION_ABORT && status[31:16] == 16'd3,
+            $sformatf("COORD_STATUS %h, expected batch 3 aborted without every acknowledgement", status));
+      agents[SUPERVISOR].reg_expect(REG_COORD_UNACKED, 32'(1 << lagging), 32'hFFFF_FFFF, "COORD_UNACKED");
+      check(agents[lagging].batch_open, $sformatf("model: card %0d took the ABORT of batch 3 over a cut link", lagging));
+      settle(all_cards & ~(1 << lagging), 100000);
+      note($sformatf("batch 3 aborted while card %0d was cut off", lagging));
+
+      next = stim.random_batch(agents[1].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd4);
+    endtask
+
+    // a lagging card that was not reset returns with batch 3 held and batch 4 behind it
+    task test_lagging_abort();
+      int lagging;
+      bit [31:0] outcome[CARDS];
+      bit [31:0] status;
+      int flips_before[CARDS];
+      bf_batch next;
+      if (!COORD_EN) begin
+        check(1'b0, "lagging_abort needs the coordinator build");
+        return;
+      end
+      lagging = 3;
+      min_results = 20000;
+      chassis_start();
+      lag_on_abort(lagging, 4000, next);
+      send_all(all_cards, next);
+      for (int c = 0; c < card_count; c++) flips_before[c] = agents[c].flips;
+
+      // the link comes back and the card must take the decision it owes
+      fabric.restore_link(lagging);
+      begin
+        int n;
+        n = 0;
+        do begin
+          agents[SUPERVISOR].reg_read(REG_COORD_UNACKED, status);
+          if (status != 0) agents[SUPERVISOR].wait_cycles(256);
+          n += 256;
+        end while (status != 0 && n < 100000);
+        check(status == 0, $sformatf("COORD_UNACKED %h long after card %0d came back", status, lagging));
+      end
+      expect_irq(lagging, IRQ_ABORT, 1'b1, "after it came back");
+      expect_irq(lagging, IRQ_OUT_OF_SYNC, 1'b0, "after it came back");
+      agents[lagging].wait_batch_state(BATCH_PREPARED, 400000, status);
+      check(status[2:0] == BATCH_PREPARED && status[31:16] == 16'd4,
+            $sformatf("card %0d: BATCH_STATUS %h after it came back, expected batch 4 prepared", lagging, status));
+      check(!agents[lagging].pending && agents[lagging].flips == flips_before[lagging],
+            $sformatf("card %0d activated after it came back", lagging));
+      expect_irq(lagging, IRQ_COMMIT, 1'b0, "after it came back");
+      note($sformatf("card %0d left the lagging cards and prepared batch 4", lagging));
+
+      // batch 4 with the card commits everywhere
+      for (int c = 0; c < card_count; c++) agents[c].wait_batch_state(BATCH_PREPARED, 400000, status);
+      coordinate(all_cards, 16'd4, lead, 400000, 600000, outcome);
+      expect_outcome(all_cards, outcome, 1'b1, 16'd4);
+      settle(all_cards, 400000);
+      same_flip_edge(all_cards, 16'd4);
+      check_protocol(all_cards, "after batch 4");
+      check_epochs(all_cards);
+      wait_coordinator_idle();
+      cover_hit("lagging_card_took_abort");
+      for (int c = 0; c < card_count; c++) check_reachable(c);
+      traffic_off(all_cards);
+    endtask
+
+    // card 3 owes the ABORT of batch 3 across a supervisor reset, after batch 4 committed without it
+    task test_lagging_reset();
+      int lagging;
+      int others;
+      int lines;
+      bit [31:0] outcome[CARDS];
+      bit [31:0] status;
+      int flips_before[CARDS];
+      bf_batch next;
+      bf_batch last;
+      bf_batch catch_up;
+      if (!COORD_EN) begin
+        check(1'b0, "lagging_reset needs the coordinator build");
+        return;
+      end
+      lagging = 3;
+      min_results = 20000;
+      chassis_start();
+      lines = all_cards & ~(1 << SUPERVISOR);
+      others = all_cards & ~(1 << lagging);
+      lag_on_abort(lagging, 4000, next);
+
+      // batch 4 commits without the lagging card
+      deliver_batch(others, next, BATCH_PREPARED);
+      coordinate(others, 16'd4, lead, 400000, 600000, outcome);
+      expect_outcome(others, outcome, 1'b1, 16'd4);
+      settle(others, 400000);
+      clear_irqs(others);
+
+      // batch 5, and for the lagging card batch 4's records ahead of it under the number 5
+      last = stim.random_batch(agents[1].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd5);
+      catch_up = new(16'd5);
+      foreach (next.records[i]) catch_up.records.push_back(next.records[i]);
+      foreach (last.records[i]) catch_up.records.push_back(last.records[i]);
+      fork
+        send_all(others & ~(1 << SUPERVISOR), last);
+        send_all(1 << lagging, catch_up);
+      join
+      for (int c = 0; c < card_count; c++) flips_before[c] = agents[c].flips;
+      note("batch 4 committed without card 3, batch 5 written, supervisor reset");
+
+      // the supervisor forgets that card 3 lags, and recovery finishes batch 4
+      reset_card(SUPERVISOR);
+      check_empty(SUPERVISOR);
+      fabric.closed[SUPERVISOR] = 1'b0;
+      fabric.restore_link(lagging);
+      fabric.clear_decisions();
+      start_commit(lines, 16'd5, 20000);
+
+      // recovery's COMMIT of batch 4 is refused by the lagging card, and the finished record in PREPARE 5 makes it
+      // discard batch 3 out of sync, because it voted YES on it
+      wait_flips(lines, flips_before, 1, 600000, "batch 5 after the supervisor reset");
+      agents[lagging].reg_read(REG_PART_STATUS, status);
+      check(status[7], $sformatf("card %0d: PART_STATUS %h, out-of-sync bit not set", lagging, status));
+      expect_irq(lagging, IRQ_OUT_OF_SYNC, 1'b1, "after the finished record of batch 4");
+      check(agents[lagging].model.part.out_of_sync && agents[lagging].model.part.lost_batch == 16'd3,
+            $sformatf("model: card %0d did not discard batch 3 out of sync", lagging));
+      for (int c = 0; c < card_count; c++)
+        if (lines[c] && c != lagging) expect_irq(c, IRQ_OUT_OF_SYNC, 1'b0, "after recovery");
+      check_protocol(lines, "after recovery and batch 5");
+      for (int c = 0; c < card_count; c++)
+        if (lines[c])
+          check(agents[c].flip_edge == agents[1].flip_edge,
+                $sformatf("card %0d activated batch 5 at edge %0d, card 1 at %0d", c, agents[c].flip_edge, agents[1].flip_edge));
+      settle(lines, 100000);
+      agents[SUPERVISOR].reg_read(REG_COORD_STATUS, status);
+      check(status[6] && status[5:4] == DECISION_COMMIT && status[31:16] == 16'd5,
+            $sformatf("COORD_STATUS %h after recovery and batch 5", status));
+      same_tables(lagging, 1);
+      check_epochs(lines);
+      wait_coordinator_idle();
+      cover_hit("lagging_card_caught_up");
+      for (int c = 1; c < card_count; c++) check_reachable(c);
+      traffic_off(all_cards);
+    endtask
+  endclass
+
+endpackage
