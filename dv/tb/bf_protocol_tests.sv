@@ -13,6 +13,16 @@ package bf_protocol_test_pkg;
   localparam int IRQ_SILENT = 9;
   localparam int IRQ_OUT_OF_SYNC = 10;
 
+  // reserve of pool levels 1 to 5, and the largest batch of route deletes that must prepare
+  function automatic int spec_reserve(int level);
+    int reduced[5] = '{4, 4, 8, 16, 16};
+    int full[5] = '{64, 256, 256, 256, 256};
+    return REDUCED ? reduced[level - 1] : full[level - 1];
+  endfunction
+
+  localparam int SPEC_GUARANTEED_DELETES = REDUCED ? 4 : 64;
+  localparam int SORTER_CHUNK = 64;
+
   class bf_protocol_tests extends bf_mixed_tests;
     function new(bf_card_agent cards[$], bf_fabric network, bf_backdoor tables, string name);
       super.new(cards, network, tables, name);
@@ -24,6 +34,7 @@ package bf_protocol_test_pkg;
         "recovery_cut_unmask": test_recovery_cut_link(1'b1);
         "lagging_abort": test_lagging_abort();
         "lagging_reset": test_lagging_reset();
+        "pool_reserve": test_pool_reserve();
         default: super.run_more();
       endcase
     endtask
@@ -414,6 +425,156 @@ package bf_protocol_test_pkg;
       cover_hit("lagging_card_caught_up");
       for (int c = 1; c < card_count; c++) check_reachable(c);
       traffic_off(all_cards);
+    endtask
+
+    // one route under each of count distinct nodes of a level, from the active trees of the supervisor
+    function void routes_under(int level, int count, bit family, int tree_vrfs[$], ref prefix_s picked[$]);
+      bf_census census;
+      bit nodes[int];
+      census = census_walk(SUPERVISOR, 1 << agents[SUPERVISOR].model.active, "picking deletes");
+      picked.delete();
+      foreach (tree_vrfs[i]) begin
+        bf_tree_shape t;
+        prefix_s live[$];
+        t = census.tree(agents[SUPERVISOR].model.active, tree_vrfs[i], family);
+        if (t == null) continue;
+        live_routes(SUPERVISOR, tree_vrfs[i], family, live);
+        foreach (live[k]) begin
+          int at;
+          if (picked.size() >= count) return;
+          at = t.leaf_at(prefix_low(live[k]));
+          if (at < 0 || t.leaves[at].path[level] < 0 || nodes.exists(t.leaves[at].path[level])) continue;
+          nodes[t.leaves[at].path[level]] = 1'b1;
+          picked.push_back(live[k]);
+        end
+      end
+    endfunction
+
+    // a pool level held at its reserve, the guaranteed batch of deletes, a larger one that cannot fit, then every
+    // route deleted a chunk at a time
+    task test_pool_reserve();
+      int tree_vrfs[$];
+      int next_route[8];
+      int size;
+      int level;
+      bit [31:0] free[POOL_LEVELS+1];
+      int attempts;
+      bit committed;
+      int failed_mask;
+      bit family;
+      bf_batch batches[CARDS];
+      prefix_s picked[$];
+      min_results = 20000;
+      family = IPV6_EN;
+      tree_vrfs = '{0, 1, 2, 3};
+      foreach (next_route[v]) next_route[v] = 0;
+      lead_ns = 6000;
+      bring_up(1);
+
+      // growing batches take only the margin above the reserve, so single routes fail once it is gone
+      size = 256;
+      attempts = 0;
+      forever begin
+        bf_batch b;
+        b = new_batch();
+        for (int i = 0; i < size; i++) begin
+          int v;
+          v = tree_vrfs[i % tree_vrfs.size()];
+          add_route(b, ascending_route(v, family, next_route[v]));
+          next_route[v]++;
+        end
+        batches[SUPERVISOR] = b;
+        try_batch(1, batches, $sformatf("after %0d added routes", size), committed, failed_mask);
+        attempts++;
+        read_pools(SUPERVISOR, free);
+        note($sformatf("batch %0d of %0d routes %s, free %0d/%0d/%0d/%0d/%0d", b.number, size,
+                       committed ? "committed" : "failed", free[1], free[2], free[3], free[4], free[5]));
+        for (int l = 1; l <= POOL_LEVELS; l++)
+          check(free[l] >= spec_reserve(l), $sformatf("POOL_FREE%0d %0d between batches, below its reserve %0d", l, free[l],
+                                                       spec_reserve(l)));
+        if (!committed) begin
+          foreach (b.records[i]) void'(focus.pop_back());
+          for (int i = 0; i < size; i++) next_route[tree_vrfs[i % tree_vrfs.size()]]--;
+          if (size == 1) break;
+          size /= 2;
+        end
+        if (attempts > 60) begin
+          check(1'b0, "no single route was refused within 60 batches");
+          finish();
+        end
+      end
+
+      // one route more needs a node the margin no longer has, so a level sits at its reserve
+      level = 0;
+      for (int l = 1; l <= POOL_LEVELS; l++) if (free[l] == spec_reserve(l)) level = l;
+      check(level > 0, $sformatf("a single route was refused with free %0d/%0d/%0d/%0d/%0d, no level at its reserve", free[1],
+                                 free[2], free[3], free[4], free[5]));
+      if (level == 0) begin
+        traffic_off(1);
+        return;
+      end
+      note($sformatf("level %0d at its reserve of %0d after %0d batches", level, spec_reserve(level), attempts));
+      cover_hit($sformatf("pool_reserve_level_%0d", level));
+
+      // deletes under one node more than the level has free, so they cannot all be copied
+      routes_under(level, free[level] + 1, family, tree_vrfs, picked);
+      if (picked.size() > free[level]) begin
+        bf_batch b;
+        b = new_batch();
+        foreach (picked[i]) delete_route(b, picked[i]);
+        b.fill_covers(agents[SUPERVISOR].model.shadow());
+        batches[SUPERVISOR] = b;
+        try_batch(1, batches, $sformatf("with %0d deletes under distinct level-%0d nodes", picked.size(), level), committed,
+                  failed_mask);
+        check(!committed, $sformatf("%0d deletes needing %0d copies at level %0d prepared with %0d free", picked.size(),
+                                    picked.size(), level, free[level]));
+        cover_hit("pool_reserve_deletes_refused");
+      end else begin
+        note($sformatf("level %0d holds %0d nodes in the trees, no more than it has free, so no delete batch can exceed it",
+                       level, picked.size()));
+      end
+
+      // the guaranteed batch, copied wholly from the reserve
+      routes_under(level, SPEC_GUARANTEED_DELETES, family, tree_vrfs, picked);
+      check(picked.size() == SPEC_GUARANTEED_DELETES, $sformatf("only %0d routes under distinct level-%0d nodes", picked.size(),
+                                                                level));
+      begin
+        bf_batch b;
+        b = new_batch();
+        foreach (picked[i]) delete_route(b, picked[i]);
+        b.fill_covers(agents[SUPERVISOR].model.shadow());
+        batches[SUPERVISOR] = b;
+        try_batch(1, batches, $sformatf("with the %0d guaranteed deletes", picked.size()), committed, failed_mask);
+        check(committed, $sformatf("%0d deletes, the guaranteed batch, did not commit at the reserve of level %0d", picked.size(),
+                                   level));
+        cover_hit("pool_reserve_guaranteed_deletes");
+      end
+
+      // every route goes, a sorter chunk of deletes at a time
+      forever begin
+        bf_batch b;
+        prefix_s live[$];
+        live.delete();
+        foreach (tree_vrfs[i]) begin
+          prefix_s tree[$];
+          live_routes(SUPERVISOR, tree_vrfs[i], family, tree);
+          foreach (tree[k]) live.push_back(tree[k]);
+        end
+        if (live.size() == 0) break;
+        b = new_batch();
+        for (int i = 0; i < live.size() && i < SORTER_CHUNK; i++) delete_route(b, live[i]);
+        b.fill_covers(agents[SUPERVISOR].model.shadow());
+        batches[SUPERVISOR] = b;
+        try_batch(1, batches, $sformatf("with %0d routes left", live.size()), committed, failed_mask);
+        check(committed, $sformatf("a chunk of deletes did not commit with %0d routes left", live.size()));
+        if (!committed) break;
+      end
+      read_pools(SUPERVISOR, free);
+      for (int l = 1; l <= POOL_LEVELS; l++)
+        check(free[l] == spec_pool_nodes(l), $sformatf("POOL_FREE%0d %0d with the table empty, the level holds %0d", l, free[l],
+                                                       spec_pool_nodes(l)));
+      note($sformatf("table emptied, free %0d/%0d/%0d/%0d/%0d", free[1], free[2], free[3], free[4], free[5]));
+      traffic_off(1);
     endtask
   endclass
 
