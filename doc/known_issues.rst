@@ -16,6 +16,12 @@ Failing tests
 - test ``top_sorted_nested_delete``: the same fault in the default build, with the same keys left in VRFs 1, 3, 4, 5 and 7 at t=51272 (seed 1), also after the route engine's write queues were made to write the deeper levels first.
 - test ``top_sorted_extremes_minimal``: the same fault. After every route of VRFs 0 and 7 is deleted in one batch (seed 1), the root of VRF 0 still holds 0.0.0.1, 10.0.0.0, 11.0.0.0, 127.255.255.254, 255.255.255.0 and 255.255.255.255 at t=137076, none of them a separator before the batch.
 - test ``top_sorted_extremes``: the same fault in the default build. After every route of VRFs 0 and 7 is deleted in one batch (seed 1), at t=157460 the IPv4 root of VRF 7 still holds 0.0.0.1, 10.0.0.0, 11.0.0.0, 255.255.255.0 and 255.255.255.254, and the IPv6 roots of VRFs 0 and 7 hold keys such as 0:0:ffff:fffe::, 0:0:1:: and ffff:ffff:ffff:ffff::, none of them a separator before the batch.
+- test ``top_late_commit``: the agent now requires a late COMMIT to flip in cycle k + 9 after its last beat, as the Commit protocol document gives it. The commit unit of this branch flips earlier: at seed 1, three lookups of card 2 accepted at edges 31037 to 31039 answered from the new epoch before that cycle. The rows ``top_lossy_commit``, ``top_partial_commit``, ``top_mixed_churn_lossy`` and the other rows whose COMMITs can arrive late use the same check and were not run on this branch.
+- test ``top_recovery_cut_link``: needs recovery that waits for a silent card (COORD_STATUS bit 9, COORD_SILENT, interrupt 9), which the commit unit of this branch does not have, because its recovery ends by COORD_TIMEOUT and aborts batch 3.
+- test ``top_recovery_cut_unmask``: needs the same recovery, and leaving a card out of recovery by COORD_MASK.
+- test ``top_lagging_abort``: written to the lagging-card rules of the Commit protocol document, and not yet run against a commit unit that has them.
+- test ``top_lagging_reset``: needs the finished record in PREPARE and the out-of-sync discard (PART_STATUS bit 7, interrupt 10), which the commit unit of this branch does not have.
+- test ``top_pool_reserve``: needs the pool reserve sized per level with the guaranteed delete batch, which the pool of this branch does not have.
 
 Deliberate test bugs that survive
 ---------------------------------
@@ -67,7 +73,8 @@ Weaknesses
 - An ABORT lost on every link followed by a coordinator reset lets the same batch number commit later. Cards never disagree, but software must not take an ABORT as final before COORD_STATUS shows the decision finished and COORD_UNACKED is clear.
 - The message model checks for stuck states instead of liveness and runs two participants and two batches. Only its down_reset configuration combines a coordinator reset with a participant reset, and only with the cuts listed in the Commit protocol document. A participant reset during recovery there shows that recovery needs its timeout to end at all.
 - The interface specification gives no reserve size per pool level, so ``top_pool_exhaust`` requires only that a batch of deletes needing every free node of the exhausted level prepares. A batch of deletes that needs more copies at a level than the level has free nodes fails with reason 1 (seen with 9 copies at level 4 against 8 free nodes), although the architecture says that a batch of deletes can always prepare.
-- The testbench accepts either epoch for up to 256 cycles around a COMMIT that arrives less than 256 cycles before its activation time or after it.
+- The card agent takes the supervisor's own COMMIT from its first COMMIT frame or from PART_STATUS, not from the internal path, so it checks the supervisor's flip only against the activation time and fails a test whose lead leaves less than 16 cycles between the two. The k + 10 cycle of a commit armed from the finished record is checked only where the card holds the batch when the frame arrives, and a held batch is taken as prepared.
+- The fabric model's link cut lets a frame that is already entering the card finish, and loses every other frame in flight on the link.
 - Dropped receive frames are counted only by the simulation checker, not in a register.
 - The route engine's write queues drain from the leaves up, so the root of a changed path reaches its bank a frame or more after its leaf, and a walk that probes right after an operation meets a stale path and repeats its probe more often. With the testbench of ``unit_build_tree`` before this order was added (seed 1), the sorted rate went from 90 to 95 cycles a route and the rate one route at a time from 94 to 95.
 - The leaf-run merge saves work only where a chunk puts several endpoints into one leaf. The 1,024 random routes of ``top_update_rate`` are spread over 16 trees, so a chunk of 64 seldom does, and there the engine's handling of every endpoint event costs about as much as the merge saves.

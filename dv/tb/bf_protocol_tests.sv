@@ -234,6 +234,7 @@ package bf_protocol_test_pkg;
       cover_hit("recovery_waited_for_silent_card");
       for (int c = 1; c < card_count; c++) check_reachable(c);
       traffic_off(all_cards);
+      check(cover_count("link_cut") > 0, "no link cut");
     endtask
 
     // ABORT of batch 3 lost on a cut link, so card 3 lags with batch 3 held and batch 4 written behind it
@@ -425,6 +426,7 @@ package bf_protocol_test_pkg;
       cover_hit("lagging_card_caught_up");
       for (int c = 1; c < card_count; c++) check_reachable(c);
       traffic_off(all_cards);
+      check(cover_count("finished_record_out_of_sync") > 0, "model: no batch discarded out of sync");
     endtask
 
     // one route under each of count distinct nodes of a level, from the active trees of the supervisor
@@ -573,6 +575,7 @@ package bf_protocol_test_pkg;
       for (int l = 1; l <= POOL_LEVELS; l++)
         check(free[l] == spec_pool_nodes(l), $sformatf("POOL_FREE%0d %0d with the table empty, the level holds %0d", l, free[l],
                                                        spec_pool_nodes(l)));
+      check(cover_count("pool_reserve_guaranteed_deletes") > 0, "the guaranteed deletes were not tried");
       note($sformatf("table emptied, free %0d/%0d/%0d/%0d/%0d", free[1], free[2], free[3], free[4], free[5]));
       traffic_off(1);
     endtask
