@@ -176,7 +176,10 @@ package bf_protocol_test_pkg;
                 $sformatf("card %0d: IRQ_STATUS %h, expected batch 3 aborted once card %0d left the mask", c, outcome, silent));
         end
         wait_flips(others, flips_before, 1, 400000, "batch 4 without the card taken out");
-        same_flip_edge(others, 16'd4);
+        for (int c = 0; c < card_count; c++)
+          if (others[c])
+            check(agents[c].flip_edge == agents[2].flip_edge,
+                  $sformatf("card %0d activated batch 4 at edge %0d, card 2 at %0d", c, agents[c].flip_edge, agents[2].flip_edge));
         settle(others, 100000);
         agents[SUPERVISOR].reg_read(REG_COORD_STATUS, status);
         check(status[6] && !status[9] && status[5:4] == DECISION_COMMIT && status[31:16] == 16'd4,
@@ -263,7 +266,10 @@ package bf_protocol_test_pkg;
         deliver_batch(1 << failing, bad, BATCH_FAILED);
       join
 
-      // the vote of the lagging card is in before its link goes
+      // the vote of the lagging card is in before its link goes, and its ABORT is held back until then
+      fabric.hold_kind = FRM_ABORT;
+      fabric.hold_target = lagging;
+      fabric.hold_cycles = 1_000_000;
       fabric.clear_decisions();
       fork
         decide(all_cards, all_cards & ~(1 << lagging), 16'd3, 400000, outcome);
@@ -279,6 +285,7 @@ package bf_protocol_test_pkg;
         end
       join
       expect_outcome(all_cards & ~(1 << lagging), outcome, 1'b0, 16'd3);
+      fabric.hold_kind = -1;
       begin
         int n;
         n = 0;
@@ -352,6 +359,12 @@ package bf_protocol_test_pkg;
       traffic_off(all_cards);
     endtask
 
+    // deletes get records of their own, whose covers are those of the batch they are put in
+    function bf_record fresh_record(bf_record r);
+      if (r.kind != REC_ROUTE_DEL) return r;
+      return stim.route_delete(r.prefix());
+    endfunction
+
     // card 3 owes the ABORT of batch 3 across a supervisor reset, after batch 4 committed without it
     task test_lagging_reset();
       int lagging;
@@ -384,8 +397,9 @@ package bf_protocol_test_pkg;
       // batch 5, and for the lagging card batch 4's records ahead of it under the number 5
       last = stim.random_batch(agents[1].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd5);
       catch_up = new(16'd5);
-      foreach (next.records[i]) catch_up.records.push_back(next.records[i]);
-      foreach (last.records[i]) catch_up.records.push_back(last.records[i]);
+      foreach (next.records[i]) catch_up.records.push_back(fresh_record(next.records[i]));
+      foreach (last.records[i]) catch_up.records.push_back(fresh_record(last.records[i]));
+      catch_up.fill_covers(agents[lagging].model.tables[agents[lagging].model.active]);
       fork
         send_all(others & ~(1 << SUPERVISOR), last);
         send_all(1 << lagging, catch_up);
@@ -495,10 +509,13 @@ package bf_protocol_test_pkg;
           check(free[l] >= spec_reserve(l), $sformatf("POOL_FREE%0d %0d between batches, below its reserve %0d", l, free[l],
                                                        spec_reserve(l)));
         if (!committed) begin
+          bit at_reserve;
           foreach (b.records[i]) void'(focus.pop_back());
           for (int i = 0; i < size; i++) next_route[tree_vrfs[i % tree_vrfs.size()]]--;
           if (size == 1) break;
-          size /= 2;
+          at_reserve = 1'b0;
+          for (int l = 1; l <= POOL_LEVELS; l++) if (free[l] == spec_reserve(l)) at_reserve = 1'b1;
+          size = at_reserve ? 1 : size / 2;
         end
         if (attempts > 60) begin
           check(1'b0, "no single route was refused within 60 batches");

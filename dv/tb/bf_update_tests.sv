@@ -1046,8 +1046,13 @@ package bf_update_test_pkg;
         else check(outcome[c][IRQ_ABORT] && !outcome[c][IRQ_COMMIT],
                    $sformatf("card %0d %s: outcome %h, expected abort", c, where, outcome[c]));
       end
-      for (int c = 0; c < card_count; c++)
-        if (failed_mask[c]) check(fabric.votes_nack[c] > 0, $sformatf("card %0d %s: no NACK vote seen", c, where));
+      // the supervisor's own vote and ABORT take the internal path, so its NACK is read from COORD_VOTES
+      for (int c = 0; c < card_count; c++) begin
+        if (!failed_mask[c]) continue;
+        if (COORD_EN && c == SUPERVISOR) agents[c].reg_expect(REG_COORD_VOTES, 32'h1_0000, 32'h1_0000, "COORD_VOTES own NACK");
+        else check(fabric.votes_nack[c] > 0, $sformatf("card %0d %s: no NACK vote seen", c, where));
+      end
+      if (COORD_EN && mask[SUPERVISOR] && !committed) agents[SUPERVISOR].abort_delivered(number);
       settle(mask, 400000);
       check_epochs(mask);
       clear_irqs(mask);
