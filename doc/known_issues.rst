@@ -17,11 +17,11 @@ Failing tests
 - test ``top_sorted_extremes_minimal``: the same fault. After every route of VRFs 0 and 7 is deleted in one batch (seed 1), the root of VRF 0 still holds 0.0.0.1, 10.0.0.0, 11.0.0.0, 127.255.255.254, 255.255.255.0 and 255.255.255.255 at t=137076, none of them a separator before the batch.
 - test ``top_sorted_extremes``: the same fault in the default build. After every route of VRFs 0 and 7 is deleted in one batch (seed 1), at t=157460 the IPv4 root of VRF 7 still holds 0.0.0.1, 10.0.0.0, 11.0.0.0, 255.255.255.0 and 255.255.255.254, and the IPv6 roots of VRFs 0 and 7 hold keys such as 0:0:ffff:fffe::, 0:0:1:: and ffff:ffff:ffff:ffff::, none of them a separator before the batch.
 - test ``top_late_commit``: the agent now requires a late COMMIT to flip in cycle k + 9 after its last beat, as the Commit protocol document gives it. The commit unit of this branch flips earlier: at seed 1, three lookups of card 2 accepted at edges 31037 to 31039 answered from the new epoch before that cycle. The rows ``top_lossy_commit``, ``top_partial_commit``, ``top_mixed_churn_lossy`` and the other rows whose COMMITs can arrive late use the same check and were not run on this branch.
-- test ``top_recovery_cut_link``: needs recovery that waits for a silent card (COORD_STATUS bit 9, COORD_SILENT, interrupt 9), which the commit unit of this branch does not have, because its recovery ends by COORD_TIMEOUT and aborts batch 3.
-- test ``top_recovery_cut_unmask``: needs the same recovery, and leaving a card out of recovery by COORD_MASK.
-- test ``top_lagging_abort``: written to the lagging-card rules of the Commit protocol document, and not yet run against a commit unit that has them.
-- test ``top_lagging_reset``: needs the finished record in PREPARE and the out-of-sync discard (PART_STATUS bit 7, interrupt 10), which the commit unit of this branch does not have.
-- test ``top_pool_reserve``: needs the pool reserve sized per level with the guaranteed delete batch, which the pool of this branch does not have.
+- test ``top_recovery_cut_link``: written to the recovery of the Commit protocol document, which waits for a silent card (COORD_STATUS bit 9, COORD_SILENT, interrupt 9). The commit unit of this branch ends recovery by COORD_TIMEOUT instead, so the test must fail here. It has not been run, on this branch or on a design with the new recovery.
+- test ``top_recovery_cut_unmask``: needs the same recovery and a card taken out of it by COORD_MASK. Not run.
+- test ``top_lagging_abort``: written to the lagging-card rules of the Commit protocol document. Not run.
+- test ``top_lagging_reset``: needs the finished record in PREPARE and the out-of-sync discard (PART_STATUS bit 7, interrupt 10), which the commit unit of this branch does not have. Not run.
+- test ``top_pool_reserve``: needs the pool reserve sized per level with its guaranteed delete batch, which the pool of this branch does not have.
 
 Deliberate test bugs that survive
 ---------------------------------
