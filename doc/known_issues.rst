@@ -21,7 +21,7 @@ Failing tests
 - test ``top_recovery_cut_unmask``: needs the same recovery and a card taken out of it by COORD_MASK. Not run.
 - test ``top_lagging_abort``: written to the lagging-card rules of the Commit protocol document. Not run.
 - test ``top_lagging_reset``: needs the finished record in PREPARE and the out-of-sync discard (PART_STATUS bit 7, interrupt 10), which the commit unit of this branch does not have. Not run.
-- test ``top_pool_reserve``: needs the pool reserve sized per level with its guaranteed delete batch, which the pool of this branch does not have.
+- test ``top_pool_reserve``: needs the pool reserve sized per level with its guaranteed delete batch, which the pool of this branch does not have. It was not run on this branch, and passed on this branch merged with the pool and build-option changes (seed 1, level 4 held at its reserve of 16).
 
 Deliberate test bugs that survive
 ---------------------------------
