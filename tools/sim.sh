@@ -26,9 +26,14 @@ if [ -n "$random_module" ]; then
   init=(--two-state="random:$seed" --two-state-module "$random_module")
 fi
 
+# one thread a row unless asked, because the test runner runs rows side by side and a second
+# thread gained little and held more memory
+threads="${SIM_THREADS:-1}"
+
 # a netlist runs on the cell models as libraries, without their timing
 if [ ${#cells[@]} -gt 0 ]; then
   cells+=(-nospecify)
 fi
 
-exec poppy sim "${args[@]}" "${cells[@]}" --top "$top" --seed "$seed" "${init[@]}"
+exec poppy sim "${args[@]}" "${cells[@]}" --top "$top" --seed "$seed" "${init[@]}" \
+  --threads "$threads" --build-threads "$threads"
