@@ -9,7 +9,7 @@ SIZE ?= reduced
 size_define = $(if $(filter full,$(1)),,BF_REDUCED)
 size_suffix = $(if $(filter full,$(1)),_full)
 
-.PHONY: ci lint test elab synth reads gls model mutants capacity clean
+.PHONY: ci lint test regress elab synth reads gls model mutants capacity clean
 
 ci: lint elab mutants test
 
@@ -35,6 +35,15 @@ test:
 	rm -f $(BUILD)/verilator/*/built $(BUILD)/verilator/*/failed; \
 	SIM=$${VERILATOR_SIM:-dv/verilator.sh} VERILATOR_OUT=$(BUILD)/verilator \
 	  dv/run_tests.sh dv/verilator.list $(BUILD)/test_verilator || status=1; \
+	exit $$status
+
+# every row of both lists at its full length, outside CI; rows with a +ci_ plusarg run shorter in make test
+regress:
+	@status=0; \
+	TEST_LENGTH=full dv/run_tests.sh dv/tests.list $(BUILD)/regress || status=1; \
+	rm -f $(BUILD)/verilator/*/built $(BUILD)/verilator/*/failed; \
+	TEST_LENGTH=full SIM=$${VERILATOR_SIM:-dv/verilator.sh} VERILATOR_OUT=$(BUILD)/verilator \
+	  dv/run_tests.sh dv/verilator.list $(BUILD)/regress_verilator || status=1; \
 	exit $$status
 
 # the synthesis reader on the whole design
