@@ -516,6 +516,11 @@ package bf_model_pkg;
     // prefixes held, so that a bulk load need not scan the list for every new prefix
     bit held[string];
 
+    // positions in the list by VRF and family, longest prefix first, rebuilt after a change
+    int by_space[int][$];
+    bit spaces_stale = 1'b1;
+    int spaces_size = -1;
+
     function new();
       acl = new();
     endfunction
@@ -535,6 +540,23 @@ package bf_model_pkg;
       return $sformatf("%0d %0d %0d %h", vrf & VRF_MASK, family, len, prefix_clean(family, addr, len));
     endfunction
 
+    static function int space(bit [VRF_W-1:0] vrf, bit family);
+      return (int'(vrf & VRF_MASK) << 1) | int'(family);
+    endfunction
+
+    // a scan of one space stops at its first hit, which is then the longest match
+    function void index_spaces();
+      int by_length[129][$];
+      if (!spaces_stale && spaces_size == prefixes.size()) return;
+      by_space.delete();
+      foreach (prefixes[i]) by_length[prefixes[i].len].push_back(i);
+      for (int len = 128; len >= 0; len--)
+        for (int k = 0; k < by_length[len].size(); k++)
+          by_space[space(prefixes[by_length[len][k]].vrf, prefixes[by_length[len][k]].family)].push_back(by_length[len][k]);
+      spaces_stale = 1'b0;
+      spaces_size = prefixes.size();
+    endfunction
+
     function int find(bit [VRF_W-1:0] vrf, bit family, bit [127:0] addr, int len);
       bit [VRF_W-1:0] index;
       index = vrf & VRF_MASK;
@@ -552,6 +574,7 @@ package bf_model_pkg;
       p.vrf = p.vrf & VRF_MASK;
       p.addr = prefix_clean(p.family, p.addr, p.len);
       at = find(p.vrf, p.family, p.addr, p.len);
+      spaces_stale = 1'b1;
       if (at >= 0) prefixes[at] = p;
       else begin
         if (held.num() == prefixes.size()) held[held_key(p.vrf, p.family, p.addr, p.len)] = 1'b1;
@@ -563,6 +586,7 @@ package bf_model_pkg;
       int at;
       at = find(vrf, family, addr, len);
       if (at >= 0) begin
+        spaces_stale = 1'b1;
         if (held.num() == prefixes.size()) held.delete(held_key(vrf, family, addr, len));
         prefixes.delete(at);
       end
@@ -570,54 +594,46 @@ package bf_model_pkg;
 
     // linear longest match, over the tree's routes alone if asked
     function int match(bit [VRF_W-1:0] vrf, bit family, bit [65:0] key, bit tree_only = 1'b0);
-      int best;
-      bit [VRF_W-1:0] index;
-      best = -1;
-      index = vrf & VRF_MASK;
-      foreach (prefixes[i]) begin
+      int s;
+      index_spaces();
+      s = space(vrf, family);
+      if (!by_space.exists(s)) return -1;
+      for (int k = 0; k < by_space[s].size(); k++) begin
+        int i;
+        i = by_space[s][k];
         if (tree_only && is_host_route(prefixes[i])) continue;
-        if (prefixes[i].vrf == index && prefixes[i].family == family &&
-            prefix_low(prefixes[i]) <= key && key < prefix_high(prefixes[i]) &&
-            (best < 0 || prefixes[i].len > prefixes[best].len))
-          best = i;
+        if (prefix_low(prefixes[i]) <= key && key < prefix_high(prefixes[i])) return i;
       end
-      return best;
+      return -1;
     endfunction
 
     // linear longest match on the whole address, host routes included
     function int longest(bit [VRF_W-1:0] vrf, bit family, bit [127:0] addr);
-      int best;
-      bit [VRF_W-1:0] index;
-      best = -1;
-      index = vrf & VRF_MASK;
-      foreach (prefixes[i]) begin
-        if (prefixes[i].vrf == index && prefixes[i].family == family &&
-            (best < 0 || prefixes[i].len > prefixes[best].len) && prefix_holds(prefixes[i], addr))
-          best = i;
-      end
-      return best;
+      int s;
+      index_spaces();
+      s = space(vrf, family);
+      if (!by_space.exists(s)) return -1;
+      for (int k = 0; k < by_space[s].size(); k++) if (prefix_holds(prefixes[by_space[s][k]], addr)) return by_space[s][k];
+      return -1;
     endfunction
 
     // longest prefix strictly containing p
     function int cover_of(prefix_s p);
-      int best;
+      int s;
       prefix_s q;
-      best = -1;
       q = p;
       q.vrf = p.vrf & VRF_MASK;
-      foreach (prefixes[i]) begin
-        if (prefixes[i].len < q.len && prefix_contains(prefixes[i], q) &&
-            (best < 0 || prefixes[i].len > prefixes[best].len))
-          best = i;
-      end
-      return best;
+      index_spaces();
+      s = space(q.vrf, q.family);
+      if (!by_space.exists(s)) return -1;
+      for (int k = 0; k < by_space[s].size(); k++)
+        if (prefixes[by_space[s][k]].len < q.len && prefix_contains(prefixes[by_space[s][k]], q)) return by_space[s][k];
+      return -1;
     endfunction
 
     function int count(bit [VRF_W-1:0] vrf, bit family);
-      int n;
-      n = 0;
-      foreach (prefixes[i]) if (prefixes[i].vrf == (vrf & VRF_MASK) && prefixes[i].family == family) n++;
-      return n;
+      index_spaces();
+      return by_space.exists(space(vrf, family)) ? by_space[space(vrf, family)].size() : 0;
     endfunction
   endclass
 
