@@ -261,9 +261,10 @@ package bf_tb_pkg;
         end
       end
       result_checks++;
-      check(ok, $sformatf("card %0d edge %0d: %s\n  expected %s\n  observed %s%s", id, k, request_text(e.request),
-                          result_text(e.expected), result_text(observed),
-                          e.ambiguous ? $sformatf("\n  or       %s", result_text(e.alternate)) : ""));
+      // messages are formatted only on a failure, because this runs for every result
+      check(ok, ok ? "" : $sformatf("card %0d edge %0d: %s\n  expected %s\n  observed %s%s", id, k, request_text(e.request),
+                                    result_text(e.expected), result_text(observed),
+                                    e.ambiguous ? $sformatf("\n  or       %s", result_text(e.alternate)) : ""));
     endfunction
 
     function void sample();
@@ -288,7 +289,7 @@ package bf_tb_pkg;
         busy = vif.s_req_tready || vif.s_fab_tready || vif.s_axil_awready || vif.s_axil_wready ||
                vif.s_axil_arready || vif.m_res_tvalid || vif.m_fab_tvalid || vif.s_axil_bvalid ||
                vif.s_axil_rvalid || vif.irq;
-        cycle_check(!busy, $sformatf("card %0d edge %0d: port active in reset (req_tready %b fab_tready %b aw %b w %b ar %b res %b fab %b b %b r %b irq %b)",
+        cycle_check(!busy, !busy ? "" : $sformatf("card %0d edge %0d: port active in reset (req_tready %b fab_tready %b aw %b w %b ar %b res %b fab %b b %b r %b irq %b)",
                                id, k, vif.s_req_tready, vif.s_fab_tready, vif.s_axil_awready, vif.s_axil_wready,
                                vif.s_axil_arready, vif.m_res_tvalid, vif.m_fab_tvalid, vif.s_axil_bvalid,
                                vif.s_axil_rvalid, vif.irq));
@@ -299,7 +300,7 @@ package bf_tb_pkg;
 
         // the fabric port waits for the incarnation, then stays ready
         cycle_check(vif.s_fab_tready == (c >= 2),
-                    $sformatf("card %0d edge %0d: s_fab_tready %b in cycle %0d out of reset", id, k, vif.s_fab_tready, c + 1));
+                    vif.s_fab_tready == (c >= 2) ? "" : $sformatf("card %0d edge %0d: s_fab_tready %b in cycle %0d out of reset", id, k, vif.s_fab_tready, c + 1));
 
         // request ready pattern, cycles counted from 0 here and from 1 in the reset rules
         if (ready_rise < 0) begin
@@ -314,7 +315,7 @@ package bf_tb_pkg;
           end
         end else begin
           cycle_check(vif.s_req_tready == (c % SPEC_FRAME_CYCLES != SPEC_SLOT_CYCLE),
-                $sformatf("card %0d edge %0d: TREADY %b in frame cycle %0d", id, k, vif.s_req_tready, c % SPEC_FRAME_CYCLES));
+                vif.s_req_tready == (c % SPEC_FRAME_CYCLES != SPEC_SLOT_CYCLE) ? "" : $sformatf("card %0d edge %0d: TREADY %b in frame cycle %0d", id, k, vif.s_req_tready, c % SPEC_FRAME_CYCLES));
         end
 
         update_epoch(k);
