@@ -23,9 +23,9 @@ case "$length" in
   *) echo "TEST_LENGTH must be ci or full, not $length"; exit 2 ;;
 esac
 
-# peak memory of each row from its last measurement, in MB, with a few percent on top for seeds
-# and tool versions; a row with no figure is taken as the largest row of the file, and at least
-# a five-card top-level test
+# peak memory of each row from its last measurement in MB, with a tenth on top for other seeds and
+# tool versions; a row with no figure is taken as the largest row of the file, and at least as a
+# five-card top-level test
 declare -A need=()
 largest=6144
 if [ -r "$figures" ]; then
