@@ -82,4 +82,4 @@ Weaknesses
 - The top-level tests that preload tables by hierarchical reference place host routes without moves, and such a load fails when both buckets of a route are full.
 - A five-card top-level row holds several times the memory of a one-card row. ``top_mixed_churn`` peaked at 7,642 MB and its lossy row at 7,676 MB (one simulator thread, seed 1, before the model's prefix index was added), and a five-card run of ``top_long_churn`` at its full length held 7.9 GB when it was stopped after five minutes. On one card ``top_long_churn`` peaked at 1,412 MB at its CI length. The memory grows through a run from about 1 GB after elaboration. No cause was found in the testbench, whose queues of requests, expected results and fabric frames stay short (the frame log held 444 frames in ``top_mixed_churn``), and the five-card testbench itself was not made smaller. Only the tests that use the supervisor alone were moved to one card.
 - ``dv/tests.figures`` does not hold a figure for every row, because the rows were measured on the shared machine one at a time as its memory ledger allowed. The runner counts a row without a figure as the largest row of the file, so such rows run with fewer others beside them than they need.
-- ``make regress`` has not been run as a whole. The README's figures for ``top_churn``, ``top_steady_churn`` and ``top_long_churn`` were measured at what is now the full length, which ``make test`` no longer runs, and have not been measured again since the CI lengths were added.
+- ``make regress`` has not been run as a whole. The README's figures for ``top_steady_churn`` and ``top_long_churn`` were measured at what is now the full length, which ``make test`` no longer runs, and have not been measured again since the CI lengths were added.

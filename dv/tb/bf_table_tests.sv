@@ -661,9 +661,7 @@ package bf_table_test_pkg;
     task test_host_churn();
       int mask;
       int cards;
-      int batches;
       cards = 2;
-      if (!$value$plusargs("batches=%d", batches)) batches = 10;
       mask = (1 << cards) - 1;
       min_results = 20000;
       start(cards);
@@ -671,7 +669,7 @@ package bf_table_test_pkg;
       fabric.duplicate_percent = 3;
       mixed_traffic_on(mask, 1'b1);
       commit_round(mask, first_batch(table_stim, 16'd1), table_lead, 1'b1);
-      for (int n = 2; n <= batches + 1; n++) begin
+      for (int n = 2; n <= 11; n++) begin
         commit_round(mask, host_batch(agents[0].model, 40, 60, 16'(n)), table_lead, 1'b1);
         for (int c = 0; c < cards; c++) begin
           check_reachable(c);
@@ -1790,9 +1788,7 @@ package bf_table_test_pkg;
     task test_acl_churn();
       int mask;
       int cards;
-      int batches;
       cards = 2;
-      if (!$value$plusargs("batches=%d", batches)) batches = 10;
       mask = (1 << cards) - 1;
       min_results = 20000;
       start(cards);
@@ -1805,7 +1801,7 @@ package bf_table_test_pkg;
       fabric.duplicate_percent = 3;
       mixed_traffic_on(mask);
       commit_round(mask, acl_setup_batch(16'd1), table_lead, 1'b1);
-      for (int n = 2; n <= batches + 1; n++) begin
+      for (int n = 2; n <= 11; n++) begin
         commit_round(mask, acl_batch(agents[0].model, 48, 1'b1, 16'(n)), table_lead, 1'b1);
         for (int c = 0; c < cards; c++) expect_table_counts(c);
       end

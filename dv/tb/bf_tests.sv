@@ -864,11 +864,9 @@ package bf_test_pkg;
       int request_vrfs[$];
       int mask;
       int cards;
-      int batches;
       longint lead;
       cards = 3;
       mask = (1 << cards) - 1;
-      if (!$value$plusargs("batches=%d", batches)) batches = 8;
       min_results = 20000;
       stim = front_door_stimulus();
       fabric.drop_percent = 5;
@@ -878,7 +876,7 @@ package bf_test_pkg;
       start_cards(cards, 1'b1);
       tables_vrfs(vrfs, request_vrfs);
       traffic_on(mask, stim, request_vrfs);
-      for (int n = 1; n <= batches; n++) begin
+      for (int n = 1; n <= 8; n++) begin
         bf_batch b;
         if (n == 1) b = first_batch(stim, 16'(n));
         else b = stim.random_batch(agents[0].model.shadow(), vrfs, 40, stim.group_entries, IPV6_EN, 16'(n));
