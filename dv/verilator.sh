@@ -2,7 +2,8 @@
 # Verilator in place of the simulator: verilator.sh -t TOP -s SEED [-r MODULE] [-D NAME]... [-f LIST]... [FILE|+ARG]...
 # Rows with the same top, defines and files share one build in $VERILATOR_OUT. The Makefile
 # clears the stamps before a run, so a build is made once a run, and a build that failed fails
-# every row that needs it without a second attempt.
+# every row that needs it without a second attempt. Builds wait for each other on one lock, or
+# each on its own with VERILATOR_LOCK=build.
 set -u
 top=""
 seed=1
@@ -54,7 +55,11 @@ mkdir -p "$dir"
 # The generated C++ is split into small files and functions and compiled four at a time, so the
 # compiler stays within memory. Testbench tasks marked no_inline_task still read and write module
 # variables, which the timing scheduler handles, so IMPURE is off.
+# Loops of up to 1,024 passes are unrolled, so that the hash matrices and the SECDED position
+# functions fold into constants at build time instead of running in every cycle. With this and
+# -O2, top_ecc takes 46 s of CPU where it took 354 s.
 flags=(--cc --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -Wno-IMPURE
+  --unroll-count 1024 -MAKEFLAGS OPT_FAST=-O2
   --output-split 20000 --output-split-cfuncs 2000 --build --build-jobs "${VERILATOR_JOBS:-4}")
 testbench_defines=()
 block_defines=()
@@ -74,6 +79,12 @@ build_block() {
   [ -e "$block_dir/built" ] && return 0
   [ -e "$block_dir/failed" ] && return 1
   mkdir -p "$block_dir"
+  if [ "${VERILATOR_LOCK:-}" = build ]; then
+    exec 8> "$block_dir.lock"
+    flock 8
+    [ -e "$block_dir/built" ] && return 0
+    [ -e "$block_dir/failed" ] && return 1
+  fi
   echo "verilator ${flags[*]} ${block_defines[*]} --lib-create $module --top-module $module ${design[*]} $block" \
     > "$block_dir/build.log"
   if /usr/bin/time -v verilator "${flags[@]}" "${block_defines[@]}" --lib-create "$module" --top-module "$module" \
@@ -100,6 +111,9 @@ build() {
     "${testbench[@]}" ${VERILATOR_FLAGS:-} >> "$dir/build.log" 2>&1
 }
 
+lock="$root/build.lock"
+[ "${VERILATOR_LOCK:-}" = build ] && lock="$dir.lock"
+
 # a row whose build is already made does not wait behind another build
 [ -e "$dir/built" ] || (
   flock 9
@@ -114,7 +128,7 @@ build() {
       exit 1
     fi
   fi
-) 9> "$root/build.lock"
+) 9> "$lock"
 if [ $? -ne 0 ]; then
   echo "verilator.sh: build $name failed, log in $dir/build.log"
   grep -m 20 -E "^%Error|error:|Killed" "$dir/build.log" || tail -20 "$dir/build.log"
