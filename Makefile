@@ -9,7 +9,7 @@ SIZE ?= reduced
 size_define = $(if $(filter full,$(1)),,BF_REDUCED)
 size_suffix = $(if $(filter full,$(1)),_full)
 
-.PHONY: ci lint test elab synth reads gls model mutants capacity clean
+.PHONY: ci lint test elab synth reads gls model mutants capacity coverage clean
 
 ci: lint elab mutants test
 
@@ -36,6 +36,11 @@ test:
 	SIM=$${VERILATOR_SIM:-dv/verilator.sh} VERILATOR_OUT=$(BUILD)/verilator \
 	  dv/run_tests.sh dv/verilator.list $(BUILD)/test_verilator || status=1; \
 	exit $$status
+
+# line and branch coverage of the RTL under Verilator, every unit and top-level row of the test
+# list in both builds, exclusions in dv/coverage/exclude.vlt
+coverage:
+	@dv/coverage/run.sh dv/tests.list $(BUILD)/coverage
 
 # the synthesis reader on the whole design
 elab: | $(BUILD)

@@ -1,0 +1,86 @@
+#!/usr/bin/env python3
+import argparse
+import collections
+import sys
+
+
+# A point is kept per source place, summed over every instance and parameter set of its module,
+# so it counts as hit when any instance hit it.
+def read_points(path):
+    points = collections.defaultdict(int)
+    with open(path, encoding="utf-8", errors="replace") as data:
+        for line in data:
+            if not line.startswith("C '"):
+                continue
+            key, count = line[3:].rsplit("' ", 1)
+            fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
+            kind = fields.get("t", "")
+            if kind not in ("line", "branch"):
+                continue
+            where = (fields["f"], int(fields["l"]), int(fields.get("n", 0)), kind, fields.get("o", ""),
+                     fields.get("S", fields["l"]))
+            points[where] += int(count)
+    return points
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("merged")
+    parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--missed", help="file for the points that were never hit")
+    args = parser.parse_args()
+
+    points = read_points(args.merged)
+    if not points:
+        print(f"coverage: no line or branch point in {args.merged}")
+        return 1
+    totals = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
+    for (source, _, _, kind, _, _), count in points.items():
+        totals[source][kind][1] += 1
+        if count > 0:
+            totals[source][kind][0] += 1
+
+    failed = []
+    rows = []
+    whole = {"line": [0, 0], "branch": [0, 0]}
+    for source in sorted(totals):
+        figures = totals[source]
+        for kind in whole:
+            whole[kind][0] += figures[kind][0]
+            whole[kind][1] += figures[kind][1]
+        line = percent(*figures["line"])
+        branch = percent(*figures["branch"])
+        verdict = "met" if line >= args.target and branch >= args.target else "MISSED"
+        if verdict != "met":
+            failed.append(source)
+        rows.append((source, figures["line"], line, figures["branch"], branch, verdict))
+    line = percent(*whole["line"])
+    branch = percent(*whole["branch"])
+    verdict = "met" if line >= args.target and branch >= args.target else "MISSED"
+    if verdict != "met":
+        failed.append("whole RTL")
+    rows.append(("whole RTL", whole["line"], line, whole["branch"], branch, verdict))
+
+    print(f"{'unit':34} {'lines':>15} {'':>7} {'branches':>15} {'':>7}  target {args.target:.0f} %")
+    for source, lines, line, branches, branch, verdict in rows:
+        print(f"{source:34} {lines[0]:>7}/{lines[1]:<7} {line:6.1f}% {branches[0]:>7}/{branches[1]:<7} {branch:6.1f}%  {verdict}")
+
+    if args.missed:
+        with open(args.missed, "w", encoding="utf-8") as missed:
+            for (source, number, column, kind, name, span), count in sorted(points.items()):
+                if count == 0:
+                    missed.write(f"{source}:{span}:{column} {kind} {name}\n")
+
+    if failed:
+        print(f"coverage: target of {args.target:.0f} % missed by {len(failed)} of {len(rows)} entries: {', '.join(failed)}")
+        return 1
+    print(f"coverage: every unit and the whole RTL at or above {args.target:.0f} %")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
