@@ -3,7 +3,7 @@
 # Rows with the same top, defines and files share one build in $VERILATOR_OUT. The Makefile
 # clears the stamps before a run, so a build is made once a run, and a build that failed fails
 # every row that needs it without a second attempt. Builds wait for each other on one lock, or
-# each on its own with VERILATOR_LOCK=build.
+# with VERILATOR_LOCK=build each on its own, apart from the card libraries, which take turns.
 set -u
 top=""
 seed=1
@@ -79,8 +79,9 @@ build_block() {
   [ -e "$block_dir/built" ] && return 0
   [ -e "$block_dir/failed" ] && return 1
   mkdir -p "$block_dir"
+  # a card library holds about 4 GB while it is verilated, so libraries are built one at a time
   if [ "${VERILATOR_LOCK:-}" = build ]; then
-    exec 8> "$block_dir.lock"
+    exec 8> "$root/block.lock"
     flock 8
     [ -e "$block_dir/built" ] && return 0
     [ -e "$block_dir/failed" ] && return 1

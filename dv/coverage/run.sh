@@ -30,8 +30,8 @@ grep -v '^\s*#' "$list" | grep -v '^\s*$' | awk -v data="$out/data" '
     for (i = 1; i <= r; i++) print rest[i]
   }' > "$out/rows.list"
 
-# Builds take their own lock, so different builds run side by side. A library build holds about
-# 3.4 GB while it is verilated, so the job count also keeps to memory.
+# Builds take their own lock, so different builds run side by side, but the two card libraries
+# are built one after the other.
 export VERILATOR_OUT="$out/verilator"
 export VERILATOR_LOCK=build
 export VERILATOR_JOBS="${VERILATOR_JOBS:-4}"
