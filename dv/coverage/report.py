@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 import argparse
 import collections
+import fnmatch
+import re
 import sys
 
 
@@ -23,6 +25,23 @@ def read_points(path):
     return points
 
 
+# Line exclusions of the control file are applied here as well as in the build, so that data
+# from a build made before an exclusion was added reads the same.
+def read_exclusions(path):
+    ranges = []
+    with open(path, encoding="utf-8") as control:
+        for line in control:
+            found = re.match(r'\s*coverage_off\s+-file\s+"([^"]+)"\s+-lines\s+(\d+)(?:-(\d+))?', line)
+            if found:
+                first = int(found.group(2))
+                ranges.append((found.group(1), first, int(found.group(3) or first)))
+    return ranges
+
+
+def excluded(ranges, source, number):
+    return any(fnmatch.fnmatch(source, pattern) and first <= number <= last for pattern, first, last in ranges)
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -30,11 +49,14 @@ def percent(hit, total):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("merged")
+    parser.add_argument("--exclude", default="dv/coverage/exclude.vlt")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--missed", help="file for the points that were never hit")
     args = parser.parse_args()
 
-    points = read_points(args.merged)
+    ranges = read_exclusions(args.exclude)
+    points = {where: count for where, count in read_points(args.merged).items()
+              if not excluded(ranges, where[0], where[1])}
     if not points:
         print(f"coverage: no line or branch point in {args.merged}")
         return 1
