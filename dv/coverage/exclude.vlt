@@ -15,5 +15,15 @@ coverage_off -file "*rtl/macro/*"
 coverage_off -file "*rtl/bf_crc32.sv" -lines 14-32
 coverage_off -file "*rtl/bf_secded_dec.sv" -lines 13-22
 
-// default of a three-state machine, whose fourth encoding is never entered from reset
+// defaults of state machines, whose state registers hold only their named states from reset on
 coverage_off -file "*rtl/bf_mem.sv" -lines 506
+coverage_off -file "*rtl/bf_build_tree.sv" -lines 841
+coverage_off -file "*rtl/bf_build_tree_join.sv" -lines 245
+coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 370
+coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 479
+coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 548
+coverage_off -file "*rtl/bf_build_tree_sep.sv" -lines 271
+coverage_off -file "*rtl/bf_build_tree_shift.sv" -lines 337
+coverage_off -file "*rtl/bf_build_tree_slot.sv" -lines 241
+coverage_off -file "*rtl/bf_build_tree_split.sv" -lines 392
+coverage_off -file "*rtl/bf_tpc_coord.sv" -lines 294
