@@ -7,7 +7,7 @@ Not built
 ---------
 
 - The route engine tries only one sibling (the right one where it exists) before splitting or joining.
-- Line and branch coverage, formal proofs and layout (``make pnr``) have not been run.
+- Formal proofs and layout (``make pnr``) have not been run.
 
 Failing tests
 -------------
@@ -16,6 +16,9 @@ Failing tests
 - test ``top_sorted_nested_delete``: the same fault in the default build, with the same keys left in VRFs 1, 3, 4, 5 and 7 at t=51272 (seed 1), also after the route engine's write queues were made to write the deeper levels first.
 - test ``top_sorted_extremes_minimal``: the same fault. After every route of VRFs 0 and 7 is deleted in one batch (seed 1), the root of VRF 0 still holds 0.0.0.1, 10.0.0.0, 11.0.0.0, 127.255.255.254, 255.255.255.0 and 255.255.255.255 at t=137076, none of them a separator before the batch.
 - test ``top_sorted_extremes``: the same fault in the default build. After every route of VRFs 0 and 7 is deleted in one batch (seed 1), at t=157460 the IPv4 root of VRF 7 still holds 0.0.0.1, 10.0.0.0, 11.0.0.0, 255.255.255.0 and 255.255.255.254, and the IPv6 roots of VRFs 0 and 7 hold keys such as 0:0:ffff:fffe::, 0:0:1:: and ffff:ffff:ffff:ffff::, none of them a separator before the batch.
+
+- ``unit_sort`` and ``unit_sort_min`` fail under Verilator in ``make coverage``, at t=125000 in their event check (an event of route 1 where route 2 is expected), although they pass in the simulator. The cause has not been looked for.
+- ``unit_cuckoo`` does not build under Verilator. With loops unrolled up to 1,024 passes, Verilator stops on duplicate declarations of ``key__Vnext`` and ``key__Vmore`` in the loops of its testbench (``tb_cuckoo.sv`` lines 330, 391, 539 and 597). It was not tried without the unrolling.
 
 Deliberate test bugs that survive
 ---------------------------------
@@ -47,6 +50,8 @@ Targets not met
 - The whole block has not been synthesized at the full size. Three runs of ``make synth`` were stopped by the machine running out of memory (the synthesis tool held 3.5 GB when the system, shared with other jobs, ran out). The route engine holds a register bit for every pool node (117,376 bits at the full size against 608 at the reduced size) and is the largest part of that run. It was not tried again, because the reduced run alone held 4.3 GB at its peak, so a full-size run within 10 GB could not be shown. The full-size units that were synthesized alone are listed in the README.
 - No unit has been placed and routed.
 
+- ``make coverage`` has not completed a run, so the coverage target (90 % of lines and of branches in every unit and in the whole RTL) is not shown to be met. In the one run made, on the shared machine with three jobs, the card libraries of both builds and the unit builds of ``unit_build``, ``unit_mem_min``, ``unit_acl`` and ``unit_acl_capacity`` were stopped before they finished, to keep the machine within memory (the run held up to 14.5 GB while a card library and two unit builds compiled at -O2, against 5 GB reserved), ``unit_build_min`` reached the 1,800 s row limit while it compiled, and no top-level row ran. The 20 unit rows that left data gave 98.9 % of line points (710 of 718) and 96.7 % of branch points (1,222 of 1,264) over the 36 files they reach. Of those, bf_build_tree_merge (87.5 % of branches), bf_build_tree_rotate (85.7 %), bf_build_tree_split (86.9 %) and bf_build_tree_tri (80.8 %) are below the target. The ACL stage, the builder apart from the route engine, the sorter, bf_tree, bf_rst_sync and bf_top have no figure. The run took 49 minutes, and its full time and peak memory are not known.
+
 Weaknesses
 ----------
 
@@ -55,7 +60,7 @@ Weaknesses
 - ACL adds and deletes go through the installer one at a time, and the parser waits for each, so a batch of ACL rules takes at least two frames a rule and holds route records behind it.
 
 - Every simulation runs at the reduced table size. The full size is linted and read by the synthesis checker, and only the route engine's unit test, its capacity run (``make capacity``) and the ACL capacity test (``unit_acl_capacity``) have been run at full size.
-- Only seven top-level tests run under Verilator (``dv/verilator.list``), so coverage can be measured on those alone, because the Verilator rows must fit the time that CI leaves. Their speed against the simulator varies by test: ``top_lookup_random`` took 145 s there, ``top_ecc`` 573 s and ``top_late_commit`` 588 s, where earlier simulator runs took about 100 s, 34 to 47 s and 84 to 194 s from start to end. ``top_commit_chassis`` passed under Verilator after 1,080 s of simulation (229 s and 296 s in the simulator) and is left out of the list for that reason. The other top-level rows have not been run under Verilator.
+- ``make test`` runs eight top-level tests under Verilator (``dv/verilator.list``), and only ``make coverage`` runs the other top-level rows there. Since loops are unrolled in the Verilator builds, ``top_ecc`` takes 46 s under Verilator (472 s before on the same machine), ``top_late_commit`` 89 s (588 s before) and ``top_commit_chassis`` 203 s (1,080 s before), against 34 to 47 s, 84 to 194 s and 229 to 296 s in the simulator. The card library at -O2 with unrolled loops took 14.7 minutes to build with two compile jobs on the shared machine, 9.5 minutes before.
 - A touched-log overflow (2,048 entries at the default size) fails the batch, so one batch cannot set more than about 2,000 next hops and groups.
 - The replay copies one touched entry at a time, two slots each, and copies an uncorrectable word as read without reporting it.
 - One VRF holding all 64K IPv6 routes needs a seventh level if every node falls to half fill.
