@@ -1,0 +1,29 @@
+`verilator_config
+
+// Coverage is measured on the RTL of the block. Every exclusion below gives its reason.
+
+// the testbench, its card wrapper and the model are not part of the block
+coverage_off -file "*dv/*"
+
+// bound checker modules hold assertions and their bookkeeping, which are verification code
+coverage_off -file "*rtl/*_chk.sv"
+
+// simulation views of the PDK's RAM macros, which stand for hard macros and are not taped out as logic
+coverage_off -file "*rtl/macro/*"
+
+// constant functions that run only while a parameter or localparam is elaborated
+coverage_off -file "*rtl/bf_crc32.sv" -lines 14-32
+coverage_off -file "*rtl/bf_secded_dec.sv" -lines 13-22
+
+// defaults of state machines, whose state registers hold only their named states from reset on
+coverage_off -file "*rtl/bf_mem.sv" -lines 506
+coverage_off -file "*rtl/bf_build_tree.sv" -lines 841
+coverage_off -file "*rtl/bf_build_tree_join.sv" -lines 245
+coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 370
+coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 479
+coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 548
+coverage_off -file "*rtl/bf_build_tree_sep.sv" -lines 271
+coverage_off -file "*rtl/bf_build_tree_shift.sv" -lines 337
+coverage_off -file "*rtl/bf_build_tree_slot.sv" -lines 241
+coverage_off -file "*rtl/bf_build_tree_split.sv" -lines 392
+coverage_off -file "*rtl/bf_tpc_coord.sv" -lines 294
