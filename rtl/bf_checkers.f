@@ -14,6 +14,7 @@ rtl/bf_fifo_chk.sv
 rtl/bf_host_chk.sv
 rtl/bf_key_chk.sv
 rtl/bf_mem_chk.sv
+rtl/bf_mem_pool_chk.sv
 rtl/bf_nh_chk.sv
 rtl/bf_row_scrub_chk.sv
 rtl/bf_sort_array_chk.sv

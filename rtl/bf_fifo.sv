@@ -1,6 +1,7 @@
 module bf_fifo #(
   parameter int WIDTH = 32,
-  parameter int DEPTH = 16
+  parameter int DEPTH = 16,
+  parameter int FLOP_BITS = 4096
 ) (
   input  logic                   clk,
   input  logic                   rst_n,
@@ -14,7 +15,7 @@ module bf_fifo #(
 );
 
   localparam int COUNT_W = $clog2(DEPTH) + 1;
-  localparam bit FLOPS = WIDTH * DEPTH <= 4096;
+  localparam bit FLOPS = WIDTH * DEPTH <= FLOP_BITS;
 
   logic push_ok;
   logic pop_ok;

@@ -1,14 +1,14 @@
 module bf_fifo_chk #(
-  /* verilator lint_off UNUSEDPARAM */
   parameter int WIDTH = 32,
-  /* verilator lint_on UNUSEDPARAM */
   parameter int DEPTH = 16
 ) (
   input logic                   clk,
   input logic                   rst_n,
   input logic                   push,
+  input logic [WIDTH-1:0]       push_data,
   input logic                   full,
   input logic                   pop,
+  input logic [WIDTH-1:0]       pop_data,
   input logic                   empty,
   input logic [$clog2(DEPTH):0] count
 );
@@ -29,6 +29,33 @@ module bf_fifo_chk #(
   a_count_step: assert property (@(posedge clk) disable iff (!rst_n)
     ##1 $past(rst_n) |-> count == $past(count) + COUNT_W'($past(push && !full)) - COUNT_W'($past(pop && !empty)));
 
+  // order, with no entry lost or repeated
+  logic [WIDTH-1:0] model_q [$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_q.delete();
+    end else begin
+      if (pop && !empty && model_q.size() != 0) begin
+        void'(model_q.pop_front());
+      end
+      if (push && !full) begin
+        model_q.push_back(push_data);
+      end
+    end
+  end
+
+  logic model_held;
+  logic [WIDTH-1:0] model_head;
+
+  always_comb begin
+    model_held = model_q.size() != 0;
+    model_head = model_held ? model_q[0] : '0;
+  end
+
+  a_order: assert property (@(posedge clk) disable iff (!rst_n) !empty |-> model_held && pop_data == model_head)
+    else $error("fifo head is not the oldest entry");
+
   // a stored entry reaches the output within a few cycles
   a_visible: assert property (@(posedge clk) disable iff (!rst_n) not ((count != '0 && empty) [*4]))
     else $error("fifo holds entries that do not reach the output");
@@ -43,8 +70,10 @@ bind bf_fifo bf_fifo_chk #(
   .clk(clk),
   .rst_n(rst_n),
   .push(push),
+  .push_data(push_data),
   .full(full),
   .pop(pop),
+  .pop_data(pop_data),
   .empty(empty),
   .count(count)
 );

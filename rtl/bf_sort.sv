@@ -1,4 +1,6 @@
-module bf_sort import bf_pkg::*; (
+module bf_sort import bf_pkg::*; #(
+  parameter int CHUNK_ROUTES = 64
+) (
   input  logic clk,
   input  logic rst_n,
   input  logic clear,
@@ -20,7 +22,6 @@ module bf_sort import bf_pkg::*; (
   output logic idle
 );
 
-  localparam int CHUNK_ROUTES = 64;
   localparam int CELLS = 2 * CHUNK_ROUTES;
   localparam int ROUTE_IDX_W = 6;
   localparam int EVENT_W = ROUTE_IDX_W + 1;
@@ -402,7 +403,7 @@ module bf_sort import bf_pkg::*; (
       .clk(clk),
       .enable(ram_enable[b]),
       .write(ram_write[b]),
-      .addr(ram_addr[b]),
+      .addr(ram_addr[b][$clog2(CHUNK_ROUTES)-1:0]),
       .wdata(in_op),
       .rdata(ram_rdata[b])
     );

@@ -1,6 +1,8 @@
 // a checker samples the reset for disable iff
 /* verilator lint_off SYNCASYNCNET */
-module bf_sort_chk import bf_pkg::*; (
+module bf_sort_chk import bf_pkg::*; #(
+  parameter int CHUNK_ROUTES = 64
+) (
   input  logic clk,
   input  logic rst_n,
   input  logic clear,
@@ -27,7 +29,6 @@ module bf_sort_chk import bf_pkg::*; (
 
 `ifndef SYNTHESIS
 
-  localparam int CHUNK_ROUTES = 64;
   localparam int HASH_BITS = ($bits(route_op_t) + 7 + 7) / 8 * 8;
 
   default clocking cb @(posedge clk);
@@ -189,11 +190,27 @@ module bf_sort_chk import bf_pkg::*; (
     else $error("sorter chunk gave more events than went in");
   a_idle: assert property (idle |-> chunks_q == '0 && in_events_q == '0);
 
+  // every event names a route of its chunk and carries that route's change unaltered
+  route_op_t [1:0][CHUNK_ROUTES-1:0] chunk_ops_q;
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_ready && !clear) begin
+      chunk_ops_q[chunk_write_q][in_route_q] <= in_op;
+    end
+  end
+
+  a_route_range: assert property (out_valid |-> 8'({out_route, 1'b1}) < chunk_events_q[chunk_read_q])
+    else $error("sorter event names route %0d outside its chunk", out_route);
+  a_op_kept: assert property (out_valid |-> out_op == chunk_ops_q[chunk_read_q][out_route])
+    else $error("sorter event of route %0d does not carry the change that went in", out_route);
+
 `endif
 
 endmodule
 
-bind bf_sort bf_sort_chk u_chk (
+bind bf_sort bf_sort_chk #(
+  .CHUNK_ROUTES(CHUNK_ROUTES)
+) u_chk (
   .clk(clk),
   .rst_n(rst_n),
   .clear(clear),

@@ -7,3 +7,4 @@ rtl/bf_secded_dec.sv
 rtl/bf_mem_pool.sv
 rtl/bf_mem.sv
 rtl/bf_mem_chk.sv
+rtl/bf_mem_pool_chk.sv
