@@ -90,6 +90,11 @@ capacity:
 model:
 	model/run.sh $(BUILD)/model
 
+# proofs at small sizes in SymbiYosys, each task passed or failed
+.PHONY: formal
+formal:
+	formal/run.sh $(BUILD)/formal
+
 # deliberate test bugs, each applied to a copy
 mutants:
 	mutants/run.sh mutants/table.tsv $(BUILD)/mutants

@@ -7,7 +7,8 @@ Not built
 ---------
 
 - The route engine tries only one sibling (the right one where it exists) before splitting or joining.
-- Line and branch coverage, formal proofs and layout (``make pnr``) have not been run.
+- Line and branch coverage and layout (``make pnr``) have not been run.
+- The link layer of the commit unit (``bf_tpc_link``) has no formal proof of its sequence numbers and duplicate suppression.
 
 Failing tests
 -------------
@@ -72,7 +73,9 @@ Weaknesses
 - The route engine's write queues drain from the leaves up, so the root of a changed path reaches its bank a frame or more after its leaf, and a walk that probes right after an operation meets a stale path and repeats its probe more often. With the testbench of ``unit_build_tree`` before this order was added (seed 1), the sorted rate went from 90 to 95 cycles a route and the rate one route at a time from 94 to 95.
 - The leaf-run merge saves work only where a chunk puts several endpoints into one leaf. The 1,024 random routes of ``top_update_rate`` are spread over 16 trees, so a chunk of 64 seldom does, and there the engine's handling of every endpoint event costs about as much as the merge saves.
 - Routes are sorted only within a chunk of 64, and a next-hop or group record between routes ends the chunk and waits until the sorter is empty, so batches that interleave the two gain little from sorting.
-- The update sorter's ordering has not been proved formally. Its checkers and unit test check the order, counts and checksums of every chunk in simulation only.
+- The update sorter's ordering is proved only to a bound (``make formal``), 24 cycles in the default build and 20 in the minimal build, with chunks of two routes. That covers one whole chunk and the start of the next. Keys vary in four bits and VRFs in one, and that each event carries its route's record unaltered is checked in simulation only. Longer bounds and the record check did not finish within 5 minutes.
+- The FIFO wrapper's RAM structure is proved only to 16 cycles (``make formal``). Runs of PDR and of k-induction on it did not end within 5 minutes. The structure in flops is proved without a bound.
+- The node pool is proved at one level of 8 nodes, with the memory unit's use of it as assumptions (``make formal``). That the builder keeps to those rules is checked by ``a_replace_live`` in simulation only.
 - A lookup is flagged uncorrectable when any host row it reads holds a double-bit error, even a row that cannot hold its route.
 - The host and ACL scrubbers read one row in a frame, and only in frames whose slot the installer leaves free on that way. An idle pass over host table A takes 10,240 frames (163,840 cycles) at the default size and one over the ACL rows 5,120 frames, so SCRUB_PASSES rises far less often than the node scrubber alone finishes its passes.
 - Each host installer takes one route at a time: two frames for a route whose buckets have room, and up to about 95 frames at the search bound. The next route's reads do not overlap the previous route's write.
