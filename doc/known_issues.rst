@@ -24,12 +24,12 @@ Deliberate test bugs that survive
 - mutant ``26``: the parser's drop flag set during a discard is redundant while the batch's discard signal cannot fall in the middle of a record, so no test of bf_build can see it. An equivalence proof of bf_build with the replay cut out ended with a counterexample that starts from a state the design cannot reach, and was not completed.
 - mutant ``27``: proved equivalent by eqy (``mutants/equiv/27.eqy``), because the widened part-select is truncated to the root index width.
 - mutant ``45``: proved equivalent by eqy (``mutants/equiv/45.eqy``), because the extra granule decoder it adds reads past the end of the row and drives nothing.
-- mutant ``33``: the commit unit's hold flag for its own card's reply is reloaded at the first edge after reset, and the coordinator ignores that input while it is idle, which every reset forces, so its reset value cannot reach a port. This rests on reading the RTL, and no equivalence proof was run.
+- mutant ``33``: the commit unit's hold flag for its own card's reply is reloaded at the first edge after reset, and the coordinator ignores that input while it is idle, which every reset forces, so its reset value cannot reach a port. This rests on reading the RTL. An equivalence check of bf_tpc by eqy, with the link and the participant as black boxes and the hold flag and the coordinator's message inputs unmatched, ended with partitions not equivalent at the coordinator's record registers (``rec_vote_q``, ``rec_commit_q`` and others), which have no reset and load from the message inputs during reset, so it was not completed.
 - mutant ``48``: proved equivalent by eqy (``mutants/equiv/48.eqy``), because the host lookup's widened VRF select is truncated to the VRF index width, as in mutant 27.
 - mutant ``95``: proved equivalent by eqy (``mutants/equiv/95.eqy``) at every data width the design uses, because the extra step of the encoder's position function only counts from position 256 on.
 - mutant ``97``: proved equivalent by eqy (``mutants/equiv/97.eqy``), because the leaf merge's changed bound on the right node's places can only differ at a place that the unsigned index never takes.
 - mutant ``49``: the host tables' reset sweep runs two rows past the last bucket and raises init_done two cycles late. The extra rows lie outside the table, and the delay stays within the root-slot sweep and within the bound of ``unit_host`` (HOST_A_BUCKETS + 2 cycles). At the full size table B has 512 buckets, where the changed end count wraps to 1 and the sweep would stop after two rows, but no host test runs at the full size.
-- mutant ``58``: the installer loads its free and on-path flags of a walk step in every state but S_WALK_CHECK. Row_q cannot change in the last cycle of S_WALK_READ, because settled needs every read returned, so the flags seen in S_WALK_DECIDE are those of the clean design. ``unit_cuckoo`` gave exactly the clean figures. This rests on reading the RTL.
+- mutant ``58``: the installer loads its free and on-path flags of a walk step in every state but S_WALK_CHECK. Row_q cannot change in the last cycle of S_WALK_READ, because settled needs every read returned, so the flags seen in S_WALK_DECIDE are those of the clean design. ``unit_cuckoo`` gave exactly the clean figures. This rests on reading the RTL. An equivalence check of bf_build_cuckoo alone by eqy, with the two walk flag registers left unmatched, ended with six partitions not equivalent (among them ``state_q`` and ``walk_slot``), because each partition takes the row registers as free inputs and so cannot use that the row holds in the last read cycle.
 - mutant ``59``: the installer's victim slot no longer advances after a placement decision, only after a walk step, so the random walk picks other victims. Every check of ``unit_cuckoo`` still passes, and the fill case still reaches 80 % with no bound failure. The order of victims is not specified, so no check can fail on it.
 - mutant ``70``: the route engine no longer leaves out an op's own inserts before the first delete of a batch, and runs them. The trees, results and engine events of ``unit_build_tree`` are unchanged, and the rate case takes 108 instead of 94 cycles a route, which no unit check bounds. This rests on reading the RTL and the test's results.
 - mutant ``71``: the route engine's run-pass flag comes out of reset set, but batch_begin clears it before the first op, and it is read only while an op is in progress. This rests on reading the RTL, and no equivalence proof was run.
