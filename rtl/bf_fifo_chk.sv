@@ -1,6 +1,7 @@
 module bf_fifo_chk #(
   parameter int WIDTH = 32,
-  parameter int DEPTH = 16
+  parameter int DEPTH = 16,
+  parameter int FLOP_BITS = 4096
 ) (
   input logic                   clk,
   input logic                   rst_n,
@@ -26,6 +27,8 @@ module bf_fifo_chk #(
   a_count_range: assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH));
   a_full_count: assert property (@(posedge clk) disable iff (!rst_n) full == (count == COUNT_W'(DEPTH)));
   a_empty_count: assert property (@(posedge clk) disable iff (!rst_n) !empty |-> count != '0);
+  a_empty_flops: assert property (@(posedge clk) disable iff (!rst_n)
+    WIDTH * DEPTH <= FLOP_BITS |-> empty == (count == '0));
   a_count_step: assert property (@(posedge clk) disable iff (!rst_n)
     ##1 $past(rst_n) |-> count == $past(count) + COUNT_W'($past(push && !full)) - COUNT_W'($past(pop && !empty)));
 
@@ -65,7 +68,8 @@ endmodule
 
 bind bf_fifo bf_fifo_chk #(
   .WIDTH(WIDTH),
-  .DEPTH(DEPTH)
+  .DEPTH(DEPTH),
+  .FLOP_BITS(FLOP_BITS)
 ) u_chk (
   .clk(clk),
   .rst_n(rst_n),
