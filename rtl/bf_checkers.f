@@ -20,4 +20,5 @@ rtl/bf_row_scrub_chk.sv
 rtl/bf_sort_array_chk.sv
 rtl/bf_sort_chk.sv
 rtl/bf_tpc_chk.sv
+rtl/bf_tpc_link_chk.sv
 rtl/bf_tree_chk.sv

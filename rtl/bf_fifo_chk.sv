@@ -27,8 +27,9 @@ module bf_fifo_chk #(
   a_count_range: assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH));
   a_full_count: assert property (@(posedge clk) disable iff (!rst_n) full == (count == COUNT_W'(DEPTH)));
   a_empty_count: assert property (@(posedge clk) disable iff (!rst_n) !empty |-> count != '0);
-  a_empty_flops: assert property (@(posedge clk) disable iff (!rst_n)
-    WIDTH * DEPTH <= FLOP_BITS |-> empty == (count == '0));
+  if (WIDTH * DEPTH <= FLOP_BITS) begin : g_flops
+    a_empty_flops: assert property (@(posedge clk) disable iff (!rst_n) empty == (count == '0));
+  end
   a_count_step: assert property (@(posedge clk) disable iff (!rst_n)
     ##1 $past(rst_n) |-> count == $past(count) + COUNT_W'($past(push && !full)) - COUNT_W'($past(pop && !empty)));
 

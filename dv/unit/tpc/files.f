@@ -4,3 +4,4 @@ rtl/bf_tpc_part.sv
 rtl/bf_tpc_coord.sv
 rtl/bf_tpc.sv
 rtl/bf_tpc_chk.sv
+rtl/bf_tpc_link_chk.sv
