@@ -8,7 +8,7 @@ Not built
 
 - The route engine tries only one sibling (the right one where it exists) before splitting or joining.
 - Line and branch coverage and layout (``make pnr``) have not been run.
-- The link layer of the commit unit (``bf_tpc_link``) has no formal proof of its sequence numbers and duplicate suppression.
+- The link layer of the commit unit (``bf_tpc_link``) has a formal proof of duplicate suppression on the receive side only. Its sequence numbers on the send side and its retransmission have no proof.
 
 Failing tests
 -------------
