@@ -8,6 +8,8 @@ Not built
 
 - The route engine tries only one sibling (the right one where it exists) before splitting or joining.
 - Line and branch coverage and layout (``make pnr``) have not been run.
+- The deliberate test bugs 98 to 103, drawn for bf_rst_sync and bf_top, have not been run.
+- The checkers of the node pool (``bf_mem_pool_chk``) and of the commit link (``bf_tpc_link_chk``) have run in the unit tests of bf_mem and bf_tpc only, not in a top-level test.
 - The link layer of the commit unit (``bf_tpc_link``) has a formal proof of duplicate suppression on the receive side only. Its sequence numbers on the send side and its retransmission have no proof.
 
 Failing tests
