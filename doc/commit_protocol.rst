@@ -11,14 +11,16 @@ A frame is a ``frame_t`` (see the shared package): a header beat, the sender's i
 ============ ============================== ===========================================================
 Kind         Sent by                        Fields used
 ============ ============================== ===========================================================
-PREPARE (1)  coordinator                    info.batch
+PREPARE (1)  coordinator                    info.batch, the finished record (see below)
 VOTE (2)     participant                    info: batch asked, state, vote, last_batch, last_decision; time_ns = last decided time
 COMMIT (3)   coordinator                    info.batch, time_ns = activation time
 ABORT (4)    coordinator                    info.batch
-STATUS_REQ   coordinator                    none
+STATUS_REQ   coordinator                    the finished record
 STATUS (6)   participant                    as VOTE, with the open batch in info.batch
 ACK (7)      both                           header.ack_seq, 0 for an incarnation reply
 ============ ============================== ===========================================================
+
+The finished record is the last batch that the coordinator finished since its own reset and the outcome it finished with. It travels in info.last_batch and info.last_decision, with the batch's activation time in time_ns when the outcome is a commit and 0 otherwise. A coordinator that has finished no batch since its reset sends last decision 0. A participant's last decision is 1 (commit), 2 (abort) or 3 (discarded out of sync, see Participant).
 
 Links
 -----
@@ -43,11 +45,11 @@ Participant
 
 The participant answers a PREPARE once its builder shows the asked batch: YES when the batch is prepared, and NACK with the builder's failure reason when it failed. It waits while a commit is armed, because the builder still shows the committed batch until the flip. It also waits while the builder is building, discarding or replaying, because the number of a batch is known only from its batch end, and while the builder still shows a batch that the card has already decided, which lasts a few cycles after a flip or an abort. A PREPARE for the next batch that arrives while a commit is armed therefore stays open across the flip and is answered once the builder shows the next batch.
 
-The participant answers NACK at once, with reason 0, only when the builder cannot reach the asked batch. That is the case when the builder shows another batch, earlier or later, as prepared or failed, and the card has no decision for it. The builder leaves such a batch only on its own decision, which the coordinator no longer sends once it asks for another batch. An idle builder is waited for, whatever its last batch number and whether or not the change queue holds records, because software can still write the asked batch. A card whose batch never arrives is therefore decided by the coordinator's vote timeout.
+The participant answers NACK at once, with reason 0, when the builder cannot reach the asked batch. That is the case when the builder shows another batch, earlier or later, as prepared or failed, the card has no decision for it, and the finished record gives no outcome for it (see Finished batches). An idle builder is waited for, whatever its last batch number and whether or not the change queue holds records, because software can still write the asked batch. A card whose batch never arrives is therefore decided by the coordinator's vote timeout.
 
 Every VOTE and STATUS frame carries the builder's state as BATCH_STATUS bits 2:0 show it in the cycle the frame is built, so a card that is replaying reports state 5 and one that is discarding a failed batch reports 4. While a PREPARE is open the frame carries the asked batch and the vote given (0 until the card has voted). Otherwise it carries the batch that the builder shows as prepared or failed, or 0 while it shows none, and vote 0. The reason field is the failure reason of a NACK for a failed batch, and 0 in every other frame. A card that the coordinator waits for during recovery is taken at its first STATUS or VOTE whatever state it reports. The participant keeps the asked batch and its vote apart from the last decided batch, decision and activation time, and reports all of them in every VOTE and STATUS frame.
 
-A COMMIT for the prepared batch arms the activation. The epoch flips in the first cycle whose registered chassis time is at or past the activation time, and ``tpc_key_epoch`` shows the new epoch in that cycle. The activation compare is prepared over two cycles, so a COMMIT must arrive at least two cycles before the activation cycle. Otherwise the card flips in the first armed cycle and raises the late-activation interrupt. The builder gets its decision pulse in the cycle after the flip.
+A COMMIT for the prepared batch arms the activation, and the epoch flips in the activation cycle given under Activation cycle. ``tpc_key_epoch`` shows the new epoch in that cycle, and the builder gets its decision pulse in the cycle after it.
 
 The builder acts on a decision pulse only while it shows a batch as prepared or failed. A failed batch is shown only once its batch end has been consumed. The participant takes a decision for batch B by the following table, in which a card holds a batch while its builder shows it as prepared or failed and the card has no decision for it. A batch whose COMMIT is armed is decided, so it is not held. The first row that matches applies.
 
@@ -58,26 +60,80 @@ the same kind as the last decision, and B is the last decided batch acknowledged
 COMMIT, B shown prepared and not aborted, no commit armed           the activation is armed
 ABORT, the builder shows B prepared or failed                       the decision pulse is given at once
 ABORT, the card holds no batch, B is not the last committed batch   held (PART_STATUS bit 6), the pulse follows when the builder shows B
+ABORT, the card holds a batch earlier than B                        held, as in the row above
 any other                                                           protocol-error interrupt, nothing changes
 =================================================================== ==============================================================
 
-A held ABORT is recorded as the last decision at once and is replaced by the next decision. The card holds no batch while its builder is idle, building, discarding or replaying, which covers a card that was reset and lost the batch, and while a commit is armed, so an ABORT that reaches a card without a batch never raises the protocol-error interrupt. An ABORT of the next batch that arrives before the flip, after that batch's vote has timed out, is therefore held and taken once the builder shows the batch. A COMMIT for a batch the card does not show as prepared, an ABORT of a committed batch, and an ABORT for another batch while the card holds one all raise the interrupt.
+A held ABORT is recorded as the last decision at once and is replaced by the next decision. The card holds no batch while its builder is idle, building, discarding or replaying, which covers a card that was reset and lost the batch, and while a commit is armed, so an ABORT that reaches a card without a batch never raises the protocol-error interrupt. An ABORT of the next batch that arrives before the flip, after that batch's vote has timed out, is therefore held and taken once the builder shows the batch. An ABORT that reaches a card still holding an earlier batch, which happens to a card that lagged (see Coordinator), is held while the earlier batch is settled from the finished record. A COMMIT for a batch the card does not show as prepared, an ABORT of a committed batch, and an ABORT for an earlier batch while the card holds another all raise the interrupt.
+
+Finished batches
+~~~~~~~~~~~~~~~~
+
+Every PREPARE and STATUS_REQ that the participant delivers, from the fabric or the internal path, and whose last decision is not 0, replaces the participant's copy of the finished record. A reset clears the copy. In every cycle in which the card holds a batch H and the copy names a batch F, the participant settles H by this table, in which "earlier" is the 16-bit serial order of batch numbers:
+
+================================================ =====================================================================
+Held batch H against the finished record F       Effect
+================================================ =====================================================================
+H is F, F committed, H prepared                  the activation is armed with F's activation time, as for a COMMIT
+H is F, F aborted                                the decision pulse is given, as for an ABORT
+H earlier than F, the card has not voted YES     the decision pulse is given, as for an ABORT, because a COMMIT of H
+on H                                             would have needed this card's YES
+H earlier than F and the card voted YES on H,    the shadow is discarded: the decision pulse is given with commit 0,
+or H is F, F committed and H failed              the last decision becomes 3 with batch H, PART_STATUS bit 7 is set
+                                                 and the out-of-sync interrupt (10) is raised
+H later than F                                   nothing, H is still open at the coordinator
+================================================ =====================================================================
+
+The card remembers the last batch it voted YES on, so the third and fourth rows can be told apart. An out-of-sync card has lost the outcome of a batch that may have committed elsewhere. Its tables may differ from the other cards' from then on, and software must reload it (reset the card and write its tables again). PART_STATUS bit 7 stays set until the card is reset.
+
+A card in the mask of a batch that holds an earlier batch never waits on it without end: the batch's own decision reaches it (see Coordinator), or the next PREPARE or STATUS_REQ that reaches it settles the batch by the table above. Software must write a batch only to the change queues of the cards in its mask, and must give each start a batch number later, in serial order, than the last batch the coordinator finished. Both rules are what make "earlier than F" mean that the coordinator has finished H.
+
+Activation cycle
+~~~~~~~~~~~~~~~~
+
+Let k be the cycle in which the last beat of a COMMIT frame is transferred on the fabric receive port (``s_fab_tvalid``, ``s_fab_tready`` and ``s_fab_tlast`` high), and c_T the first cycle whose registered chassis time is at or past the frame's activation time T. A card that arms the activation from this frame flips its epoch in cycle::
+
+   A = max(k + 9, c_T)
+
+The late-activation interrupt is raised with the flip exactly when A is later than c_T, that is when the registered chassis time of cycle A − 1 is already at or past T. A COMMIT whose time has passed before it arrives therefore activates in cycle k + 9, and one that arrives early activates in cycle c_T. In the commit unit alone, where ``frame_tpc_rx_valid`` rises in cycle k + 2, that is A = max(r + 7, c_T) for a frame offered in cycle r.
+
+A commit armed from the finished record of a PREPARE or STATUS_REQ whose last beat is transferred in cycle k flips in cycle max(k + 10, h + 3, c_T), where h is the first cycle from k + 7 on in which the card holds the batch. The late-activation interrupt follows the same rule.
+
+On the coordinator's own card the COMMIT takes the internal path and reaches the participant in the first cycle in which COORD_STATUS shows state 4, or one cycle later when a fabric frame for the participant is delivered in that cycle. With d that cycle, the card flips in cycle max(d + 3, c_T).
 
 Coordinator
 -----------
 
-COORD_START latches COORD_BATCH, COORD_MASK, COORD_TIMEOUT and the lead, and sends PREPARE to every card in the mask. Once every card has voted, or the vote timeout has passed, it sends COMMIT with time = registered chassis time + lead if every vote is YES, and ABORT otherwise. A decision is retransmitted until every card acknowledges it.
+COORD_START latches COORD_BATCH, COORD_MASK, COORD_TIMEOUT and the lead, and sends PREPARE to every card in the mask. Once every card has voted, or the vote timeout has passed, it sends COMMIT with time = registered chassis time + lead if every vote is YES, and ABORT otherwise. A decision is retransmitted until every card acknowledges it. When the acknowledgements are complete, or COORD_ACK_WAIT ends the wait, the batch is finished: its number and outcome, and its activation time if it committed, become the finished record that later PREPARE and STATUS_REQ frames carry.
 
 The supervisor's own participant votes over the internal path and is counted in COORD_VOTES like any other card when its card is in the mask. COORD_VOTES holds one bit per card in each half and is cleared by the next start.
 
-The first start after the coordinator's own reset runs recovery first. It sends STATUS_REQ to every card in the mask and takes the first STATUS or VOTE from each card as its report, because a VOTE carries the same fields and can replace an unacknowledged STATUS on the link. Recovery ends when every card has reported or COORD_TIMEOUT cycles have passed. A card that has not reported by then is taken as reporting nothing, and COORD_STATUS bit 7 and the vote-timeout interrupt are set. The coordinator then takes the latest batch that any card reports as committed, aborted, or voted on. If a card reports that batch as committed it sends COMMIT with the reported time, otherwise ABORT. It then prepares the requested batch unless recovery just finished it.
+Recovery
+~~~~~~~~
+
+The first start after the coordinator's own reset runs recovery first. It sends STATUS_REQ to every card in the mask and takes the first STATUS or VOTE from each card as its report, because a VOTE carries the same fields and can replace an unacknowledged STATUS on the link. The coordinator then takes the latest batch that any card reports as committed, aborted, or voted on. If a card reports that batch as committed it sends COMMIT with the reported time, otherwise ABORT. It then prepares the requested batch unless recovery just finished it.
+
+Recovery decides only once every card in the mask has reported, because a card that has not reported may hold the COMMIT. A card that was reset and returns with a new incarnation reports no open batch and no decision, and that report counts like any other, since the card lost the batch with its tables. Each time COORD_TIMEOUT cycles pass in recovery without every report, the coordinator
+
+* sets COORD_STATUS bit 9 and shows the cards of the mask that have not reported in COORD_SILENT,
+* raises interrupt 9,
+* sends STATUS_REQ again to every card in COORD_SILENT, so that a card which was reset after it acknowledged the first request is asked again under its new incarnation,
+* and starts the timeout again.
+
+COORD_SILENT follows the reports as they arrive. Software can take a card out of recovery by clearing its bit in COORD_MASK while COORD_STATUS bit 9 is set. Recovery then no longer waits for it, and the card is left out of the requested batch too. Software must do so only for a card that it knows holds no COMMIT (for example one that it has reset, or whose PART_STATUS it has read), because a card taken out can hold a COMMIT that recovery then aborts. Bit 9 and COORD_SILENT clear when recovery decides.
+
+Lagging cards
+~~~~~~~~~~~~~
 
 COORD_START also latches COORD_ACK_WAIT. When it is not 0, the coordinator waits that many cycles from sending a decision for the acknowledgements. If a card has not acknowledged by then, the coordinator finishes the batch anyway and records the outcome, adds the card to COORD_UNACKED, sets COORD_STATUS bit 8 and raises interrupt 8. It then goes idle, or prepares the requested batch if the decision came from recovery, so the next batch can start. A card in COORD_UNACKED is said to lag. The rules for a lagging card are these:
 
 * Its link keeps the decision and retransmits it until the card acknowledges it, and nothing else is sent to the card meanwhile. Decisions therefore reach every card in batch order.
 * A card that returns from a reset answers with its new incarnation, the link sends the decision again as number 1 (see Links), and the card's acknowledgement ends the lag. The card holds no batch after its reset, so a COMMIT raises its protocol-error interrupt and an ABORT is held, and neither changes its tables.
-* A start whose mask includes a lagging card counts that card as a NACK vote in COORD_VOTES, so the batch aborts. The card gets none of that batch's frames unless it stops lagging before the decision is sent.
-* The card leaves COORD_UNACKED once its acknowledgement has been handled. A coordinator reset clears COORD_UNACKED.
+* A start whose mask includes a lagging card counts that card as a NACK vote in COORD_VOTES, so the batch aborts.
+* The card leaves COORD_UNACKED once its acknowledgement has been handled. The coordinator then sends it, in the next cycle in which it sends nothing else, the decision that it is deciding if the card is in that batch's mask, and otherwise a STATUS_REQ with the finished record. Either settles a batch that the card built while it lagged.
+* A coordinator reset clears COORD_UNACKED. A card that owed a decision then reports to recovery like any other card, and the decision that recovery sends and the finished record of the next PREPARE settle what it holds.
+
+A STATUS that answers such a STATUS_REQ outside recovery is acknowledged and changes nothing at the coordinator.
 
 Registers
 ---------
@@ -88,28 +144,32 @@ Register      Bits    Meaning
 COORD_STATUS  2:0     0 idle, 1 recovery, 2 preparing, 3 computing the time, 4 deciding
 COORD_STATUS  5:4     outcome of the last decision finished (decision_e), set as the deciding state is left
 COORD_STATUS  6       recovery done since reset
-COORD_STATUS  7       the last vote or recovery ended by the timeout
+COORD_STATUS  7       the last vote ended by the timeout
 COORD_STATUS  8       the last decision finished without every acknowledgement
+COORD_STATUS  9       recovery waits for a card that has not reported by COORD_TIMEOUT
 COORD_STATUS  31:16   batch number
 COORD_VOTES   15:0    cards that voted YES, one bit per card
 COORD_VOTES   31:16   cards that voted NACK or lag
 COORD_UNACKED 15:0    lagging cards, one bit per card
-PART_STATUS   1:0     last decision (decision_e)
+COORD_SILENT  15:0    cards of the mask that recovery still waits for, while COORD_STATUS bit 9 is set, and 0 otherwise
+PART_STATUS   1:0     last decision: 0 none, 1 commit, 2 abort, 3 discarded out of sync
 PART_STATUS   2       a commit is armed and not yet activated
 PART_STATUS   3       a PREPARE is open
 PART_STATUS   5:4     vote given (vote_e)
 PART_STATUS   6       an ABORT waits for the builder to show its batch
+PART_STATUS   7       the card has discarded a batch out of sync since its reset
 PART_STATUS   31:16   last decided batch
 ============= ======= =====================================================
 
 Limits
 ------
 
-* With COORD_ACK_WAIT at 0, a card that never acknowledges a decision keeps the coordinator in the deciding state, so no later batch starts until the card comes back or the coordinator is reset. Recovery itself does not wait for such a card.
-* A lagging card that is not reset and already holds a later batch in its change queue never gets the decision of a batch that was aborted while it lagged. Its builder then waits on that batch, and every later batch that includes the card aborts on its NACK, until the card is reset.
-* A coordinator reset forgets which cards lag. Recovery finishes only the latest batch that any card reports, so a lagging card that is not reset and owes an older decision never gets it, and software must reset that card.
+* With COORD_ACK_WAIT at 0, a card that never acknowledges a decision keeps the coordinator in the deciding state, so no later batch starts until the card comes back or the coordinator is reset. Recovery does not wait for such a card, only for its report.
+* Recovery waits without end for a card in the mask that neither reports nor is taken out of the mask by software. This is the price of never aborting a batch that the silent card may have activated.
 * COORD_UNACKED does not tell which batch each lagging card owes. Software can read the batch number from COORD_STATUS when interrupt 8 is raised.
 * A held ABORT whose batch number the builder never shows stays held until the next decision replaces it.
+* A card that voted YES on a batch, missed its decision and then learns from the finished record that the coordinator has moved past it discards the batch out of sync, even when the batch was in fact aborted, because the finished record names only the last batch. This happens only after a coordinator reset, or when later batches finished without the card.
+* A card that holds an earlier batch is settled only by a frame that reaches it. A card left out of every later mask keeps its batch until it is next in a mask or is reset.
 * A decision that reached no card, or only cards that are reset before recovery hears from them, can be replaced after a coordinator reset, because those cards lost it with their tables. An ABORT lost on every link, followed by a recovery that finds nothing, lets the same batch number commit later. The same holds for an ABORT that the coordinator finished by COORD_ACK_WAIT while no card had taken it. Cards never disagree, but software must not treat an ABORT as final until COORD_STATUS shows the decision finished and no card in the mask is in COORD_UNACKED.
 * PART_STATUS does not show the asked batch number. Its bits 15:8 read 0.
 

@@ -333,6 +333,7 @@ Address Name             Type Meaning
 0x0120  LINK_TIMEOUT     RW   retransmission timeout in cycles
 0x0124  COORD_ACK_WAIT   RW   cycles to wait for the acknowledgements of a decision, 0 for ever
 0x0128  COORD_UNACKED    RO   15:0 cards that have not acknowledged the last decision sent to them
+0x012C  COORD_SILENT     RO   15:0 cards that the coordinator's recovery still waits for, see Commit protocol
 0x0140  PART_STATUS      RO   participant state, see Commit protocol
 0x0144  PART_TIME_LO     RO   activation time of the last decided batch, 31:0
 0x0148  PART_TIME_HI     RO   bits 63:32
@@ -344,7 +345,7 @@ ACL_ENTRIES0 to ACL_ENTRIES7 (0x00A0 to 0x00BC) hold the entry count of tuple 2k
 
 Batch states: 0 idle, 1 building, 2 prepared, 3 failed, 4 discarding, 5 replaying. Failure reasons: 1 pool level exhausted, 2 height, 3 malformed record, 4 count mismatch, 5 log overflow, 6 uncorrectable error, 7 no free host entry within the search bound, 8 host table B full for the route's VRF and /64. The batch number in BATCH_STATUS bits 31:16 is taken from the batch end, so while a batch is building or being discarded it still shows the number of the previous batch whose batch end was consumed (0 after reset).
 
-The coordinator registers (0x0100 to 0x011C, 0x0124 and 0x0128) answer SLVERR in the build without the coordinator, and HOST_COUNT_A and HOST_COUNT_B in the build without host tables. LINK_TIMEOUT exists in every build. COORD_TIMEOUT, the activation lead and LINK_TIMEOUT reset to 0, so software must set them before the first commit. COORD_ACK_WAIT also resets to 0, which leaves the coordinator waiting for every acknowledgement.
+The coordinator registers (0x0100 to 0x011C and 0x0124 to 0x012C) answer SLVERR in the build without the coordinator, and HOST_COUNT_A and HOST_COUNT_B in the build without host tables. LINK_TIMEOUT exists in every build. COORD_TIMEOUT, the activation lead and LINK_TIMEOUT reset to 0, so software must set them before the first commit. COORD_ACK_WAIT also resets to 0, which leaves the coordinator waiting for every acknowledgement.
 
 Error counters
 ~~~~~~~~~~~~~~
@@ -397,6 +398,8 @@ Bit     Raised when
 6       an uncorrectable error was met
 7       a decision that the decision table of the Commit protocol document refuses, or an unexpected frame
 8       the coordinator finished a decision that a card had not acknowledged
+9       the coordinator's recovery has waited COORD_TIMEOUT cycles for a card that has not reported (COORD_SILENT), raised again at every further COORD_TIMEOUT
+10      this card discarded a batch whose outcome it could not learn (out of sync), and software must reload it
 ======= ============================================
 
 A status bit is set by its event and cleared by writing 1 to it. ``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE. An event in the same cycle as a clearing write leaves the bit set.
@@ -441,16 +444,20 @@ Information beat:
 Bits    Field          Meaning
 ======= ============== ===========================================
 20:0    reserved       0
-22:21   last decision  0 none, 1 commit, 2 abort (VOTE, STATUS)
-38:23   last batch     last decided batch number (VOTE, STATUS)
+22:21   last decision  0 none, 1 commit, 2 abort, 3 discarded out of sync (VOTE, STATUS), or the outcome of the coordinator's last finished batch (PREPARE, STATUS request)
+38:23   last batch     last decided batch number (VOTE, STATUS), or the coordinator's last finished batch (PREPARE, STATUS request)
 42:39   reason         failure reason of a NACK for a failed batch, otherwise 0
 44:43   vote           1 YES, 2 NACK, 0 not yet voted (VOTE, STATUS)
 47:45   state          builder state, as BATCH_STATUS bits 2:0 (VOTE, STATUS)
 63:48   batch          batch number of the frame
 ======= ============== ===========================================
 
-The time beat holds the activation time of a COMMIT, and in a STATUS or VOTE frame the activation time of the last decided batch. The receive side hands at most one frame in any six cycles to the commit unit.
+The time beat holds the activation time of a COMMIT, in a STATUS or VOTE frame the activation time of the last decided batch, and in a PREPARE or STATUS request the activation time of the coordinator's last finished batch when that batch committed (0 otherwise). The receive side hands at most one frame in any six cycles to the commit unit.
 
-Sequence numbers, acknowledgements, retransmission, incarnations, the participant's and the coordinator's rules, their recovery after a reset, the COORD_STATUS, COORD_VOTES and PART_STATUS layouts and the protocol models are specified in the Commit protocol document of this folder. COORD_TIMEOUT bounds the coordinator's recovery after its own reset as well as the vote.
+Sequence numbers, acknowledgements, retransmission, incarnations, the participant's and the coordinator's rules, their recovery after a reset, the exact activation cycle, the COORD_STATUS, COORD_VOTES, COORD_SILENT and PART_STATUS layouts and the protocol models are specified in the Commit protocol document of this folder.
 
-A decision is retransmitted until every card in the mask acknowledges it. When COORD_ACK_WAIT is not 0 and that many cycles pass after the decision is sent without every acknowledgement, the coordinator finishes the batch anyway, sets the missing cards in COORD_UNACKED and raises interrupt 8, and the next batch can start. A card in COORD_UNACKED keeps getting its decision and nothing else until it acknowledges, also after a reset of that card, and a batch whose mask includes it counts it as a NACK vote.
+A card that takes a COMMIT frame whose last beat is transferred in cycle k flips its epoch in cycle max(k + 9, c_T), where c_T is the first cycle whose registered chassis time is at or past the activation time, and raises the late-activation interrupt exactly when that cycle is later than c_T.
+
+COORD_TIMEOUT bounds the vote. In the coordinator's recovery after its own reset it does not end recovery: recovery decides only once every card in the mask has reported, and each COORD_TIMEOUT without every report raises interrupt 9, shows the cards still silent in COORD_SILENT and asks them again. Software may clear a silent card's bit in COORD_MASK to take it out of recovery.
+
+A decision is retransmitted until every card in the mask acknowledges it. When COORD_ACK_WAIT is not 0 and that many cycles pass after the decision is sent without every acknowledgement, the coordinator finishes the batch anyway, sets the missing cards in COORD_UNACKED and raises interrupt 8, and the next batch can start. A card in COORD_UNACKED keeps getting its decision and nothing else until it acknowledges, also after a reset of that card, and a batch whose mask includes it counts it as a NACK vote. Once it acknowledges, it gets the decision in progress or a STATUS request carrying the last finished batch, and PREPARE frames carry it too, so a card never waits without end on a batch that the coordinator has finished. Where the outcome can no longer be known, the card discards its shadow and raises interrupt 10.
