@@ -84,6 +84,7 @@ module bf_csr
     input logic [31:0] tpc_csr_coord_status,
     input logic [31:0] tpc_csr_coord_votes,
     input logic [CARDS-1:0] tpc_csr_coord_unacked,
+    input logic [CARDS-1:0] tpc_csr_coord_silent,
     input logic [31:0] tpc_csr_part_status,
     input logic [TIME_W-1:0] tpc_csr_part_time
 );
@@ -136,6 +137,7 @@ module bf_csr
   localparam logic [15:0] ADDR_LINK_TIMEOUT = 16'h0120;
   localparam logic [15:0] ADDR_COORD_ACK_WAIT = 16'h0124;
   localparam logic [15:0] ADDR_COORD_UNACKED = 16'h0128;
+  localparam logic [15:0] ADDR_COORD_SILENT = 16'h012C;
   localparam logic [15:0] ADDR_PART_STATUS = 16'h0140;
   localparam logic [15:0] ADDR_PART_TIME_LO = 16'h0144;
   localparam logic [15:0] ADDR_PART_TIME_HI = 16'h0148;
@@ -150,7 +152,8 @@ module bf_csr
       ADDR_SCRUB, ADDR_SCRUB_PASSES:
       return 1'b1;
       ADDR_COORD_BATCH, ADDR_COORD_MASK, ADDR_COORD_TIMEOUT, ADDR_COORD_LEAD_LO, ADDR_COORD_LEAD_HI,
-      ADDR_COORD_START, ADDR_COORD_STATUS, ADDR_COORD_VOTES, ADDR_COORD_ACK_WAIT, ADDR_COORD_UNACKED:
+      ADDR_COORD_START, ADDR_COORD_STATUS, ADDR_COORD_VOTES, ADDR_COORD_ACK_WAIT, ADDR_COORD_UNACKED,
+      ADDR_COORD_SILENT:
       return COORD_EN;
       ADDR_HOST_COUNT_A, ADDR_HOST_COUNT_B:
       return HOST_EN;
@@ -494,6 +497,7 @@ module bf_csr
         ADDR_COORD_VOTES: read_value = tpc_csr_coord_votes;
         ADDR_COORD_ACK_WAIT: read_value = coord_ack_wait_q;
         ADDR_COORD_UNACKED: read_value = 32'(tpc_csr_coord_unacked);
+        ADDR_COORD_SILENT: read_value = 32'(tpc_csr_coord_silent);
         default: ;
       endcase
     end

@@ -392,7 +392,9 @@ package bf_pkg;
   localparam int IRQ_UNCORRECTABLE = 6;
   localparam int IRQ_PROTOCOL = 7;
   localparam int IRQ_ACK_TIMEOUT = 8;
-  localparam int IRQ_W = 9;
+  localparam int IRQ_RECOVERY_WAIT = 9;
+  localparam int IRQ_OUT_OF_SYNC = 10;
+  localparam int IRQ_W = 11;
 
   // frame kinds
   typedef enum logic [3:0] {
@@ -419,7 +421,8 @@ package bf_pkg;
   typedef enum logic [1:0] {
     DECISION_NONE = 2'd0,
     DECISION_COMMIT = 2'd1,
-    DECISION_ABORT = 2'd2
+    DECISION_ABORT = 2'd2,
+    DECISION_LOST = 2'd3
   } decision_e;
 
   typedef struct packed {

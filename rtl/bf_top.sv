@@ -191,6 +191,7 @@ module bf_top
   logic [31:0] csr_tpc_link_timeout;
   logic [31:0] csr_tpc_coord_ack_wait;
   logic [CARDS-1:0] tpc_csr_coord_unacked;
+  logic [CARDS-1:0] tpc_csr_coord_silent;
   logic [31:0] tpc_csr_coord_status;
   logic [31:0] tpc_csr_coord_votes;
   logic [31:0] tpc_csr_part_status;
@@ -502,6 +503,7 @@ module bf_top
     .tpc_csr_coord_status(tpc_csr_coord_status),
     .tpc_csr_coord_votes(tpc_csr_coord_votes),
     .tpc_csr_coord_unacked(tpc_csr_coord_unacked),
+    .tpc_csr_coord_silent(tpc_csr_coord_silent),
     .tpc_csr_part_status(tpc_csr_part_status),
     .tpc_csr_part_time(tpc_csr_part_time),
     .tpc_key_epoch(tpc_key_epoch),
@@ -603,6 +605,7 @@ module bf_top
     .tpc_csr_coord_status(tpc_csr_coord_status),
     .tpc_csr_coord_votes(tpc_csr_coord_votes),
     .tpc_csr_coord_unacked(tpc_csr_coord_unacked),
+    .tpc_csr_coord_silent(tpc_csr_coord_silent),
     .tpc_csr_part_status(tpc_csr_part_status),
     .tpc_csr_part_time(tpc_csr_part_time)
   );

@@ -18,6 +18,7 @@ module bf_tpc
   output logic [31:0] tpc_csr_coord_status,
   output logic [31:0] tpc_csr_coord_votes,
   output logic [CARDS-1:0] tpc_csr_coord_unacked,
+  output logic [CARDS-1:0] tpc_csr_coord_silent,
   output logic [31:0] tpc_csr_part_status,
   output logic [TIME_W-1:0] tpc_csr_part_time,
   output logic tpc_key_epoch,
@@ -76,6 +77,8 @@ module bf_tpc
   frame_kind_e coord_kind;
   logic [BATCH_W-1:0] coord_batch;
   logic [TIME_W-1:0] coord_time;
+  logic [BATCH_W-1:0] coord_last_batch;
+  decision_e coord_last_decision;
   logic coord_own_valid;
   logic [CARDS-1:0] link_pending;
   logic deliver_valid;
@@ -107,6 +110,8 @@ module bf_tpc
     .coord_kind(coord_kind),
     .coord_batch(coord_batch),
     .coord_time(coord_time),
+    .coord_last_batch(coord_last_batch),
+    .coord_last_decision(coord_last_decision),
     .part_send(reply_valid && !reply_internal),
     .part_peer(reply_peer),
     .part_kind(reply_kind),
@@ -146,6 +151,8 @@ module bf_tpc
   frame_kind_e part_msg_kind;
   logic [BATCH_W-1:0] part_msg_batch;
   logic [TIME_W-1:0] part_msg_time;
+  logic [BATCH_W-1:0] part_msg_last_batch;
+  decision_e part_msg_last_decision;
   logic [CARD_W-1:0] part_msg_peer;
 
   always_comb begin
@@ -153,18 +160,22 @@ module bf_tpc
       part_msg_kind = deliver_frame.header.kind;
       part_msg_batch = deliver_frame.info.batch;
       part_msg_time = deliver_frame.time_ns;
+      part_msg_last_batch = deliver_frame.info.last_batch;
+      part_msg_last_decision = deliver_frame.info.last_decision;
       part_msg_peer = deliver_frame.header.src;
     end else begin
       part_msg_kind = own_hold_q ? own_kind_q : coord_kind;
       part_msg_batch = coord_batch;
       part_msg_time = coord_time;
+      part_msg_last_batch = coord_last_batch;
+      part_msg_last_decision = coord_last_decision;
       part_msg_peer = csr_tpc_card;
     end
   end
 
   logic key_epoch;
   logic epoch_q;
-  logic event_commit, event_abort, event_late, event_protocol;
+  logic event_commit, event_abort, event_late, event_protocol, event_out_of_sync;
 
   bf_tpc_part u_part (
     .clk(clk),
@@ -175,6 +186,8 @@ module bf_tpc
     .msg_kind(part_msg_kind),
     .msg_batch(part_msg_batch),
     .msg_time(part_msg_time),
+    .msg_last_batch(part_msg_last_batch),
+    .msg_last_decision(part_msg_last_decision),
     .msg_peer(part_msg_peer),
     .msg_internal(!fabric_to_part),
     .reply_valid(reply_valid),
@@ -197,7 +210,8 @@ module bf_tpc
     .event_commit(event_commit),
     .event_abort(event_abort),
     .event_late(event_late),
-    .event_protocol(event_protocol)
+    .event_protocol(event_protocol),
+    .event_out_of_sync(event_out_of_sync)
   );
 
   assign tpc_key_epoch = key_epoch;
@@ -207,6 +221,7 @@ module bf_tpc
   // coordinator
   logic event_vote_timeout;
   logic event_ack_timeout;
+  logic event_recovery_wait;
   /* verilator lint_off UNUSEDSIGNAL */
   logic decision_sent;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -279,14 +294,18 @@ module bf_tpc
       .send_kind(coord_kind),
       .send_batch(coord_batch),
       .send_time(coord_time),
+      .send_last_batch(coord_last_batch),
+      .send_last_decision(coord_last_decision),
       .own_valid(coord_own_valid),
       .link_pending(link_pending),
       .coord_status(tpc_csr_coord_status),
       .coord_votes(tpc_csr_coord_votes),
       .coord_unacked(tpc_csr_coord_unacked),
+      .coord_silent(tpc_csr_coord_silent),
       .decision_sent(decision_sent),
       .event_vote_timeout(event_vote_timeout),
-      .event_ack_timeout(event_ack_timeout)
+      .event_ack_timeout(event_ack_timeout),
+      .event_recovery_wait(event_recovery_wait)
     );
   end else begin : g_no_coord
     assign coord_send = 1'b0;
@@ -294,13 +313,17 @@ module bf_tpc
     assign coord_kind = FRM_PREPARE;
     assign coord_batch = '0;
     assign coord_time = '0;
+    assign coord_last_batch = '0;
+    assign coord_last_decision = DECISION_NONE;
     assign coord_own_valid = 1'b0;
     assign tpc_csr_coord_status = '0;
     assign tpc_csr_coord_votes = '0;
     assign tpc_csr_coord_unacked = '0;
+    assign tpc_csr_coord_silent = '0;
     assign decision_sent = 1'b0;
     assign event_vote_timeout = 1'b0;
     assign event_ack_timeout = 1'b0;
+    assign event_recovery_wait = 1'b0;
 
     // the coordinator's settings and the fabric's answers for it have no reader in this build
     /* verilator lint_off UNUSEDSIGNAL */
@@ -317,6 +340,8 @@ module bf_tpc
     tpc_csr_irq_event[IRQ_VOTE_TIMEOUT] = event_vote_timeout;
     tpc_csr_irq_event[IRQ_PROTOCOL] = event_protocol;
     tpc_csr_irq_event[IRQ_ACK_TIMEOUT] = event_ack_timeout;
+    tpc_csr_irq_event[IRQ_RECOVERY_WAIT] = event_recovery_wait;
+    tpc_csr_irq_event[IRQ_OUT_OF_SYNC] = event_out_of_sync;
   end
 
 endmodule

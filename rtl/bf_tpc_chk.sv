@@ -67,6 +67,10 @@ module bf_tpc_chk
     a_commit_after_votes : assert property (@(posedge clk) disable iff (!rst_n)
       (decision_sent && $past(g_coord.u_coord.state_q == 3'd3)) |-> $past(g_coord.u_coord.all_yes, 2));
 
+    // recovery decides only once every card in its mask has reported, because a silent card may hold the COMMIT
+    a_recovery_waits_for_reports : assert property (@(posedge clk) disable iff (!rst_n)
+      (decision_sent && $past(g_coord.u_coord.state_q == 3'd1)) |-> $past(g_coord.u_coord.all_status));
+
     // a card that owes an acknowledgement gets no new frame, and it owes one only while its frame is outstanding
     a_no_send_to_unacked : assert property (@(posedge clk) disable iff (!rst_n)
       g_coord.u_coord.send |-> (g_coord.u_coord.send_mask & g_coord.u_coord.unacked_q) == '0);

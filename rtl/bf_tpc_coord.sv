@@ -28,15 +28,19 @@ module bf_tpc_coord
   output frame_kind_e send_kind,
   output logic [BATCH_W-1:0] send_batch,
   output logic [TIME_W-1:0] send_time,
+  output logic [BATCH_W-1:0] send_last_batch,
+  output decision_e send_last_decision,
   output logic own_valid,
   input  logic [CARDS-1:0] link_pending,
 
   output logic [31:0] coord_status,
   output logic [31:0] coord_votes,
   output logic [CARDS-1:0] coord_unacked,
+  output logic [CARDS-1:0] coord_silent,
   output logic decision_sent,
   output logic event_vote_timeout,
-  output logic event_ack_timeout
+  output logic event_ack_timeout,
+  output logic event_recovery_wait
 );
 
   typedef enum logic [2:0] {
@@ -67,6 +71,12 @@ module bf_tpc_coord
   logic timed_out_q;
   logic ack_timed_out_q;
   logic [CARDS-1:0] unacked_q;
+  logic waiting_q;
+  logic [CARDS-1:0] catch_up_q;
+  logic fin_valid_q;
+  logic [BATCH_W-1:0] fin_batch_q;
+  decision_e fin_decision_q;
+  logic [TIME_W-1:0] fin_time_q;
 
   logic rec_commit_q, rec_abort_q, rec_vote_q;
   logic [BATCH_W-1:0] rec_commit_batch_q, rec_abort_batch_q, rec_vote_batch_q;
@@ -94,11 +104,14 @@ module bf_tpc_coord
   wire all_voted = (yes_q | nack_q) == mask_q;
   wire all_yes = yes_q == mask_q && nack_q == '0;
   wire vote_expired = timer_q >= timeout_q;
-  wire all_status = got_q == mask_q;
+  wire [CARDS-1:0] silent = mask_q & ~got_q;
+  wire all_status = silent == '0;
   wire [CARDS-1:0] decision_pending = link_pending & reach_mask;
   wire decided_all = decision_pending == '0 && !send;
   wire ack_expired = ack_wait_q != '0 && timer_q >= ack_wait_q && !send;
   wire [CARDS-1:0] unacked_after = link_pending & (unacked_q | remote_mask);
+  // a card whose late acknowledgement has been handled
+  wire [CARDS-1:0] leaving = unacked_q & ~link_pending;
 
   // recovery outcome: the latest batch any card has a decision or a vote for
   logic [BATCH_W-1:0] rec_batch;
@@ -134,6 +147,12 @@ module bf_tpc_coord
       rec_commit_q <= 1'b0;
       rec_abort_q <= 1'b0;
       rec_vote_q <= 1'b0;
+      waiting_q <= 1'b0;
+      catch_up_q <= '0;
+      fin_valid_q <= 1'b0;
+      fin_batch_q <= '0;
+      fin_decision_q <= DECISION_NONE;
+      fin_time_q <= '0;
       send <= 1'b0;
       send_mask <= '0;
       send_kind <= FRM_PREPARE;
@@ -141,12 +160,18 @@ module bf_tpc_coord
       decision_sent <= 1'b0;
       event_vote_timeout <= 1'b0;
       event_ack_timeout <= 1'b0;
+      event_recovery_wait <= 1'b0;
     end else begin
+      logic fsm_send;
+      logic [CARDS-1:0] catch_up_sent;
+      fsm_send = 1'b0;
+      catch_up_sent = '0;
       send <= 1'b0;
       own_valid <= 1'b0;
       decision_sent <= 1'b0;
       event_vote_timeout <= 1'b0;
       event_ack_timeout <= 1'b0;
+      event_recovery_wait <= 1'b0;
       unacked_q <= unacked_q & link_pending;
 
       unique case (state_q)
@@ -166,6 +191,7 @@ module bf_tpc_coord
             timed_out_q <= 1'b0;
             ack_timed_out_q <= 1'b0;
             decision_q <= DECISION_NONE;
+            fsm_send = 1'b1;
             send <= 1'b1;
             send_mask <= cfg_mask & ~own_bit & ~unacked_q;
             own_valid <= cfg_mask[card];
@@ -184,6 +210,8 @@ module bf_tpc_coord
 
         C_RECOVER: begin
           timer_q <= timer_q + 32'd1;
+          // software takes a silent card out by clearing its mask bit
+          mask_q <= mask_q & cfg_mask;
           if (status_in) begin
             got_q[msg_peer] <= 1'b1;
             if (msg_info.last_decision == DECISION_COMMIT
@@ -201,11 +229,19 @@ module bf_tpc_coord
               rec_vote_q <= 1'b1;
               rec_vote_batch_q <= msg_info.batch;
             end
-          end else if (all_status || vote_expired) begin
-            // a card that has not answered by the timeout counts as reporting nothing
+          end else if (!all_status && vote_expired) begin
+            // a silent card may hold the COMMIT, so it is asked again and waited for
+            waiting_q <= 1'b1;
+            event_recovery_wait <= 1'b1;
+            timer_q <= '0;
+            fsm_send = 1'b1;
+            send <= 1'b1;
+            send_mask <= silent & ~own_bit;
+            send_kind <= FRM_STATUS_REQ;
+          end else if (all_status) begin
             synced_q <= 1'b1;
-            timed_out_q <= !all_status;
-            event_vote_timeout <= !all_status;
+            waiting_q <= 1'b0;
+            fsm_send = 1'b1;
             if (rec_any) begin
               // finish the open batch: COMMIT with the reported time if any card has it
               batch_q <= rec_batch;
@@ -240,6 +276,7 @@ module bf_tpc_coord
             event_vote_timeout <= !all_voted;
             state_q <= all_yes ? C_TIME : C_DECIDE;
             if (!all_yes) begin
+              fsm_send = 1'b1;
               timer_q <= '0;
               send <= 1'b1;
               send_mask <= reach_mask;
@@ -257,6 +294,7 @@ module bf_tpc_coord
           time_commit_q <= {time_commit_q[63:32] + lead_q[63:32] + 32'(time_low_q[32]), time_low_q[31:0]};
           state_q <= C_DECIDE;
           timer_q <= '0;
+          fsm_send = 1'b1;
           send <= 1'b1;
           send_mask <= reach_mask;
           own_valid <= mask_q[card];
@@ -272,7 +310,12 @@ module bf_tpc_coord
             ack_timed_out_q <= !decided_all;
             event_ack_timeout <= !decided_all;
             outcome_q <= decision_q;
+            fin_valid_q <= 1'b1;
+            fin_batch_q <= batch_q;
+            fin_decision_q <= decision_q;
+            fin_time_q <= decision_q == DECISION_COMMIT ? time_commit_q : '0;
             if (after_recovery_q && batch_q != want_batch_q) begin
+              fsm_send = 1'b1;
               after_recovery_q <= 1'b0;
               batch_q <= want_batch_q;
               decision_q <= DECISION_NONE;
@@ -293,13 +336,36 @@ module bf_tpc_coord
 
         default: state_q <= C_IDLE;
       endcase
+
+      // a card that stops lagging gets the decision in progress, or the finished record
+      if (!fsm_send && catch_up_q != '0) begin
+        send <= 1'b1;
+        if (state_q == C_DECIDE && (catch_up_q & mask_q) != '0) begin
+          catch_up_sent = catch_up_q & mask_q;
+          send_kind <= decision_q == DECISION_COMMIT ? FRM_COMMIT : FRM_ABORT;
+        end else begin
+          catch_up_sent = catch_up_q;
+          send_kind <= FRM_STATUS_REQ;
+        end
+        send_mask <= catch_up_sent;
+      end
+      catch_up_q <= (catch_up_q & ~catch_up_sent) | leaving;
     end
   end
 
+  // PREPARE and STATUS_REQ carry the finished record
+  wire carries_record = send_kind inside {FRM_PREPARE, FRM_STATUS_REQ};
   assign send_batch = batch_q;
-  assign send_time = send_kind == FRM_COMMIT ? time_commit_q : '0;
-  assign coord_status = {batch_q, 7'd0, ack_timed_out_q, timed_out_q, synced_q, outcome_q, 1'b0, state_q};
+  assign send_last_batch = carries_record ? fin_batch_q : '0;
+  assign send_last_decision = carries_record && fin_valid_q ? fin_decision_q : DECISION_NONE;
+  always_comb begin
+    send_time = '0;
+    if (send_kind == FRM_COMMIT) send_time = time_commit_q;
+    else if (carries_record) send_time = fin_time_q;
+  end
+  assign coord_status = {batch_q, 6'd0, waiting_q, ack_timed_out_q, timed_out_q, synced_q, outcome_q, 1'b0, state_q};
   assign coord_votes = {nack_q, yes_q};
   assign coord_unacked = unacked_q;
+  assign coord_silent = waiting_q ? silent : '0;
 
 endmodule

@@ -14,6 +14,8 @@ module bf_tpc_link
   input  frame_kind_e coord_kind,
   input  logic [BATCH_W-1:0] coord_batch,
   input  logic [TIME_W-1:0] coord_time,
+  input  logic [BATCH_W-1:0] coord_last_batch,
+  input  decision_e coord_last_decision,
   input  logic part_send,
   input  logic [CARD_W-1:0] part_peer,
   input  frame_kind_e part_kind,
@@ -171,6 +173,8 @@ module bf_tpc_link
   frame_kind_e coord_kind_q [CARDS];
   logic [CARDS-1:0][BATCH_W-1:0] coord_batch_q;
   logic [CARDS-1:0][TIME_W-1:0] coord_time_q;
+  logic [CARDS-1:0][BATCH_W-1:0] coord_last_batch_q;
+  decision_e coord_last_decision_q [CARDS];
 
   // frame to send
   frame_t data_frame, ack_frame;
@@ -189,6 +193,8 @@ module bf_tpc_link
     end else begin
       data_frame.header.kind = coord_kind_q[scan_s2_q];
       data_frame.info.batch = coord_batch_q[scan_s2_q];
+      data_frame.info.last_batch = coord_last_batch_q[scan_s2_q];
+      data_frame.info.last_decision = coord_last_decision_q[scan_s2_q];
       data_frame.time_ns = coord_time_q[scan_s2_q];
     end
 
@@ -215,6 +221,8 @@ module bf_tpc_link
         coord_kind_q[p] <= coord_kind;
         coord_batch_q[p] <= coord_batch;
         coord_time_q[p] <= coord_time;
+        coord_last_batch_q[p] <= coord_last_batch;
+        coord_last_decision_q[p] <= coord_last_decision;
       end
     end
   end

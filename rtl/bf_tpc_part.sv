@@ -11,6 +11,8 @@ module bf_tpc_part
   input  frame_kind_e msg_kind,
   input  logic [BATCH_W-1:0] msg_batch,
   input  logic [TIME_W-1:0] msg_time,
+  input  logic [BATCH_W-1:0] msg_last_batch,
+  input  decision_e msg_last_decision,
   input  logic [CARD_W-1:0] msg_peer,
   input  logic msg_internal,
 
@@ -37,7 +39,8 @@ module bf_tpc_part
   output logic event_commit,
   output logic event_abort,
   output logic event_late,
-  output logic event_protocol
+  output logic event_protocol,
+  output logic event_out_of_sync
 );
 
   logic ask_q;
@@ -56,6 +59,25 @@ module bf_tpc_part
   logic [TIME_W-1:0] last_time_q;
   logic defer_q;
   frame_info_t status_info;
+
+  // the coordinator's last finished batch, and the last batch this card voted YES on
+  logic fin_valid_q;
+  logic [BATCH_W-1:0] fin_batch_q;
+  decision_e fin_decision_q;
+  logic [TIME_W-1:0] fin_time_q;
+  logic yes_valid_q;
+  logic [BATCH_W-1:0] yes_batch_q;
+  logic out_of_sync_q;
+  // the batch this card decided last, which the builder can show for a few cycles more
+  logic done_valid_q;
+  logic [BATCH_W-1:0] done_batch_q;
+
+  // serial order on batch numbers
+  function automatic logic later(input logic [BATCH_W-1:0] a, input logic [BATCH_W-1:0] b);
+    logic [BATCH_W-1:0] d;
+    d = a - b;
+    return d != '0 && !d[BATCH_W-1];
+  endfunction
 
   wire open_known = build_prepared || build_failed;
   wire [BATCH_W-1:0] open_batch = open_known ? build_batch : '0;
@@ -92,8 +114,20 @@ module bf_tpc_part
   wire abort_dup = is_abort && same_last && last_decision_q == DECISION_ABORT;
   wire abort_bad = is_abort && same_last && last_decision_q == DECISION_COMMIT;
   wire abort_now = is_abort && !abort_dup && !abort_bad && open_known && build_batch == msg_batch;
-  wire abort_defer = is_abort && !abort_dup && !abort_bad && (!open_known || shown_decided);
+  // a batch shown without a decision, which the finished record can settle
+  wire held = open_known && !shown_decided && !act_q && !(done_valid_q && build_batch == done_batch_q);
+  wire abort_defer = is_abort && !abort_dup && !abort_bad
+                     && (!open_known || shown_decided || (held && later(msg_batch, build_batch)));
   wire deferred_hit = defer_q && open_known && build_batch == last_batch_q;
+
+  // settling a held batch from the finished record
+  wire fin_same = fin_batch_q == build_batch;
+  wire fin_past = later(fin_batch_q, build_batch);
+  wire voted_yes_held = yes_valid_q && yes_batch_q == build_batch;
+  wire settle = fin_valid_q && held && (fin_same || fin_past) && !deferred_hit && !is_commit && !is_abort;
+  wire settle_commit = settle && fin_same && fin_decision_q == DECISION_COMMIT && build_prepared;
+  wire settle_abort = settle && ((fin_same && fin_decision_q == DECISION_ABORT) || (fin_past && !voted_yes_held));
+  wire settle_lost = settle && !settle_commit && !settle_abort;
   wire protocol = (is_commit && !commit_dup && !commit_new) || (is_abort && !abort_dup && !abort_now && !abort_defer)
                   || (msg_valid && (msg_kind == FRM_VOTE || msg_kind == FRM_STATUS || msg_kind == FRM_ACK));
 
@@ -106,17 +140,20 @@ module bf_tpc_part
       last_decision_q <= DECISION_NONE;
       last_time_q <= '0;
       defer_q <= 1'b0;
+      out_of_sync_q <= 1'b0;
       build_decide <= 1'b0;
       build_commit <= 1'b0;
       event_commit <= 1'b0;
       event_abort <= 1'b0;
       event_late <= 1'b0;
       event_protocol <= 1'b0;
+      event_out_of_sync <= 1'b0;
     end else begin
       build_decide <= 1'b0;
       event_commit <= 1'b0;
       event_abort <= 1'b0;
       event_late <= 1'b0;
+      event_out_of_sync <= 1'b0;
       event_protocol <= protocol;
       if (act_q && arm_q != 2'd2) arm_q <= arm_q + 2'd1;
 
@@ -128,6 +165,28 @@ module bf_tpc_part
         last_time_q <= msg_time;
         defer_q <= 1'b0;
       end
+
+      // held batch settled from the finished record
+      if (settle_commit) begin
+        act_q <= 1'b1;
+        arm_q <= '0;
+        last_time_q <= fin_time_q;
+      end
+      if (settle_abort || settle_lost) begin
+        build_decide <= 1'b1;
+        build_commit <= 1'b0;
+        last_time_q <= '0;
+      end
+      if (settle) begin
+        last_batch_q <= build_batch;
+        defer_q <= 1'b0;
+      end
+      if (settle_commit) last_decision_q <= DECISION_COMMIT;
+      if (settle_abort) last_decision_q <= DECISION_ABORT;
+      if (settle_lost) last_decision_q <= DECISION_LOST;
+      event_abort <= settle_abort;
+      event_out_of_sync <= settle_lost;
+      if (settle_lost) out_of_sync_q <= 1'b1;
 
       if (flip) begin
         epoch_q <= !epoch_q;
@@ -155,15 +214,59 @@ module bf_tpc_part
 
   always_ff @(posedge clk) begin
     if (commit_new) act_time_q <= msg_time;
+    else if (settle_commit) act_time_q <= fin_time_q;
+  end
+
+  // votes
+  wire shows_asked = open_known && build_batch == ask_batch_q;
+  wire shows_other = open_known && build_batch != ask_batch_q && !shown_decided;
+  wire vote_ready = ask_q && !voted_q && !msg_valid && !act_q && !settle && (shows_asked || shows_other);
+  wire vote_yes = shows_asked && build_prepared;
+
+  // finished record from PREPARE and STATUS_REQ, and an ABORT not earlier than the record
+  wire is_prepare = msg_valid && msg_kind == FRM_PREPARE;
+  wire is_request = msg_valid && msg_kind == FRM_STATUS_REQ;
+  wire learn_record = (is_prepare || is_request) && msg_last_decision != DECISION_NONE;
+  // an ABORT that reaches a card still holding an earlier batch is also a finished record
+  wire learn_abort = abort_defer && held && later(msg_batch, build_batch);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fin_valid_q <= 1'b0;
+      fin_batch_q <= '0;
+      fin_decision_q <= DECISION_NONE;
+      fin_time_q <= '0;
+      yes_valid_q <= 1'b0;
+      yes_batch_q <= '0;
+      done_valid_q <= 1'b0;
+      done_batch_q <= '0;
+    end else begin
+      if (commit_new || abort_now) begin
+        done_valid_q <= 1'b1;
+        done_batch_q <= msg_batch;
+      end else if (settle || deferred_hit) begin
+        done_valid_q <= 1'b1;
+        done_batch_q <= build_batch;
+      end
+      if (learn_record) begin
+        fin_valid_q <= 1'b1;
+        fin_batch_q <= msg_last_batch;
+        fin_decision_q <= msg_last_decision;
+        fin_time_q <= msg_last_decision == DECISION_COMMIT ? msg_time : '0;
+      end else if (learn_abort) begin
+        fin_valid_q <= 1'b1;
+        fin_batch_q <= msg_batch;
+        fin_decision_q <= DECISION_ABORT;
+        fin_time_q <= '0;
+      end
+      if (vote_ready && vote_yes) begin
+        yes_valid_q <= 1'b1;
+        yes_batch_q <= ask_batch_q;
+      end
+    end
   end
 
   // votes and status replies
-  wire is_prepare = msg_valid && msg_kind == FRM_PREPARE;
-  wire is_request = msg_valid && msg_kind == FRM_STATUS_REQ;
-  wire shows_asked = open_known && build_batch == ask_batch_q;
-  wire shows_other = open_known && build_batch != ask_batch_q && !shown_decided;
-  wire vote_ready = ask_q && !voted_q && !msg_valid && !act_q && (shows_asked || shows_other);
-  wire vote_yes = shows_asked && build_prepared;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,7 +301,8 @@ module bf_tpc_part
         reply_kind <= FRM_STATUS;
       end
       // a PREPARE for the next batch can arrive while a commit is armed, and it stays open
-      if (((commit_new || abort_now) && ask_batch_q == msg_batch) || ((flip || deferred_hit) && ask_batch_q == last_batch_q)) begin
+      if (((commit_new || abort_now) && ask_batch_q == msg_batch) || ((flip || deferred_hit) && ask_batch_q == last_batch_q)
+          || ((settle_abort || settle_lost) && ask_batch_q == build_batch)) begin
         ask_q <= 1'b0;
         voted_q <= 1'b0;
         vote_q <= VOTE_NONE;
@@ -225,7 +329,7 @@ module bf_tpc_part
     reply_internal = peer_internal_q;
   end
 
-  assign part_status = {last_batch_q, 8'd0, 1'b0, defer_q, vote_q, ask_q, act_q, last_decision_q};
+  assign part_status = {last_batch_q, 8'd0, out_of_sync_q, defer_q, vote_q, ask_q, act_q, last_decision_q};
   assign part_time = last_time_q;
 
 endmodule

@@ -44,6 +44,7 @@
 #define BF_REG_LINK_TIMEOUT 0x0120u
 #define BF_REG_COORD_ACK_WAIT 0x0124u
 #define BF_REG_COORD_UNACKED 0x0128u
+#define BF_REG_COORD_SILENT 0x012Cu
 #define BF_REG_PART_STATUS 0x0140u
 #define BF_REG_PART_TIME_LO 0x0144u
 #define BF_REG_PART_TIME_HI 0x0148u
@@ -140,7 +141,22 @@ enum bf_fail_reason {
 #define BF_COORD_VOTES_NACK(value) (((value) >> 16) & 0xFFFFu)
 #define BF_COORD_STATUS_TIMED_OUT (1u << 7)
 #define BF_COORD_STATUS_ACK_TIMED_OUT (1u << 8)
+#define BF_COORD_STATUS_RECOVERY_WAIT (1u << 9)
 #define BF_COORD_UNACKED_MASK 0xFFFFu
+#define BF_COORD_SILENT_MASK 0xFFFFu
+
+/* participant */
+#define BF_PART_STATUS_DECISION(value) ((value) & 3u)
+#define BF_PART_STATUS_ARMED (1u << 2)
+#define BF_PART_STATUS_OPEN (1u << 3)
+#define BF_PART_STATUS_VOTE(value) (((value) >> 4) & 3u)
+#define BF_PART_STATUS_ABORT_HELD (1u << 6)
+#define BF_PART_STATUS_OUT_OF_SYNC (1u << 7)
+#define BF_PART_STATUS_BATCH(value) (((value) >> 16) & 0xFFFFu)
+#define BF_DECISION_NONE 0u
+#define BF_DECISION_COMMIT 1u
+#define BF_DECISION_ABORT 2u
+#define BF_DECISION_LOST 3u
 
 /* interrupt bits of IRQ_STATUS and IRQ_ENABLE */
 #define BF_IRQ_PREPARED (1u << 0)
@@ -152,7 +168,9 @@ enum bf_fail_reason {
 #define BF_IRQ_UNCORRECTABLE (1u << 6)
 #define BF_IRQ_PROTOCOL (1u << 7)
 #define BF_IRQ_ACK_TIMEOUT (1u << 8)
-#define BF_IRQ_ALL 0x1FFu
+#define BF_IRQ_RECOVERY_WAIT (1u << 9)
+#define BF_IRQ_OUT_OF_SYNC (1u << 10)
+#define BF_IRQ_ALL 0x7FFu
 
 /* change record head word */
 #define BF_HEAD_BODY_MASK 0x3FFFFFu
