@@ -90,6 +90,7 @@ module tb_csr;
     add_register(16'h0120, RW, 32'hFFFF_FFFF, 0);
     add_register(16'h0124, RW, 32'hFFFF_FFFF, 1);
     add_register(16'h0128, RO, 32'h0000_FFFF, 1);
+    add_register(16'h012C, RO, 32'h0000_FFFF, 1);
     add_register(16'h0140, RO, 32'hFFFF_FFFF, 0);
     add_register(16'h0144, RO, 32'hFFFF_FFFF, 0);
     add_register(16'h0148, RO, 32'hFFFF_FFFF, 0);
@@ -171,6 +172,7 @@ module tb_csr;
   logic coord_start;
   logic [31:0] coord_status = 0, coord_votes = 0, part_status = 0;
   logic [CARDS-1:0] coord_unacked = 0;
+  logic [CARDS-1:0] coord_silent = 0;
   logic [TIME_W-1:0] part_time = 0;
   logic [31:0] scrub_passes = 0;
   logic scrub_enable;
@@ -243,6 +245,7 @@ module tb_csr;
       .tpc_csr_coord_status(coord_status),
       .tpc_csr_coord_votes(coord_votes),
       .tpc_csr_coord_unacked(coord_unacked),
+      .tpc_csr_coord_silent(coord_silent),
       .tpc_csr_part_status(part_status),
       .tpc_csr_part_time(part_time)
   );
@@ -331,6 +334,7 @@ module tb_csr;
       16'h0120: return m_link_timeout;
       16'h0124: return m_coord_ack_wait;
       16'h0128: return 32'(coord_unacked);
+      16'h012C: return 32'(coord_silent);
       16'h0140: return part_status;
       16'h0144: return part_time[31:0];
       16'h0148: return part_time[63:32];
@@ -632,6 +636,7 @@ module tb_csr;
     coord_status = $urandom;
     coord_votes = $urandom;
     coord_unacked = CARDS'($urandom);
+    coord_silent = CARDS'($urandom);
     part_status = $urandom;
     part_time = {$urandom, $urandom};
     scrub_passes = $urandom;
@@ -721,7 +726,7 @@ module tb_csr;
         16'h0054,
         16'h0058,
         16'h0088,
-        16'h012C,
+        16'h0130,
         16'h013C,
         16'h014C,
         16'h0200,

@@ -1,27 +1,31 @@
 #!/bin/bash
-# Plant one fault at a time in a copy of the commit unit and check that the named assertion fails.
-# plant.sh [BUILD_DIR]; exits 1 when an assertion stays silent or a copy does not build.
+# Plant one fault at a time in a copy of the commit unit and check that the named assertion or
+# testbench check fails. The faults are deliberate test bugs, never switches in the design.
+# plant.sh [BUILD_DIR]; exits 1 when a check stays silent or a copy does not build.
 set -u
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 out=${1:-${TMPDIR:-/tmp}/bf_tpc_plant}
 status=0
 
-# NAME ASSERTION DEFINES FILE OLD NEW
+# NAME ASSERTION DEFINES FILE OLD NEW [OLD NEW]...
 plant() {
-  local name=$1 assertion=$2 defines=$3 file=$4 old=$5 new=$6
+  local name=$1 assertion=$2 defines=$3 file=$4
+  shift 4
   local dir=$out/$name
   rm -rf "$dir"
   mkdir -p "$dir/rtl" "$dir/dv/unit/tpc"
   cp "$root"/rtl/bf_pkg.sv "$root"/rtl/bf_tpc*.sv "$dir/rtl/"
   cp "$root"/dv/unit/tpc/files.f "$root"/dv/unit/tpc/tb_tpc.sv "$dir/dv/unit/tpc/"
-  if ! OLD="$old" NEW="$new" python3 - "$dir/$file" <<'EOF'
-import os, sys
+  if ! python3 - "$dir/$file" "$@" <<'EOF'
+import sys
 path = sys.argv[1]
 text = open(path).read()
-old, new = os.environ["OLD"], os.environ["NEW"]
-if text.count(old) != 1:
-    sys.exit(1)
-open(path, "w").write(text.replace(old, new))
+pairs = sys.argv[2:]
+for old, new in zip(pairs[0::2], pairs[1::2]):
+    if text.count(old) != 1:
+        sys.exit(1)
+    text = text.replace(old, new)
+open(path, "w").write(text)
 EOF
   then
     echo "FAIL $name: fault site not found in $file"
@@ -66,4 +70,21 @@ plant unacked_kept a_unacked_outstanding "" rtl/bf_tpc_coord.sv \
   "unacked_q <= unacked_q & link_pending;" "unacked_q <= unacked_q;"
 plant abort_not_held_minimal a_decide_when_open BF_MINIMAL rtl/bf_tpc_part.sv \
   "if (abort_now || deferred_hit) begin" "if (abort_now || abort_defer || deferred_hit) begin"
+
+# the earlier rules: recovery decides at its timeout, no settling from the finished record, no
+# catch-up for a card that leaves the lag, and an activation one cycle early
+plant recovery_decides_at_timeout "ABORT sent while card 1 was silent" "" rtl/bf_tpc_coord.sv \
+  "end else if (!all_status && vote_expired) begin" "end else if (1'b0) begin" \
+  "end else if (all_status) begin" "end else if (all_status || vote_expired) begin"
+plant recovery_decides_at_timeout_checker a_recovery_waits_for_reports "" rtl/bf_tpc_coord.sv \
+  "end else if (!all_status && vote_expired) begin" "end else if (1'b0) begin" \
+  "end else if (all_status) begin" "end else if (all_status || vote_expired) begin"
+plant no_settle "did not abort 27 after its lag" "" rtl/bf_tpc_part.sv \
+  "wire settle = fin_valid_q && held" "wire settle = 1'b0 && held"
+plant no_settle_minimal "did not abort 38 from the record of 39" BF_MINIMAL rtl/bf_tpc_part.sv \
+  "wire settle = fin_valid_q && held" "wire settle = 1'b0 && held"
+plant no_catch_up "did not abort 27 after its lag" "" rtl/bf_tpc_coord.sv \
+  "if (!fsm_send && catch_up_q != '0) begin" "if (1'b0) begin"
+plant arm_one_cycle_early "COMMIT with lead" "" rtl/bf_tpc_part.sv \
+  "wire flip = act_q && arm_q == 2'd2 && time_reached;" "wire flip = act_q && arm_q != 2'd0 && time_reached;"
 exit $status

@@ -36,7 +36,7 @@ module tb_tpc;
   frame_t [N-1:0] tx_frame, rx_frame;
   logic [N-1:0][IRQ_W-1:0] irq;
   logic [N-1:0][31:0] coord_status, coord_votes, part_status;
-  logic [N-1:0][CARDS-1:0] coord_unacked;
+  logic [N-1:0][CARDS-1:0] coord_unacked, coord_silent;
   logic [N-1:0][TIME_W-1:0] part_time;
   logic start;
   logic [BATCH_W-1:0] start_batch;
@@ -61,6 +61,7 @@ module tb_tpc;
       .tpc_csr_coord_status(coord_status[c]),
       .tpc_csr_coord_votes(coord_votes[c]),
       .tpc_csr_coord_unacked(coord_unacked[c]),
+      .tpc_csr_coord_silent(coord_silent[c]),
       .tpc_csr_part_status(part_status[c]),
       .tpc_csr_part_time(part_time[c]),
       .tpc_key_epoch(key_epoch[c]),
@@ -100,6 +101,8 @@ module tb_tpc;
   int busy_until[N];
   int tx_wait[N];
   bit [N-1:0] drop_commit_to;
+  // a cut card is alive, but every frame from or to it is lost
+  bit [N-1:0] cut;
   bit offer_in_reset;
 
   // data frames sent by card 0, kept for replays
@@ -141,6 +144,7 @@ module tb_tpc;
           acked_by_0[f.header.dst] = 1'b1;
         end
         if (f.header.kind == FRM_COMMIT && f.header.dst < N && drop_commit_to[f.header.dst]) begin
+        end else if (cut[c] || (f.header.dst < N && cut[f.header.dst])) begin
         end else begin
           if ($urandom_range(99) >= loss_pct) net_put(f, 6 + $urandom_range(max_delay));
           if ($urandom_range(99) < dup_pct) net_put(f, 6 + $urandom_range(3 * max_delay));
@@ -221,7 +225,7 @@ module tb_tpc;
     f.header.ack_seq = ack;
     f.incarnation = tbc_inc;
     f.peer_incarnation = tbc_peer_inc[c];
-    net_put(f, 2);
+    if (!cut[c]) net_put(f, 2);
   endtask
 
   task automatic tbc_send(int c, frame_kind_e kind, logic [BATCH_W-1:0] batch, logic [TIME_W-1:0] t);
@@ -329,7 +333,20 @@ module tb_tpc;
   int decide_count[N];
   int protocol_count[N];
   int late_count[N];
+  int last_late_cycle[N];
   int ack_timeout_count[N];
+  int recovery_wait_count[N];
+  int out_of_sync_count[N];
+
+  // the cycle in which each card last took a COMMIT or PREPARE frame
+  int commit_rx_cycle[N];
+  int prepare_rx_cycle[N];
+  always @(posedge clk) begin
+    for (int c = 0; c < N; c++) begin
+      if (rx_valid[c] && rx_ready[c] && rx_frame[c].header.kind == FRM_COMMIT) commit_rx_cycle[c] = cycle;
+      if (rx_valid[c] && rx_ready[c] && rx_frame[c].header.kind == FRM_PREPARE) prepare_rx_cycle[c] = cycle;
+    end
+  end
 
   always @(posedge clk) begin
     for (int c = 0; c < N; c++) begin
@@ -338,11 +355,16 @@ module tb_tpc;
         last_flip_time[c] = reg_time;
       end
       if (rst_n[c] && irq[c][IRQ_PROTOCOL]) protocol_count[c]++;
-      if (rst_n[c] && irq[c][IRQ_LATE]) late_count[c]++;
+      if (rst_n[c] && irq[c][IRQ_LATE]) begin
+        late_count[c]++;
+        last_late_cycle[c] = cycle;
+      end
       if (rst_n[c] && irq[c][IRQ_ACK_TIMEOUT]) ack_timeout_count[c]++;
+      if (rst_n[c] && irq[c][IRQ_RECOVERY_WAIT]) recovery_wait_count[c]++;
+      if (rst_n[c] && irq[c][IRQ_OUT_OF_SYNC]) out_of_sync_count[c]++;
       if (rst_n[c] && decide[c]) begin
         automatic int b = bnum[c] % MAX_BATCH;
-        automatic int d = commit[c] ? 1 : 2;
+        automatic int d = commit[c] ? 1 : (irq[c][IRQ_OUT_OF_SYNC] ? 3 : 2);
         decide_count[c]++;
         if (verbose) $display("%0d: card %0d decides batch %0d %s", cycle, c, bnum[c], commit[c] ? "commit" : "abort");
         if (bst[c] != B_PREPARED && bst[c] != B_FAILED) begin
@@ -358,8 +380,11 @@ module tb_tpc;
           end
           check(card_decision[c][b] == 0, $sformatf("card %0d decides batch %0d twice", c, bnum[c]));
           card_decision[c][b] = d;
-          if (batch_decision[b] == 0) batch_decision[b] = d;
-          check(batch_decision[b] == d, $sformatf("card %0d: batch %0d decided both ways", c, bnum[c]));
+          // a discard out of sync is no decision on the batch, whatever the other cards did
+          if (d != 3) begin
+            if (batch_decision[b] == 0) batch_decision[b] = d;
+            check(batch_decision[b] == d, $sformatf("card %0d: batch %0d decided both ways", c, bnum[c]));
+          end
           if (linger[c]) begin
             leave_next[c] = 1'b1;
           end else begin
@@ -437,6 +462,15 @@ module tb_tpc;
 
   task automatic wait_time(logic [TIME_W-1:0] t);
     while (reg_time < t + 64'd20) @(posedge clk);
+  endtask
+
+  // every card out of reset together, which clears the finished record before batch numbers start lower again
+  task automatic reset_all();
+    @(negedge clk);
+    rst_n = '0;
+    repeat (3) @(negedge clk);
+    rst_n = '1;
+    repeat (10) @(posedge clk);
   endtask
 
   task automatic reset_card(int c, int cycles);
@@ -660,7 +694,10 @@ module tb_tpc;
     repeat (10) @(posedge clk);
     run_start(16'd18);
     repeat (3 * 3000 + 2000) @(posedge clk);
-    check(coord_status[0][6] && coord_status[0][7], "recovery did not end by the timeout without card 3");
+    check(!coord_status[0][6] && coord_status[0][9] && coord_silent[0] == 16'h0008 && recovery_wait_count[0] >= 3,
+          $sformatf("recovery without card 3: status %h, silent %h, %0d waiting interrupts", coord_status[0], coord_silent[0],
+                    recovery_wait_count[0]));
+    check(card_decision[0][18] == 0 && card_decision[1][18] == 0, "batch 18 decided while card 3 was silent");
     @(negedge clk);
     rst_n[3] = 1'b1;
     set_builder(3, B_IDLE, 16'd0);
@@ -718,6 +755,7 @@ module tb_tpc;
       int abort_at;
       int prepare_at;
       aborted = 16'h8028;
+      reset_all();
       for (int c = 0; c < N; c++) set_builder(c, B_PREPARED, aborted);
       set_builder(2, B_FAILED, aborted);
       run_start(aborted);
@@ -757,7 +795,13 @@ module tb_tpc;
       check(!both_decisions_sent(aborted), "batch 8028h decided both ways");
     end
 
+    reset_all();
     ack_tests();
+    reset_all();
+    recovery_tests();
+    reset_all();
+    lag_tests();
+    reset_all();
   endtask
 
   // a card that does not acknowledge a decision no longer holds up the coordinator
@@ -1309,6 +1353,330 @@ module tb_tpc;
     tbc_mute = 0;
   endtask
 
+
+  // a batch number used again starts with a clean reference
+  task automatic forget(logic [BATCH_W-1:0] batch);
+    for (int c = 0; c < N; c++) card_decision[c][batch % MAX_BATCH] = 0;
+    batch_decision[batch % MAX_BATCH] = 0;
+  endtask
+
+  // activation in max(r + 7, c_T) for a COMMIT offered in cycle r, late exactly when c_T is earlier
+  task automatic check_exact(int c, logic [BATCH_W-1:0] batch, logic [TIME_W-1:0] t, int r, int after, string what);
+    int b;
+    int flip_at;
+    logic [TIME_W-1:0] flip_time;
+    bit late;
+    b = batch % MAX_BATCH;
+    flip_at = card_flip_cycle[c][b];
+    flip_time = card_time[c][b];
+    late = last_late_cycle[c] == flip_at + 1;
+    check(card_decision[c][b] == 1, $sformatf("%s: card %0d did not activate %0d", what, c, batch));
+    if (card_decision[c][b] == 1) begin
+      check(flip_time >= t, $sformatf("%s: card %0d flipped at time %0d before %0d", what, c, flip_time, t));
+      check(flip_at >= r + after, $sformatf("%s: card %0d flipped in cycle %0d, frame taken in %0d", what, c, flip_at, r));
+      check(flip_at == r + after || flip_time - 64'd2 < t,
+            $sformatf("%s: card %0d flipped in cycle %0d at time %0d, expected the first cycle at or past %0d", what, c, flip_at,
+                      flip_time, t));
+      check(late == (flip_time - 64'd2 >= t), $sformatf("%s: card %0d late interrupt %0b at time %0d for %0d", what, c, late,
+                                                        flip_time, t));
+    end
+  endtask
+
+  // recovery waits for a cut card that may hold the COMMIT, and software can take a card out of the mask
+  task automatic recovery_tests();
+    logic [TIME_W-1:0] t;
+    int first;
+    int same;
+    int other;
+    int n;
+    int waits;
+    int late_before[N];
+
+    // COMMIT 22 reaches card 1 only, the coordinator is reset, and card 1 is cut off while recovery runs
+    for (int c = 0; c < N; c++) begin
+      set_builder(c, B_PREPARED, 16'd22);
+      set_next(c, B_PREPARED, 16'd23);
+      late_before[c] = late_count[c];
+    end
+    drop_commit_to = 4'b1100;
+    run_start(16'd22);
+    n = 0;
+    while (card_decision[1][22] == 0 && n < 40000) begin
+      @(posedge clk);
+      n++;
+    end
+    check(card_decision[1][22] == 1, "batch 22: card 1 did not activate");
+    t = commit_time_sent(16'd22);
+    cut = 4'b0010;
+    reset_card(0, 3);
+    drop_commit_to = '0;
+    set_builder(0, B_PREPARED, 16'd23);
+    set_next(0, B_IDLE, 16'd0);
+    check(card_decision[2][22] == 0 && card_decision[3][22] == 0, "batch 22: COMMIT reached card 2 or 3");
+    repeat (10) @(posedge clk);
+    first = sent_frame.size();
+    waits = recovery_wait_count[0];
+    run_start(16'd23);
+    repeat (3 * 3000 + 500) @(posedge clk);
+    check(coord_status[0][2:0] == 3'd1 && coord_status[0][9] && coord_silent[0] == 16'h0002,
+          $sformatf("batch 22: recovery with card 1 cut, status %h silent %h", coord_status[0], coord_silent[0]));
+    check(recovery_wait_count[0] >= waits + 2, "batch 22: no recovery-wait interrupt");
+    check(find_sent(FRM_ABORT, 16'd22, first) < 0, "batch 22: ABORT sent while card 1 was silent");
+    check(card_decision[2][22] == 0 && card_decision[3][22] == 0, "batch 22: decided while card 1 was silent");
+
+    // the link comes back, card 1 reports the COMMIT and every card activates 22
+    cut = '0;
+    wait_coord_idle(80000);
+    check(!coord_status[0][9] && coord_silent[0] == '0, "batch 22: recovery still shown waiting");
+    wait_time(commit_time_sent(16'd23));
+    check_activation(16'd22, 4'b1110, t, 4'b1100);
+    check(late_count[2] > late_before[2] && late_count[3] > late_before[3], "batch 22: cards 2 and 3 were not late");
+    check(!both_decisions_sent(16'd22), "batch 22 decided both ways");
+    check_activation(16'd23, '1, commit_time_sent(16'd23), '0);
+
+    // card 3 is held in reset through recovery until software takes it out of the mask
+    reset_card(0, 3);
+    for (int c = 0; c < 3; c++) set_builder(c, B_PREPARED, 16'd24);
+    @(negedge clk);
+    rst_n[3] = 1'b0;
+    set_builder(3, B_IDLE, 16'd0);
+    repeat (10) @(posedge clk);
+    first = sent_frame.size();
+    run_start(16'd24);
+    repeat (2 * 3000 + 500) @(posedge clk);
+    check(coord_status[0][2:0] == 3'd1 && coord_silent[0] == 16'h0008, $sformatf("batch 24: recovery status %h silent %h",
+                                                                                  coord_status[0], coord_silent[0]));
+    coord_mask = 16'h7;
+    wait_coord_idle(80000);
+    wait_time(commit_time_sent(16'd24));
+    check_activation(16'd24, 4'b0111, commit_time_sent(16'd24), '0);
+    count_sent_to(3, first, FRM_COMMIT, 16'd24, commit_time_sent(16'd24), same, other);
+    check(same == 0 && find_sent(FRM_PREPARE, 16'd24, first) >= 0, "batch 24: card 3 was not left out");
+    @(negedge clk);
+    rst_n[3] = 1'b1;
+    coord_mask = 16'hf;
+    repeat (20) @(posedge clk);
+  endtask
+
+  // a lagging card is settled by the finished record, or discards its batch out of sync
+  task automatic lag_tests();
+    logic [TIME_W-1:0] t;
+    int n;
+    int late_before;
+    int sync_before;
+    int protocol_before;
+
+    ack_wait = 32'd2000;
+    coord_mask = 16'hf;
+
+    // card 3 votes YES on 26 and is cut off before the COMMIT, so 26 finishes without it and card 3 lags
+    for (int c = 0; c < N; c++) begin
+      set_builder(c, B_PREPARED, 16'd26);
+      set_next(c, B_PREPARED, 16'd27);
+    end
+    drop_commit_to = 4'b1000;
+    run_start(16'd26);
+    n = 0;
+    while (coord_status[0][2:0] != 3'd4 && n < 20000) begin
+      @(posedge clk);
+      n++;
+    end
+    cut = 4'b1000;
+    drop_commit_to = '0;
+    wait_coord_idle(20000);
+    check(coord_unacked[0] == 16'h0008, $sformatf("batch 26: unacknowledged cards %h, expected card 3", coord_unacked[0]));
+    t = commit_time_sent(16'd26);
+    wait_time(t);
+    check_activation(16'd26, 4'b0111, t, '0);
+    while (bst[0] != B_PREPARED || bst[1] != B_PREPARED || bst[2] != B_PREPARED) @(posedge clk);
+    for (int c = 0; c < 3; c++) set_next(c, B_PREPARED, 16'd28);
+
+    // 27 counts the lagging card 3 as a NACK and aborts on cards 0 to 2
+    run_start(16'd27);
+    wait_coord_idle(20000);
+    repeat (50) @(posedge clk);
+    check_decided(16'd27, 4'b0111, 2);
+
+    // the link comes back: card 3 activates 26 late, builds 27 and learns that 27 aborted
+    late_before = late_count[3];
+    sync_before = out_of_sync_count[3];
+    protocol_before = protocol_count[3];
+    cut = '0;
+    n = 0;
+    while (!(bst[3] == B_PREPARED && bnum[3] == 16'd27) && card_decision[3][27] == 0 && n < 20000) begin
+      @(posedge clk);
+      n++;
+    end
+    set_next(3, B_PREPARED, 16'd28);
+    n = 0;
+    while (card_decision[3][27] == 0 && n < 20000) begin
+      @(posedge clk);
+      n++;
+    end
+    check(card_decision[3][26] == 1 && late_count[3] > late_before, "card 3 did not activate 26 late after its lag");
+    check(card_decision[3][27] == 2, "card 3 did not abort 27 after its lag");
+    check(out_of_sync_count[3] == sync_before && protocol_count[3] == protocol_before && coord_unacked[0] == '0,
+          "card 3: out-of-sync or protocol interrupt, or still lagging, after its lag");
+
+    // 28 commits on every card
+    run_start(16'd28);
+    wait_coord_idle(20000);
+    wait_time(commit_time_sent(16'd28));
+    check_activation(16'd28, '1, commit_time_sent(16'd28), '0);
+
+    // card 3 lags on COMMIT 42 and 43 commits without it
+    for (int c = 0; c < N; c++) begin
+      set_builder(c, B_PREPARED, 16'd42);
+      set_next(c, c < 3 ? B_PREPARED : B_IDLE, c < 3 ? 16'd43 : 16'd0);
+    end
+    drop_commit_to = 4'b1000;
+    run_start(16'd42);
+    n = 0;
+    while (coord_status[0][2:0] != 3'd4 && n < 20000) begin
+      @(posedge clk);
+      n++;
+    end
+    cut = 4'b1000;
+    drop_commit_to = '0;
+    wait_coord_idle(20000);
+    t = commit_time_sent(16'd42);
+    wait_time(t);
+    check_activation(16'd42, 4'b0111, t, '0);
+    while (bst[0] != B_PREPARED || bst[1] != B_PREPARED || bst[2] != B_PREPARED) @(posedge clk);
+    for (int c = 0; c < 3; c++) set_next(c, B_PREPARED, 16'd44);
+    coord_mask = 16'h7;
+    run_start(16'd43);
+    wait_coord_idle(20000);
+    wait_time(commit_time_sent(16'd43));
+    check_activation(16'd43, 4'b0111, commit_time_sent(16'd43), '0);
+
+    // a coordinator reset forgets the lag; card 3 reports its YES on 42, recovery finishes 43, and the
+    // PREPARE of 44 tells card 3 that the coordinator is past 42, whose outcome is lost to it
+    reset_card(0, 3);
+    set_builder(0, B_PREPARED, 16'd44);
+    set_next(0, B_IDLE, 16'd0);
+    set_next(3, B_PREPARED, 16'd44);
+    sync_before = out_of_sync_count[3];
+    cut = '0;
+    coord_mask = 16'hf;
+    repeat (10) @(posedge clk);
+    run_start(16'd44);
+    wait_coord_idle(80000);
+    check(out_of_sync_count[3] == sync_before + 1 && part_status[3][7] && card_decision[3][42] == 3,
+          $sformatf("card 3 did not discard 42 out of sync (status %h)", part_status[3]));
+    wait_time(commit_time_sent(16'd44));
+    check_activation(16'd44, '1, commit_time_sent(16'd44), '0);
+    ack_wait = '0;
+  endtask
+
+  // the finished record in the modelled coordinator's PREPARE, and the exact activation cycle
+  task automatic tbc_send_record(int c, frame_kind_e kind, logic [BATCH_W-1:0] batch, logic [BATCH_W-1:0] last,
+                                 decision_e decision, logic [TIME_W-1:0] t);
+    frame_t f;
+    f = '0;
+    f.info.batch = batch;
+    f.info.last_batch = last;
+    f.info.last_decision = decision;
+    f.time_ns = t;
+    tbc_tx_seq[c] = tbc_tx_seq[c] + 1'b1;
+    f.header.kind = kind;
+    tbc_msg[c] = f;
+    tbc_pending[c] = 1;
+    tbc_sent_at[c] = cycle;
+    tbc_frame(c, kind, tbc_tx_seq[c], '0, f);
+  endtask
+
+  task automatic tbc_vote(int c, logic [BATCH_W-1:0] batch);
+    bit got;
+    tbc_replied[c] = 0;
+    tbc_send(c, FRM_PREPARE, batch, '0);
+    tbc_wait_reply(c, 2000, got);
+    check(got && tbc_reply[c].batch == batch && tbc_reply[c].vote == VOTE_YES, $sformatf("card %0d: no YES on %0d", c, batch));
+  endtask
+
+  task automatic finished_record_tests();
+    logic [TIME_W-1:0] t;
+    int late_before;
+    int sync_before;
+    int protocol_before;
+    logic [BATCH_W-1:0] b;
+
+    reset_all();
+    loss_pct = 0;
+    dup_pct = 0;
+    max_delay = 4;
+
+    // card 1 voted YES on 34 and missed the COMMIT; PREPARE 35 says 34 committed at a time still ahead
+    set_builder(1, B_PREPARED, 16'd34);
+    set_next(1, B_PREPARED, 16'd35);
+    tbc_vote(1, 16'd34);
+    t = reg_time + 64'd400;
+    tbc_send_record(1, FRM_PREPARE, 16'd35, 16'd34, DECISION_COMMIT, t);
+    tbc_wait_acked(4'b0010, 2000);
+    wait_time(t);
+    check(part_status[1][1:0] == DECISION_COMMIT && part_status[1][31:16] == 16'd34 && part_time[1] == t,
+          $sformatf("card 1: status %h after the record of 34", part_status[1]));
+    check_exact(1, 16'd34, t, prepare_rx_cycle[1], 8, "record of 34, early");
+    tbc_replied[1] = 0;
+    repeat (100) @(posedge clk);
+    check(tbc_replied[1] && tbc_reply[1].batch == 16'd35 && tbc_reply[1].vote == VOTE_YES, "card 1: no YES on 35 after 34");
+
+    // card 2 voted YES on 36; PREPARE 37 says 36 committed at a time already passed
+    late_before = late_count[2];
+    set_builder(2, B_PREPARED, 16'd36);
+    tbc_vote(2, 16'd36);
+    t = reg_time - 64'd100;
+    tbc_send_record(2, FRM_PREPARE, 16'd37, 16'd36, DECISION_COMMIT, t);
+    tbc_wait_acked(4'b0100, 2000);
+    repeat (40) @(posedge clk);
+    check(late_count[2] == late_before + 1, "record of 36: no late-activation interrupt");
+    check_exact(2, 16'd36, t, prepare_rx_cycle[2], 8, "record of 36, late");
+
+    // card 3 holds 38 without a vote; PREPARE 40 says 39 aborted, so 38 cannot have committed
+    sync_before = out_of_sync_count[3];
+    set_builder(3, B_PREPARED, 16'd38);
+    tbc_send_record(3, FRM_PREPARE, 16'd40, 16'd39, DECISION_ABORT, '0);
+    tbc_wait_acked(4'b1000, 2000);
+    repeat (40) @(posedge clk);
+    check(card_decision[3][38] == 2 && out_of_sync_count[3] == sync_before, "card 3 did not abort 38 from the record of 39");
+
+    // card 3 holds 46 with a YES vote; STATUS_REQ says 47 committed, so the outcome of 46 is lost
+    set_builder(3, B_PREPARED, 16'd46);
+    tbc_vote(3, 16'd46);
+    tbc_replied[3] = 0;
+    tbc_send_record(3, FRM_STATUS_REQ, '0, 16'd47, DECISION_COMMIT, reg_time);
+    tbc_wait_acked(4'b1000, 2000);
+    repeat (40) @(posedge clk);
+    check(card_decision[3][46] == 3 && out_of_sync_count[3] == sync_before + 1 && part_status[3][7]
+          && part_status[3][1:0] == DECISION_LOST && part_status[3][31:16] == 16'd46,
+          $sformatf("card 3: status %h, 46 not discarded out of sync", part_status[3]));
+
+    // card 0 holds 1 without a vote when ABORT 2 arrives: 1 aborts at once, 2 is held and taken later
+    protocol_before = protocol_count[0];
+    set_builder(0, B_PREPARED, 16'd1);
+    set_next(0, B_FAILED, 16'd2);
+    tbc_send(0, FRM_ABORT, 16'd2, '0);
+    tbc_wait_acked(4'b0001, 2000);
+    repeat (100) @(posedge clk);
+    check(card_decision[0][1] == 2 && card_decision[0][2] == 2 && protocol_count[0] == protocol_before,
+          "card 0: ABORT 2 while holding 1 did not abort both without the protocol interrupt");
+
+    // a COMMIT whose time falls before, at and after the seventh cycle from the frame
+    for (int k = 0; k < 16; k++) begin
+      b = 16'd200 + 16'(k);
+      forget(b);
+      set_builder(2, B_PREPARED, b);
+      t = reg_time + 64'(2 * k);
+      tbc_send(2, FRM_COMMIT, b, t);
+      tbc_wait_acked(4'b0100, 2000);
+      repeat (60) @(posedge clk);
+      check_exact(2, b, t, commit_rx_cycle[2], 7, $sformatf("COMMIT with lead %0d", 2 * k));
+    end
+    loss_pct = 10;
+    dup_pct = 10;
+    max_delay = 30;
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -1325,6 +1693,7 @@ module tb_tpc;
     dup_pct = 10;
     max_delay = 30;
     drop_commit_to = '0;
+    cut = '0;
     offer_in_reset = 0;
     tbc_inc = 64'h0000_0000_0000_1001;
     tbc_peer_inc = '0;
@@ -1347,6 +1716,8 @@ module tb_tpc;
       protocol_count[c] = 0;
       late_count[c] = 0;
       ack_timeout_count[c] = 0;
+      recovery_wait_count[c] = 0;
+      out_of_sync_count[c] = 0;
       last_flip_cycle[c] = -1;
       tbc_delivered[c] = 0;
       tbc_retransmits[c] = 0;
@@ -1363,6 +1734,7 @@ module tb_tpc;
     modelled_tests();
     vote_tests();
     burst_tests();
+    finished_record_tests();
 
     if (errors == 0) $display("RESULT: PASS tb_tpc");
     else $display("RESULT: FAIL tb_tpc (%0d errors)", errors);
