@@ -257,7 +257,7 @@ stale frames of batch 14 after a             dropped before and after the new co
 coordinator reset (review L1)
 COMMIT 16 reaches cards 0 and 1 only,        recovery sends COMMIT 16 with its time, cards 2 and 3 activate it late,
 coordinator reset after card 1 prepared 17   then 17 commits
-card 3 dead during recovery                  recovery ends by the timeout, the ABORT completes when card 3 returns
+card 3 dead during recovery                  recovery waits with COORD_STATUS bit 9, COORD_SILENT 8 and interrupt 9, and sends ABORT 18 once card 3 returns and reports
 COMMIT or ABORT for another batch            acknowledged, protocol-error interrupt, nothing changes
 frames offered during and just after reset   ignored in reset, a STATUS request offered in the first cycle out of reset is taken in cycle 3 and answered once without a retransmission
 card 3 held in reset across COMMIT 50        COMMIT 50 finishes by COORD_ACK_WAIT with card 3 in COORD_UNACKED and interrupt 8, cards 0 to 2 activate it
@@ -274,6 +274,41 @@ PREPARE 62 to an idle card                   no vote while idle and while buildi
 ABORT 21 while COMMIT 20 is armed            held, no protocol-error interrupt, 20 activates and the ABORT is taken once the builder shows 21
 STATUS while replaying or building           state 5 or 1 as BATCH_STATUS shows it, batch 0, vote 0
 first commit through the coordinator         COORD_VOTES shows the YES of all four cards, the coordinator's own card included
+COMMIT 22 reaches card 1 only, coordinator   recovery waits with COORD_SILENT 2 and sends no ABORT 22 while card 1 is cut, then sends COMMIT 22
+reset, card 1 cut off during recovery        once card 1 reports, cards 2 and 3 activate it late, and 23 commits
+card 3 in reset during the recovery for 24   COORD_SILENT 8 until COORD_MASK drops card 3, then 24 commits on cards 0 to 2 and card 3 gets no COMMIT 24
+card 3 cut off across COMMIT 26, then 27     card 3 lags, 27 aborts on its NACK, card 3 activates 26 late once its link returns, learns that 27
+with card 3 lagging                          aborted and aborts it without the out-of-sync or protocol interrupt, and 28 commits on every card
+card 3 lags on COMMIT 42, 43 without it,     recovery finishes 43, the PREPARE of 44 tells card 3 that the coordinator is past 42, card 3 discards 42
+coordinator reset, then 44                   with interrupt 10 and PART_STATUS bit 7, and 44 commits on every card
+PREPARE 35 that records 34 committed, to a   card 1 activates 34 in the first cycle at or past the recorded time, then votes YES on 35
+card that voted YES on 34
+PREPARE 37 that records 36 committed in the  card 2 activates 36 eight cycles after the frame with the late-activation interrupt
+past
+PREPARE 40 that records 39 aborted, to a     card 3 aborts 38, without the out-of-sync interrupt
+card holding 38 without a vote
+STATUS_REQ that records 47 committed, to a   card 3 discards 46 out of sync (last decision 3, PART_STATUS bit 7, interrupt 10)
+card that voted YES on 46
+ABORT 2 to a card holding 1 without a vote   1 aborts at once, 2 is held and taken once the builder shows it, no protocol-error interrupt
+COMMIT with a lead of 0 to 30 ns, in steps   every flip in cycle max(r + 7, c_T) for the frame offered in cycle r, and the late-activation
+of 2 ns                                      interrupt exactly when that cycle is later than c_T
 ============================================ ==============================================================================
 
-``dv/unit/tpc/plant.sh`` plants one fault at a time in a copy of the unit and checks that each assertion of the bound checker fails on it.
+Between some of these groups every card is reset, because a group starts its batch numbers lower than the last batch finished before it.
+
+``dv/unit/tpc/plant.sh`` plants one fault at a time in a copy of the unit and checks that each assertion of the bound checker fails on it. It also plants the earlier rules, each of which a case above must catch, as deliberate test bugs in the copy:
+
+================================================ =====================================================
+Planted rule                                     Caught by
+================================================ =====================================================
+recovery decides when COORD_TIMEOUT passes       the cut-off card 1 (ABORT 22 sent while it was silent)
+                                                 and the checker's a_recovery_waits_for_reports
+no settling from the finished record             the lagging card 3 (27 never aborted), and in the
+                                                 minimal build the record of 39
+no STATUS_REQ or decision for a card leaving the the lagging card 3 (27 never aborted)
+lag
+the flip allowed one cycle after arming, a cycle the COMMIT lead sweep
+early
+================================================ =====================================================
+
+The activation cycle was already max(r + 7, c_T) before the sweep was added, so only the planted change shows that the sweep can fail.

@@ -171,3 +171,33 @@ Second reading
      - high
      - Every frame carries the receiver's last known incarnation. On a mismatch the receiver drops the frame and returns its own, and both ends restart numbering in both directions.
      - ``make model``: a variant without the check reaches a decision acknowledged but never delivered, and the model with it finds no error. ``unit_tpc`` (participant reset, then a commit with 30 % loss)
+
+Reading of the landed design
+----------------------------
+
+A reading of the landed RTL and its documents against the requirements found three more cases. They changed the commit and pool rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - COMMIT of batch B reaches card 1 only and the coordinator is reset. Card 1 is alive but its link is cut while recovery runs, and every other card reports its YES vote on B. Recovery ends by COORD_TIMEOUT, takes card 1 as reporting nothing and sends ABORT B, while card 1 has activated B.
+     - high
+     - Recovery decides only once every card in the mask has reported. A card that returns with a new incarnation reports nothing, which counts. Each COORD_TIMEOUT without every report sets COORD_STATUS bit 9, shows the silent cards in COORD_SILENT, raises interrupt 9 and asks them again. Software may take a card out of the mask.
+     - ``make model``: ``loss_reset`` with the recovery timeout allowed for any card, and its variant with the earlier rule, which must reach the ABORT of a batch a card committed. ``unit_tpc`` (this case with card 1 cut off, and a card in reset taken out of the mask), with a planted fault of the earlier rule that the case and the checker's a_recovery_waits_for_reports catch
+   * - C2
+     - A card that missed the ABORT of a batch while it lagged, and already holds that batch, keeps its builder waiting, and every later batch that includes it aborts on its NACK. A coordinator reset forgets which cards lag, so a card that owes an older decision never gets it.
+     - high
+     - PREPARE and STATUS_REQ carry the coordinator's last finished batch and outcome. A card settles a held batch from it: it activates or aborts that batch, aborts an earlier batch it never voted YES on, and discards an earlier batch it voted YES on with the out-of-sync interrupt (10). A card leaving the lag is sent the decision in progress or a STATUS_REQ with the record, and an ABORT that reaches a card holding an earlier batch counts as a record.
+     - ``make model``: ``lag_live`` and ``lag_reset``, each with a variant without the record, which must end with a card holding a finished batch. ``unit_tpc`` (both cases, directed, and the record in PREPARE and STATUS_REQ in both builds), with planted faults without the settling and without the catch-up frame
+   * - C3
+     - The pool reserve had no size, so a batch of deletes needing nine copies at level 4 against eight free nodes failed, and the promise that deletes always prepare was empty.
+     - medium
+     - A reserve per level of at least one sorter chunk's worth of delete copies, and the guarantee stated in batch terms.
+     - ``top_pool_reserve``: the largest guaranteed delete batch prepares with only the reserve free, and a larger one fails cleanly. The reserve and the test are written on other branches and were not run here.
