@@ -184,7 +184,8 @@ The message model checks that:
 * every card that activates a batch activates it at the same time,
 * no message is delivered twice from one sender incarnation,
 * a decision is acknowledged only by a card that delivered it, also a decision that a lagging card acknowledges late,
-* no state but the finished one (every batch decided, nothing in flight or outstanding) is without a next step,
+* a card discards a batch out of sync only after a coordinator reset,
+* no state but the finished one (every batch decided at the coordinator, nothing in flight or outstanding, and every card that was not reset past every batch, so that none holds a batch whose decision is finished) is without a next step,
 * a frame that a role or state does not expect is an error.
 
 It does not check liveness, because Rumur's liveness pass did not finish in five minutes on part_reset. A cycle of states that never reaches the finished state would not be found.
@@ -208,31 +209,36 @@ down_reset  one coordinator reset, one participant held in   losses, duplicates,
             reset for a while, the acknowledgement wait,     for a live card, a card going down outside the
             the recovery timeout                             deciding state or returning before it lags, a
                                                              coordinator reset while no card lags
+lag_live    the acknowledgement wait, which may end once,    losses, duplicates, resets, failed builds, a second
+            also for a live card                             lag
+lag_reset   one coordinator reset while a card lags, the     losses, duplicates, participant resets, failed
+            acknowledgement wait as in lag_live, the         builds, a second lag, a coordinator reset while no
+            recovery timeout                                 card lags
 =========== ================================================ ======================================================
 
-A participant in the model votes once its builder has prepared or failed the asked batch, and activates a COMMIT when it is delivered, so the armed window is not modelled. The runs without the acknowledgement wait model COORD_ACK_WAIT at 0. The recovery timeout of down_reset ends recovery only without the reports of cards that were reset and have nothing left to send, because a timeout that passes over a live card can split the chassis (see the known issues). Without it, a participant reset during recovery loses the STATUS reply, the coordinator's request has already been acknowledged, and recovery waits for ever, which is why the earlier configurations never combined the two resets.
+loss_reset also lets the recovery timeout fire. In the lag runs a live card lags because the acknowledgement wait ends while its acknowledgement is still on the way, so no frame needs to be lost.
+
+A participant in the model votes once its builder has prepared or failed the asked batch, and activates a COMMIT when it is delivered, so the armed window is not modelled. It settles a held batch from the finished record in a step of its own, which may come at any time after the record arrives. The runs without the acknowledgement wait model COORD_ACK_WAIT at 0. The recovery timeout asks a card that has not reported again, and the model fires it only for a card with nothing in flight and nothing outstanding, because only such a card needs a second request: a participant reset during recovery loses the STATUS reply after the request has been acknowledged, and without the second request recovery would wait for ever. The earlier rule, under which recovery ends at the timeout and decides without the missing reports, is kept as a switch of the model (OLD_RECOVERY) and fires for any card that has not reported, live or not.
 
 The check that a decision is acknowledged only by a card that delivered it runs in part_reset, down_fail and down_reset. The delivery history of a sender's older incarnations is not kept, because the link drops every frame of an older incarnation before delivery.
 
-Three variants must fail. ``loss_reset`` without the split status (the last decision reported only while no batch is open) must reach the chassis split of the review's case 2. The shortest trace found: COMMIT 1 reaches card 1 but not card 2, the coordinator resets, card 1 activates 1, prepares 2 and reports only 2, card 2 reports its YES vote on 1, and recovery sends ABORT 1 while card 1 has activated it. ``part_reset`` without the peer incarnation check must reach the review's case 6, a decision acknowledged by a card that never delivered it. ``down_fail`` with a lagging card sent new frames like any other must fail, because a new frame replaces the card's decision on the link. The run stops at the first violation it meets, a late decision acknowledged but never delivered or an ABORT for a batch the card does not hold.
+Six variants must fail. ``loss_reset`` without the split status (the last decision reported only while no batch is open) must reach the chassis split of the review's case R2. The shortest trace found: COMMIT 1 reaches card 1 but not card 2, the coordinator resets, card 1 activates 1, prepares 2 and reports only 2, card 2 reports its YES vote on 1, and recovery sends ABORT 1 while card 1 has activated it. ``loss_reset`` with the earlier recovery timeout must reach the review's case C1. Its trace: COMMIT 1 is on its way to card 1 when the coordinator resets, recovery times out before any card has reported, the coordinator starts batch 1 again and aborts it by the vote timeout, and card 1 then activates the COMMIT. ``part_reset`` without the peer incarnation check must reach the review's case R6, a decision acknowledged by a card that never delivered it. ``down_fail`` with a lagging card sent new frames like any other must fail, because a new frame replaces the card's decision on the link. The run stops at the first violation it meets, a late decision acknowledged but never delivered or an ABORT for a batch the card does not hold. ``lag_live`` and ``lag_reset`` without the finished record (no record in PREPARE and STATUS_REQ, and nothing sent to a card that leaves the lag) must end in a state with a card that holds a batch whose decision is finished, the review's case C2. The trace of lag_live: batch 1 aborts by the vote timeout, the acknowledgement wait ends with both cards lagging, batch 2 counts both as NACK votes and aborts at once, and both cards then take ABORT 1, build batch 2 and hold it for ever.
 
-One run of ``make model`` on this machine, shared with other jobs at a load average near 40, gave:
+One run of each configuration on this machine, shared with other jobs, with two threads each, gave:
 
 ========================================== ======================================= ========
 Run                                        Result                                  Time (s)
 ========================================== ======================================= ========
-loss_reset                                 no error, 10,659,028 states             211
+loss_reset                                 no error, 16,763,488 states             182
 loss_reset without the split status        ABORT of a batch a card committed
-dup_reset                                  no error, 14,058,774 states             201
-part_reset                                 no error, 2,215,210 states              25
-part_reset without the peer check          decision acknowledged, never delivered
-loss_dup                                   no error, 6,606,162 states              115
-down_fail                                  no error, 8,292,270 states              195
-down_fail with new frames to lagging cards ABORT for another batch
-down_reset                                 no error, 3,737,943 states              63
+loss_reset with the earlier recovery       card activates a batch the coordinator
+timeout                                    aborted
+lag_live                                   no error, 12,653,172 states             229
+lag_live without the finished record       a card holds a finished batch (stuck)
+lag_reset without the finished record      a card holds a finished batch (stuck)
 ========================================== ======================================= ========
 
-The times depend on the load. In an earlier run at a load near 55, loss_dup and down_fail did not finish within the five minutes, with the same state counts as above.
+The times depend on the load. lag_reset without the limit of one lag did not finish in five minutes (19.5 million states with 2.5 million still queued), which is why the acknowledgement wait of the lag runs may end only once. lag_reset with that limit, dup_reset, part_reset, loss_dup, down_fail, down_reset and the pipeline model have not been run on the model as it stands, because the shared machine had no memory free for them. Their last results, on the model before the finished record and the new recovery rule, were no error for each configuration and the expected failure for each variant.
 
 The pipeline model steps the epoch flip, drain, retirement and replay cycle by cycle against lookups in flight. It shows that retirement is safe from the first cycle after the activation cycle, and that a retirement that does not wait for the old epoch's count frees a node an old-epoch lookup still reads.
 

@@ -17,11 +17,18 @@ const
   ACK_WAIT: false;
   -- false: the acknowledgement wait ends only for cards that are held down, as with a long wait
   ACK_WAIT_LIVE: true;
+  -- how often the acknowledgement wait may end before every acknowledgement
+  MAX_ACK_TIMEOUTS: 3;
   -- true: a participant goes down only while the coordinator waits for acknowledgements and returns only once
   -- the coordinator has given up on it or finished, and the coordinator resets only while a card lags
   LAG_FOCUS: false;
-  -- recovery ends without the reports of cards that were reset and will never answer
+  -- the recovery timeout fires, for any card that has not reported, live or not
   RECOVERY_TIMEOUT: false;
+  -- true: the earlier rule, under which recovery that times out decides without the missing reports
+  OLD_RECOVERY: false;
+  -- false: the earlier rule, under which coordinator frames carry no finished record and a card
+  -- that leaves the lag is sent nothing more
+  FINISHED_RECORD: true;
   -- false: only the coordinator's data frames are lost or duplicated
   LOSE_ANY: true;
   DUP_ANY: true;
@@ -44,7 +51,7 @@ type
 
   kind_t: enum { PREPARE, VOTE, COMMIT, ABORT, STATUS_REQ, STATUS, ACK };
   vote_t: enum { V_NONE, V_YES, V_NACK };
-  dec_t: enum { D_NONE, D_COMMIT, D_ABORT };
+  dec_t: enum { D_NONE, D_COMMIT, D_ABORT, D_LOST };
   build_t: enum { BUILDING, PREPARED, FAILED, DONE };
   phase_t: enum { IDLE, RECOVER, PREP, DECIDE, FINISHED };
 
@@ -89,6 +96,9 @@ type
     rec_vote: batch_t;
     lag: array [pid] of boolean;
     sent: array [pid] of boolean;
+    fin: batch_t;
+    fin_dec: dec_t;
+    fin_tm: time_t;
     lk: array [pid] of link_t;
   end;
 
@@ -103,6 +113,10 @@ type
     ltm: time_t;
     defer: boolean;
     down: boolean;
+    yes: batch_t;
+    fin: batch_t;
+    fin_dec: dec_t;
+    fin_tm: time_t;
     lk: link_t;
   end;
 
@@ -116,6 +130,7 @@ var
   dups: 0..MAX_DUPS;
   losses: 0..MAX_LOSSES;
   fails: 0..MAX_FAILS;
+  ack_timeouts: 0..MAX_ACK_TIMEOUTS;
   -- ghosts for the checks
   g_coord_dec: array [batch_t] of dec_t;
   g_act_tm: array [batch_t] of time_t;
@@ -124,6 +139,7 @@ var
   g_part_abort: array [batch_t] of boolean;
   g_got: array [pid] of array [batch_t] of boolean;
   g_reset: array [pid] of boolean;
+  g_out_of_sync: array [pid] of boolean;
 
 -- channel
 
@@ -154,9 +170,10 @@ begin
     case V_NACK: k := k * 3 + 2;
   end;
   switch m.ldec
-    case D_NONE: k := k * 3;
-    case D_COMMIT: k := k * 3 + 1;
-    case D_ABORT: k := k * 3 + 2;
+    case D_NONE: k := k * 4;
+    case D_COMMIT: k := k * 4 + 1;
+    case D_ABORT: k := k * 4 + 2;
+    case D_LOST: k := k * 4 + 3;
   end;
   return k;
 end;
@@ -394,13 +411,32 @@ begin
   builder_next(p);
 end;
 
+-- the coordinator's last finished batch, carried by PREPARE and STATUS_REQ
+procedure part_learn(p: pid; m: msg_t);
+begin
+  if FINISHED_RECORD & m.ldec != D_NONE then
+    pa[p].fin := m.lbatch;
+    pa[p].fin_dec := m.ldec;
+    pa[p].fin_tm := m.tm;
+  end;
+end;
+
+-- the card holds a batch that the finished record settles
+function part_can_settle(p: pid): boolean;
+begin
+  return FINISHED_RECORD & (pa[p].bst = PREPARED | pa[p].bst = FAILED) & pa[p].fin_dec != D_NONE
+         & pa[p].bnum <= pa[p].fin;
+end;
+
 procedure part_deliver(p: pid; m: msg_t);
 begin
   switch m.kind
     case PREPARE:
       pa[p].ask := m.batch;
       pa[p].vote := V_NONE;
+      part_learn(p, m);
     case STATUS_REQ:
+      part_learn(p, m);
       link_send(pa[p].lk, part_report(p, STATUS));
     case COMMIT:
       if MAX_PART_RESETS + MAX_DOWNS > 0 then g_got[p][m.batch] := true; end;
@@ -430,12 +466,17 @@ begin
         pa[p].ltm := 0;
         pa[p].defer := false;
         part_abort(p, m.batch);
-      elsif pa[p].bst = BUILDING then
-        -- number not known yet: abort it when the builder reports it
+      elsif pa[p].bst = BUILDING | (FINISHED_RECORD & (pa[p].bst = DONE | (part_open(p) != 0 & part_open(p) < m.batch))) then
+        -- number not known yet, no batch left, or an earlier batch still held: abort it when the builder reports it
         pa[p].lbatch := m.batch;
         pa[p].ldec := D_ABORT;
         pa[p].ltm := 0;
         pa[p].defer := true;
+        if FINISHED_RECORD & pa[p].fin <= m.batch then
+          pa[p].fin := m.batch;
+          pa[p].fin_dec := D_ABORT;
+          pa[p].fin_tm := 0;
+        end;
       else
         assert g_reset[p] "ABORT for another batch";
       end;
@@ -458,6 +499,11 @@ begin
       end;
       if kind = COMMIT then
         m.tm := co.tm;
+      end;
+      if FINISHED_RECORD & (kind = PREPARE | kind = STATUS_REQ) then
+        m.lbatch := co.fin;
+        m.ldec := co.fin_dec;
+        m.tm := co.fin_tm;
       end;
       link_send(co.lk[p], m);
     end;
@@ -506,6 +552,15 @@ begin
   if co.next > NB then
     co.phase := FINISHED;
   end;
+end;
+
+procedure coord_finish();
+begin
+  co.fin := co.batch;
+  co.fin_dec := co.dec;
+  co.fin_tm := co.tm;
+  co.next := co.batch + 1;
+  coord_idle();
 end;
 
 procedure coord_recover_done();
@@ -574,6 +629,9 @@ begin
     co.lag[p] := false;
   end;
   co.next := 0;
+  co.fin := 0;
+  co.fin_dec := D_NONE;
+  co.fin_tm := 0;
   coord_idle();
   -- software starts the next commit at once, which first runs recovery
   co.phase := RECOVER;
@@ -592,6 +650,9 @@ begin
   co.inc := 1;
   co.resets := 0;
   co.next := 1;
+  co.fin := 0;
+  co.fin_dec := D_NONE;
+  co.fin_tm := 0;
   for p: pid do
     link_reset(co.lk[p]);
     co.lag[p] := false;
@@ -608,8 +669,13 @@ begin
     pa[p].ltm := 0;
     pa[p].defer := false;
     pa[p].down := false;
+    pa[p].yes := 0;
+    pa[p].fin := 0;
+    pa[p].fin_dec := D_NONE;
+    pa[p].fin_tm := 0;
     link_reset(pa[p].lk);
     g_reset[p] := false;
+    g_out_of_sync[p] := false;
     for b: batch_t do
       g_got[p][b] := false;
     end;
@@ -621,6 +687,7 @@ begin
   dups := 0;
   losses := 0;
   fails := 0;
+  ack_timeouts := 0;
   for b: batch_t do
     g_coord_dec[b] := D_NONE;
     g_act_tm[b] := 0;
@@ -631,15 +698,9 @@ begin
   end;
 end;
 
--- a card that lost its state in a reset and has nothing left to report
+-- a card with nothing in flight and nothing outstanding, which a request only can wake
 function silent(p: pid): boolean;
 begin
-  if !g_reset[p] then
-    return false;
-  end;
-  if pa[p].down then
-    return true;
-  end;
   for i: 1..NET do
     if i <= net_used then
       if net[i].src = p | net[i].dst = p then
@@ -694,30 +755,43 @@ begin
       assert !co.sent[p] | g_got[p][co.batch] "decision acknowledged but never delivered";
     end;
   end;
-  co.next := co.batch + 1;
-  coord_idle();
+  coord_finish();
 end;
 
 rule "decision acknowledgement timeout"
   ACK_WAIT & co.phase = DECIDE & exists p: pid do co.lk[p].pending & !co.lag[p] end
   & forall p: pid do !co.lk[p].pending | co.lag[p] | ACK_WAIT_LIVE | pa[p].down end
+  & ack_timeouts < MAX_ACK_TIMEOUTS
 ==>
 begin
+  ack_timeouts := ack_timeouts + 1;
   for p: pid do
     if co.lk[p].pending then
       co.lag[p] := true;
     end;
   end;
-  co.next := co.batch + 1;
-  coord_idle();
+  coord_finish();
 end;
 
-rule "recovery timeout"
-  RECOVERY_TIMEOUT & co.phase = RECOVER & exists p: pid do !co.got[p] end
-  & forall p: pid do co.got[p] | silent(p) end
+-- the earlier rule decides without the missing reports, whatever keeps them
+rule "recovery timeout decides"
+  RECOVERY_TIMEOUT & OLD_RECOVERY & co.phase = RECOVER & exists p: pid do !co.got[p] end
 ==>
 begin
   coord_recover_done();
+end;
+
+-- the rule as specified asks the silent cards again and keeps waiting; a request matters only to a card
+-- with nothing in flight, so only such a card is asked
+ruleset p: pid do
+  rule "recovery timeout asks again"
+    RECOVERY_TIMEOUT & !OLD_RECOVERY & co.phase = RECOVER & !co.got[p] & silent(p)
+  ==>
+  var m: msg_t;
+  begin
+    m := blank(STATUS_REQ, 0, p);
+    link_send(co.lk[p], m);
+  end;
 end;
 
 rule "coordinator reset"
@@ -753,6 +827,10 @@ begin
   pa[p].ldec := D_NONE;
   pa[p].ltm := 0;
   pa[p].defer := false;
+  pa[p].yes := 0;
+  pa[p].fin := 0;
+  pa[p].fin_dec := D_NONE;
+  pa[p].fin_tm := 0;
   link_reset(pa[p].lk);
 end;
 
@@ -784,14 +862,44 @@ ruleset p: pid do
 
   rule "participant votes"
     pa[p].ask != 0 & pa[p].vote = V_NONE & (pa[p].bst = PREPARED | pa[p].bst = FAILED | pa[p].bst = DONE) & !pa[p].down
+    & !part_can_settle(p)
   ==>
   begin
     if pa[p].bst = PREPARED & pa[p].bnum = pa[p].ask then
       pa[p].vote := V_YES;
+      pa[p].yes := pa[p].bnum;
     else
       pa[p].vote := V_NACK;
     end;
     link_send(pa[p].lk, part_report(p, VOTE));
+  end;
+
+  rule "participant settles a batch from the finished record"
+    part_can_settle(p) & !pa[p].down
+  ==>
+  var h: batch_t;
+  begin
+    h := pa[p].bnum;
+    pa[p].defer := false;
+    if h = pa[p].fin & pa[p].fin_dec = D_COMMIT & pa[p].bst = PREPARED then
+      pa[p].lbatch := h;
+      pa[p].ldec := D_COMMIT;
+      pa[p].ltm := pa[p].fin_tm;
+      part_activate(p, h, pa[p].fin_tm);
+    elsif (h = pa[p].fin & pa[p].fin_dec = D_ABORT) | (h < pa[p].fin & pa[p].yes != h) then
+      pa[p].lbatch := h;
+      pa[p].ldec := D_ABORT;
+      pa[p].ltm := 0;
+      part_abort(p, h);
+    else
+      -- the outcome is lost: the shadow is discarded and software reloads the card
+      assert co.resets > 0 "card out of sync without a coordinator reset";
+      g_out_of_sync[p] := true;
+      pa[p].lbatch := h;
+      pa[p].ldec := D_LOST;
+      pa[p].ltm := 0;
+      builder_next(p);
+    end;
   end;
 
   rule "participant transmits"
@@ -836,6 +944,7 @@ ruleset i: 1..NET do
   var m: msg_t;
       ok: boolean;
       owed: batch_t;
+      catch_up: msg_t;
   begin
     m := net[i];
     net_remove(i);
@@ -848,12 +957,27 @@ ruleset i: 1..NET do
       if ok then
         coord_deliver(m.src, m);
       end;
-      -- the lagging card's acknowledgement ends its lag
+      -- the lagging card's acknowledgement ends its lag, and it is sent the decision in progress or the
+      -- finished record
       if co.lag[m.src] & !co.lk[m.src].pending then
         if MAX_PART_RESETS + MAX_DOWNS > 0 then
           assert g_got[m.src][owed] "late decision acknowledged but never delivered";
         end;
         co.lag[m.src] := false;
+        if FINISHED_RECORD then
+          if co.phase = DECIDE then
+            catch_up := blank(co.dec = D_COMMIT ? COMMIT : ABORT, 0, m.src);
+            catch_up.batch := co.batch;
+            catch_up.tm := co.tm;
+            co.sent[m.src] := true;
+          else
+            catch_up := blank(STATUS_REQ, 0, m.src);
+            catch_up.lbatch := co.fin;
+            catch_up.ldec := co.fin_dec;
+            catch_up.tm := co.fin_tm;
+          end;
+          link_send(co.lk[m.src], catch_up);
+        end;
       end;
     elsif !pa[m.dst].down then
       ok := link_receive(pa[m.dst].lk, m, m.dst, pa[m.dst].inc);
@@ -883,6 +1007,7 @@ end;
 -- the only state without a way on; run.sh checks that no other state is stuck
 rule "every batch ended"
   co.phase = FINISHED & net_used = 0 & !exists p: pid do pa[p].lk.pending | co.lk[p].pending end
+  & forall p: pid do pa[p].bst = DONE | g_reset[p] end
 ==>
 begin
 end;

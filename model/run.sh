@@ -24,9 +24,11 @@ build() {
     cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread
 }
 
-# check NAME SOURCE EXPECT [sed expressions...], EXPECT is pass or fail
+# check NAME SOURCE EXPECT [sed expressions...], EXPECT is pass or fail; MODEL_ONLY limits the runs to names
+# that contain it
 check() {
   name=$1
+  case "$name" in *"${MODEL_ONLY:-}"*) ;; *) return ;; esac
   src=$2
   expect=$3
   shift 3
@@ -76,6 +78,9 @@ no_lag_hold='s/^  LAG_HOLD: true;/  LAG_HOLD: false;/'
 recovery_timeout='s/^  RECOVERY_TIMEOUT: false;/  RECOVERY_TIMEOUT: true;/'
 down_only='s/^  ACK_WAIT_LIVE: true;/  ACK_WAIT_LIVE: false;/'
 lag_focus='s/^  LAG_FOCUS: false;/  LAG_FOCUS: true;/'
+old_recovery='s/^  OLD_RECOVERY: false;/  OLD_RECOVERY: true;/'
+one_lag='s/^  MAX_ACK_TIMEOUTS: .*/  MAX_ACK_TIMEOUTS: 1;/'
+no_finished='s/^  FINISHED_RECORD: true;/  FINISHED_RECORD: false;/'
 
 # coordinator resets, participant resets, losses, duplicates, failed builds, any frame lost, any frame duplicated,
 # participants held down
@@ -85,9 +90,12 @@ part_reset=$(faults 0 1 0 0 1 true true)
 loss_dup=$(faults 0 0 1 1 1 true true)
 down_fail=$(faults 0 0 0 0 1 true true 1)
 down_reset=$(faults 1 0 0 0 0 true true 1)
+lag_live=$(faults 0 0 0 0 0 true true)
+lag_reset=$(faults 1 0 0 0 0 true true)
 
-check messages_loss_reset "$messages" pass "$loss_reset"
+check messages_loss_reset "$messages" pass "$loss_reset" "$recovery_timeout"
 check messages_loss_reset_single_status "$messages" fail "$loss_reset" "$single_status"
+check messages_loss_reset_old_recovery "$messages" fail "$loss_reset" "$recovery_timeout" "$old_recovery"
 check messages_dup_reset "$messages" pass "$dup_reset"
 check messages_part_reset "$messages" pass "$part_reset"
 check messages_part_reset_no_peer_incarnation "$messages" fail "$part_reset" "$no_peer_check"
@@ -95,6 +103,10 @@ check messages_loss_dup "$messages" pass "$loss_dup"
 check messages_down_fail "$messages" pass "$down_fail" "$ack_wait"
 check messages_down_fail_no_lag_hold "$messages" fail "$down_fail" "$ack_wait" "$no_lag_hold"
 check messages_down_reset "$messages" pass "$down_reset" "$ack_wait" "$down_only" "$lag_focus" "$recovery_timeout"
+check messages_lag_live "$messages" pass "$lag_live" "$ack_wait" "$one_lag"
+check messages_lag_live_no_finished_record "$messages" fail "$lag_live" "$ack_wait" "$one_lag" "$no_finished"
+check messages_lag_reset "$messages" pass "$lag_reset" "$ack_wait" "$one_lag" "$lag_focus" "$recovery_timeout"
+check messages_lag_reset_no_finished_record "$messages" fail "$lag_reset" "$ack_wait" "$one_lag" "$lag_focus" "$recovery_timeout" "$no_finished"
 check commit_pipeline "$pipeline" pass
 check commit_pipeline_earliest_retire "$pipeline" pass 's/^  RETIRE_FROM: 2;/  RETIRE_FROM: 0;/'
 check commit_pipeline_no_drain "$pipeline" fail 's/^  WAIT_FOR_DRAIN: true;/  WAIT_FOR_DRAIN: false;/'
