@@ -224,18 +224,18 @@ The check that a decision is acknowledged only by a card that delivered it runs 
 
 Six variants must fail. ``loss_reset`` without the split status (the last decision reported only while no batch is open) must reach the chassis split of the review's case R2. The shortest trace found: COMMIT 1 reaches card 1 but not card 2, the coordinator resets, card 1 activates 1, prepares 2 and reports only 2, card 2 reports its YES vote on 1, and recovery sends ABORT 1 while card 1 has activated it. ``loss_reset`` with the earlier recovery timeout must reach the review's case C1. Its trace: COMMIT 1 is on its way to card 1 when the coordinator resets, recovery times out before any card has reported, the coordinator starts batch 1 again and aborts it by the vote timeout, and card 1 then activates the COMMIT. ``part_reset`` without the peer incarnation check must reach the review's case R6, a decision acknowledged by a card that never delivered it. ``down_fail`` with a lagging card sent new frames like any other must fail, because a new frame replaces the card's decision on the link. The run stops at the first violation it meets, a late decision acknowledged but never delivered or an ABORT for a batch the card does not hold. ``lag_live`` and ``lag_reset`` without the finished record (no record in PREPARE and STATUS_REQ, and nothing sent to a card that leaves the lag) must end in a state with a card that holds a batch whose decision is finished, the review's case C2. The trace of lag_live: batch 1 aborts by the vote timeout, the acknowledgement wait ends with both cards lagging, batch 2 counts both as NACK votes and aborts at once, and both cards then take ABORT 1, build batch 2 and hold it for ever.
 
-One run of each configuration on this machine, shared with other jobs, with two threads each, gave:
+The runs on the model as it stands, on this machine shared with other jobs and with two threads each, gave the following. "Three lags" means that the acknowledgement wait of that run could end three times instead of once.
 
 ========================================== ======================================= ========
 Run                                        Result                                  Time (s)
 ========================================== ======================================= ========
 loss_reset                                 no error, 16,763,488 states             182
 loss_reset without the split status        ABORT of a batch a card committed
-loss_reset with the earlier recovery       card activates a batch the coordinator
-timeout                                    aborted
+loss_reset, earlier recovery timeout       card activates a batch the coordinator
+                                           aborted
 lag_live                                   no error, 12,653,172 states             229
 lag_live without the finished record       a card holds a finished batch (stuck)
-lag_reset without the finished record      a card holds a finished batch (stuck)
+lag_reset without the record, three lags   a card holds a finished batch (stuck)
 ========================================== ======================================= ========
 
 The times depend on the load. lag_reset without the limit of one lag did not finish in five minutes (19.5 million states with 2.5 million still queued), which is why the acknowledgement wait of the lag runs may end only once. lag_reset with that limit, dup_reset, part_reset, loss_dup, down_fail, down_reset and the pipeline model have not been run on the model as it stands, because the shared machine had no memory free for them. Their last results, on the model before the finished record and the new recovery rule, were no error for each configuration and the expected failure for each variant.
