@@ -64,7 +64,7 @@ ABORT, the card holds a batch earlier than B                        held, as in 
 any other                                                           protocol-error interrupt, nothing changes
 =================================================================== ==============================================================
 
-A held ABORT is recorded as the last decision at once and is replaced by the next decision. The card holds no batch while its builder is idle, building, discarding or replaying, which covers a card that was reset and lost the batch, and while a commit is armed, so an ABORT that reaches a card without a batch never raises the protocol-error interrupt. An ABORT of the next batch that arrives before the flip, after that batch's vote has timed out, is therefore held and taken once the builder shows the batch. An ABORT that reaches a card still holding an earlier batch, which happens to a card that lagged (see Coordinator), is held while the earlier batch is settled from the finished record. A COMMIT for a batch the card does not show as prepared, an ABORT of a committed batch, and an ABORT for an earlier batch while the card holds another all raise the interrupt.
+A held ABORT is recorded as the last decision at once and is replaced by the next decision. The card holds no batch while its builder is idle, building, discarding or replaying, which covers a card that was reset and lost the batch, and while a commit is armed, so an ABORT that reaches a card without a batch never raises the protocol-error interrupt. An ABORT of the next batch that arrives before the flip, after that batch's vote has timed out, is therefore held and taken once the builder shows the batch. An ABORT of B that reaches a card still holding an earlier batch, which happens to a card that lagged (see Coordinator), is held and also replaces the card's copy of the finished record with B and outcome abort, because the coordinator finished the earlier batch before it started B. The earlier batch is then settled from that record (see Finished batches). A COMMIT for a batch the card does not show as prepared, an ABORT of a committed batch, and an ABORT for an earlier batch while the card holds another all raise the interrupt.
 
 Finished batches
 ~~~~~~~~~~~~~~~~

@@ -223,11 +223,10 @@ module bf_tpc_part
   wire vote_ready = ask_q && !voted_q && !msg_valid && !act_q && !settle && (shows_asked || shows_other);
   wire vote_yes = shows_asked && build_prepared;
 
-  // finished record from PREPARE and STATUS_REQ, and an ABORT not earlier than the record
+  // finished record from PREPARE and STATUS_REQ, or from an ABORT that finds an earlier batch held
   wire is_prepare = msg_valid && msg_kind == FRM_PREPARE;
   wire is_request = msg_valid && msg_kind == FRM_STATUS_REQ;
   wire learn_record = (is_prepare || is_request) && msg_last_decision != DECISION_NONE;
-  // an ABORT that reaches a card still holding an earlier batch is also a finished record
   wire learn_abort = abort_defer && held && later(msg_batch, build_batch);
 
   always_ff @(posedge clk or negedge rst_n) begin
