@@ -15,8 +15,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree_tri.sv" -match "*'right'*"
 // level 0 has no pool, so the checker never reads bit 0 of the per-level vectors
 lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree_chk.sv" -match "*[0]*"
 
-// the new-node maps hold one bit per node of a level and are cleared whole at batch begin
-lint_off -rule WIDTHCONCAT -file "*/bf_build_tree.sv" -match "*Replication*"
+// level 0 has no pool, so no allocation of it is ever retired
+lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree.sv" -match "*'retired_alloc*"
 
 // the bound checkers disable their assertions with the synchronized reset, which lint takes for a synchronous use
 lint_off -rule SYNCASYNCNET -file "*/bf_rst_sync.sv" -match "*stage_q*"

@@ -22,6 +22,8 @@ module bf_build_tree
   input  logic [LEVELS-1:0] alloc_valid,
   input  logic [LEVELS-1:0] alloc_ok,
   input  logic [LEVELS-1:0][PTR_W-1:0] alloc_index,
+  input  logic [LEVELS-1:0] retired_alloc,
+  input  logic [LEVELS-1:0][PTR_W-1:0] retired_alloc_index,
   output logic [LEVELS-1:0] replace,
   output logic [LEVELS-1:0][PTR_W-1:0] replace_index,
   output logic root_touched,
@@ -539,27 +541,23 @@ module bf_build_tree
   );
 
   // nodes allocated in this batch are written in place
-  logic [LEVELS-1:0] write_fresh;
-  logic [LEVELS-1:0] replace_fresh;
+  // Returns that arrive after a failure are not looked up, as the path drops them too.
   assign seq_units_ret_fresh[0] = 1'b0;
-  assign write_fresh[0] = 1'b0;
-  assign replace_fresh[0] = 1'b0;
-  for (genvar j = 1; j < LEVELS; j++) begin : g_map
-    localparam int NODES = level_nodes(j);
-    localparam int INDEX_W = level_addr_w(j);
-    logic [NODES-1:0] fresh_map_q;
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        fresh_map_q <= '0;
-      end else if (batch_begin) begin
-        fresh_map_q <= '0;
-      end else if (alloc_valid[j] && alloc_ok[j]) begin
-        fresh_map_q[alloc_index[j][INDEX_W-1:0]] <= 1'b1;
-      end
-    end
-    assign seq_units_ret_fresh[j] = fresh_map_q[path_units_ret_addr[j][INDEX_W-1:0]];
-    assign write_fresh[j] = fresh_map_q[write[j].addr[INDEX_W-1:0]];
-    assign replace_fresh[j] = fresh_map_q[replace_index[j][INDEX_W-1:0]];
+  for (genvar j = 1; j < LEVELS; j++) begin : g_fresh
+    bf_build_tree_fresh #(
+      .LEVEL(j)
+    ) u_fresh (
+      .clk(clk),
+      .rst_n(rst_n),
+      .batch_begin(batch_begin),
+      .lookup(probe_return[j].valid && !abort && (fail_hold_q == FAIL_NONE)),
+      .lookup_index(probe_return[j].addr),
+      .fresh(seq_units_ret_fresh[j]),
+      .set(alloc_valid[j] && alloc_ok[j]),
+      .set_index(alloc_index[j]),
+      .clear(retired_alloc[j]),
+      .clear_index(retired_alloc_index[j])
+    );
   end
 
   // first failure of the op

@@ -16,11 +16,16 @@ module bf_build_tree_chk
   input logic probe_taken,
   input node_write_t [LEVELS-1:0] write,
   input logic [LEVELS-1:0] write_done,
-  input logic [LEVELS-1:0] write_fresh,
   input logic [LEVELS-1:0] alloc,
   input logic [LEVELS-1:0] alloc_valid,
+  input logic [LEVELS-1:0] alloc_ok,
+  input logic [LEVELS-1:0][PTR_W-1:0] alloc_index,
   input logic [LEVELS-1:0] replace,
-  input logic [LEVELS-1:0] replace_fresh,
+  input logic [LEVELS-1:0][PTR_W-1:0] replace_index,
+  input logic [LEVELS-1:0] ret_valid,
+  input logic [LEVELS-1:0][PTR_W-1:0] ret_addr,
+  input logic [LEVELS-1:0] ret_fresh,
+  input logic ret_live,
   input logic replace_abandon,
   input logic [5:0] entry_writers,
   input logic [2:0] parent_writers,
@@ -75,6 +80,30 @@ module bf_build_tree_chk
   a_sep_done_awaited: assert property (@(posedge clk) disable iff (!rst_n) sep_done |-> sep_awaited);
   a_cow_done_awaited: assert property (@(posedge clk) disable iff (!rst_n) cow_done |-> cow_awaited);
 
+  // Nodes allocated in the open batch, kept apart from the engine's own record. Pool nodes are
+  // written only when allocated in this batch and replaced only when allocated before it, and a
+  // probe return is fresh exactly when its node was allocated in this batch.
+  bit allocated [LEVELS][int];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int j = 0; j < LEVELS; j++) allocated[j].delete();
+    end else begin
+      for (int j = 1; j < LEVELS; j++) begin
+        if (write[j].valid && !allocated[j].exists(int'(write[j].addr)))
+          $error("level %0d write to node %0d, not allocated in this batch", j, write[j].addr);
+        if (replace[j] && !replace_abandon && allocated[j].exists(int'(replace_index[j])))
+          $error("level %0d replace of node %0d, allocated in this batch", j, replace_index[j]);
+        if (ret_live && ret_valid[j] && (ret_fresh[j] != allocated[j].exists(int'(ret_addr[j]))))
+          $error("level %0d probe return of node %0d taken as %s", j, ret_addr[j], ret_fresh[j] ? "fresh" : "old");
+      end
+      for (int j = 1; j < LEVELS; j++) begin
+        if (batch_begin) allocated[j].delete();
+        else if (alloc_valid[j] && alloc_ok[j]) allocated[j][int'(alloc_index[j])] <= 1'b1;
+      end
+    end
+  end
+
   for (genvar j = 0; j < LEVELS; j++) begin : g_level
     a_write_held: assert property (@(posedge clk) disable iff (!rst_n)
       write[j].valid && !write_done[j] |=> write[j].valid && $stable(write[j]));
@@ -84,8 +113,6 @@ module bf_build_tree_chk
       a_root_shadow: assert property (@(posedge clk) disable iff (!rst_n)
         write[j].valid |-> write[j].addr[ROOT_ADDR_W-1] == shadow_epoch);
     end else begin : g_pool
-      a_write_new_node: assert property (@(posedge clk) disable iff (!rst_n) write[j].valid |-> write_fresh[j]);
-      a_replace_old_node: assert property (@(posedge clk) disable iff (!rst_n) replace[j] && !replace_abandon |-> !replace_fresh[j]);
       a_alloc_pulse: assert property (@(posedge clk) disable iff (!rst_n) alloc[j] |=> !alloc[j]);
       a_alloc_answered: assert property (@(posedge clk) disable iff (!rst_n) alloc[j] |=> alloc_valid[j]);
     end
@@ -110,11 +137,16 @@ bind bf_build_tree bf_build_tree_chk u_chk (
   .probe_taken(probe_taken),
   .write(write),
   .write_done(write_done),
-  .write_fresh(write_fresh),
   .alloc(alloc),
   .alloc_valid(alloc_valid),
+  .alloc_ok(alloc_ok),
+  .alloc_index(alloc_index),
   .replace(replace),
-  .replace_fresh(replace_fresh),
+  .replace_index(replace_index),
+  .ret_valid(path_units_ret_valid),
+  .ret_addr(path_units_ret_addr),
+  .ret_fresh(seq_units_ret_fresh),
+  .ret_live(!abort && (fail_hold_q == FAIL_NONE)),
   .replace_abandon(join_seq_replace_abandon),
   .entry_writers({merge_path_entry.valid, slot_path_write.valid, split_path_entry.valid, shift_path_entry.valid,
                   join_path_entry.valid, sep_path_entry.valid}),

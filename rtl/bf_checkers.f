@@ -4,6 +4,7 @@ rtl/bf_build_acl_rows_chk.sv
 rtl/bf_build_chk.sv
 rtl/bf_build_cuckoo_chk.sv
 rtl/bf_build_tree_chk.sv
+rtl/bf_build_tree_fresh_chk.sv
 rtl/bf_build_tree_path_chk.sv
 rtl/bf_build_tree_shift_chk.sv
 rtl/bf_build_tree_slot_chk.sv

@@ -23,6 +23,8 @@ module bf_mem import bf_pkg::*; #(
   input  logic [LEVELS-1:0]                build_mem_replace,
   input  logic [LEVELS-1:0][PTR_W-1:0]     build_mem_replace_index,
   /* verilator lint_on UNUSEDSIGNAL */
+  output logic [LEVELS-1:0]                mem_build_retired_alloc,
+  output logic [LEVELS-1:0][PTR_W-1:0]     mem_build_retired_alloc_index,
   input  logic                             build_mem_batch_begin,
   // retirement
   input  logic                             build_mem_retire,
@@ -518,6 +520,8 @@ module bf_mem import bf_pkg::*; #(
   assign mem_build_alloc_valid[0] = 1'b0;
   assign mem_build_alloc_ok[0] = 1'b0;
   assign mem_build_alloc_index[0] = '0;
+  assign mem_build_retired_alloc[0] = 1'b0;
+  assign mem_build_retired_alloc_index[0] = '0;
   assign mem_csr_free_count[0] = '0;
   assign drained[0] = 1'b1;
   assign log_overflow[0] = 1'b0;
@@ -542,6 +546,8 @@ module bf_mem import bf_pkg::*; #(
       .drain_commit(retire_commit_q),
       .drained(drained[level]),
       .log_overflow(log_overflow[level]),
+      .retired_alloc(mem_build_retired_alloc[level]),
+      .retired_alloc_index(mem_build_retired_alloc_index[level]),
       .free_count(mem_csr_free_count[level]),
       .free_push(free_push[level]),
       .free_index(free_index[level]),

@@ -20,6 +20,9 @@ module bf_mem_pool import bf_pkg::*; #(
   input  logic             drain_commit,
   output logic             drained,
   output logic             log_overflow,
+  // the batch's allocations as the log gives them up, after a commit or an abort
+  output logic             retired_alloc,
+  output logic [PTR_W-1:0] retired_alloc_index,
   // status and free events
   output logic [PTR_W:0]   free_count,
   output logic             free_push,
@@ -277,6 +280,24 @@ module bf_mem_pool import bf_pkg::*; #(
   always_ff @(posedge clk) begin
     drain_index_q <= drain_commit ? old_index : new_index;
   end
+
+  logic retired_q;
+  logic [INDEX_W-1:0] retired_index_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retired_q <= 1'b0;
+    end else begin
+      retired_q <= new_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (new_pop) retired_index_q <= new_index;
+  end
+
+  assign retired_alloc = retired_q;
+  assign retired_alloc_index = PTR_W'(retired_index_q);
 
   assign returned_push = drain_push_q && !drain_fresh_q;
   assign returned_push_index = drain_index_q;

@@ -96,6 +96,8 @@ module bf_top
   logic [LEVELS-1:0] mem_engine_alloc_valid;
   logic [LEVELS-1:0] mem_engine_alloc_ok;
   logic [LEVELS-1:0][PTR_W-1:0] mem_engine_alloc_index;
+  logic [LEVELS-1:0] mem_engine_retired_alloc;
+  logic [LEVELS-1:0][PTR_W-1:0] mem_engine_retired_alloc_index;
   logic [LEVELS-1:0] engine_mem_replace;
   logic [LEVELS-1:0][PTR_W-1:0] engine_mem_replace_index;
   logic build_mem_batch_begin;
@@ -265,6 +267,8 @@ module bf_top
     .mem_build_alloc_valid(mem_engine_alloc_valid),
     .mem_build_alloc_ok(mem_engine_alloc_ok),
     .mem_build_alloc_index(mem_engine_alloc_index),
+    .mem_build_retired_alloc(mem_engine_retired_alloc),
+    .mem_build_retired_alloc_index(mem_engine_retired_alloc_index),
     .build_mem_replace(engine_mem_replace),
     .build_mem_replace_index(engine_mem_replace_index),
     .build_mem_batch_begin(build_mem_batch_begin),
@@ -479,6 +483,8 @@ module bf_top
     .alloc_valid(mem_engine_alloc_valid),
     .alloc_ok(mem_engine_alloc_ok),
     .alloc_index(mem_engine_alloc_index),
+    .retired_alloc(mem_engine_retired_alloc),
+    .retired_alloc_index(mem_engine_retired_alloc_index),
     .replace(engine_mem_replace),
     .replace_index(engine_mem_replace_index),
     .root_touched(engine_build_root_touched),

@@ -1,5 +1,6 @@
 rtl/bf_pkg.sv
 rtl/bf_fifo.sv
+rtl/bf_ram_sp.sv
 rtl/bf_build_tree_pkg.sv
 rtl/bf_build_tree_wq_level.sv
 rtl/bf_build_tree_wq.sv
@@ -12,8 +13,10 @@ rtl/bf_build_tree_shift.sv
 rtl/bf_build_tree_merge.sv
 rtl/bf_build_tree_sep.sv
 rtl/bf_build_tree_join.sv
+rtl/bf_build_tree_fresh.sv
 rtl/bf_build_tree.sv
 rtl/bf_build_tree_chk.sv
+rtl/bf_build_tree_fresh_chk.sv
 rtl/bf_build_tree_path_chk.sv
 rtl/bf_build_tree_shift_chk.sv
 rtl/bf_build_tree_slot_chk.sv

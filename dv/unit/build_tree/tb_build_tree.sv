@@ -35,6 +35,8 @@ module tb_build_tree;
   logic [LEVELS-1:0] alloc_valid;
   logic [LEVELS-1:0] alloc_ok;
   logic [LEVELS-1:0][PTR_W-1:0] alloc_index;
+  logic [LEVELS-1:0] retired_alloc;
+  logic [LEVELS-1:0][PTR_W-1:0] retired_alloc_index;
   logic [LEVELS-1:0] replace;
   logic [LEVELS-1:0][PTR_W-1:0] replace_index;
   logic root_touched;
@@ -62,6 +64,8 @@ module tb_build_tree;
     .alloc_valid(alloc_valid),
     .alloc_ok(alloc_ok),
     .alloc_index(alloc_index),
+    .retired_alloc(retired_alloc),
+    .retired_alloc_index(retired_alloc_index),
     .replace(replace),
     .replace_index(replace_index),
     .root_touched(root_touched),
@@ -87,6 +91,7 @@ module tb_build_tree;
   int batch_replaced [LEVELS];
   int replaced_list [LEVELS][$];
   int alloc_list [LEVELS][$];
+  int preloaded [LEVELS][$];
   bit active_epoch;
   bit touched_vrf [int];
 
@@ -610,10 +615,10 @@ module tb_build_tree;
   task automatic begin_batch();
     /*verilator no_inline_task*/
     while (!engine_idle) @(posedge clk);
+    retire_allocs();
     snapshot_active();
     for (int l = 0; l < LEVELS; l++) begin
       fresh[l].delete();
-      alloc_list[l].delete();
       replaced_list[l].delete();
       free_at_begin[l] = limit[l] - used_count[l];
       batch_allocs[l] = 0;
@@ -639,6 +644,34 @@ module tb_build_tree;
       if (((addr >> (VRF_IDX_W + 1)) & 1) == int'(active_epoch)) bank[0][twin] = roots[addr];
       else if (!roots.exists(twin)) bank[0][addr] = '0;
     end
+  endtask
+
+  // The pool gives up the batch's allocation log after a commit or an abort, one node a cycle per
+  // level. Nodes that a test placed in the banks directly are given up as if an earlier batch had
+  // allocated them.
+  task automatic retire_allocs();
+    /*verilator no_inline_task*/
+    int list [LEVELS][$];
+    int most;
+    most = 0;
+    for (int l = 1; l < LEVELS; l++) begin
+      list[l] = alloc_list[l];
+      for (int i = 0; i < preloaded[l].size(); i++) list[l].push_back(preloaded[l][i]);
+      if (list[l].size() > most) most = list[l].size();
+    end
+    for (int i = 0; i < most; i++) begin
+      for (int l = 1; l < LEVELS; l++) begin
+        retired_alloc[l] <= i < list[l].size();
+        retired_alloc_index[l] <= (i < list[l].size()) ? PTR_W'(list[l][i]) : '0;
+      end
+      @(posedge clk);
+    end
+    retired_alloc <= '0;
+    for (int l = 0; l < LEVELS; l++) begin
+      alloc_list[l].delete();
+      preloaded[l].delete();
+    end
+    @(posedge clk);
   endtask
 
   task automatic end_batch(input bit commit, input string where);
@@ -677,6 +710,7 @@ module tb_build_tree;
       end
       table_q = saved_q;
     end
+    retire_allocs();
     replay_roots();
     snapshot_active();
     for (int l = 0; l < LEVELS; l++) fresh[l].delete();
@@ -920,6 +954,7 @@ module tb_build_tree;
   task automatic clear_world();
     /*verilator no_inline_task*/
     while (!engine_idle) @(posedge clk);
+    retire_allocs();
     for (int l = 0; l < LEVELS; l++) begin
       bank[l].delete();
       used[l].delete();
@@ -946,6 +981,7 @@ module tb_build_tree;
     high_water[LEVELS-1]++;
     used[LEVELS-1][a] = 1'b1;
     used_count[LEVELS-1]++;
+    preloaded[LEVELS-1].push_back(a);
     bank[LEVELS-1][a] = n;
     return a;
   endfunction
@@ -1138,6 +1174,66 @@ module tb_build_tree;
     for (int i = 1; i < inner.size(); i += 3) delete_route(inner[i], FAIL_NONE, 1'b1);
     end_batch(1'b1, "nested");
     check_all(4, 1'b0, 128, "nested");
+  endtask
+
+  // A leaf made in one batch is touched in each of the following batches, first to copy it and then
+  // again after a route of another VRF has emptied the path cache, so that the second touch finds
+  // the copy through a probe return. Every batch must allocate exactly one leaf. Freed leaves come
+  // back through the pool in later batches, and every fourth batch is aborted.
+  localparam int FRESH_BATCHES = 40;
+
+  int count_fresh_walk;
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_path.walk_load && u_dut.u_path.walk_ret_fresh && (int'(u_dut.u_path.walk_q) == LEVELS - 1))
+      count_fresh_walk++;
+  end
+
+  task automatic test_fresh();
+    /*verilator no_inline_task*/
+    int walks;
+    clear_world();
+    begin_batch();
+    for (int i = 0; i < 12; i++) add_route(v4(2, 32'h0a00_0000 + (i << 9), 24, 600 + i), FAIL_NONE, 1'b1);
+    end_batch(1'b1, "fresh base");
+    if (read_node(0, root_address(active_epoch, 2, 1'b0)).header.height != 1) begin
+      errors++;
+      $error("fresh: the base tree has height %0d, expected 1",
+             read_node(0, root_address(active_epoch, 2, 1'b0)).header.height);
+    end
+    walks = count_fresh_walk;
+    for (int b = 0; b < FRESH_BATCHES; b++) begin
+      prefix_t x;
+      prefix_t y;
+      bit commit;
+      commit = (b % 4) != 3;
+      x = v4(2, 32'h0a00_0100, 25, 700 + b);
+      y = v4(3, 32'h1400_0000 + (b << 8), 24, 800 + b);
+      begin_batch();
+      add_route(x, FAIL_NONE, 1'b1);
+      add_route(y, FAIL_NONE, 1'b1);
+      delete_route(x, FAIL_NONE, 1'b1);
+      delete_route(y, FAIL_NONE, 1'b1);
+      if (batch_allocs[LEVELS-1] != 1 || batch_replaced[LEVELS-1] != 1) begin
+        errors++;
+        $error("fresh batch %0d: %0d leaves allocated and %0d replaced, expected one each", b,
+               batch_allocs[LEVELS-1], batch_replaced[LEVELS-1]);
+      end
+      for (int l = 1; l < LEVELS - 1; l++) begin
+        if (batch_allocs[l] != 0) begin
+          errors++;
+          $error("fresh batch %0d: %0d nodes allocated at level %0d", b, batch_allocs[l], l);
+        end
+      end
+      end_batch(commit, "fresh");
+      check_all(2, 1'b0, 64, "fresh");
+    end
+    if (count_fresh_walk - walks < FRESH_BATCHES) begin
+      errors++;
+      $error("fresh: %0d leaves of this batch reached through probe returns in %0d batches",
+             count_fresh_walk - walks, FRESH_BATCHES);
+    end
+    $display("fresh: %0d batches, %0d leaves of the open batch reached through probe returns", FRESH_BATCHES,
+             count_fresh_walk - walks);
   endtask
 
   // adjacent routes back to back in one batch, checked only at the end
@@ -1395,6 +1491,7 @@ module tb_build_tree;
       high_water[m]++;
       used[m][a] = 1'b1;
       used_count[m]++;
+      preloaded[m].push_back(a);
       bank[m][a] = e;
       prev = a;
     end
@@ -1417,6 +1514,7 @@ module tb_build_tree;
     high_water[level]++;
     used[level][a] = 1'b1;
     used_count[level]++;
+    preloaded[level].push_back(a);
     bank[level][a] = n;
     return a;
   endfunction
@@ -1437,6 +1535,7 @@ module tb_build_tree;
       high_water[level]++;
       used[level][addr[level]] = 1'b1;
       used_count[level]++;
+      preloaded[level].push_back(addr[level]);
     end
     // every node on the path is full, with keys spread further apart going up
     for (int level = LEVELS - 1; level >= LEVELS - height - 1; level--) begin
@@ -1476,6 +1575,7 @@ module tb_build_tree;
               high_water[m]++;
               used[m][a] = 1'b1;
               used_count[m]++;
+              preloaded[m].push_back(a);
               bank[m][a] = e;
               prev = a;
             end
@@ -1633,6 +1733,7 @@ module tb_build_tree;
     high_water[level]++;
     used[level][a] = 1'b1;
     used_count[level]++;
+    preloaded[level].push_back(a);
     bank[level][a] = n;
     return a;
   endfunction
@@ -2392,6 +2493,7 @@ module tb_build_tree;
     separator_level = -1;
     count_separator_drain = 0;
     count_separator_stale = 0;
+    count_fresh_walk = 0;
     lower_last = 1'b0;
     count_refused = 0;
     count_refused_in_run = 0;
@@ -2403,6 +2505,8 @@ module tb_build_tree;
     op_high = 1'b0;
     op = '0;
     batch_begin = 1'b0;
+    retired_alloc = '0;
+    retired_alloc_index = '0;
     shadow_epoch = 1'b1;
     for (int l = 0; l < LEVELS; l++) begin
       limit[l] = level_nodes(l);
@@ -2434,6 +2538,8 @@ module tb_build_tree;
     $display("leaf boundary done, %0d errors", errors);
     test_back_to_back();
     $display("back to back done, %0d errors", errors);
+    test_fresh();
+    $display("fresh done, %0d errors", errors);
     test_leaf_run();
     $display("leaf run done, %0d errors", errors);
     test_random(12, 40, 3, 1'b1, 1'b0);
