@@ -11,9 +11,13 @@ lint_off -rule UNUSEDSIGNAL -file "*/bf_top.sv" -match "*key_acl_*_match_c2*"
 lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree_merge.sv" -match "*'right'*"
 lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree_tri.sv" -match "*'right'*"
+lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree_sep.sv" -match "*'leaf'*"
 
 // level 0 has no pool, so the checker never reads bit 0 of the per-level vectors
 lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree_chk.sv" -match "*[0]*"
+
+// the checker's record of allocated nodes is an associative array, which the simulator writes only by blocking assignment
+lint_off -rule BLKSEQ -file "*/bf_build_tree_chk.sv"
 
 // level 0 has no pool, so no allocation of it is ever retired
 lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree.sv" -match "*'retired_alloc*"

@@ -99,7 +99,7 @@ module bf_build_tree_chk
       end
       for (int j = 1; j < LEVELS; j++) begin
         if (batch_begin) allocated[j].delete();
-        else if (alloc_valid[j] && alloc_ok[j]) allocated[j][int'(alloc_index[j])] <= 1'b1;
+        else if (alloc_valid[j] && alloc_ok[j]) allocated[j][int'(alloc_index[j])] = 1'b1;
       end
     end
   end

@@ -13,15 +13,13 @@ package bf_build_tree_pkg;
   // route ops held from their high endpoint until the leaf run ends
   localparam int OP_QUEUE_DEPTH = 8;
 
-  // The working node is an unpacked struct, so a simulator reaches a key, child or result by its
-  // index instead of shifting the whole node.
-  typedef struct {
+  typedef struct packed {
     logic leaf;
     logic [HEIGHT_W-1:0] height;
     logic [WIDE_COUNT_W-1:0] count;
-    logic [KEY_W-1:0] key [WIDE_KEYS];
-    logic [PTR_W-1:0] child [WIDE_SLOTS];
-    route_t result [WIDE_SLOTS];
+    logic [WIDE_KEYS-1:0][KEY_W-1:0] key;
+    logic [WIDE_SLOTS-1:0][PTR_W-1:0] child;
+    route_t [WIDE_SLOTS-1:0] result;
   } wide_node_t;
 
   // common prefix length of a span, none when no prefix can cover it
@@ -48,7 +46,7 @@ package bf_build_tree_pkg;
 
   // A write marks its entry dirty and changes only the enabled fields. An entry write with enter set
   // places a node of this batch on the path.
-  typedef struct {
+  typedef struct packed {
     logic valid;
     logic [LEVEL_W-1:0] level;
     logic enter;
@@ -64,7 +62,7 @@ package bf_build_tree_pkg;
   } path_write_t;
 
   // a rewritten parent on the path
-  typedef struct {
+  typedef struct packed {
     logic valid;
     logic [LEVEL_W-1:0] level;
     logic idx_en;
@@ -81,7 +79,7 @@ package bf_build_tree_pkg;
   } path_route_t;
 
   // a node that leaves the path for its level's write queue
-  typedef struct {
+  typedef struct packed {
     logic valid;
     logic [LEVEL_W-1:0] level;
     logic [PTR_W-1:0] addr;
