@@ -118,6 +118,8 @@ next hops      2 × 65,536     39           32-bit data
 ACL rows       32 × 160       1,872        one bank per tuple and way, cleared at reset
 host A         2 × 5,120      864          a bank per way, four entries a row
 host B         2 × 512        864          a bank per way, four entries a row
+new-node bits  4 + 16 + 64    32           levels 1 to 3 of the route engine, one bit a node
+new-node bits  512 + 3,072    32           levels 4 and 5 of the route engine, one bit a node
 ============== ============== ============ ===============================================
 
 Every RAM is a single-port bf_ram_sp. Arrays up to 4,096 bits are flops; larger ones are tiled from the PDK's one-port fakeram macros, which have no write mask, so whole words are written. Synthesis keeps the macros as black boxes, and simulation uses the project's own models of them.
@@ -157,10 +159,15 @@ A failure answers the operation that met it, and every later operation of the ba
 
 Changed nodes reach the banks through one write queue a level, and the queues drain from the leaves up. A level starts its next write only when every deeper level's queue is empty, so a word in the banks never points to a pool node whose own word is still queued. A probe that overtakes a queued write then reads an older word, which the walk finds stale and repeats, and never a node that has not been written, whose random contents the bank would report as uncorrectable.
 
+A node allocated in the open batch is written in place, and every other node is copied first. The engine learns which is which from three places. A node on the path cache carries a flag, set when the engine allocates the node or when the node's probe return says it is new. Nodes in the write queues are new by construction, since only such nodes are written. A probe return is looked up in a bit RAM of its pool level (bf_build_tree_fresh), which holds a bit for every node of the level in words of 32 bits behind the RAM wrapper. The lookup is made in the cycle the return arrives, and its answer is registered beside the returned address two cycles later, when the walk and the sibling probes read it. An allocation sets its node's bit by a read and a write of the word, and a probe lookup takes the port first. The pool gives up its log of the batch's allocations at retirement, after a commit and after an abort alike, and each entry clears its whole word. That is exact because every bit still set then belongs to the batch being retired. No counter or tag is kept, so nothing wraps. The RAM is not reset. A node is reached by a probe only after some batch has allocated it, and its bit has been set and cleared since, so a bit read by a probe is never an initial value.
+
+The path cache and the write queues are built from registers, because each is searched as a whole in one cycle. The path cache holds one working node a level, 1,925 bits each (the node in its wide form of 1,763 bits, with its address, bounds, span length and slot), 11,550 bits in all. Each write queue holds four node words with their addresses, 5,444 bits a level and 32,664 bits for the six levels in the default build (4,932 and 29,592 in the minimal build, whose node word has 1,216 bits).
+
 ==================== ==================================================================================
 Unit                 Contents
 ==================== ==================================================================================
-bf_build_tree        event capture, leaf-run merge, operation queue, sequencer, new-node maps, pool requests
+bf_build_tree        event capture, leaf-run merge, operation queue, sequencer, pool requests
+bf_build_tree_fresh  record of the nodes allocated in the open batch, one bit RAM a pool level
 bf_build_tree_path   path cache of one node a level, walk, probes and their returns, copy-on-write
 bf_build_tree_slot   slot pass under the placement rule, cover fix, endpoint removal in the leaf
 bf_build_tree_sep    endpoint removal above the leaves
