@@ -54,6 +54,7 @@ Weaknesses
 - A sync in the ACL replay that meets a double-bit error leaves that row's shadow halves as they were, and the replay goes on. Only the error counters show it.
 - ACL adds and deletes go through the installer one at a time, and the parser waits for each, so a batch of ACL rules takes at least two frames a rule and holds route records behind it.
 
+- An allocation sets its bit in the route engine's new-node RAM a few cycles after the pool answers, through a queue of eight. A probe that returned the node before then would take it as old and copy it once more. That cannot happen, because a node is reached by a probe only through a parent word written to its bank after the allocation, but it rests on that reasoning and on the engine checker, which compares every probe return's answer with its own record of the batch's allocations in every simulation. Retirement clears whole words of that RAM, which the fresh unit's checker guards by asserting that no set is pending or queued when a clear arrives.
 - Every simulation runs at the reduced table size. The full size is linted and read by the synthesis checker, and only the route engine's unit test, its capacity run (``make capacity``) and the ACL capacity test (``unit_acl_capacity``) have been run at full size.
 - Only seven top-level tests run under Verilator (``dv/verilator.list``), so coverage can be measured on those alone, because the Verilator rows must fit the time that CI leaves. Their speed against the simulator varies by test: ``top_lookup_random`` took 145 s there, ``top_ecc`` 573 s and ``top_late_commit`` 588 s, where earlier simulator runs took about 100 s, 34 to 47 s and 84 to 194 s from start to end. ``top_commit_chassis`` passed under Verilator after 1,080 s of simulation (229 s and 296 s in the simulator) and is left out of the list for that reason. The other top-level rows have not been run under Verilator.
 - A touched-log overflow (2,048 entries at the default size) fails the batch, so one batch cannot set more than about 2,000 next hops and groups.
