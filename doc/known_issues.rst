@@ -44,7 +44,7 @@ Targets not met
 - The whole block meets 1.739 ns on the synthesis estimate at the reduced size by 48.4 ps (``make synth UNIT=bf_top``), with its worst path in the route engine's leaf-run merge (from ``event_key_q`` to ``merge_le_q`` of bf_build_tree). Its netlist slack with ideal clocks and unbuffered nets is −1,517.6 ps at 76,913 failing endpoints, from the ACL stage's ``init_done_q`` through the read enable of a tuple into the row register of its RAM wrapper.
 - The route engine meets 1.739 ns only on the synthesis estimate with buffering, by 59.5 ps as a whole (``make synth UNIT=bf_build_tree``). With ideal clocks and unbuffered nets its netlist slack is −337.8 ps as a whole, from the run flag through the pass key into the separator unit's key register, and −276.8 ps in the write queues (``make synth UNIT=bf_build_tree_wq``), from a queue's head pointer through the address compares of a probe return. The path, slot, split, shift, join and separator units have not changed since the figures of the README were taken, and their netlist slacks then reached −401 ps.
 - The shift datapath bf_build_tree_rotate misses 1.739 ns when synthesized alone, by 180.4 ps on the estimate (``make synth UNIT=bf_build_tree_rotate``), from the shift amount through the index arithmetic of the moved entries to the receiving node. It missed by 158.5 ps before its source places were bounded to the node, and the checks of those bounds lie on this path. It holds no registers, so alone it has the port budgets of a unit (30 % of the cycle at each side), while in bf_build_tree_shift it lies between that unit's registers. No change was tried for the clock. bf_build_tree_shift, which holds it between registers, meets the clock by 1.4 ps (``make synth UNIT=bf_build_tree_shift``).
-- The whole block has not been synthesized at the full size. Three runs of ``make synth`` were stopped by the machine running out of memory (the synthesis tool held 3.5 GB when the system, shared with other jobs, ran out). The route engine holds a register bit for every pool node (117,376 bits at the full size against 608 at the reduced size) and is the largest part of that run. It was not tried again, because the reduced run alone held 4.3 GB at its peak, so a full-size run within 10 GB could not be shown. The full-size units that were synthesized alone are listed in the README.
+- The whole block has not been synthesized at the full size. Three earlier runs of ``make synth`` were stopped by the machine running out of memory, when the route engine still held a register bit for every pool node (117,376 bits at the full size). That record is now a bit RAM per pool level behind the RAM wrapper, so nothing in the engine grows with the pool but those RAMs, but ``make synth`` has not been run since, because it did not get its 14 GB of the shared machine's memory budget in the time it waited. The full-size units that were synthesized alone are listed in the README, and none of them was synthesized again after this change.
 - No unit has been placed and routed.
 
 Weaknesses
