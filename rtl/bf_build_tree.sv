@@ -157,6 +157,7 @@ module bf_build_tree
   logic [LEVELS-1:0][PTR_W-1:0] path_units_ret_addr;
   node_t path_units_ret_word [LEVELS];
   logic [LEVELS-1:0] seq_units_ret_fresh;
+  logic [LEVELS-1:0] path_seq_ret_take;
   logic [LEVELS-1:0] path_seq_alloc;
   logic [LEVELS-1:0] path_seq_replace;
   logic [LEVELS-1:0][PTR_W-1:0] path_seq_replace_index;
@@ -312,6 +313,7 @@ module bf_build_tree
     .path_units_ret_addr(path_units_ret_addr),
     .path_units_ret_word(path_units_ret_word),
     .seq_path_ret_fresh(seq_units_ret_fresh),
+    .path_seq_ret_take(path_seq_ret_take),
     .path_seq_alloc(path_seq_alloc),
     .path_seq_replace(path_seq_replace),
     .path_seq_replace_index(path_seq_replace_index),
@@ -541,7 +543,7 @@ module bf_build_tree
   );
 
   // nodes allocated in this batch are written in place
-  // Returns that arrive after a failure are not looked up, as the path drops them too.
+  // only the returns that the path takes are looked up
   assign seq_units_ret_fresh[0] = 1'b0;
   for (genvar j = 1; j < LEVELS; j++) begin : g_fresh
     bf_build_tree_fresh #(
@@ -550,7 +552,7 @@ module bf_build_tree
       .clk(clk),
       .rst_n(rst_n),
       .batch_begin(batch_begin),
-      .lookup(probe_return[j].valid && !abort && (fail_hold_q == FAIL_NONE)),
+      .lookup(path_seq_ret_take[j]),
       .lookup_index(probe_return[j].addr),
       .fresh(seq_units_ret_fresh[j]),
       .set(alloc_valid[j] && alloc_ok[j]),

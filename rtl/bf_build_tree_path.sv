@@ -54,6 +54,7 @@ module bf_build_tree_path
   output logic [LEVELS-1:0] path_units_ret_valid,
   output logic [LEVELS-1:0][PTR_W-1:0] path_units_ret_addr,
   output node_t path_units_ret_word [LEVELS],
+  output logic [LEVELS-1:0] path_seq_ret_take,
   input  logic [LEVELS-1:0] seq_path_ret_fresh,
 
   // pool requests of the copy on write
@@ -500,6 +501,9 @@ module bf_build_tree_path
 
   always_comb begin
     for (int j = 0; j < LEVELS; j++) path_wq_select[j] = raw_valid_q[j] ? match_q[j] : '0;
+  end
+  always_comb begin
+    for (int j = 0; j < LEVELS; j++) path_seq_ret_take[j] = (probe_state_q == P_WAIT) && probe_return[j].valid && !seq_path_abort;
   end
   assign probe = probe_q;
   assign path_units_ret_valid = ret_valid_q;
