@@ -19,8 +19,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree_chk.sv" -match "*[0]*"
 // the checker's record of allocated nodes is an associative array, which the simulator writes only by blocking assignment
 lint_off -rule BLKSEQ -file "*/bf_build_tree_chk.sv"
 
-// level 0 has no pool, so no allocation of it is ever retired
+// level 0 has no pool, so no allocation of it is retired and no root slot return is looked up
 lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree.sv" -match "*'retired_alloc*"
+lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree.sv" -match "*'path_seq_ret_take'*"
 
 // the bound checkers disable their assertions with the synchronized reset, which lint takes for a synchronous use
 lint_off -rule SYNCASYNCNET -file "*/bf_rst_sync.sv" -match "*stage_q*"
