@@ -17,6 +17,9 @@ Failing tests
 - test ``top_sorted_extremes_minimal``: the same fault. After every route of VRFs 0 and 7 is deleted in one batch (seed 1), the root of VRF 0 still holds 0.0.0.1, 10.0.0.0, 11.0.0.0, 127.255.255.254, 255.255.255.0 and 255.255.255.255 at t=137076, none of them a separator before the batch.
 - test ``top_sorted_extremes``: the same fault in the default build. After every route of VRFs 0 and 7 is deleted in one batch (seed 1), at t=157460 the IPv4 root of VRF 7 still holds 0.0.0.1, 10.0.0.0, 11.0.0.0, 255.255.255.0 and 255.255.255.254, and the IPv6 roots of VRFs 0 and 7 hold keys such as 0:0:ffff:fffe::, 0:0:1:: and ffff:ffff:ffff:ffff::, none of them a separator before the batch.
 
+- test ``top_update_rate``: with the route engine's new-node RAM as first written, the engine checker found the answers for level 4 node 7 and level 5 node 151 of card 0 taken as old against its record of the batch's allocations, from the end of the batch on (seed 1). Every result matched the model and BATCH_CYCLES stayed at 93,077. The RAM now looks up only the returns that the path takes. That change passed ``unit_build_tree`` and ``unit_build_tree_min``, and this row has not been run with it.
+- test ``top_steady_churn``: the same checker message before that change, in a run that was stopped early. It has not been run with the change.
+
 Deliberate test bugs that survive
 ---------------------------------
 
