@@ -25,6 +25,9 @@ Failing tests
 - ``unit_sort`` and ``unit_sort_min`` fail under Verilator in ``make coverage``, at t=125000 in their event check (an event of route 1 where route 2 is expected), although they pass in the simulator. The cause has not been looked for.
 - ``unit_cuckoo`` does not build under Verilator. With loops unrolled up to 1,024 passes, Verilator stops on duplicate declarations of ``key__Vnext`` and ``key__Vmore`` in the loops of its testbench (``tb_cuckoo.sv`` lines 330, 391, 539 and 597). It was not tried without the unrolling.
 
+- test ``top_update_rate``: with the route engine's new-node RAM as first written, the engine checker found the answers for level 4 node 7 and level 5 node 151 of card 0 taken as old against its record of the batch's allocations, from the end of the batch on (seed 1). Every result matched the model and BATCH_CYCLES stayed at 93,077. The RAM now looks up only the returns that the path takes. That change passed ``unit_build_tree`` and ``unit_build_tree_min``, and this row has not been run with it.
+- test ``top_steady_churn``: the same checker message before that change, in a run that was stopped early. It has not been run with the change.
+
 Deliberate test bugs that survive
 ---------------------------------
 
@@ -51,9 +54,8 @@ Targets not met
 - The ACL stage meets 1.739 ns on the synthesis estimate by 10.3 ps (``make synth UNIT=bf_acl``), but its netlist slack with ideal clocks and unbuffered nets is −435.5 ps after two attempts. The choice between builder and scrubber, the write code and the reset sweep are registered a cycle ahead of the banks, so the scrubber enable no longer reaches the write data. The worst paths left are on the lookup side: the read enable of a tuple's banks into their macros and row registers (−435.5 ps), the reduction of the tuple hits (−410 ps), the tuple hashes (−358 ps) and the compare of a read row (−330 ps). Each bit of a way's registered write code drives the write data of its 16 banks, at −72.7 ps on 59,904 macro pins. Copies of that register per group of tuples would remove these, but synthesis joins equal registers unless they are marked to be kept, which neither the RTL nor the synthesis script does yet.
 - The whole block meets 1.739 ns on the synthesis estimate at the reduced size by 48.4 ps (``make synth UNIT=bf_top``), with its worst path in the route engine's leaf-run merge (from ``event_key_q`` to ``merge_le_q`` of bf_build_tree). Its netlist slack with ideal clocks and unbuffered nets is −1,517.6 ps at 76,913 failing endpoints, from the ACL stage's ``init_done_q`` through the read enable of a tuple into the row register of its RAM wrapper.
 - The route engine meets 1.739 ns only on the synthesis estimate with buffering, by 59.5 ps as a whole (``make synth UNIT=bf_build_tree``). With ideal clocks and unbuffered nets its netlist slack is −337.8 ps as a whole, from the run flag through the pass key into the separator unit's key register, and −276.8 ps in the write queues (``make synth UNIT=bf_build_tree_wq``), from a queue's head pointer through the address compares of a probe return. The path, slot, split, shift, join and separator units have not changed since the figures of the README were taken, and their netlist slacks then reached −401 ps.
-- Since the endpoint removal rule changed, only ``unit_build_tree``, ``unit_build_tree_min`` and the four rows ``top_sorted_nested_delete``, ``top_sorted_extremes`` and their minimal builds have been run. The other ``top_sorted_*`` rows, ``top_leaf_join``, ``top_leaf_join_minimal``, ``top_nested_routes``, ``top_equal_neighbours``, ``top_adjacent_batch``, ``top_churn``, ``top_update_rate`` and ``top_update_rate_loaded`` have not, and neither have the route engine's deliberate test bugs, whose lines moved.
 - The sibling shift's datapath is no longer a unit of its own, because it held no registers and served bf_build_tree_shift alone. It is now logic of bf_build_tree_shift between that unit's registers, where it met 1.739 ns by 1.4 ps on the estimate before the move (``make synth UNIT=bf_build_tree_shift``). The shift has not been synthesized since the move, and neither have the separator removal and the join since their endpoint rule changed. The slot pass meets the clock by 27.2 ps with the new rule, at 33,190 cells (``make synth UNIT=bf_build_tree_slot``).
-- The whole block has not been synthesized at the full size. Three runs of ``make synth`` were stopped by the machine running out of memory (the synthesis tool held 3.5 GB when the system, shared with other jobs, ran out). The route engine holds a register bit for every pool node (117,376 bits at the full size against 608 at the reduced size) and is the largest part of that run. It was not tried again, because the reduced run alone held 4.3 GB at its peak, so a full-size run within 10 GB could not be shown. The full-size units that were synthesized alone are listed in the README.
+- The whole block has not been synthesized at the full size. Three earlier runs of ``make synth`` were stopped by the machine running out of memory, when the route engine still held a register bit for every pool node (117,376 bits at the full size). That record is now a bit RAM per pool level behind the RAM wrapper, so nothing in the engine grows with the pool but those RAMs, but ``make synth`` has not been run since, because it did not get its 14 GB of the shared machine's memory budget in the time it waited. The full-size units that were synthesized alone are listed in the README, and none of them was synthesized again after this change.
 - No unit has been placed and routed.
 
 - ``make coverage`` has not completed a run, so the coverage target (90 % of lines and of branches in every unit and in the whole RTL) is not shown to be met. In the one run made, on the shared machine with three jobs, the card libraries of both builds and the unit builds of ``unit_build``, ``unit_mem_min``, ``unit_acl`` and ``unit_acl_capacity`` were stopped before they finished, to keep the machine within memory (the run held up to 14.5 GB while a card library and two unit builds compiled at -O2, against 5 GB reserved), ``unit_build_min`` reached the 1,800 s row limit while it compiled, and no top-level row ran. The 20 unit rows that left data gave 98.9 % of line points (710 of 718) and 96.7 % of branch points (1,222 of 1,264) over the 36 files they reach. Of those, bf_build_tree_merge (87.5 % of branches), bf_build_tree_rotate (85.7 %), bf_build_tree_split (86.9 %) and bf_build_tree_tri (80.8 %) are below the target. The ACL stage, the builder apart from the route engine, the sorter, bf_tree, bf_rst_sync and bf_top have no figure. The run took 49 minutes, and its full time and peak memory are not known.
@@ -65,6 +67,7 @@ Weaknesses
 - A sync in the ACL replay that meets a double-bit error leaves that row's shadow halves as they were, and the replay goes on. Only the error counters show it.
 - ACL adds and deletes go through the installer one at a time, and the parser waits for each, so a batch of ACL rules takes at least two frames a rule and holds route records behind it.
 
+- An allocation sets its bit in the route engine's new-node RAM a few cycles after the pool answers, through a queue of eight. A probe that returned the node before then would take it as old and copy it once more. That cannot happen, because a node is reached by a probe only through a parent word written to its bank after the allocation, but it rests on that reasoning and on the engine checker, which compares every probe return's answer with its own record of the batch's allocations in every simulation. Retirement clears whole words of that RAM, which the fresh unit's checker guards by asserting that no set is pending or queued when a clear arrives.
 - Every simulation runs at the reduced table size. The full size is linted and read by the synthesis checker, and only the route engine's unit test, its capacity run (``make capacity``) and the ACL capacity test (``unit_acl_capacity``) have been run at full size.
 - ``make test`` runs eight top-level tests under Verilator (``dv/verilator.list``), and only ``make coverage`` runs the other top-level rows there. Since loops are unrolled in the Verilator builds, ``top_ecc`` takes 46 s under Verilator (472 s before on the same machine), ``top_late_commit`` 89 s (588 s before) and ``top_commit_chassis`` 203 s (1,080 s before), against 34 to 47 s, 84 to 194 s and 229 to 296 s in the simulator. The card library at -O2 with unrolled loops took 14.7 minutes to build with two compile jobs on the shared machine, 9.5 minutes before.
 - A touched-log overflow (2,048 entries at the default size) fails the batch, so one batch cannot set more than about 2,000 next hops and groups.

@@ -11,12 +11,17 @@ lint_off -rule UNUSEDSIGNAL -file "*/bf_top.sv" -match "*key_acl_*_match_c2*"
 lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree_merge.sv" -match "*'right'*"
 lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree_tri.sv" -match "*'right'*"
+lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree_sep.sv" -match "*'leaf'*"
 
 // level 0 has no pool, so the checker never reads bit 0 of the per-level vectors
 lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree_chk.sv" -match "*[0]*"
 
-// the new-node maps hold one bit per node of a level and are cleared whole at batch begin
-lint_off -rule WIDTHCONCAT -file "*/bf_build_tree.sv" -match "*Replication*"
+// the checker's record of allocated nodes is an associative array, which the simulator writes only by blocking assignment
+lint_off -rule BLKSEQ -file "*/bf_build_tree_chk.sv"
+
+// level 0 has no pool, so no allocation of it is retired and no root slot return is looked up
+lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree.sv" -match "*'retired_alloc*"
+lint_off -rule UNUSEDSIGNAL -file "*/bf_build_tree.sv" -match "*'path_seq_ret_take'*"
 
 // the bound checkers disable their assertions with the synchronized reset, which lint takes for a synchronous use
 lint_off -rule SYNCASYNCNET -file "*/bf_rst_sync.sv" -match "*stage_q*"
