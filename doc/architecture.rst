@@ -30,7 +30,7 @@ Shared pieces have their own files: the package bf_pkg (every type, width and ta
 Build options
 -------------
 
-``BF_MINIMAL`` removes IPv6 with both host tables, the ACL stage and the coordinator. Without the ACL stage bf_top ties the ACL result to permit with count 0, and the parser refuses ACL records. Without IPv6 a level has 15 comparators and the key field holds 15 keys of 33 bits, and IPv4 /32 routes are held in the tree. ``BF_REDUCED`` shrinks every table for simulation and layout and changes nothing else.
+``BF_NO_IPV6`` removes IPv6 with both host tables, ``BF_NO_ACL`` the ACL stage and ``BF_NO_COORD`` the coordinator. ``BF_MINIMAL`` removes all three. The defines only set the package's enables (IPV6_EN, HOST_EN, ACL_EN and COORD_EN), and every unit reads the enable of the part it depends on, so the three options combine freely. Without the ACL stage bf_top ties the ACL result to permit with count 0, and the parser refuses ACL records. Without IPv6 a level has 15 comparators and the key field holds 15 keys of 33 bits, and IPv4 /32 routes are held in the tree. ``BF_REDUCED`` shrinks every table for simulation and layout and changes nothing else.
 
 Lookup pipeline
 ---------------
@@ -142,7 +142,7 @@ Because a probe's words return frames after it was sent, the engine keeps the cu
 
 Each pool level allocates below a high-water mark until nodes come back, then from a FIFO of returned nodes. A node taken in a batch may be left unwritten when the batch fails half way (a split that is refused its third node, for instance). On abort the pool therefore puts the high-water mark back to its value at batch begin, and only the new nodes that came from the returned FIFO go back into it, so the scrubber never reads a node that the aborted batch took fresh.
 
-The builder's write request to a bank is registered in bf_mem, and a request is written in the first slot of its bank after it has been held for one cycle. The write data, the select between builder and scrubber data and the encoder then start from registers. A reserve per level may be used only while the batch's replaced nodes at that level cover it, so a batch whose node count at that level does not grow can always prepare.
+The builder's write request to a bank is registered in bf_mem, and a request is written in the first slot of its bank after it has been held for one cycle. The write data, the select between builder and scrubber data and the encoder then start from registers. Each pool level keeps a reserve, sized in bf_pkg (level_reserve) as the smaller of four copies for each route of the guaranteed delete batch and half the level. The pool keeps a credit per batch, loaded at batch begin with the free nodes above the reserve, raised by every replaced node and lowered by every allocation, and grants an allocation only while the credit is positive. The route engine logs the replaced node of a copy one cycle before it asks for the copy (path copies and sibling copies alike), and a join allocates nothing, so a delete never needs credit and can use the reserve. A delete copies the nodes of its two boundary paths and, for each endpoint that it removes, at most one sibling, because a rebalance ends the chain of joins above it.
 
 Route engine
 ------------

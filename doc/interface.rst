@@ -52,7 +52,18 @@ irq                 out    1     level interrupt, any enabled status bit set
 Build options
 -------------
 
-The default build has IPv6 with the host tables, the ACL stage and the coordinator role. The minimal build (``BF_MINIMAL``) has none of them. ``BF_REDUCED`` selects small tables for simulation and layout; it changes sizes only.
+The default build has IPv6 with the host tables, the ACL stage and the coordinator role. Each of the three can be left out with its own define, and any combination of the defines is a valid build:
+
+================ ========================================= ===========================
+Define           Removes                                   BUILD bits cleared
+================ ========================================= ===========================
+``BF_NO_IPV6``   IPv6 lookups and routes, host tables A/B  0 (IPv6), 4 (host tables)
+``BF_NO_ACL``    the ACL stage                             1 (ACL)
+``BF_NO_COORD``  the coordinator role                      2 (coordinator)
+``BF_MINIMAL``   all three, as if the three were defined   0, 1, 2 and 4
+================ ========================================= ===========================
+
+The project ships five builds, each with its file list in ``rtl/``: the default build (``bf_default.f``), the minimal build (``bf_minimal.f``), and one build for each option alone (``bf_no_ipv6.f``, ``bf_no_acl.f`` and ``bf_no_coord.f``). Software tells the builds apart by the BUILD register, whose bits are set for the parts present. ``BF_REDUCED`` selects small tables for simulation and layout and changes sizes only.
 
 ============================ ================================ =================
 Size                         default                          reduced
@@ -261,9 +272,30 @@ The entries in use in each table are counted in HOST_COUNT_A and HOST_COUNT_B. A
 Batches
 -------
 
-Records of a batch are taken by the builder from the change queue and applied to the shadow copy. When the batch end is consumed with a matching count, the batch is prepared and the card votes YES when asked. A batch fails when a pool level is exhausted beyond its reserve, a tree would pass height 5, a record is malformed, the count does not match, a log overflows, a probe, a host row read or an ACL record meets an uncorrectable error, an ACL add or a host route finds no free entry within its bound, or host table B already holds eight routes in the new route's VRF and /64. The failure reason is kept in the batch status register and the batch-failed interrupt is raised. The builder then discards every queued record up to and including that batch's batch end, and the shadow copy is restored from the active copy.
+Records of a batch are taken by the builder from the change queue and applied to the shadow copy. When the batch end is consumed with a matching count, the batch is prepared and the card votes YES when asked. A batch fails when a pool level refuses an allocation (see Pool levels and the reserve), a tree would pass height 5, a record is malformed, the count does not match, a log overflows, a probe, a host row read or an ACL record meets an uncorrectable error, an ACL add or a host route finds no free entry within its bound, or host table B already holds eight routes in the new route's VRF and /64. The failure reason is kept in the batch status register and the batch-failed interrupt is raised. The builder then discards every queued record up to and including that batch's batch end, and the shadow copy is restored from the active copy.
 
 Records that are rejected or discarded are skipped by the word count of their own head word (a count of 0 is taken as 1), and a batch-end head always ends the batch. While a failed batch is being discarded its state is discarding, until its batch end is consumed. The shadow copy is then restored (state replaying), and the state stays failed until the decision for that batch. BATCH_CYCLES counts from the cycle the batch's first record is taken to the first cycle it is prepared.
+
+Pool levels and the reserve
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Tree nodes come from five pool levels (see Build options for their sizes). Each level keeps a reserve of free nodes:
+
+============ ===== ===== ===== ===== ===== =====================================
+Size         L1    L2    L3    L4    L5    Guaranteed delete batch (D)
+============ ===== ===== ===== ===== ===== =====================================
+default      64    256   256   256   256   up to 64 route deletes
+reduced      4     4     8     16    16    up to 4 route deletes
+============ ===== ===== ===== ===== ===== =====================================
+
+The reserve of a level is the smaller of 4 × D and half the level. POOL_FREEn counts every free node of the level, the reserve included, and between batches it never falls below the reserve.
+
+At batch begin the margin of a level is its free count minus its reserve. A batch replaces a node when it copies a node of the active tree or takes one out of the tree, and allocates one for every copy and every new node. An allocation at a level is granted when the level has a free node and the batch's allocations there, this one included, do not exceed its replaced nodes there plus the margin. The replaced node of a copy is counted before the copy is allocated. A batch whose node count at a level does not grow at any point can therefore take every free node of that level, the reserve included, while a batch that grows a level can take only its margin there. The first refused allocation fails the batch with reason 1.
+
+Every batch that holds at most D route deletes and no route adds prepares without reason 1 whatever the margins, because one route delete copies at most four nodes at a level (the nodes of its two boundary paths and a sibling for each endpoint that it removes), and a batch copies a node at most once, so never more nodes than the level has in use. Host route deletes, next-hop, group and ACL records take no pool node and do not count towards D. A larger batch of deletes prepares when its copies fit the free nodes. A batch that is refused leaves every POOL_FREEn as it was before the batch, once it has been aborted.
+
+Batch log
+~~~~~~~~~
 
 The touched log holds 2,048 entries (512 in the reduced build). Every root slot, next hop and group that a batch changes takes an entry. A root slot takes one entry per batch however often it changes, and a next hop or group takes a further entry only when four other entries have been logged since its last one. A batch that needs more entries fails with reason 5.
 
@@ -297,7 +329,7 @@ Address Name             Type Meaning
 0x0030  BATCH_STATUS     RO   2:0 state, 7:4 failure reason, 31:16 batch number
 0x0034  BATCH_RECORDS    RO   records consumed in the current batch
 0x0038  BATCH_CYCLES     RO   cycles from the batch's first record taken to prepared
-0x0040  POOL_FREE1       RO   free nodes at pool level 1
+0x0040  POOL_FREE1       RO   free nodes at pool level 1, reserve included
 0x0044  POOL_FREE2       RO   level 2
 0x0048  POOL_FREE3       RO   level 3
 0x004C  POOL_FREE4       RO   level 4

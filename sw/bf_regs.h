@@ -58,6 +58,7 @@
 #define BF_BUILD_ACL (1u << 1)
 #define BF_BUILD_COORD (1u << 2)
 #define BF_BUILD_REDUCED (1u << 3)
+/* the host tables come with IPv6, so bits 0 and 4 are set or clear together */
 #define BF_BUILD_HOST (1u << 4)
 
 #define BF_CARD_MASK 0xFu
@@ -70,6 +71,12 @@
 /* change queue size; read BF_REG_CQ_FREE for the room left */
 #define BF_CQ_WORDS 4096u
 #define BF_CQ_WORDS_REDUCED 512u
+
+/* pool reserve per level (1 to 5), counted in POOL_FREEn, and the delete batch it guarantees */
+#define BF_POOL_RESERVE(level) ((level) == 1u ? 64u : 256u)
+#define BF_POOL_RESERVE_REDUCED(level) ((level) <= 2u ? 4u : (level) == 3u ? 8u : 16u)
+#define BF_POOL_GUARANTEED_DELETES 64u
+#define BF_POOL_GUARANTEED_DELETES_REDUCED 4u
 
 /* batch status */
 #define BF_BATCH_STATE_SHIFT 0
