@@ -2,14 +2,29 @@ package bf_pkg;
 
   // build options
 `ifdef BF_MINIMAL
-  localparam bit IPV6_EN = 1'b0;
-  localparam bit ACL_EN = 1'b0;
-  localparam bit COORD_EN = 1'b0;
+  localparam bit MINIMAL = 1'b1;
 `else
-  localparam bit IPV6_EN = 1'b1;
-  localparam bit ACL_EN = 1'b1;
-  localparam bit COORD_EN = 1'b1;
+  localparam bit MINIMAL = 1'b0;
 `endif
+`ifdef BF_NO_IPV6
+  localparam bit NO_IPV6 = 1'b1;
+`else
+  localparam bit NO_IPV6 = 1'b0;
+`endif
+`ifdef BF_NO_ACL
+  localparam bit NO_ACL = 1'b1;
+`else
+  localparam bit NO_ACL = 1'b0;
+`endif
+`ifdef BF_NO_COORD
+  localparam bit NO_COORD = 1'b1;
+`else
+  localparam bit NO_COORD = 1'b0;
+`endif
+
+  localparam bit IPV6_EN = !(MINIMAL || NO_IPV6);
+  localparam bit ACL_EN = !(MINIMAL || NO_ACL);
+  localparam bit COORD_EN = !(MINIMAL || NO_COORD);
 
   // the host tables come with IPv6, and without them IPv4 /32 routes stay in the tree
   localparam bit HOST_EN = IPV6_EN;

@@ -127,22 +127,26 @@ module bf_tb_card
   function automatic void bf_tb_card_acl_row(input int tuple, input int way, input int addr, input bit write,
                                              inout bit [4095:0] code);
 `ifndef BF_MINIMAL
+`ifndef BF_NO_ACL
     `BF_TB_ACL_TUPLE(0) `BF_TB_ACL_TUPLE(1) `BF_TB_ACL_TUPLE(2) `BF_TB_ACL_TUPLE(3)
     `BF_TB_ACL_TUPLE(4) `BF_TB_ACL_TUPLE(5) `BF_TB_ACL_TUPLE(6) `BF_TB_ACL_TUPLE(7)
     `BF_TB_ACL_TUPLE(8) `BF_TB_ACL_TUPLE(9) `BF_TB_ACL_TUPLE(10) `BF_TB_ACL_TUPLE(11)
     `BF_TB_ACL_TUPLE(12) `BF_TB_ACL_TUPLE(13) `BF_TB_ACL_TUPLE(14) `BF_TB_ACL_TUPLE(15)
+`endif
 `endif
   endfunction
 
   function automatic void bf_tb_card_host(input bit table_b, input int way, input int addr, input bit write,
                                           inout bit [4095:0] code);
 `ifndef BF_MINIMAL
+`ifndef BF_NO_IPV6
     case ({table_b, way[0]})
       2'b00: begin `BF_TB_RAM(u_top.g_host.u_host.u_table_a.g_way[0].u_ram) end
       2'b01: begin `BF_TB_RAM(u_top.g_host.u_host.u_table_a.g_way[1].u_ram) end
       2'b10: begin `BF_TB_RAM(u_top.g_host.u_host.u_table_b.g_way[0].u_ram) end
       default: begin `BF_TB_RAM(u_top.g_host.u_host.u_table_b.g_way[1].u_ram) end
     endcase
+`endif
 `endif
   endfunction
 

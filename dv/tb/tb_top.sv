@@ -259,11 +259,13 @@ module tb_top;
     // acl rows of the supervisor
     virtual function void acl_row(int card, int tuple, int way, int bucket, bit write, inout bit [4095:0] code);
 `ifndef BF_MINIMAL
+`ifndef BF_NO_ACL
       if (card != 0) return;
       `BF_ACL_TUPLE(0) `BF_ACL_TUPLE(1) `BF_ACL_TUPLE(2) `BF_ACL_TUPLE(3)
       `BF_ACL_TUPLE(4) `BF_ACL_TUPLE(5) `BF_ACL_TUPLE(6) `BF_ACL_TUPLE(7)
       `BF_ACL_TUPLE(8) `BF_ACL_TUPLE(9) `BF_ACL_TUPLE(10) `BF_ACL_TUPLE(11)
       `BF_ACL_TUPLE(12) `BF_ACL_TUPLE(13) `BF_ACL_TUPLE(14) `BF_ACL_TUPLE(15)
+`endif
 `endif
     endfunction
 
@@ -273,6 +275,7 @@ module tb_top;
     virtual function void host(int card, bit table_b, int way, int bucket, bit write,
                                inout bit [HOST_CODE_W-1:0] code);
 `ifndef BF_MINIMAL
+`ifndef BF_NO_IPV6
       case (card)
         `BF_HOST_CARD(0)
 `ifndef BF_TB_ONE_CARD
@@ -283,6 +286,7 @@ module tb_top;
 `endif
         default: ;
       endcase
+`endif
 `endif
     endfunction
   endclass

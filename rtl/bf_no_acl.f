@@ -1,0 +1,2 @@
++define+BF_NO_ACL
+-f rtl/bf_default.f

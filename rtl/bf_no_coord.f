@@ -1,0 +1,2 @@
++define+BF_NO_COORD
+-f rtl/bf_default.f
