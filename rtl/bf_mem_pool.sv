@@ -30,7 +30,7 @@ module bf_mem_pool import bf_pkg::*; #(
 
   localparam int NODES = level_nodes(LEVEL);
   localparam int INDEX_W = (NODES > 1) ? $clog2(NODES) : 1;
-  localparam int RESERVE = (NODES / 64 > 2) ? NODES / 64 : 2;
+  localparam int RESERVE = level_reserve(LEVEL);
   localparam int LOG_DEPTH = (NODES < LOG_LIMIT) ? NODES : LOG_LIMIT;
   localparam int FREE_W = PTR_W + 1;
   localparam int CREDIT_W = PTR_W + 2;

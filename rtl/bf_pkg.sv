@@ -41,6 +41,7 @@ package bf_pkg;
   localparam int NH_IDX_W = 8;
   localparam int GROUP_IDX_W = 5;
   localparam int CQ_DEPTH = 512;
+  localparam int GUARANTEED_DELETES = 4;
 `else
   localparam bit REDUCED = 1'b0;
   localparam int VRF_IDX_W = 12;
@@ -52,6 +53,7 @@ package bf_pkg;
   localparam int NH_IDX_W = 16;
   localparam int GROUP_IDX_W = 12;
   localparam int CQ_DEPTH = 4096;
+  localparam int GUARANTEED_DELETES = 64;
 `endif
 
   localparam int LEVELS = 6;
@@ -138,6 +140,16 @@ package bf_pkg;
       4: return L4_NODES;
       default: return L5_NODES;
     endcase
+  endfunction
+
+  // A route delete copies at most four nodes a level: its two boundary paths and one sibling for
+  // each endpoint it removes. A batch copies a node once at most, so half the level also suffices.
+  function automatic int level_reserve(input int level);
+    int copies;
+    int half;
+    copies = 4 * GUARANTEED_DELETES;
+    half = (level_nodes(level) + 1) / 2;
+    return (copies < half) ? copies : half;
   endfunction
 
   function automatic int level_addr_w(input int level);

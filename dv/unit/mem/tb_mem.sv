@@ -553,8 +553,11 @@ module tb_mem;
   int live [LEVELS][$];
   bit retire_commit_model;
 
+  // reserve per level as the interface specification lists it
   function automatic int reserve(input int level);
-    return (level_nodes(level) / 64 > 2) ? level_nodes(level) / 64 : 2;
+    int table_full [LEVELS] = '{0, 64, 256, 256, 256, 256};
+    int table_reduced [LEVELS] = '{0, 4, 4, 8, 16, 16};
+    return REDUCED ? table_reduced[level] : table_full[level];
   endfunction
 
   task automatic batch_begin();
@@ -860,7 +863,9 @@ module tb_mem;
       batch_begin();
       start_frames(0, 0, 0, 0);
       for (int level = 1; level < LEVELS; level++) begin
+        // two nodes of the margin stay for the split below
         count[level] = 2 + $urandom_range(2);
+        if (count[level] > level_nodes(level) - reserve(level) - 2) count[level] = level_nodes(level) - reserve(level) - 2;
         for (int k = 0; k < count[level]; k++) begin
           allocate(level, ok, index);
           if (!ok) begin
@@ -1499,7 +1504,9 @@ module tb_mem;
     // exhaustion: enough replaced nodes to cover the whole reserve still stops at zero free
     batch_begin();
     for (int level = 1; level < LEVELS; level++) begin
-      for (int k = 0; k <= reserve(level); k++) replace(level, live[level][k]);
+      int covered;
+      covered = (live[level].size() > reserve(level)) ? reserve(level) + 1 : live[level].size();
+      for (int k = 0; k < covered; k++) replace(level, live[level][k]);
       for (int k = 0; k <= reserve(level) + 1; k++) allocate(level, ok, index);
       if (mem_csr_free_count[level] != '0) begin
         $error("level %0d: %0d nodes free after exhaustion", level, mem_csr_free_count[level]);
@@ -1534,6 +1541,73 @@ module tb_mem;
     retire(1'b0, 1'b0);
     wait_retire_done(2000);
     check_free_counts();
+
+    // reserve at the bound: fill every level to its reserve and commit, so the next batch has no margin
+    batch_begin();
+    for (int level = 1; level < LEVELS; level++) begin
+      do allocate(level, ok, index); while (ok);
+    end
+    retire(1'b1, 1'b0);
+    wait_retire_done(2000);
+    check_free_counts();
+    for (int level = 1; level < LEVELS; level++) begin
+      if (int'(mem_csr_free_count[level]) != reserve(level)) begin
+        $error("level %0d: %0d nodes free after the fill, expected the reserve of %0d", level,
+               mem_csr_free_count[level], reserve(level));
+        errors++;
+      end
+    end
+
+    // the guaranteed delete batch: one copy for every reserve node, each after its replaced node
+    batch_begin();
+    for (int level = 1; level < LEVELS; level++) begin
+      granted = 0;
+      for (int k = 0; k < reserve(level); k++) begin
+        replace(level, live[level][k]);
+        allocate(level, ok, index);
+        if (ok) granted++;
+      end
+      if (granted != reserve(level) || mem_csr_free_count[level] != '0) begin
+        $error("level %0d: %0d of %0d copies granted with only the reserve free, %0d nodes left", level, granted,
+               reserve(level), mem_csr_free_count[level]);
+        errors++;
+      end
+    end
+    retire(1'b1, 1'b0);
+    wait_retire_done(2000);
+    check_free_counts();
+
+    // one copy more than the reserve, or one new node where the level has no further node in use, is
+    // refused, and the abort returns every count
+    batch_begin();
+    for (int level = 1; level < LEVELS; level++) begin
+      int in_use;
+      in_use = live[level].size();
+      granted = 0;
+      for (int k = 0; k <= reserve(level); k++) begin
+        if (k < in_use) replace(level, live[level][k]);
+        allocate(level, ok, index);
+        if (ok) granted++;
+        if (k == reserve(level) && ok) begin
+          $error("level %0d: allocation %0d granted beyond the reserve", level, k + 1);
+          errors++;
+        end
+      end
+      if (granted != reserve(level)) begin
+        $error("level %0d: %0d allocations granted before the refusal, expected %0d", level, granted, reserve(level));
+        errors++;
+      end
+    end
+    retire(1'b0, 1'b0);
+    wait_retire_done(2000);
+    check_free_counts();
+    for (int level = 1; level < LEVELS; level++) begin
+      if (int'(mem_csr_free_count[level]) != reserve(level)) begin
+        $error("level %0d: %0d nodes free after the refused batch, expected %0d", level, mem_csr_free_count[level],
+               reserve(level));
+        errors++;
+      end
+    end
 
     // reads still return the model after all of the above
     for (int level = 0; level < LEVELS; level++) begin
