@@ -1,7 +1,8 @@
 include tools/flow.mk
 
 BUILD ?= build
-BUILDS := default minimal
+BUILDS := default minimal no_ipv6 no_acl no_coord
+LINT_JOBS ?= 4
 LINT_DEFINES := BF_REDUCED
 
 UNIT ?=
@@ -13,20 +14,16 @@ size_suffix = $(if $(filter full,$(1)),_full)
 
 ci: lint elab mutants test
 
-# lint, both builds at both sizes in parallel, waivers in lint/waivers.vlt
+# lint, every build at both sizes, LINT_JOBS Verilator runs at once (3.4 GB each at the full size), waivers in lint/waivers.vlt
 lint: | $(BUILD)
 	@rm -f $(BUILD)/lint_*.fail; \
-	for b in $(BUILDS); do \
-	  for size in full reduced; do \
-	    define=; [ $$size = reduced ] && define=-DBF_REDUCED; \
-	    ( verilator --lint-only -Wall --top-module bf_top $$define lint/waivers.vlt -f rtl/bf_$$b.f -f rtl/bf_checkers.f \
-	        > $(BUILD)/lint_$${b}_$$size.txt 2>&1 || echo "lint $$b $$size failed" > $(BUILD)/lint_$${b}_$$size.fail ) & \
-	  done; \
-	done; \
-	wait; \
-	for b in $(BUILDS); do slang -q --top bf_top -f rtl/bf_$$b.f -f rtl/bf_checkers.f || exit 1; done; \
+	for b in $(BUILDS); do for size in full reduced; do echo "$$b $$size"; done; done | \
+	  xargs -P $(LINT_JOBS) -L 1 sh -c 'define=; [ $$1 = reduced ] && define=-DBF_REDUCED; \
+	    verilator --lint-only -Wall --top-module bf_top $$define lint/waivers.vlt -f rtl/bf_$$0.f -f rtl/bf_checkers.f \
+	      > $(BUILD)/lint_$$0_$$1.txt 2>&1 || echo "lint $$0 $$1 failed" > $(BUILD)/lint_$$0_$$1.fail'; \
+	for b in $(BUILDS); do slang -q --top bf_top -f rtl/bf_$$b.f -f rtl/bf_checkers.f || { echo "slang $$b failed"; exit 1; }; done; \
 	if ls $(BUILD)/lint_*.fail >/dev/null 2>&1; then cat $(BUILD)/lint_*.fail; grep -h "^%" $(BUILD)/lint_*.txt; exit 1; fi; \
-	echo "lint: both builds, full and reduced size, clean"
+	echo "lint: $(BUILDS), full and reduced size, clean"
 
 # unit and top-level tests in the simulator, then the top-level tests under Verilator
 test:
@@ -37,7 +34,7 @@ test:
 	  dv/run_tests.sh dv/verilator.list $(BUILD)/test_verilator || status=1; \
 	exit $$status
 
-# the synthesis reader on the whole design
+# the synthesis reader on the whole design, every build at both sizes
 elab: | $(BUILD)
 	@set -e; for b in $(BUILDS); do \
 	  echo "elab $$b, full size"; \
