@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan. Each finding below was shown with a concrete failing case, and the plan was changed to carry its fix. A second reading of the plan against the requirements added the findings R1 to R6. The last column names the test or run that covers each finding, or says why none does yet.
+The plan was reviewed before design work by reviewers who had only the requirements and the plan. Each finding below was shown with a concrete failing case, and the plan was changed to carry its fix. A second reading of the plan against the requirements added the findings R1 to R6, and a reading of the landed design added C3. The last column names the test or run that covers each finding, or says why none does yet.
 
 Severity is high where the case corrupts forwarding, loses a batch or hangs the card, and medium where it breaks a port rule without losing data.
 
@@ -73,7 +73,7 @@ Limits, errors and mode changes
    * - L4
      - With a pool level at zero free nodes, a batch of deletes also needs copy-on-write nodes and fails, and nothing frees nodes without a commit.
      - high
-     - A reserve per level that only a batch whose node count there does not grow may use.
+     - A reserve per level that only a batch whose node count there does not grow may use, sized by finding C3.
      - ``unit_mem`` (reserve rule), ``unit_build_tree`` (a level filled to exhaustion, then deletes that prepare through the reserve), ``top_pool_exhaust`` (level 4 of one card exhausted through the ports, the NACK and abort, then deletes that need every free node of the level), which fails at present (see the known issues)
    * - L5
      - A double-bit error in a shared node fails every batch that probes through it.
@@ -171,3 +171,21 @@ Second reading
      - high
      - Every frame carries the receiver's last known incarnation. On a mismatch the receiver drops the frame and returns its own, and both ends restart numbering in both directions.
      - ``make model``: a variant without the check reaches a decision acknowledged but never delivered, and the model with it finds no error. ``unit_tpc`` (participant reset, then a commit with 30 % loss)
+
+Reading of the landed design
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C3
+     - The reserve had no size in the specification. A batch of deletes that needed nine copies at level 4 found eight free nodes and failed with reason 1.
+     - medium
+     - Each level reserves the smaller of four copies for each route of the guaranteed delete batch (64 route deletes, 4 in the reduced build) and half the level. The interface document states the reserve sizes and the batch that is guaranteed to prepare.
+     - ``unit_mem`` (every level filled to its reserve, then a batch of one copy for each reserve node prepares, and one copy or node more is refused and the abort returns every free count)
