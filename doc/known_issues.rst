@@ -12,6 +12,7 @@ Not built
 Failing tests
 -------------
 
+- test ``top_pool_exhaust``: the test takes the level with the lowest free count while its growth batches fail as the exhausted one, which no longer holds with the sized reserves. With seed 1, level 4 of card 1 stops at its reserve of 16 free nodes while levels 1 and 2, which the trees never reach, keep all 8 of theirs, so the test picks level 2 and finds no route under a level-2 node to delete (t=1401772). Its delete batch also asks for as many deletes as the level has free nodes, more than the 4 that the interface specification guarantees in the reduced build, so it has to be written again from the reserve rule.
 - test ``top_sorted_nested_delete_minimal``: when a route and a prefix that contains it are deleted in one batch, the endpoints of the inner route stay in the tree as keys. With seed 1, after 0.0.0.0/0 and 10.0.0.0/8 of VRF 1 are added in one batch and both deleted in the next, the root slot of VRF 1 still holds 10.0.0.0 and 11.0.0.0 in both epochs at t=51696, and the same is seen for 10.1.0.0/16 deleted with 10.0.0.0/8, for 10.0.0.0/8 deleted with 0.0.0.0/1 and for 0.0.0.0/24 deleted with 0.0.0.0/0. A /8 deleted alone and three neighbouring /8s leave no key. Every lookup answers correctly and no pool node is lost, but no later batch removes such a key. The cases fit an inner delete that runs while its cover is still in the tree and clears its slots to the record's cover (none in the batch's final state), so the two sides of each endpoint differ when its removal is tried.
 - test ``top_sorted_nested_delete``: the same fault in the default build, with the same keys left in VRFs 1, 3, 4, 5 and 7 at t=51272 (seed 1), also after the route engine's write queues were made to write the deeper levels first.
 - test ``top_sorted_extremes_minimal``: the same fault. After every route of VRFs 0 and 7 is deleted in one batch (seed 1), the root of VRF 0 still holds 0.0.0.1, 10.0.0.0, 11.0.0.0, 127.255.255.254, 255.255.255.0 and 255.255.255.255 at t=137076, none of them a separator before the batch.
