@@ -276,6 +276,14 @@ Records of a batch are taken by the builder from the change queue and applied to
 
 Records that are rejected or discarded are skipped by the word count of their own head word (a count of 0 is taken as 1), and a batch-end head always ends the batch. While a failed batch is being discarded its state is discarding, until its batch end is consumed. The shadow copy is then restored (state replaying), and the state stays failed until the decision for that batch. BATCH_CYCLES counts from the cycle the batch's first record is taken to the first cycle it is prepared.
 
+The touched log holds 2,048 entries (512 in the reduced build). Every root slot, next hop and group that a batch changes takes an entry. A root slot takes one entry per batch however often it changes, and a next hop or group takes a further entry only when four other entries have been logged since its last one. A batch that needs more entries fails with reason 5.
+
+The builder takes no record of the next batch until the current batch has been committed or aborted and the shadow copy has been brought back to equal the active copy. The queue holds what software writes meanwhile.
+
+The change-queue window never stalls. A write to the window while the queue is full is answered with SLVERR and takes nothing, so software retries the same word. Software can read the free word count first to avoid this.
+
+Before a batch starts, the shadow copy equals the active copy. The builder writes only shadow copies and nodes created in the current batch, and a node reachable from an active root is never written. A lookup therefore never meets a builder write, and the order between lookups and builder writes is free.
+
 Pool levels and the reserve
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -293,17 +301,6 @@ The reserve of a level is the smaller of 4 × D and half the level. POOL_FREEn c
 At batch begin the margin of a level is its free count minus its reserve. A batch replaces a node when it copies a node of the active tree or takes one out of the tree, and allocates one for every copy and every new node. An allocation at a level is granted when the level has a free node and the batch's allocations there, this one included, do not exceed its replaced nodes there plus the margin. The replaced node of a copy is counted before the copy is allocated. A batch whose node count at a level does not grow at any point can therefore take every free node of that level, the reserve included, while a batch that grows a level can take only its margin there. The first refused allocation fails the batch with reason 1.
 
 Every batch that holds at most D route deletes and no route adds prepares without reason 1 whatever the margins, because one route delete copies at most four nodes at a level (the nodes of its two boundary paths and a sibling for each endpoint that it removes), and a batch copies a node at most once, so never more nodes than the level has in use. Host route deletes, next-hop, group and ACL records take no pool node and do not count towards D. A larger batch of deletes prepares when its copies fit the free nodes. A batch that is refused leaves every POOL_FREEn as it was before the batch, once it has been aborted.
-
-Batch log
-~~~~~~~~~
-
-The touched log holds 2,048 entries (512 in the reduced build). Every root slot, next hop and group that a batch changes takes an entry. A root slot takes one entry per batch however often it changes, and a next hop or group takes a further entry only when four other entries have been logged since its last one. A batch that needs more entries fails with reason 5.
-
-The builder takes no record of the next batch until the current batch has been committed or aborted and the shadow copy has been brought back to equal the active copy. The queue holds what software writes meanwhile.
-
-The change-queue window never stalls. A write to the window while the queue is full is answered with SLVERR and takes nothing, so software retries the same word. Software can read the free word count first to avoid this.
-
-Before a batch starts, the shadow copy equals the active copy. The builder writes only shadow copies and nodes created in the current batch, and a node reachable from an active root is never written. A lookup therefore never meets a builder write, and the order between lookups and builder writes is free.
 
 Epochs and activation
 ---------------------
