@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan. Each finding below was shown with a concrete failing case, and the plan was changed to carry its fix. A second reading of the plan against the requirements added the findings R1 to R6. The last column names the test or run that covers each finding, or says why none does yet.
+The plan was reviewed before design work by reviewers who had only the requirements and the plan. Each finding below was shown with a concrete failing case, and the plan was changed to carry its fix. A second reading of the plan against the requirements added the findings R1 to R6, and a reading of the landed design added C3. The last column names the test or run that covers each finding, or says why none does yet.
 
 Severity is high where the case corrupts forwarding, loses a batch or hangs the card, and medium where it breaks a port rule without losing data.
 
@@ -73,7 +73,7 @@ Limits, errors and mode changes
    * - L4
      - With a pool level at zero free nodes, a batch of deletes also needs copy-on-write nodes and fails, and nothing frees nodes without a commit.
      - high
-     - A reserve per level that only a batch whose node count there does not grow may use.
+     - A reserve per level that only a batch whose node count there does not grow may use, sized by finding C3.
      - ``unit_mem`` (reserve rule), ``unit_build_tree`` (a level filled to exhaustion, then deletes that prepare through the reserve), ``top_pool_exhaust`` (level 4 of one card exhausted through the ports, the NACK and abort, then deletes that need every free node of the level), which fails at present (see the known issues)
    * - L5
      - A double-bit error in a shared node fails every batch that probes through it.
@@ -197,7 +197,7 @@ A reading of the landed RTL and its documents against the requirements found thr
      - PREPARE and STATUS_REQ carry the coordinator's last finished batch and outcome. A card settles a held batch from it: it activates or aborts that batch, aborts an earlier batch it never voted YES on, and discards an earlier batch it voted YES on with the out-of-sync interrupt (10). A card leaving the lag is sent the decision in progress or a STATUS_REQ with the record, and an ABORT that reaches a card holding an earlier batch counts as a record.
      - ``make model``: ``lag_live`` and ``lag_reset``, each with a variant without the record, which must end with a card holding a finished batch. ``unit_tpc`` (both cases, directed, and the record in PREPARE and STATUS_REQ in both builds), with planted faults without the settling and without the catch-up frame
    * - C3
-     - The pool reserve had no size, so a batch of deletes needing nine copies at level 4 against eight free nodes failed, and the promise that deletes always prepare was empty.
+     - The reserve had no size in the specification. A batch of deletes that needed nine copies at level 4 found eight free nodes and failed with reason 1.
      - medium
-     - A reserve per level of at least one sorter chunk's worth of delete copies, and the guarantee stated in batch terms.
-     - ``top_pool_reserve``: the largest guaranteed delete batch prepares with only the reserve free, and a larger one fails cleanly. The reserve and the test are written on other branches and were not run here.
+     - Each level reserves the smaller of four copies for each route of the guaranteed delete batch (64 route deletes, 4 in the reduced build) and half the level. The interface document states the reserve sizes and the batch that is guaranteed to prepare.
+     - ``top_pool_reserve`` (a level held at its reserve, the largest guaranteed delete batch prepares and activates, a larger one fails with the pool reason and leaves every free count, then the table is emptied a chunk at a time), and ``unit_mem`` (every level filled to its reserve, then a batch of one copy for each reserve node prepares, and one copy or node more is refused and the abort returns every free count)

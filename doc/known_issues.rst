@@ -15,6 +15,7 @@ Not built
 Failing tests
 -------------
 
+- test ``top_pool_exhaust``: the test takes the level with the lowest free count while its growth batches fail as the exhausted one, which no longer holds with the sized reserves. With seed 1, level 4 of card 1 stops at its reserve of 16 free nodes while levels 1 and 2, which the trees never reach, keep all 8 of theirs, so the test picks level 2 and finds no route under a level-2 node to delete (t=1401772). Its delete batch also asks for as many deletes as the level has free nodes, more than the 4 that the interface specification guarantees in the reduced build, so it has to be written again from the reserve rule.
 - test ``top_late_commit``: the agent now requires a late COMMIT to flip in cycle k + 9 after its last beat, as the Commit protocol document gives it. The commit unit of this branch flips earlier: at seed 1, three lookups of card 2 accepted at edges 31037 to 31039 answered from the new epoch before that cycle. The rows ``top_lossy_commit``, ``top_partial_commit``, ``top_mixed_churn_lossy`` and the other rows whose COMMITs can arrive late use the same check and were not run on this branch.
 - test ``top_recovery_cut_link``: written to the recovery of the Commit protocol document, which waits for a silent card (COORD_STATUS bit 9, COORD_SILENT, interrupt 9). The commit unit of this branch ends recovery by COORD_TIMEOUT instead, so the test must fail here. It has not been run, on this branch or on a design with the new recovery.
 - test ``top_recovery_cut_unmask``: needs the same recovery and a card taken out of it by COORD_MASK. Not run.
@@ -83,9 +84,12 @@ Weaknesses
 - The commit unit's new paths (the serial compare of the held batch against the finished record, and the catch-up send) have not been synthesized, so ``make synth UNIT=bf_tpc`` has not shown that bf_tpc still meets 1.739 ns.
 - An ABORT lost on every link followed by a coordinator reset lets the same batch number commit later. Cards never disagree, but software must not take an ABORT as final before COORD_STATUS shows the decision finished and COORD_UNACKED is clear.
 - The message model checks for stuck states instead of liveness and runs two participants and two batches. Only its down_reset configuration combines a coordinator reset with a participant reset, and only with the cuts listed in the Commit protocol document. Its recovery timeout asks again only a card with nothing in flight, which is the only card that a second request can wake, and its lag runs lose no frame, because the acknowledgement wait alone makes a live card lag.
-- The interface specification gives no reserve size per pool level, so ``top_pool_exhaust`` requires only that a batch of deletes needing every free node of the exhausted level prepares. A batch of deletes that needs more copies at a level than the level has free nodes fails with reason 1 (seen with 9 copies at level 4 against 8 free nodes), although the architecture says that a batch of deletes can always prepare.
 - The card agent takes the supervisor's own COMMIT from its first COMMIT frame or from PART_STATUS, not from the internal path, so it checks the supervisor's flip only against the activation time and fails a test whose lead leaves less than 16 cycles between the two. The k + 10 cycle of a commit armed from the finished record is checked only where the card holds the batch when the frame arrives, and a held batch is taken as prepared.
 - The fabric model's link cut lets a frame that is already entering the card finish, and loses every other frame in flight on the link.
+- The guaranteed delete batch of the reduced build is 4 route deletes, not one sorter chunk of 64, because a chunk can need 256 copies at level 5 and the reduced level 5 would then keep half of its 512 nodes in reserve and leave 256 leaves for trees such as those of ``top_update_rate_loaded``, which hold about 2,000 routes after its timed batch. The default size keeps the full guarantee.
+- Since the reserves were sized, ``top_pool_exhaust``, ``top_sorted_pool_level4``, ``top_update_rate_loaded`` and ``top_nack_pool`` have been run (seed 1), and only the first fails. ``top_sorted_pool_level5``, ``top_mixed_churn`` and the other top-level tests that fill a pool level have not been run with the new sizes.
+- The bound of four copies a level for each route delete rests on reading the route engine (two boundary paths, one rebalanced sibling for each removed endpoint, joins that allocate nothing). No test searches for a delete that copies more. ``unit_mem`` checks the reserve rule at the bound in the pool alone, and no top-level test has yet run the guaranteed delete batch against a level with only its reserve free.
+
 - Dropped receive frames are counted only by the simulation checker, not in a register.
 - The route engine's write queues drain from the leaves up, so the root of a changed path reaches its bank a frame or more after its leaf, and a walk that probes right after an operation meets a stale path and repeats its probe more often. With the testbench of ``unit_build_tree`` before this order was added (seed 1), the sorted rate went from 90 to 95 cycles a route and the rate one route at a time from 94 to 95.
 - The leaf-run merge saves work only where a chunk puts several endpoints into one leaf. The 1,024 random routes of ``top_update_rate`` are spread over 16 trees, so a chunk of 64 seldom does, and there the engine's handling of every endpoint event costs about as much as the merge saves.

@@ -2,14 +2,29 @@ package bf_pkg;
 
   // build options
 `ifdef BF_MINIMAL
-  localparam bit IPV6_EN = 1'b0;
-  localparam bit ACL_EN = 1'b0;
-  localparam bit COORD_EN = 1'b0;
+  localparam bit MINIMAL = 1'b1;
 `else
-  localparam bit IPV6_EN = 1'b1;
-  localparam bit ACL_EN = 1'b1;
-  localparam bit COORD_EN = 1'b1;
+  localparam bit MINIMAL = 1'b0;
 `endif
+`ifdef BF_NO_IPV6
+  localparam bit NO_IPV6 = 1'b1;
+`else
+  localparam bit NO_IPV6 = 1'b0;
+`endif
+`ifdef BF_NO_ACL
+  localparam bit NO_ACL = 1'b1;
+`else
+  localparam bit NO_ACL = 1'b0;
+`endif
+`ifdef BF_NO_COORD
+  localparam bit NO_COORD = 1'b1;
+`else
+  localparam bit NO_COORD = 1'b0;
+`endif
+
+  localparam bit IPV6_EN = !(MINIMAL || NO_IPV6);
+  localparam bit ACL_EN = !(MINIMAL || NO_ACL);
+  localparam bit COORD_EN = !(MINIMAL || NO_COORD);
 
   // the host tables come with IPv6, and without them IPv4 /32 routes stay in the tree
   localparam bit HOST_EN = IPV6_EN;
@@ -26,6 +41,7 @@ package bf_pkg;
   localparam int NH_IDX_W = 8;
   localparam int GROUP_IDX_W = 5;
   localparam int CQ_DEPTH = 512;
+  localparam int GUARANTEED_DELETES = 4;
 `else
   localparam bit REDUCED = 1'b0;
   localparam int VRF_IDX_W = 12;
@@ -37,6 +53,7 @@ package bf_pkg;
   localparam int NH_IDX_W = 16;
   localparam int GROUP_IDX_W = 12;
   localparam int CQ_DEPTH = 4096;
+  localparam int GUARANTEED_DELETES = 64;
 `endif
 
   localparam int LEVELS = 6;
@@ -123,6 +140,16 @@ package bf_pkg;
       4: return L4_NODES;
       default: return L5_NODES;
     endcase
+  endfunction
+
+  // A route delete copies at most four nodes a level: its two boundary paths and one sibling for
+  // each endpoint it removes. A batch copies a node once at most, so half the level also suffices.
+  function automatic int level_reserve(input int level);
+    int copies;
+    int half;
+    copies = 4 * GUARANTEED_DELETES;
+    half = (level_nodes(level) + 1) / 2;
+    return (copies < half) ? copies : half;
   endfunction
 
   function automatic int level_addr_w(input int level);
