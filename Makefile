@@ -12,7 +12,7 @@ size_suffix = $(if $(filter full,$(1)),_full)
 
 .PHONY: ci lint test regress elab synth reads gls model mutants capacity coverage clean
 
-ci: lint elab mutants test
+ci: lint elab formal mutants test
 
 # lint, every build at both sizes, LINT_JOBS Verilator runs at once (3.4 GB each at the full size), waivers in lint/waivers.vlt
 lint: | $(BUILD)
