@@ -28,9 +28,13 @@ synth_reads = rm -rf $(3) && mkdir -p $(3) && \
   cat $(3)/*.txt | grep -E '^Warning: \[SV-(276|295|255)\]' | sort -u > $(3)/reads.txt; \
   cat $(3)/reads.txt; echo "$$(wc -l < $(3)/reads.txt) places, list in $(3)/reads.txt"
 
+# synthesis, layout and equivalence check of one unit, status and reports in $(2)
+# $(1) unit, $(2) output folder, $(3) defines
+pnr_unit = tools/pnr_unit.sh $(1) $(2) $(3)
+
 tool_versions = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
 
 .PHONY: tools-check
 tools-check:
-	@for t in poppy gatesyn; do command -v $$t >/dev/null || { echo "$$t is not installed"; exit 1; }; done
+	@for t in poppy gatesyn laypnr eqcheck; do command -v $$t >/dev/null || { echo "$$t is not installed"; exit 1; }; done
 	@$(tool_versions) 2>&1 | head -4

@@ -42,9 +42,18 @@ foreach name [lsort -unique $defines] {
 }
 read_rtl {*}$options {*}$files
 set_design_rules -same_polarity
-read_sdc syn/bf.sdc
+if {[info exists env(BF_SYNTH_SDC)]} {
+  read_sdc $env(BF_SYNTH_SDC)
+} else {
+  read_sdc syn/bf.sdc
+}
 
-synthesize
+# the layout flow keeps the stages as hints for the equivalence check
+if {[info exists env(BF_SYNTH_STAGES)]} {
+  synthesize -stages $env(BF_SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 # reports
 report_results > $out/results.txt
