@@ -9,7 +9,7 @@ SIZE ?= reduced
 size_define = $(if $(filter full,$(1)),,BF_REDUCED)
 size_suffix = $(if $(filter full,$(1)),_full)
 
-.PHONY: ci lint test elab synth reads gls model mutants capacity clean
+.PHONY: ci lint test elab synth reads gls model mutants capacity pnr clean
 
 ci: lint elab mutants test
 
@@ -85,6 +85,18 @@ capacity:
 	  grep -iE "^(MEASURE|RESULT)|error" $(BUILD)/capacity/$$c.log | head -40; \
 	  grep -q "^RESULT: PASS" $(BUILD)/capacity/$$c.log || status=1; \
 	done; exit $$status
+
+# layout outside CI, unit by unit at the reduced size (make pnr, or make pnr UNIT=bf_key), settings
+# in pnr/
+PNR_UNITS ?= bf_key bf_nh bf_tree bf_csr bf_csr_frame bf_host bf_sort
+
+pnr:
+	@passed=0; failed=0; \
+	for unit in $(or $(UNIT),$(PNR_UNITS)); do \
+	  $(call pnr_unit,$$unit,$(BUILD)/pnr/$$unit,BF_REDUCED) > $(BUILD)/pnr_$$unit.txt 2>&1; \
+	  if python3 pnr/check.py $$unit $(BUILD)/pnr/$$unit; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
 # protocol models, outside CI
 model:

@@ -1,0 +1,2 @@
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
