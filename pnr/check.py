@@ -60,7 +60,7 @@ if figures.get("open_nets", 0):
 drc_lines = read_lines(reports / "5_route_drc.rpt")
 drc = sum(1 for line in drc_lines if line.startswith("violation type:"))
 for line in drc_lines:
-    if line and not re.match(r"violation type:|\s+(srcs|bbox|comment|layer|type):", line):
+    if line and not re.match(r"violation type:|\s+(srcs|bbox|comment|layer|type)\b", line):
         problems.append(f"router report line not read: {line!r}")
         break
 if drc:
