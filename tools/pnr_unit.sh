@@ -15,7 +15,7 @@ mkdir -p "$out/eq/in"
 
 # synthesis, with its stages kept as hints
 start=$(date +%s)
-if ! BF_SYNTH_STAGES=$out/eq/in/stages gatesyn tools/synth.tcl "$unit" rtl/bf_default.f "$out/synth" "${defines[@]}" \
+if ! BF_SYNTH_STAGES=$out/eq/in/stages /usr/bin/time -v -o "$out/synth_time.txt" gatesyn tools/synth.tcl "$unit" rtl/bf_default.f "$out/synth" "${defines[@]}" \
   > "$out/synth.log" 2>&1; then
   echo "synthesis failed" > "$out/status.txt"
   tail -20 "$out/synth.log"
@@ -39,6 +39,7 @@ echo "layout_exit $?" > "$out/status.txt"
 layout_end=$(date +%s)
 echo "layout_seconds $((layout_end - start))" >> "$out/status.txt"
 grep -h "Maximum resident set size" "$out/layout_time.txt" | sed 's/.*: /layout_peak_kb /' >> "$out/status.txt"
+grep -h "Maximum resident set size" "$out/synth_time.txt" | sed 's/.*: /synth_peak_kb /' >> "$out/status.txt"
 if [ ! -f "$results/6_final.v" ]; then
   tail -30 "$out/layout.log"
   exit 1
