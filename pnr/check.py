@@ -73,9 +73,10 @@ macros = len(re.findall(r"^\s*fakeram\w+\s", text, re.M))
 cells = len(re.findall(r"^\s*\w+_ASAP7_75t_R\s", text, re.M))
 timing = " ".join(f"{corner} {check} {slack[(corner, check)]:+.1f}"
                   for corner in ("WC", "BC") for check in ("setup", "hold") if (corner, check) in slack)
-peak = int(status.get("layout_peak_kb", "0")) / 1e6
+peak = max(int(status.get(key, "0")) for key in ("layout_peak_kb", "synth_peak_kb")) / 1e6
 verdict = "fail" if problems else "pass"
 print(f"{unit}: {verdict}, {cells} cells, {macros} macros, {drc} violations, slack {timing} ps, "
-      f"equivalence {status.get('equivalence', 'none')}, {status.get('layout_seconds', '?')} s, "
+      f"equivalence {status.get('equivalence', 'none')} in {status.get('equivalence_seconds', '?')} s, "
+      f"synthesis and layout {status.get('layout_seconds', '?')} s, "
       f"peak {peak:.1f} GB" + ("" if not problems else " (" + "; ".join(problems) + ")"))
 sys.exit(1 if problems else 0)
