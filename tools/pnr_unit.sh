@@ -13,9 +13,9 @@ cell_libs=$(ls "$lib_dir"/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_nldm_2*.l
 rm -rf "$out"
 mkdir -p "$out/eq/in"
 
-# synthesis, with its stages kept as hints
+# synthesis under the layout's port budgets, with its stages kept as hints
 start=$(date +%s)
-if ! BF_SYNTH_STAGES=$out/eq/in/stages /usr/bin/time -v -o "$out/synth_time.txt" gatesyn tools/synth.tcl "$unit" rtl/bf_default.f "$out/synth" "${defines[@]}" \
+if ! DESIGN_NAME=$unit BF_SYNTH_SDC=pnr/bf_layout.sdc BF_SYNTH_STAGES=$out/eq/in/stages /usr/bin/time -v -o "$out/synth_time.txt" gatesyn tools/synth.tcl "$unit" rtl/bf_default.f "$out/synth" "${defines[@]}" \
   > "$out/synth.log" 2>&1; then
   echo "synthesis failed" > "$out/status.txt"
   tail -20 "$out/synth.log"
