@@ -8,11 +8,31 @@ create_clock -name clk -period $period [get_ports clk]
 create_clock -name clk_io -period $period
 
 # port budgets
-# A unit's port leaves 30% of the cycle to the logic beyond it, as in synthesis. An input that the
-# whole block drives straight from a register (the unit's list BF_REGISTERED_INPUTS, and rst_n from
-# the reset synchronizer) leaves only 10%, the clock to output and the wire across the block.
+# A unit's port leaves 30% of the cycle to the logic beyond it, as in synthesis. A port that the
+# whole block joins straight to a register of another unit leaves only 10%, the clock to output
+# or the setup time and the wire across the block. rst_n comes from the reset synchronizer.
 set far_share 0.30
 set registered_share 0.10
+
+set registered_inputs {
+  bf_key {build_key_overlap_index*}
+  bf_tree {key_tree_token_c1*}
+  bf_host {key_host_token_c1* key_host_req_c1*}
+  bf_nh {tree_nh_result_c25* host_nh_result_c25* acl_nh_result_c25*}
+}
+set registered_outputs {
+  bf_key {key_build_overlap_src* key_build_overlap_dst*}
+}
+
+proc unit_ports {table} {
+  set ports {}
+  if {[dict exists $table $::env(DESIGN_NAME)]} {
+    foreach pattern [dict get $table $::env(DESIGN_NAME)] {
+      lappend ports {*}[get_ports $pattern]
+    }
+  }
+  return $ports
+}
 
 set data_inputs {}
 foreach port [all_inputs] {
@@ -20,23 +40,27 @@ foreach port [all_inputs] {
     lappend data_inputs $port
   }
 }
-set registered_inputs [get_ports rst_n]
-if {[info exists ::env(BF_REGISTERED_INPUTS)]} {
-  foreach pattern $::env(BF_REGISTERED_INPUTS) {
-    lappend registered_inputs {*}[get_ports $pattern]
-  }
-}
 
 # inputs
 set_input_delay -clock clk_io -max [expr {$far_share * $period}] $data_inputs
 set_input_delay -clock clk_io -min 20 $data_inputs
-set_input_delay -clock clk_io -max [expr {$registered_share * $period}] $registered_inputs
-set_input_delay -clock clk_io -min 20 $registered_inputs
+set_input_delay -clock clk_io -max [expr {$registered_share * $period}] [get_ports rst_n]
+set_input_delay -clock clk_io -min 20 [get_ports rst_n]
+set inputs [unit_ports $registered_inputs]
+if {[llength $inputs] > 0} {
+  set_input_delay -clock clk_io -max [expr {$registered_share * $period}] $inputs
+  set_input_delay -clock clk_io -min 20 $inputs
+}
 
 # outputs
 # The receiving register needs no hold time past the clock edge.
 set_output_delay -clock clk_io -max [expr {$far_share * $period}] [all_outputs]
 set_output_delay -clock clk_io -min 0 [all_outputs]
+set outputs [unit_ports $registered_outputs]
+if {[llength $outputs] > 0} {
+  set_output_delay -clock clk_io -max [expr {$registered_share * $period}] $outputs
+  set_output_delay -clock clk_io -min 0 $outputs
+}
 
 # Recovery and removal are left out until the reset nets are buffered after placement, so the
 # early steps time the data pins only. pnr/reset_timing.tcl takes this back before the clock tree.
