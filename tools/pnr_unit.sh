@@ -1,6 +1,5 @@
 #!/bin/bash
 # tools/pnr_unit.sh UNIT OUT [DEFINE..]
-# synthesis, layout under the stock flow and the equivalence check of one unit, results in OUT
 set -u
 
 # read whole before running, so that an edit of this file cannot reach a run in progress
