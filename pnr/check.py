@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Reads one unit's layout reports and prints one line: pass or fail with the figures."""
 import re
 import sys
 from pathlib import Path
