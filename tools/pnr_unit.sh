@@ -14,6 +14,12 @@ main() {
   cell_libs=$(ls "$lib_dir"/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_nldm_2*.lib*)
   rm -rf "$out"
   mkdir -p "$out/eq/in"
+  for tool in gatesyn laypnr eqcheck; do
+    if ! command -v $tool > /dev/null; then
+      echo "$tool is not installed" | tee "$out/status.txt"
+      exit 1
+    fi
+  done
 
   # synthesis under the layout's port budgets, with its stages kept as hints
   start=$(date +%s)
