@@ -7,7 +7,7 @@ Not built
 ---------
 
 - The route engine tries only one sibling (the right one where it exists) before splitting or joining.
-- Line and branch coverage, formal proofs and layout (``make pnr``) have not been run.
+- Line and branch coverage and formal proofs have not been run.
 
 Failing tests
 -------------
@@ -45,11 +45,14 @@ Targets not met
 - The route engine meets 1.739 ns only on the synthesis estimate with buffering, by 59.5 ps as a whole (``make synth UNIT=bf_build_tree``). With ideal clocks and unbuffered nets its netlist slack is −337.8 ps as a whole, from the run flag through the pass key into the separator unit's key register, and −276.8 ps in the write queues (``make synth UNIT=bf_build_tree_wq``), from a queue's head pointer through the address compares of a probe return. The path, slot, split, shift, join and separator units have not changed since the figures of the README were taken, and their netlist slacks then reached −401 ps.
 - The shift datapath bf_build_tree_rotate misses 1.739 ns when synthesized alone, by 180.4 ps on the estimate (``make synth UNIT=bf_build_tree_rotate``), from the shift amount through the index arithmetic of the moved entries to the receiving node. It missed by 158.5 ps before its source places were bounded to the node, and the checks of those bounds lie on this path. It holds no registers, so alone it has the port budgets of a unit (30 % of the cycle at each side), while in bf_build_tree_shift it lies between that unit's registers. No change was tried for the clock. bf_build_tree_shift, which holds it between registers, meets the clock by 1.4 ps (``make synth UNIT=bf_build_tree_shift``).
 - The whole block has not been synthesized at the full size. Three runs of ``make synth`` were stopped by the machine running out of memory (the synthesis tool held 3.5 GB when the system, shared with other jobs, ran out). The route engine holds a register bit for every pool node (117,376 bits at the full size against 608 at the reduced size) and is the largest part of that run. It was not tried again, because the reduced run alone held 4.3 GB at its peak, so a full-size run within 10 GB could not be shown. The full-size units that were synthesized alone are listed in the README.
-- No unit has been placed and routed.
+- Only bf_key has been laid out (``make pnr UNIT=bf_key``), once, under an earlier form of ``pnr/bf_layout.sdc`` that gave every data port 30 % of the cycle beyond it. The flow reached GDS with every net routed and no router violation, at WC setup +4.9 ps, WC hold +57.7 ps, BC setup +340.3 ps and BC hold +13.7 ps, and the routed netlist (33,758 cells) was proved equal to the RTL. ``make pnr`` still counts that run as failed, because the layout script was changed while the run was in progress and wrote a wrong exit code after the flow had ended. The run under the present constraints has not been made.
+- bf_nh, bf_tree, bf_csr, bf_csr_frame, bf_host and bf_sort have not been laid out, because their runs waited for memory on the shared machine and did not start. bf_mem, bf_acl, bf_build, bf_tpc and the whole block have not been laid out either.
 
 Weaknesses
 ----------
 
+- Units are laid out alone, with budgets at their ports. A data port leaves 30 % of the cycle to the logic beyond it, and a port that the block joins straight to a register of another unit leaves 10 %. A path that crosses two units with logic at both ends can therefore take up to 70 % of the cycle in each, and only a layout of the whole block can show that it meets the clock. The registered ports are listed by hand in ``pnr/bf_layout.sdc``, for bf_key, bf_tree, bf_host and bf_nh only, and every other port of those units has the 30 % budget.
+- The layout of bf_key times the range-overlap check from ``tpc_key_epoch`` as a data input with 30 % of the cycle beyond it. In the block that input is ``epoch_q ^ flip`` of the commit participant, so the path from the flip logic through the overlap compares into the builder's row register is only checked in part.
 - The ACL stage is large: 517,602 cells at the reduced size (``make synth UNIT=bf_acl``), about half of them in the 832 granule decoders of its 32 banks, which every lookup reads.
 - A sync in the ACL replay that meets a double-bit error leaves that row's shadow halves as they were, and the replay goes on. Only the error counters show it.
 - ACL adds and deletes go through the installer one at a time, and the parser waits for each, so a batch of ACL rules takes at least two frames a rule and holds route records behind it.
