@@ -40,7 +40,7 @@ main() {
   cp "$out/synth/$unit.v" "$results/1_2_yosys.v"
   cp "$root/pnr/bf_layout.sdc" "$results/1_2_yosys.sdc"
   /usr/bin/time -v -o "$out/layout_time.txt" \
-    make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/pnr/config.mk" PNR_DIR="$root/pnr" \
+    make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/pnr/config.mk" LAYOUT_DIR="$root/pnr" \
     UNIT="$unit" NETLIST="$out/synth/$unit.v" WORK_HOME="$flow" \
     OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="${NUM_CORES:-4}" PNR_ALIGN_VIRTUAL_CLOCKS=1 \
     -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" > "$out/layout.log" 2>&1
