@@ -5,7 +5,7 @@ export DESIGN_NICKNAME = $(UNIT)
 
 export SYNTH_NETLIST_FILES = $(NETLIST)
 export VERILOG_FILES = $(NETLIST)
-export SDC_FILE = $(PNR_DIR)/bf_layout.sdc
+export SDC_FILE = $(LAYOUT_DIR)/bf_layout.sdc
 
 # corners
 export CORNER = WC
@@ -27,7 +27,7 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
 # hooks
-export PRE_CTS_TCL = $(PNR_DIR)/reset_timing.tcl
-export POST_FINAL_REPORT_TCL = $(PNR_DIR)/unit_report.tcl
+export PRE_CTS_TCL = $(LAYOUT_DIR)/reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/unit_report.tcl
 
-include $(PNR_DIR)/units/$(UNIT).mk
+include $(LAYOUT_DIR)/units/$(UNIT).mk
