@@ -42,7 +42,8 @@ main() {
   /usr/bin/time -v -o "$out/layout_time.txt" \
     make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/pnr/config.mk" LAYOUT_DIR="$root/pnr" \
     UNIT="$unit" NETLIST="$out/synth/$unit.v" WORK_HOME="$flow" \
-    OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="${NUM_CORES:-4}" PNR_ALIGN_VIRTUAL_CLOCKS=1 \
+    OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="${NUM_CORES:-4}" \
+      POST_FLOORPLAN_TCL="$root/tools/align_clocks.tcl" \
     -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" > "$out/layout.log" 2>&1
   echo "layout_exit $?" > "$out/status.txt"
   layout_end=$(date +%s)
