@@ -20,8 +20,7 @@ export ADDITIONAL_LIBS = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# floorplan defaults, changed per unit
-export CORE_UTILIZATION = 50
+# floorplan defaults, each unit sets its utilization or its die
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
