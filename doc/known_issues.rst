@@ -7,8 +7,7 @@ Not built
 ---------
 
 - The route engine tries only one sibling (the right one where it exists) before splitting or joining.
-- Layout (``make pnr``) has not been run, and ``make coverage`` has not completed a run.
-- The deliberate test bugs 98 to 103, drawn for bf_rst_sync and bf_top, have not been run.
+- ``make coverage`` has not completed a run.
 - The checkers of the node pool (``bf_mem_pool_chk``) and of the commit link (``bf_tpc_link_chk``) have run in the unit tests of bf_mem and bf_tpc only, not in a top-level test.
 - The link layer of the commit unit (``bf_tpc_link``) has a formal proof of duplicate suppression on the receive side only. Its sequence numbers on the send side and its retransmission have no proof.
 
@@ -57,13 +56,18 @@ Targets not met
 - The route engine meets 1.739 ns only on the synthesis estimate with buffering, by 59.5 ps as a whole (``make synth UNIT=bf_build_tree``). With ideal clocks and unbuffered nets its netlist slack is −337.8 ps as a whole, from the run flag through the pass key into the separator unit's key register, and −276.8 ps in the write queues (``make synth UNIT=bf_build_tree_wq``), from a queue's head pointer through the address compares of a probe return. The path, slot, split, shift, join and separator units have not changed since the figures of the README were taken, and their netlist slacks then reached −401 ps.
 - The sibling shift's datapath is no longer a unit of its own, because it held no registers and served bf_build_tree_shift alone. It is now logic of bf_build_tree_shift between that unit's registers, where it met 1.739 ns by 1.4 ps on the estimate before the move (``make synth UNIT=bf_build_tree_shift``). The shift has not been synthesized since the move, and neither have the separator removal and the join since their endpoint rule changed. The slot pass meets the clock by 27.2 ps with the new rule, at 33,190 cells (``make synth UNIT=bf_build_tree_slot``).
 - The whole block has not been synthesized at the full size. Three earlier runs of ``make synth`` were stopped by the machine running out of memory, when the route engine still held a register bit for every pool node (117,376 bits at the full size). That record is now a bit RAM per pool level behind the RAM wrapper, so nothing in the engine grows with the pool but those RAMs, but ``make synth`` has not been run since, because it did not get its 14 GB of the shared machine's memory budget in the time it waited. The full-size units that were synthesized alone are listed in the README, and none of them was synthesized again after this change.
-- No unit has been placed and routed.
+- ``make pnr`` passes bf_key, bf_csr, bf_csr_frame and bf_sort at the reduced size, and fails bf_nh, bf_host and bf_tree. bf_key, bf_csr and bf_csr_frame passed before the port clock followed the clock tree (``tools/align_clocks.tcl``), and have not been run since.
+- bf_nh and bf_host miss hold at both corners, by 309.7 ps and 388.4 ps at WC and by 186.2 ps and 228.9 ps at BC, on paths from the builder's access ports into the data and address pins of their RAM macros. These runs timed the ports against a port clock without the latency of the tree (about 345 ps at the macros of bf_nh), because the flow variable that should align it did not reach the steps. bf_sort, laid out after the port clock was aligned, meets hold. Neither unit has been run with the aligned port clock.
+- bf_tree stops at pin placement, because its 16,578 ports do not fit the perimeter of a die sized by its cells. Its settings now give it a fixed 420 um die, which has not been run.
+- bf_mem, bf_acl, bf_build, bf_tpc and the whole block have not been laid out.
 
 - ``make coverage`` has not completed a run, so the coverage target (90 % of lines and of branches in every unit and in the whole RTL) is not shown to be met. In the one run made, on the shared machine with three jobs, the card libraries of both builds and the unit builds of ``unit_build``, ``unit_mem_min``, ``unit_acl`` and ``unit_acl_capacity`` were stopped before they finished, to keep the machine within memory (the run held up to 14.5 GB while a card library and two unit builds compiled at -O2, against 5 GB reserved), ``unit_build_min`` reached the 1,800 s row limit while it compiled, and no top-level row ran. The 20 unit rows that left data gave 98.9 % of line points (710 of 718) and 96.7 % of branch points (1,222 of 1,264) over the 36 files they reach. Of those, bf_build_tree_merge (87.5 % of branches), bf_build_tree_rotate (85.7 %), bf_build_tree_split (86.9 %) and bf_build_tree_tri (80.8 %) are below the target. The ACL stage, the builder apart from the route engine, the sorter, bf_tree, bf_rst_sync and bf_top have no figure. The run took 49 minutes, and its full time and peak memory are not known.
 
 Weaknesses
 ----------
 
+- Units are laid out alone, with budgets at their ports. A data port leaves 30 % of the cycle to the logic beyond it, and a port that the block joins straight to a register of another unit leaves 10 %. A path that crosses two units with logic at both ends can therefore take up to 70 % of the cycle in each, and only a layout of the whole block can show that it meets the clock. The registered ports are listed by hand in ``pnr/bf_layout.sdc``, for bf_key, bf_tree, bf_host and bf_nh only, and every other port of those units has the 30 % budget.
+- The layout of bf_key times the range-overlap check from ``tpc_key_epoch`` as a data input with 30 % of the cycle beyond it. In the block that input is ``epoch_q ^ flip`` of the commit participant, so the path from the flip logic through the overlap compares into the builder's row register is only checked in part.
 - The ACL stage is large: 517,602 cells at the reduced size (``make synth UNIT=bf_acl``), about half of them in the 832 granule decoders of its 32 banks, which every lookup reads.
 - A sync in the ACL replay that meets a double-bit error leaves that row's shadow halves as they were, and the replay goes on. Only the error counters show it.
 - ACL adds and deletes go through the installer one at a time, and the parser waits for each, so a batch of ACL rules takes at least two frames a rule and holds route records behind it.
