@@ -8,12 +8,12 @@ Not built
 
 - The route engine tries only one sibling (the right one where it exists) before splitting or joining.
 - ``make coverage`` has not completed a run.
-- The checkers of the node pool (``bf_mem_pool_chk``) and of the commit link (``bf_tpc_link_chk``) have run in the unit tests of bf_mem and bf_tpc only, not in a top-level test.
 - The link layer of the commit unit (``bf_tpc_link``) has a formal proof of duplicate suppression on the receive side only. Its sequence numbers on the send side and its retransmission have no proof.
 
 Failing tests
 -------------
 
+- test ``top_long_churn``: the node pool's checker (``bf_mem_pool_chk``), new in this release, fires six times at level 5 of card 0 with seed 1. Three replace events carry node 0, which the checker does not hold as a live node of an older batch (t=746210, 751202, 1040802), and three commit drains free nodes 505, 49 and 297, which the checker never saw replaced. The test's own checks pass (results, census and free counts against the walk), and the same messages come with and without the bit RAM of the batch's nodes. Whether the route engine sends a wrong replace index or the checker misreads the event has not been found.
 - test ``top_pool_exhaust``: the test takes the level with the lowest free count while its growth batches fail as the exhausted one, which no longer holds with the sized reserves. With seed 1, level 4 of card 1 stops at its reserve of 16 free nodes while levels 1 and 2, which the trees never reach, keep all 8 of theirs, so the test picks level 2 and finds no route under a level-2 node to delete (t=1401772). Its delete batch also asks for as many deletes as the level has free nodes, more than the 4 that the interface specification guarantees in the reduced build, so it has to be written again from the reserve rule.
 - test ``top_late_commit``: the agent now requires a late COMMIT to flip in cycle k + 9 after its last beat, as the Commit protocol document gives it. The commit unit of this branch flips earlier: at seed 1, three lookups of card 2 accepted at edges 31037 to 31039 answered from the new epoch before that cycle. The rows ``top_lossy_commit``, ``top_partial_commit``, ``top_mixed_churn_lossy`` and the other rows whose COMMITs can arrive late use the same check and were not run on this branch.
 - test ``top_recovery_cut_link``: written to the recovery of the Commit protocol document, which waits for a silent card (COORD_STATUS bit 9, COORD_SILENT, interrupt 9). The commit unit of this branch ends recovery by COORD_TIMEOUT instead, so the test must fail here. It has not been run, on this branch or on a design with the new recovery.
@@ -31,6 +31,10 @@ Failing tests
 Deliberate test bugs that survive
 ---------------------------------
 
+- mutant ``100``: the uncorrectable interrupt takes the next-hop and ACL sources together instead of either. ``top_ecc`` raises double-bit errors in node words, which the pool source reports alone, so no test checks the interrupt for an error in the next-hop or ACL tables alone.
+- mutant ``101``: the same for the ACL and host sources. No test checks the interrupt for an error in the ACL or host tables alone.
+- mutant ``102``: the top's write array between the route engine and its wrapper is widened by two elements that nothing drives or reads. This rests on reading the RTL, and no equivalence proof was run.
+- mutant ``103``: the same for the top's write array into bf_mem.
 - mutant ``26``: the parser's drop flag set during a discard is redundant while the batch's discard signal cannot fall in the middle of a record, so no test of bf_build can see it. An equivalence proof of bf_build with the replay cut out ended with a counterexample that starts from a state the design cannot reach, and was not completed.
 - mutant ``27``: proved equivalent by eqy (``mutants/equiv/27.eqy``), because the widened part-select is truncated to the root index width.
 - mutant ``45``: proved equivalent by eqy (``mutants/equiv/45.eqy``), because the extra granule decoder it adds reads past the end of the row and drives nothing.
