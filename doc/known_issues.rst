@@ -13,7 +13,6 @@ Not built
 Failing tests
 -------------
 
-- test ``top_long_churn``: the node pool's checker (``bf_mem_pool_chk``), new in this release, fires six times at level 5 of card 0 with seed 1. Three replace events carry node 0, which the checker does not hold as a live node of an older batch (t=746210, 751202, 1040802), and three commit drains free nodes 505, 49 and 297, which the checker never saw replaced. The test's own checks pass (results, census and free counts against the walk), and the same messages come with and without the bit RAM of the batch's nodes. Whether the route engine sends a wrong replace index or the checker misreads the event has not been found.
 - test ``top_pool_exhaust``: the test takes the level with the lowest free count while its growth batches fail as the exhausted one, which no longer holds with the sized reserves. With seed 1, level 4 of card 1 stops at its reserve of 16 free nodes while levels 1 and 2, which the trees never reach, keep all 8 of theirs, so the test picks level 2 and finds no route under a level-2 node to delete (t=1401772). Its delete batch also asks for as many deletes as the level has free nodes, more than the 4 that the interface specification guarantees in the reduced build, so it has to be written again from the reserve rule.
 - test ``top_late_commit``: the agent now requires a late COMMIT to flip in cycle k + 9 after its last beat, as the Commit protocol document gives it. The commit unit of this branch flips earlier: at seed 1, three lookups of card 2 accepted at edges 31037 to 31039 answered from the new epoch before that cycle. The rows ``top_lossy_commit``, ``top_partial_commit``, ``top_mixed_churn_lossy`` and the other rows whose COMMITs can arrive late use the same check and were not run on this branch.
 - test ``top_recovery_cut_link``: written to the recovery of the Commit protocol document, which waits for a silent card (COORD_STATUS bit 9, COORD_SILENT, interrupt 9). The commit unit of this branch ends recovery by COORD_TIMEOUT instead, so the test must fail here. It has not been run, on this branch or on a design with the new recovery.
@@ -104,7 +103,7 @@ Weaknesses
 - Routes are sorted only within a chunk of 64, and a next-hop or group record between routes ends the chunk and waits until the sorter is empty, so batches that interleave the two gain little from sorting.
 - The update sorter's ordering is proved only to a bound (``make formal``), 24 cycles in the default build and 20 in the minimal build, with chunks of two routes. That covers one whole chunk and the start of the next. Keys vary in four bits and VRFs in one, and that each event carries its route's record unaltered is checked in simulation only. Longer bounds and the record check did not finish within 5 minutes.
 - The FIFO wrapper's RAM structure is proved only to 16 cycles (``make formal``). Runs of PDR and of k-induction on it did not end within 5 minutes. The structure in flops is proved without a bound.
-- The node pool is proved at one level of 8 nodes, with the memory unit's use of it as assumptions (``make formal``). That the builder keeps to those rules is checked by ``a_replace_live`` in simulation only.
+- The node pool is proved at one level of 8 nodes, with the memory unit's use of it as assumptions (``make formal``). The proof assumes that a replaced node was handed out in an older batch, while a join and a root lowering also replace a node of the open batch, which leaves through the replaced log on a commit and through the new log on an abort. That case is checked by the pool's checker in simulation only, and the proof's helper assertions would have to let a node be in both sets of the batch to cover it.
 - A lookup is flagged uncorrectable when any host row it reads holds a double-bit error, even a row that cannot hold its route.
 - The host and ACL scrubbers read one row in a frame, and only in frames whose slot the installer leaves free on that way. An idle pass over host table A takes 10,240 frames (163,840 cycles) at the default size and one over the ACL rows 5,120 frames, so SCRUB_PASSES rises far less often than the node scrubber alone finishes its passes.
 - Each host installer takes one route at a time: two frames for a route whose buckets have room, and up to about 95 frames at the search bound. The next route's reads do not overlap the previous route's write.

@@ -65,7 +65,7 @@ module bf_mem_pool_chk import bf_pkg::*; #(
   assign free_owned = free_in_range && owned_q[free_slot];
   assign free_created = free_in_range && created_q[free_slot];
   assign free_replaced = free_in_range && replaced_q[free_slot];
-  assign replace_live = replace_in_range && owned_q[replace_slot] && !created_q[replace_slot];
+  assign replace_live = replace_in_range && owned_q[replace_slot];
   assign drain_end = drain_q && !drain;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -133,9 +133,10 @@ module bf_mem_pool_chk import bf_pkg::*; #(
     end
   end
 
-  // the builder replaces only live nodes of older batches
+  // A join or a root lowering can also replace a node of the open batch, which then leaves through
+  // the replaced log on a commit and through the new log on an abort.
   a_replace_live: assert property (replace |-> replace_live)
-    else $error("level %0d: replaced node %0d is not a live node of an older batch", LEVEL, replace_index);
+    else $error("level %0d: replaced node %0d is not in use", LEVEL, replace_index);
 
   // free-list exclusivity
   a_grant_free: assert property (alloc_ok |-> alloc_in_range && !alloc_owned)
