@@ -14,18 +14,17 @@ Failing tests
 -------------
 
 - test ``top_pool_exhaust``: the test takes the level with the lowest free count while its growth batches fail as the exhausted one, which no longer holds with the sized reserves. With seed 1, level 4 of card 1 stops at its reserve of 16 free nodes while levels 1 and 2, which the trees never reach, keep all 8 of theirs, so the test picks level 2 and finds no route under a level-2 node to delete (t=1401772). Its delete batch also asks for as many deletes as the level has free nodes, more than the 4 that the interface specification guarantees in the reduced build, so it has to be written again from the reserve rule.
-- test ``top_late_commit``: the agent now requires a late COMMIT to flip in cycle k + 9 after its last beat, as the Commit protocol document gives it. The commit unit of this branch flips earlier: at seed 1, three lookups of card 2 accepted at edges 31037 to 31039 answered from the new epoch before that cycle. The rows ``top_lossy_commit``, ``top_partial_commit``, ``top_mixed_churn_lossy`` and the other rows whose COMMITs can arrive late use the same check and were not run on this branch.
-- test ``top_recovery_cut_link``: written to the recovery of the Commit protocol document, which waits for a silent card (COORD_STATUS bit 9, COORD_SILENT, interrupt 9). The commit unit of this branch ends recovery by COORD_TIMEOUT instead, so the test must fail here. It has not been run, on this branch or on a design with the new recovery.
-- test ``top_recovery_cut_unmask``: needs the same recovery and a card taken out of it by COORD_MASK. Not run.
-- test ``top_lagging_abort``: written to the lagging-card rules of the Commit protocol document. Not run.
-- test ``top_lagging_reset``: needs the finished record in PREPARE and the out-of-sync discard (PART_STATUS bit 7, interrupt 10), which the commit unit of this branch does not have. Not run.
-- test ``top_pool_reserve``: needs the pool reserve sized per level with its guaranteed delete batch, which the pool of this branch does not have. It was not run on this branch, and passed on this branch merged with the pool and build-option changes (seed 1, level 4 held at its reserve of 16).
+- test ``top_late_commit``: the card agent now requires a late COMMIT to flip in cycle k + 9 after its last beat, as the Commit protocol document gives it. It passed on the new commit unit merged with the new tests before their last changes, and has not been run on the final design outside the CI run.
+- test ``top_recovery_cut_link``: passed on the new commit unit merged with the new tests before their last changes (seed 1), and has not been run on the final design outside the CI run.
+- test ``top_recovery_cut_unmask``: its only run on the merged design was ended by the out-of-memory killer, so it has not been run to its end.
+- test ``top_lagging_abort``: on the new commit unit merged with the new tests before their last changes (seed 1), batch 4, which includes the card that had lagged, aborted on every card at t=86532 where the test expects a commit. Card 4, which never lagged, reported batch 4 failed (interrupt 1), so its NACK aborted the batch. Whether its builder failed on the test's records or on a fault of the design has not been found.
+- test ``top_lagging_reset``: its only run on the merged design was ended by the out-of-memory killer, so it has not been run to its end.
+- test ``top_pool_reserve``: passed on the pool reserve merged with the new tests (seed 1, level 4 held at its reserve of 16), and has not been run on the final design outside the CI run.
 
 - ``unit_sort`` and ``unit_sort_min`` fail under Verilator in ``make coverage``, at t=125000 in their event check (an event of route 1 where route 2 is expected), although they pass in the simulator. The cause has not been looked for.
 - ``unit_cuckoo`` does not build under Verilator. With loops unrolled up to 1,024 passes, Verilator stops on duplicate declarations of ``key__Vnext`` and ``key__Vmore`` in the loops of its testbench (``tb_cuckoo.sv`` lines 330, 391, 539 and 597). It was not tried without the unrolling.
 
-- test ``top_update_rate``: with the route engine's new-node RAM as first written, the engine checker found the answers for level 4 node 7 and level 5 node 151 of card 0 taken as old against its record of the batch's allocations, from the end of the batch on (seed 1). Every result matched the model and BATCH_CYCLES stayed at 93,077. The RAM now looks up only the returns that the path takes. That change passed ``unit_build_tree`` and ``unit_build_tree_min``, and this row has not been run with it.
-- test ``top_steady_churn``: the same checker message before that change, in a run that was stopped early. It has not been run with the change.
+- test ``top_steady_churn``: with the route engine's new-node RAM as first written, the engine checker reported nodes taken as old in a run that was stopped early. After the change that looks up only the returns the path takes, ``top_update_rate`` and ``top_long_churn`` pass, and this row has not been run outside the CI run.
 
 Deliberate test bugs that survive
 ---------------------------------
