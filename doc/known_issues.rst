@@ -45,9 +45,9 @@ Targets not met
 - The route engine meets 1.739 ns only on the synthesis estimate with buffering, by 59.5 ps as a whole (``make synth UNIT=bf_build_tree``). With ideal clocks and unbuffered nets its netlist slack is −337.8 ps as a whole, from the run flag through the pass key into the separator unit's key register, and −276.8 ps in the write queues (``make synth UNIT=bf_build_tree_wq``), from a queue's head pointer through the address compares of a probe return. The path, slot, split, shift, join and separator units have not changed since the figures of the README were taken, and their netlist slacks then reached −401 ps.
 - The shift datapath bf_build_tree_rotate misses 1.739 ns when synthesized alone, by 180.4 ps on the estimate (``make synth UNIT=bf_build_tree_rotate``), from the shift amount through the index arithmetic of the moved entries to the receiving node. It missed by 158.5 ps before its source places were bounded to the node, and the checks of those bounds lie on this path. It holds no registers, so alone it has the port budgets of a unit (30 % of the cycle at each side), while in bf_build_tree_shift it lies between that unit's registers. No change was tried for the clock. bf_build_tree_shift, which holds it between registers, meets the clock by 1.4 ps (``make synth UNIT=bf_build_tree_shift``).
 - The whole block has not been synthesized at the full size. Three runs of ``make synth`` were stopped by the machine running out of memory (the synthesis tool held 3.5 GB when the system, shared with other jobs, ran out). The route engine holds a register bit for every pool node (117,376 bits at the full size against 608 at the reduced size) and is the largest part of that run. It was not tried again, because the reduced run alone held 4.3 GB at its peak, so a full-size run within 10 GB could not be shown. The full-size units that were synthesized alone are listed in the README.
-- ``make pnr`` passes bf_key, bf_csr, bf_csr_frame and bf_sort at the reduced size, and fails bf_nh, bf_host and bf_tree. bf_key, bf_csr and bf_csr_frame passed before the port clock followed the clock tree (``tools/align_clocks.tcl``), and have not been run since.
-- bf_nh and bf_host miss hold at both corners, by 309.7 ps and 388.4 ps at WC and by 186.2 ps and 228.9 ps at BC, on paths from the builder's access ports into the data and address pins of their RAM macros. These runs timed the ports against a port clock without the latency of the tree (about 345 ps at the macros of bf_nh), because the flow variable that should align it did not reach the steps. bf_sort, laid out after the port clock was aligned, meets hold. Neither unit has been run with the aligned port clock.
-- bf_tree stops at pin placement, because its 16,578 ports do not fit the perimeter of a die sized by its cells. Its settings now give it a fixed 420 um die, which has not been run.
+- ``make pnr`` passes bf_key, bf_nh, bf_csr, bf_csr_frame and bf_sort at the reduced size, and fails bf_host and bf_tree.
+- bf_host misses hold at BC by 5.6 ps (``make pnr UNIT=bf_host``), on the path from the table B row register ``u_table_b.row_c6`` to the port ``host_build_b_return``, which has only a buffer between the register and the port. It meets setup at WC (+141.0 ps), hold at WC (+9.7 ps) and setup at BC, with every net routed, no router violation and the routed netlist proved equal. Its first layout, before the port clock followed the clock tree, missed hold by 388.4 ps at WC and 228.9 ps at BC at the inputs of its RAM macros.
+- bf_tree stopped at pin placement in its first layout, because its 16,578 ports do not fit the perimeter of a die sized by its cells. Its second layout, with a fixed 420 um die, was not finished.
 - bf_mem, bf_acl, bf_build, bf_tpc and the whole block have not been laid out.
 
 Weaknesses
