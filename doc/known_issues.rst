@@ -47,7 +47,7 @@ Targets not met
 - The whole block has not been synthesized at the full size. Three runs of ``make synth`` were stopped by the machine running out of memory (the synthesis tool held 3.5 GB when the system, shared with other jobs, ran out). The route engine holds a register bit for every pool node (117,376 bits at the full size against 608 at the reduced size) and is the largest part of that run. It was not tried again, because the reduced run alone held 4.3 GB at its peak, so a full-size run within 10 GB could not be shown. The full-size units that were synthesized alone are listed in the README.
 - ``make pnr`` passes bf_key, bf_nh, bf_csr, bf_csr_frame and bf_sort at the reduced size, and fails bf_host and bf_tree.
 - bf_host misses hold at BC by 5.6 ps (``make pnr UNIT=bf_host``), on the path from the table B row register ``u_table_b.row_c6`` to the port ``host_build_b_return``, which has only a buffer between the register and the port. It meets setup at WC (+141.0 ps), hold at WC (+9.7 ps) and setup at BC, with every net routed, no router violation and the routed netlist proved equal. Its first layout, before the port clock followed the clock tree, missed hold by 388.4 ps at WC and 228.9 ps at BC at the inputs of its RAM macros.
-- bf_tree stopped at pin placement in its first layout, because its 16,578 ports do not fit the perimeter of a die sized by its cells. Its second layout, with a fixed 420 um die, was not finished.
+- bf_tree misses hold by 136.8 ps at both corners (``make pnr UNIT=bf_tree``), on paths that pass straight through the unit from the node words ``mem_tree_word`` to the probe returns ``tree_build_probe_return``. Both ends are ports, so the unit alone sees a wire between a 20 ps input and a 0 ps output, while in the block the path starts at a RAM macro's read data and ends at a register of the builder. It meets setup (+68.0 ps at WC, +291.6 ps at BC), with every net routed, no router violation and the routed netlist (92,716 cells) proved equal. Its first layout stopped at pin placement, because its 16,578 ports did not fit the perimeter of a die sized by its cells, and it now has a fixed 420 um die.
 - bf_mem, bf_acl, bf_build, bf_tpc and the whole block have not been laid out.
 
 Weaknesses
