@@ -7,7 +7,7 @@ Not built
 ---------
 
 - The route engine tries only one sibling (the right one where it exists) before splitting or joining.
-- ``make coverage`` has not completed a run.
+- The test plan's cover points are counted by named cover calls in the testbench (``COVER`` lines in each log), not by covergroups, and no report lists every bin with the test that hit it. Records and batches are drawn by the stimulus functions of the model package, not by classes with rand fields and constraints.
 - The link layer of the commit unit (``bf_tpc_link``) has a formal proof of duplicate suppression on the receive side only. Its sequence numbers on the send side and its retransmission have no proof.
 
 Failing tests
