@@ -29,6 +29,7 @@ Failing tests
 Deliberate test bugs that survive
 ---------------------------------
 
+- mutant ``75``: the sibling shift's loop over the receiver's keys runs one place past the last key. It was killed by ``unit_build_tree`` before the shift datapath moved into bf_build_tree_shift and its types were packed, and survives since. Whether the extra pass can change a result or a key has not been analysed, and no equivalence proof was run.
 - mutant ``100``: the uncorrectable interrupt takes the next-hop and ACL sources together instead of either. ``top_ecc`` raises double-bit errors in node words, which the pool source reports alone, so no test checks the interrupt for an error in the next-hop or ACL tables alone.
 - mutant ``101``: the same for the ACL and host sources. No test checks the interrupt for an error in the ACL or host tables alone.
 - mutant ``102``: the top's write array between the route engine and its wrapper is widened by two elements that nothing drives or reads. This rests on reading the RTL, and no equivalence proof was run.
