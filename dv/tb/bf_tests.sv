@@ -760,7 +760,7 @@ package bf_test_pkg;
       a.reg_expect(REG_LINK_TIMEOUT, 32'h400, 32'hFFFF_FFFF, "LINK_TIMEOUT");
 
       // unmapped addresses
-      unmapped = '{16'h0010, 16'h001C, 16'h0028, 16'h003C, 16'h0054, 16'h0058, 16'h0088, 16'h00FC, 16'h012C, 16'h013C,
+      unmapped = '{16'h0010, 16'h001C, 16'h0028, 16'h003C, 16'h0054, 16'h0058, 16'h0088, 16'h00FC, 16'h0130, 16'h013C,
                    16'h014C, 16'h0200, 16'h8000, 16'hFFFC};
       foreach (unmapped[i]) begin
         a.axil_read(unmapped[i], data, resp);
