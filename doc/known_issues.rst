@@ -16,7 +16,7 @@ Failing tests
 - test ``top_pool_exhaust``: the test takes the level with the lowest free count while its growth batches fail as the exhausted one, which no longer holds with the sized reserves. With seed 1, level 4 of card 1 stops at its reserve of 16 free nodes while levels 1 and 2, which the trees never reach, keep all 8 of theirs, so the test picks level 2 and finds no route under a level-2 node to delete (t=1401772). Its delete batch also asks for as many deletes as the level has free nodes, more than the 4 that the interface specification guarantees in the reduced build, so it has to be written again from the reserve rule.
 - test ``top_late_commit``: the card agent now requires a late COMMIT to flip in cycle k + 9 after its last beat, as the Commit protocol document gives it. It passed on the new commit unit merged with the new tests before their last changes, and has not been run on the final design outside the CI run.
 - test ``top_recovery_cut_link``: passed on the new commit unit merged with the new tests before their last changes (seed 1), and has not been run on the final design outside the CI run.
-- test ``top_recovery_cut_unmask``: its only run on the merged design was ended by the out-of-memory killer, so it has not been run to its end.
+- test ``top_recovery_cut_unmask``: fails in ``make test`` (seed 1). After software clears card 1 from COORD_MASK during recovery, the coordinator's link still retransmits the STATUS_REQ it had sent to card 1 (sequence numbers 1 to 3 at t=188060), and the test takes any frame to a card outside the mask as an error. The Commit protocol document says that recovery no longer waits for such a card, not whether frames already sent to it stop, so the specification must decide before either side is changed.
 - test ``top_lagging_abort``: on the new commit unit merged with the new tests before their last changes (seed 1), batch 4, which includes the card that had lagged, aborted on every card at t=86532 where the test expects a commit. Card 4, which never lagged, reported batch 4 failed (interrupt 1), so its NACK aborted the batch. Whether its builder failed on the test's records or on a fault of the design has not been found.
 - test ``top_lagging_reset``: its only run on the merged design was ended by the out-of-memory killer, so it has not been run to its end.
 - test ``top_pool_reserve``: passed on the pool reserve merged with the new tests (seed 1, level 4 held at its reserve of 16), and has not been run on the final design outside the CI run.
