@@ -14,17 +14,13 @@ Failing tests
 -------------
 
 - test ``top_pool_exhaust``: the test takes the level with the lowest free count while its growth batches fail as the exhausted one, which no longer holds with the sized reserves. With seed 1, level 4 of card 1 stops at its reserve of 16 free nodes while levels 1 and 2, which the trees never reach, keep all 8 of theirs, so the test picks level 2 and finds no route under a level-2 node to delete (t=1401772). Its delete batch also asks for as many deletes as the level has free nodes, more than the 4 that the interface specification guarantees in the reduced build, so it has to be written again from the reserve rule.
-- test ``top_late_commit``: the card agent now requires a late COMMIT to flip in cycle k + 9 after its last beat, as the Commit protocol document gives it. It passed on the new commit unit merged with the new tests before their last changes, and has not been run on the final design outside the CI run.
-- test ``top_recovery_cut_link``: passed on the new commit unit merged with the new tests before their last changes (seed 1), and has not been run on the final design outside the CI run.
 - test ``top_recovery_cut_unmask``: fails in ``make test`` (seed 1). After software clears card 1 from COORD_MASK during recovery, the coordinator's link still retransmits the STATUS_REQ it had sent to card 1 (sequence numbers 1 to 3 at t=188060), and the test takes any frame to a card outside the mask as an error. The Commit protocol document says that recovery no longer waits for such a card, not whether frames already sent to it stop, so the specification must decide before either side is changed.
-- test ``top_lagging_abort``: on the new commit unit merged with the new tests before their last changes (seed 1), batch 4, which includes the card that had lagged, aborted on every card at t=86532 where the test expects a commit. Card 4, which never lagged, reported batch 4 failed (interrupt 1), so its NACK aborted the batch. Whether its builder failed on the test's records or on a fault of the design has not been found.
-- test ``top_lagging_reset``: its only run on the merged design was ended by the out-of-memory killer, so it has not been run to its end.
-- test ``top_pool_reserve``: passed on the pool reserve merged with the new tests (seed 1, level 4 held at its reserve of 16), and has not been run on the final design outside the CI run.
+- test ``top_lagging_abort``: fails in ``make test`` (seed 1). Batch 4, which includes the card that had lagged, aborts on every card at t=86532 where the test expects a commit. Card 4, which never lagged, reports batch 4 failed (interrupt 1), so its NACK aborts the batch. Whether its builder failed on the test's records or on a fault of the design has not been found.
+- test ``top_lagging_reset``: fails in ``make test`` (seed 1) in the same way as ``top_lagging_abort``. Batch 4, committed without the lagging card, aborts on the other cards at t=78104 where the test expects a commit, with the supervisor's card showing interrupts 0, 3 and 8. The cause has not been looked for.
 
 - ``unit_sort`` and ``unit_sort_min`` fail under Verilator in ``make coverage``, at t=125000 in their event check (an event of route 1 where route 2 is expected), although they pass in the simulator. The cause has not been looked for.
 - ``unit_cuckoo`` does not build under Verilator. With loops unrolled up to 1,024 passes, Verilator stops on duplicate declarations of ``key__Vnext`` and ``key__Vmore`` in the loops of its testbench (``tb_cuckoo.sv`` lines 330, 391, 539 and 597). It was not tried without the unrolling.
 
-- test ``top_steady_churn``: with the route engine's new-node RAM as first written, the engine checker reported nodes taken as old in a run that was stopped early. After the change that looks up only the returns the path takes, ``top_update_rate`` and ``top_long_churn`` pass, and this row has not been run outside the CI run.
 
 Deliberate test bugs that survive
 ---------------------------------
@@ -69,6 +65,7 @@ Targets not met
 Weaknesses
 ----------
 
+- CI misses the requirements' aim of half an hour. On a clean clone on this machine, lint, elab and formal took about 11 minutes, and the simulator rows of ``make test`` ran for over 70 minutes with most five-card rows scheduled two at a time, because they had no measured peak in ``dv/tests.figures`` yet. The figures of that run are now in the file. The Verilator rows and a whole ``.ci/run`` after that change have not been timed.
 - Units are laid out alone, with budgets at their ports. A data port leaves 30 % of the cycle to the logic beyond it, and a port that the block joins straight to a register of another unit leaves 10 %. A path that crosses two units with logic at both ends can therefore take up to 70 % of the cycle in each, and only a layout of the whole block can show that it meets the clock. The registered ports are listed by hand in ``pnr/bf_layout.sdc``, for bf_key, bf_tree, bf_host and bf_nh only, and every other port of those units has the 30 % budget.
 - The layout of bf_key times the range-overlap check from ``tpc_key_epoch`` as a data input with 30 % of the cycle beyond it. In the block that input is ``epoch_q ^ flip`` of the commit participant, so the path from the flip logic through the overlap compares into the builder's row register is only checked in part.
 - The ACL stage is large: 517,602 cells at the reduced size (``make synth UNIT=bf_acl``), about half of them in the 832 granule decoders of its 32 banks, which every lookup reads.
