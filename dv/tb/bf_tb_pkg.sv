@@ -743,14 +743,20 @@ package bf_tb_pkg;
     // both directions of one card's link, with every frame in flight on it lost
     function void cut_link(int card);
       cut[card] = 1'b1;
+      // plain loops: Verilator 5.052 fails internally on find() with over an array element
       for (int c = 0; c < CARDS; c++) begin
         int held;
         held = inbox[c].size();
         if (c == card) inbox[c].delete();
-        else inbox[c] = inbox[c].find(f) with (f.source != card);
+        else begin
+          for (int i = inbox[c].size() - 1; i >= 0; i--)
+            if (inbox[c][i].source == card) inbox[c].delete(i);
+        end
         dropped += held - inbox[c].size();
       end
-      if (coordinator != null) coordinator.inbox = coordinator.inbox.find(f) with (f.source != card);
+      if (coordinator != null)
+        for (int i = coordinator.inbox.size() - 1; i >= 0; i--)
+          if (coordinator.inbox[i].source == card) coordinator.inbox.delete(i);
       cover_hit("link_cut");
     endfunction
 
