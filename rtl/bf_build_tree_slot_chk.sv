@@ -9,9 +9,12 @@ module bf_build_tree_slot_chk (
 
 `ifndef SYNTHESIS
 
-  // the pass pipeline drains before the unit goes idle, and holds nothing out of reset
-  a_idle_drained: assert property (@(posedge clk) disable iff (!rst_n)
-    idle |-> !fetch_valid && !compare_valid && !rule_valid);
+  // The pass pipeline drains before the unit goes idle, and holds nothing out of reset. Reset
+  // is part of the antecedent instead of a disable iff, because the simulator kept memory for
+  // every attempt of this nearly always true antecedent under disable iff, over 300 MB a card
+  // in the first 50,000 cycles of a top-level test.
+  a_idle_drained: assert property (@(posedge clk)
+    rst_n && idle |-> !fetch_valid && !compare_valid && !rule_valid);
 
 `endif
 
