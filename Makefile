@@ -12,7 +12,12 @@ size_suffix = $(if $(filter full,$(1)),_full)
 
 .PHONY: ci lint test regress elab synth reads gls model mutants capacity coverage pnr clean
 
-ci: lint elab formal mutants test
+# every check of CI in one run of the test runner: lint, elab, formal and mutants as rows of
+# dv/ci.list beside the simulator and Verilator rows, under one memory budget, longest first
+ci: | $(BUILD)
+	@rm -f $(BUILD)/verilator/*/built $(BUILD)/verilator/*/failed; \
+	BUILD=$(BUILD) VERILATOR_LOCK=build VERILATOR_OUT=$(BUILD)/verilator \
+	  dv/run_tests.sh dv/ci.list,dv/tests.list,dv/verilator.list=$${VERILATOR_SIM:-dv/verilator.sh} $(BUILD)/ci
 
 # lint, every build at both sizes, LINT_JOBS Verilator runs at once (3.4 GB each at the full size), waivers in lint/waivers.vlt
 lint: | $(BUILD)
@@ -25,23 +30,17 @@ lint: | $(BUILD)
 	if ls $(BUILD)/lint_*.fail >/dev/null 2>&1; then cat $(BUILD)/lint_*.fail; grep -h "^%" $(BUILD)/lint_*.txt; exit 1; fi; \
 	echo "lint: $(BUILDS), full and reduced size, clean"
 
-# unit and top-level tests in the simulator, then the top-level tests under Verilator
+# unit and top-level tests in the simulator and the top-level rows under Verilator, side by side
 test:
-	@status=0; \
-	dv/run_tests.sh dv/tests.list $(BUILD)/test || status=1; \
-	rm -f $(BUILD)/verilator/*/built $(BUILD)/verilator/*/failed; \
-	SIM=$${VERILATOR_SIM:-dv/verilator.sh} VERILATOR_OUT=$(BUILD)/verilator \
-	  dv/run_tests.sh dv/verilator.list $(BUILD)/test_verilator || status=1; \
-	exit $$status
+	@rm -f $(BUILD)/verilator/*/built $(BUILD)/verilator/*/failed; \
+	VERILATOR_LOCK=build VERILATOR_OUT=$(BUILD)/verilator \
+	  dv/run_tests.sh dv/tests.list,dv/verilator.list=$${VERILATOR_SIM:-dv/verilator.sh} $(BUILD)/test
 
 # every row of both lists at its full length, outside CI; rows with a +ci_ plusarg run shorter in make test
 regress:
-	@status=0; \
-	TEST_LENGTH=full dv/run_tests.sh dv/tests.list $(BUILD)/regress || status=1; \
-	rm -f $(BUILD)/verilator/*/built $(BUILD)/verilator/*/failed; \
-	TEST_LENGTH=full SIM=$${VERILATOR_SIM:-dv/verilator.sh} VERILATOR_OUT=$(BUILD)/verilator \
-	  dv/run_tests.sh dv/verilator.list $(BUILD)/regress_verilator || status=1; \
-	exit $$status
+	@rm -f $(BUILD)/verilator/*/built $(BUILD)/verilator/*/failed; \
+	TEST_LENGTH=full VERILATOR_LOCK=build VERILATOR_OUT=$(BUILD)/verilator \
+	  dv/run_tests.sh dv/tests.list,dv/verilator.list=$${VERILATOR_SIM:-dv/verilator.sh} $(BUILD)/regress
 
 # line and branch coverage of the RTL under Verilator, every unit and top-level row of the test
 # list in both builds, exclusions in dv/coverage/exclude.vlt

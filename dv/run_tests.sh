@@ -1,10 +1,14 @@
 #!/bin/bash
-# runs the rows of a test list side by side as memory allows and prints a closing count
+# runs the rows of one or more test lists side by side as memory and cores allow, longest first,
+# and prints a closing count
+# usage: run_tests.sh LIST[=SIM][,LIST[=SIM]]... [OUT]
 # row: name defines top lists random-module [plusargs...]
+# a row whose top is make runs make on the targets in its lists field, with its plusargs as
+# make variables, and passes when make exits 0
 set -u
-list="$1"
+lists="$1"
 out="${2:-build/test}"
-sim="${SIM:-tools/sim.sh}"
+default_sim="${SIM:-tools/sim.sh}"
 figures="${FIGURES:-dv/tests.figures}"
 mkdir -p "$out"
 rm -f "$out"/*.time "$out/figures.txt"
@@ -16,57 +20,70 @@ available=$(awk '/^MemAvailable:/ {print int($2 / 1024)}' /proc/meminfo)
 margin="${TEST_MEMORY_MARGIN:-1024}"
 budget="${TEST_MEMORY:-$((available - margin))}"
 [ "$budget" -ge 1 ] 2>/dev/null || budget=1
-jobs="${JOBS:-$(nproc)}"
+cores="${JOBS:-$(nproc)}"
 length="${TEST_LENGTH:-ci}"
 case "$length" in
   ci | full) ;;
   *) echo "TEST_LENGTH must be ci or full, not $length"; exit 2 ;;
 esac
 
-# peak memory of each row from its last measurement in MB, with a tenth on top for other seeds and
-# tool versions; a row with no figure is taken as the largest row of the file, and at least as a
-# five-card top-level test
-declare -A need=()
+# peak memory (MB), time (s) and cores of each row from its last measurement, with a tenth on top
+# of the peak for other seeds and tool versions; a row with no figure is taken as the largest row
+# of the file, at least as a five-card top-level test, and is started first
+declare -A need=() seconds_of=() cores_of=()
 largest=6144
 if [ -r "$figures" ]; then
-  while read -r name peak seconds; do
+  while read -r name peak seconds threads; do
     [[ "$name" =~ ^# || -z "$name" || ! "$peak" =~ ^[0-9]+$ ]] && continue
     need[$name]=$((peak + peak / 10))
+    seconds_of[$name]=${seconds:-0}
+    [[ "${threads:-}" =~ ^[0-9]+$ ]] && cores_of[$name]=$threads
     [ "${need[$name]}" -gt "$largest" ] && largest=${need[$name]}
   done < "$figures"
 fi
 
 run_one() {
-  local name="$1" defines="$2" top="$3" lists="$4" random_module="$5"
-  shift 5
-  local args=(-t "$top" -s "${SEED:-1}")
-  [ "$random_module" != "-" ] && args+=(-r "$random_module")
-  [ "$defines" != "-" ] && for d in ${defines//,/ }; do args+=(-D "$d"); done
-  for f in ${lists//,/ }; do
-    case "$f" in
-      *.f) args+=(-f "$f") ;;
-      *) args+=("$f") ;;
-    esac
-  done
-  # a plusarg +ci_NAME=VALUE gives a CI length, which the full length (TEST_LENGTH=full) leaves out
-  local plusargs=()
-  for a in "$@"; do
-    case "$a" in
-      +ci_*) [ "$length" = ci ] && plusargs+=("+${a#+ci_}") ;;
-      *) plusargs+=("$a") ;;
-    esac
-  done
+  local sim="$1" name="$2" defines="$3" top="$4" list_field="$5" random_module="$6"
+  shift 6
   local log="$out/$name.log"
+  local command=()
+  if [ "$top" = make ]; then
+    command=(make --no-print-directory BUILD="${BUILD:-build}" ${list_field//,/ } "$@")
+  else
+    local args=(-t "$top" -s "${SEED:-1}")
+    [ "$random_module" != "-" ] && args+=(-r "$random_module")
+    [ "$defines" != "-" ] && for d in ${defines//,/ }; do args+=(-D "$d"); done
+    for f in ${list_field//,/ }; do
+      case "$f" in
+        *.f) args+=(-f "$f") ;;
+        *) args+=("$f") ;;
+      esac
+    done
+    # a plusarg +ci_NAME=VALUE gives a CI length, which the full length (TEST_LENGTH=full) leaves out
+    local plusargs=()
+    for a in "$@"; do
+      case "$a" in
+        +ci_*) [ "$length" = ci ] && plusargs+=("+${a#+ci_}") ;;
+        *) plusargs+=("$a") ;;
+      esac
+    done
+    command=("$sim" "${args[@]}" "${plusargs[@]}")
+  fi
   /usr/bin/time -f "%e %M" -o "$out/$name.time" \
-    timeout "${TEST_TIMEOUT:-1800}" "$sim" "${args[@]}" "${plusargs[@]}" >"$log" 2>&1
+    timeout "${TEST_TIMEOUT:-1800}" "${command[@]}" >"$log" 2>&1
   local rc=$?
   local seconds peak
   read -r seconds peak < <(tail -1 "$out/$name.time" 2>/dev/null)
   echo "$name $((${peak:-0} / 1024)) ${seconds%.*}" >> "$out/figures.txt"
 
   # a row ended by a signal is never retried, and its reason goes into the summary
-  local verdict
-  if [ $rc -eq 0 ] && grep -q "^RESULT: PASS" "$log"; then
+  local verdict passed=0
+  if [ "$top" = make ]; then
+    [ $rc -eq 0 ] && passed=1
+  elif [ $rc -eq 0 ] && grep -q "^RESULT: PASS" "$log"; then
+    passed=1
+  fi
+  if [ $passed -eq 1 ]; then
     verdict="PASS $name"
   elif [ $rc -eq 124 ]; then
     verdict="FAIL $name (exit $rc, wall-clock time-out, log $log)"
@@ -80,29 +97,57 @@ run_one() {
   echo "$verdict" | tee -a "$out/summary.txt"
 }
 
-grep -v '^\s*#' "$list" | grep -v '^\s*$' > "$out/rows.txt"
-echo "test memory: $budget MB for the rows, at most $jobs at once, $length length"
+# rows of every list, each with the simulator of its list
+: > "$out/rows.txt"
+for entry in ${lists//,/ }; do
+  list="${entry%%=*}"
+  sim="$default_sim"
+  [ "$entry" != "$list" ] && sim="${entry#*=}"
+  [ -r "$list" ] || { echo "run_tests.sh: no list $list"; echo "0 passed, 1 failed"; exit 1; }
+  grep -v '^\s*#' "$list" | grep -v '^\s*$' | sed "s|^|$sim |" >> "$out/rows.txt"
+done
 
-# start a row when its figure and those of the rows running fit the budget; a row larger than
-# the budget runs alone
-declare -A running=()
+# longest first, and rows without a figure ahead of all
+pending=()
+while read -r sim name rest; do
+  pending+=("${seconds_of[$name]:-999999} $sim $name $rest")
+done < "$out/rows.txt"
+mapfile -t pending < <(printf '%s\n' "${pending[@]}" | sort -s -k1,1 -n -r)
+echo "test memory: $budget MB for the rows, $cores cores, $length length, ${#pending[@]} rows"
+
+# start the first pending row whose memory and cores fit beside the rows running; a row larger
+# than the budget runs alone
+declare -A running=() running_cores=()
 used=0
+busy=0
 finish_one() {
   local pid
   wait -n -p pid
   used=$((used - running[$pid]))
-  unset "running[$pid]"
+  busy=$((busy - running_cores[$pid]))
+  unset "running[$pid]" "running_cores[$pid]"
 }
-while read -r name rest; do
-  size=${need[$name]:-$largest}
-  while [ ${#running[@]} -gt 0 ] && { [ $((used + size)) -gt "$budget" ] || [ ${#running[@]} -ge "$jobs" ]; }; do
-    finish_one
+while [ ${#pending[@]} -gt 0 ]; do
+  started=0
+  for i in "${!pending[@]}"; do
+    read -r _ sim name rest <<< "${pending[i]}"
+    size=${need[$name]:-$largest}
+    width=${cores_of[$name]:-1}
+    if [ ${#running[@]} -eq 0 ] || { [ $((used + size)) -le "$budget" ] && [ $((busy + width)) -le "$cores" ]; }; then
+      # shellcheck disable=SC2086
+      run_one "$sim" "$name" $rest &
+      running[$!]=$size
+      running_cores[$!]=$width
+      used=$((used + size))
+      busy=$((busy + width))
+      unset "pending[i]"
+      pending=("${pending[@]}")
+      started=1
+      break
+    fi
   done
-  # shellcheck disable=SC2086
-  run_one "$name" $rest &
-  running[$!]=$size
-  used=$((used + size))
-done < "$out/rows.txt"
+  [ $started -eq 0 ] && finish_one
+done
 while [ ${#running[@]} -gt 0 ]; do
   finish_one
 done
