@@ -65,7 +65,7 @@ Targets not met
 Weaknesses
 ----------
 
-- CI misses the requirements' aim of half an hour. On a clean clone on this machine, lint, elab and formal took about 11 minutes, and the simulator rows of ``make test`` ran for over 70 minutes with most five-card rows scheduled two at a time, because they had no measured peak in ``dv/tests.figures`` yet. The figures of that run are now in the file. The Verilator rows and a whole ``.ci/run`` after that change have not been timed.
+- CI may still miss the requirements' aim of half an hour. ``make ci`` now runs lint, elab, formal and the deliberate test bugs as rows of ``dv/ci.list`` beside the simulator and Verilator rows, under one memory budget and longest row first, but a whole ``.ci/run`` of this scheme has not been timed, because the shared machine's memory ledger did not give it 20 GB in the time available. The rows of ``dv/ci.list`` and of ``dv/verilator.list`` have no figure in ``dv/tests.figures`` yet, so each is counted as the largest row and started first, which leaves room for only two of them at once. The last timed CI run took 4,542 s with the phases one after another.
 - Units are laid out alone, with budgets at their ports. A data port leaves 30 % of the cycle to the logic beyond it, and a port that the block joins straight to a register of another unit leaves 10 %. A path that crosses two units with logic at both ends can therefore take up to 70 % of the cycle in each, and only a layout of the whole block can show that it meets the clock. The registered ports are listed by hand in ``pnr/bf_layout.sdc``, for bf_key, bf_tree, bf_host and bf_nh only, and every other port of those units has the 30 % budget.
 - The layout of bf_key times the range-overlap check from ``tpc_key_epoch`` as a data input with 30 % of the cycle beyond it. In the block that input is ``epoch_q ^ flip`` of the commit participant, so the path from the flip logic through the overlap compares into the builder's row register is only checked in part.
 - The ACL stage is large: 517,602 cells at the reduced size (``make synth UNIT=bf_acl``), about half of them in the 832 granule decoders of its 32 banks, which every lookup reads.
@@ -108,6 +108,6 @@ Weaknesses
 - The installer's search is a random walk with one victim per bucket read, not a breadth-first search, and a bucket whose four entries are all on the path ends the search as a bound failure.
 - The replay copies each logged host row with one read and one write, and a row written several times in a batch is logged and copied that many times. The host log holds 2,048 rows a table at the default size (256 reduced), and an overflow fails the batch with reason 5.
 - The top-level tests that preload tables by hierarchical reference place host routes without moves, and such a load fails when both buckets of a route are full.
-- A five-card top-level row holds several times the memory of a one-card row. ``top_mixed_churn`` peaked at 7,642 MB and its lossy row at 7,676 MB (one simulator thread, seed 1, before the model's prefix index was added), and a five-card run of ``top_long_churn`` at its full length held 7.9 GB when it was stopped after five minutes. On one card ``top_long_churn`` peaked at 1,412 MB at its CI length. The memory grows through a run from about 1 GB after elaboration. No cause was found in the testbench, whose queues of requests, expected results and fabric frames stay short (the frame log held 444 frames in ``top_mixed_churn``), and the five-card testbench itself was not made smaller. Only the tests that use the supervisor alone were moved to one card.
+- A five-card top-level row held several times the memory of a one-card row (``top_mixed_churn`` 7,642 MB, ``top_duplicate_commit`` 7,370 MB in a run sampled every 3 s, where it rose from 2 GB to 7.4 GB within 40 s and fell to 5.9 GB before the end). The cause was found on one card by sampling the simulator's resident memory in ``top_long_churn`` and leaving out bound checkers by halves: with all checkers it passed 950 MB at 160,000 ns, without any it held about 700 MB at 640,000 ns, and the slot pass checker alone (``bf_build_tree_slot_chk``) gave 989 MB at 200,000 ns. Its one assertion, whose antecedent holds in nearly every cycle, kept memory for its attempts under ``disable iff``. The same check with reset in the antecedent stayed at 690 MB up to 480,000 ns. The five-card rows have not been run again since this change, so their peaks in ``dv/tests.figures`` are those from before it, and the runner still reserves that much for them. Other checkers were tested only on one card in ``top_long_churn``.
 - ``dv/tests.figures`` does not hold a figure for every row, because the rows were measured on the shared machine one at a time as its memory ledger allowed. The runner counts a row without a figure as the largest row of the file, so such rows run with fewer others beside them than they need.
 - ``make regress`` has not been run as a whole. The README's figures for ``top_steady_churn`` and ``top_long_churn`` were measured at what is now the full length, which ``make test`` no longer runs, and have not been measured again since the CI lengths were added.
