@@ -1,7 +1,8 @@
 module tb_host;
   import bf_pkg::*;
 
-  localparam int CYCLES = 400000;
+  // the scrub cases wait for whole passes, which grow with the table
+  localparam int CYCLES = 400000 + 160 * (HOST_A_BUCKETS + HOST_B_BUCKETS);
   localparam int HALF_W = HOST_DATA_W + 1;
   localparam int ENTRY_A_W = HOST_A_KEY_W + 2 * HALF_W;
   localparam int ENTRY_B_W = HOST_B_KEY_W + 2 * HALF_W;
