@@ -10,10 +10,13 @@ synth_elab = gatesyn lint --top bf_top --rules chip --no-latches --check-all \
 
 # synthesis of one unit or the top at the slow corner, netlist and reports in $(3)
 # $(1) top module, $(2) file list, $(3) output folder, $(4) defines
+SYNTH_THREADS ?= 4
+
 synth_unit = rm -rf $(3) && mkdir -p $(3) && \
+  SYNTH_THREADS=$(SYNTH_THREADS) /usr/bin/time -f "peak %M kB, %e s" -o $(3)/resources.txt \
   gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) > $(3)/synth.log 2>&1 \
   || { tail -20 $(3)/synth.log; echo "synthesis of $(1) failed, log in $(3)/synth.log"; exit 1; }; \
-  cat $(3)/summary.txt
+  cat $(3)/summary.txt $(3)/resources.txt
 
 # reads that can pass an array's end and x literals that can reach a test, for every module of
 # the list synthesized on its own at its default parameters, because a run shows at most 20

@@ -29,6 +29,12 @@ proc read_list {name} {
 }
 set files [read_list $list]
 
+# threads
+# One thread unless SYNTH_THREADS asks for more, because the machine is shared.
+if {[info exists env(SYNTH_THREADS)]} {
+  set_thread_count $env(SYNTH_THREADS)
+}
+
 # slow corner, RVT, then the RAM macros as black boxes with their timing
 set lib_dir $env(FLOW_HOME)/platforms/asap7/lib/NLDM
 foreach group {AO INVBUF OA SEQ SIMPLE} {
