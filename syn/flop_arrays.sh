@@ -1,0 +1,23 @@
+#!/bin/sh
+# flop_arrays.sh NETLIST [BITS]: register bits of a netlist by the array that holds them, largest
+# first, for every array over BITS (4,096)
+netlist=$1
+limit=${2:-4096}
+[ -s "$netlist" ] || { echo "flop_arrays: no netlist $netlist"; exit 1; }
+
+# A register's name is its array's name with the element and bit indexes behind it, and a suffix
+# that synthesis adds after a dollar sign.
+awk -v limit="$limit" '
+  $1 ~ /^(DFF|SDF|ASYNC_DFF)/ {
+    name = $2
+    sub(/^\\/, "", name)
+    sub(/\$.*/, "", name)
+    while (name ~ /\[[0-9]+\]$/) sub(/\[[0-9]+\]$/, "", name)
+    bits[name]++
+    total++
+  }
+  END {
+    if (total == 0) { print "flop_arrays: no register found"; exit 1 }
+    for (name in bits) if (bits[name] > limit) printf "%8d  %s\n", bits[name], name
+    printf "%8d  register bits in all\n", total
+  }' "$netlist" | sort -rn
