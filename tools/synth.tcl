@@ -65,7 +65,8 @@ if {[info exists env(BF_SYNTH_STAGES)]} {
 report_results > $out/results.txt
 report_estimate -path_count 4 > $out/estimate.txt
 report_checks -path_count 20 > $out/paths.txt
-report_checks -path_count 100000 -slack_max 0 -format end > $out/failing.txt
+set failing_limit 100000
+report_checks -path_count $failing_limit -slack_max 0 -format end > $out/failing.txt
 report_cell_usage > $out/cells.txt
 report_memories > $out/memories.txt
 write_netlist $out/$top.v
@@ -103,7 +104,11 @@ puts $handle "estimate path       $estimate_path"
 puts $handle "netlist slack       [format %.1f [worst_slack -max]] ps"
 puts $handle "netlist tns         [format %.1f [total_negative_slack -max]] ps"
 puts $handle "netlist path        $netlist_start -> $netlist_end"
-puts $handle "failing endpoints   [llength [regexp -all -inline -line {^Endpoint } [slurp $out/failing.txt]]]"
+set failing [llength [regexp -all -inline -line {^Endpoint } [slurp $out/failing.txt]]]
+if {$failing >= $failing_limit} {
+  set failing "$failing or more, the limit of the report"
+}
+puts $handle "failing endpoints   $failing"
 puts $handle "cells               $cells"
 puts $handle "registers           $registers"
 puts $handle "macros              [llength [get_cells -filter is_macro==true *]]"
