@@ -85,7 +85,7 @@ Weaknesses
 - A card that voted YES on a batch, missed its decision and then learns from the finished record that the coordinator has moved past it discards the batch out of sync (interrupt 10), also when the batch was aborted, because the record names only the last finished batch. Software must then reload the card.
 - A card left out of every later mask keeps a batch that it built while it lagged until it is next in a mask or is reset, because only a frame that reaches it settles the batch.
 - The rule that a held batch earlier than the finished record is finished needs software to start batches in rising serial order and to write a batch only to the cards of its mask. Nothing in the RTL checks either.
-- The commit unit's new paths (the serial compare of the held batch against the finished record, and the catch-up send) have not been synthesized, so ``make synth UNIT=bf_tpc`` has not shown that bf_tpc still meets 1.739 ns.
+- The commit unit with its serial compare of the held batch against the finished record and its catch-up send meets 1.739 ns on the synthesis estimate by only 2.7 ps, at 20,580 cells at both sizes (``make synth UNIT=bf_tpc``), on the path from the port ``csr_tpc_card`` into the coordinator's ``time_commit_q``. Its netlist slack with ideal clocks and unbuffered nets is −260.6 ps, in the link's time count ``now_q``.
 - An ABORT lost on every link followed by a coordinator reset lets the same batch number commit later. Cards never disagree, but software must not take an ABORT as final before COORD_STATUS shows the decision finished and COORD_UNACKED is clear.
 - The message model checks for stuck states instead of liveness and runs two participants and two batches. Only its down_reset configuration combines a coordinator reset with a participant reset, and only with the cuts listed in the Commit protocol document. Its recovery timeout asks again only a card with nothing in flight, which is the only card that a second request can wake, and its lag runs lose no frame, because the acknowledgement wait alone makes a live card lag.
 - The card agent takes the supervisor's own COMMIT from its first COMMIT frame or from PART_STATUS, not from the internal path, so it checks the supervisor's flip only against the activation time and fails a test whose lead leaves less than 16 cycles between the two. The k + 10 cycle of a commit armed from the finished record is checked only where the card holds the batch when the frame arrives, and a held batch is taken as prepared.
