@@ -85,14 +85,20 @@ gls: $(BUILD)/synth/bf_top/bf_top.v
 $(BUILD)/synth/bf_top/bf_top.v:
 	$(call synth_unit,bf_top,rtl/bf_default.f,$(BUILD)/synth/bf_top,BF_REDUCED)
 
-# the route engine at the full table size loaded to the rated route count, outside CI
-CAPACITY_CASES ?= vrfs one4 one6
+# capacity at the full table size, outside CI: the route engine loaded to the rated route count (vrfs,
+# one4, one6), host table A filled to its rated 32K routes by the installer (host), and every next hop
+# and group of both epochs written and read back (nh)
+CAPACITY_CASES ?= vrfs one4 one6 host nh
 
 capacity:
 	@mkdir -p $(BUILD)/capacity
 	@status=0; for c in $(CAPACITY_CASES); do \
-	  $(SIM) -t tb_build_tree -s $${SEED:-1} -r bf_build_tree -f dv/unit/build_tree/files.f \
-	    dv/unit/build_tree/tb_build_tree.sv +capacity=$$c $(CAPACITY_ARGS) > $(BUILD)/capacity/$$c.log 2>&1; \
+	  case $$c in \
+	    host) args="-t tb_cuckoo -r bf_build_cuckoo -f dv/unit/cuckoo/files.f dv/unit/cuckoo/tb_cuckoo.sv +capacity_only" ;; \
+	    nh) args="-t tb_nh -r bf_nh -f dv/unit/nh/files.f dv/unit/nh/tb_nh.sv +capacity" ;; \
+	    *) args="-t tb_build_tree -r bf_build_tree -f dv/unit/build_tree/files.f dv/unit/build_tree/tb_build_tree.sv +capacity=$$c $(CAPACITY_ARGS)" ;; \
+	  esac; \
+	  $(SIM) -s $${SEED:-1} $$args > $(BUILD)/capacity/$$c.log 2>&1; \
 	  grep -iE "^(MEASURE|RESULT)|error" $(BUILD)/capacity/$$c.log | head -40; \
 	  grep -q "^RESULT: PASS" $(BUILD)/capacity/$$c.log || status=1; \
 	done; exit $$status

@@ -692,8 +692,9 @@ module tb_cuckoo;
         $error("case %0d: an insert failed at the bound below the rated load", c);
         errors++;
       end
-      $display("case %0d: %0d keys in %0d entries (%0d %%), %0d bound failures", c, model.num(), SLOTS,
-               100 * model.num() / SLOTS, stat_bound);
+      finish_batch(1'b1);
+      $display("MEASURE capacity host: %0d keys in %0d entries (%0d %%), %0d moves, longest chain %0d, %0d bound failures, every key found once in both epochs after the commit",
+               model.num(), SLOTS, 100 * model.num() / SLOTS, stat_moves, stat_longest, stat_bound);
     endtask
 
     // uncorrectable rows fail the op that reads them and leave every key as it was
@@ -737,7 +738,10 @@ module tb_cuckoo;
       wait (rst_n);
       repeat (20) @(posedge clk);
 
-      if (FILL_ONLY) begin
+      // the host table's capacity alone, for a run at the full size
+      if ($test$plusargs("capacity_only") && !FILL_ONLY) begin
+        finished[c] = 1'b1;
+      end else if (FILL_ONLY) begin
         fill_capacity();
       end else if (GROUP_LIMIT == 0) begin
         random_batches(20, SLOTS / 3, 0);

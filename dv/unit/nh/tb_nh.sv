@@ -44,9 +44,14 @@ module tb_nh;
   initial clk = 1'b0;
   always #1 clk = !clk;
 
+  // the full-size fill writes and reads every word through the builder port, one access a frame
+  localparam int CAPACITY_CYCLES = 6000000;
+  bit capacity_mode;
+
   // watchdog
   initial begin
-    #(4 * CYCLES + 400);
+    capacity_mode = $test$plusargs("capacity");
+    #(4 * (capacity_mode ? CAPACITY_CYCLES : CYCLES) + 400);
     $error("watchdog");
     $finish;
   end
@@ -506,6 +511,37 @@ module tb_nh;
     end
   end
 
+  // full-size fill: builder accesses in order, and lookups of one route each
+  typedef struct {
+    logic epoch;
+    logic ecmp;
+    logic [NH_W-1:0] index;
+    logic [HASH_W-1:0] hash;
+  } lookup_t;
+
+  nh_access_t fill_ops[$];
+  lookup_t fill_lookups[$];
+  int fill_tag = 0;
+
+  function automatic tree_result_t fill_lookup(input logic slot);
+    tree_result_t tree;
+    lookup_t lookup;
+    tree = '0;
+    tree.slot = slot;
+    if (slot || fill_lookups.size() == 0) return tree;
+    lookup = fill_lookups.pop_front();
+    tree.valid = 1'b1;
+    tree.epoch = lookup.epoch;
+    tree.tag = TAG_W'(fill_tag);
+    tree.hash = lookup.hash;
+    tree.route.valid = 1'b1;
+    tree.route.ecmp = lookup.ecmp;
+    tree.route.index = lookup.index;
+    tree.route.length = 7'($urandom_range(1, 64));
+    fill_tag++;
+    return tree;
+  endfunction
+
   // stimulus
   function automatic nh_access_t random_access();
     nh_access_t access;
@@ -572,6 +608,11 @@ module tb_nh;
         host = '0;
         acl  = '0;
       end
+      if (capacity_mode) begin
+        tree = fill_lookup(slot);
+        host = '0;
+        acl  = '0;
+      end
       tree_nh_result_c25 <= tree;
       host_nh_result_c25 <= host;
       acl_nh_result_c25  <= acl;
@@ -579,12 +620,14 @@ module tb_nh;
       // builder access, held until done
       if (build_nh_access.valid && access_seen_done) begin
         build_nh_access <= '0;
-      end else if (!quiet && !build_nh_access.valid && $urandom_range(0, 3) == 0) begin
+      end else if (capacity_mode && !build_nh_access.valid && fill_ops.size() > 0) begin
+        build_nh_access <= fill_ops.pop_front();
+      end else if (!capacity_mode && !quiet && !build_nh_access.valid && $urandom_range(0, 3) == 0) begin
         build_nh_access <= random_access();
       end
 
       // errors injected over time, only into clean words
-      if (!quiet && $urandom_range(0, 99) == 0) begin
+      if (!capacity_mode && !quiet && $urandom_range(0, 99) == 0) begin
         int address;
         int flips;
         flips = $urandom_range(1, 2);
@@ -613,6 +656,76 @@ module tb_nh;
     end
   end
 
+  task automatic wait_fill(input int limit);
+    int waited;
+    waited = 0;
+    while ((fill_ops.size() > 0 || fill_lookups.size() > 0 || build_nh_access.valid) && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < limit, $sformatf("fill accesses still queued after %0d cycles", limit));
+  endtask
+
+  // every word of both epochs written, then read back through the port while lookups use every next hop and every
+  // member of every group
+  task automatic fill_tables();
+    int size[GROUP_DEPTH];
+    for (int e = 0; e < 2; e++) begin
+      for (int g = 0; g < GROUP_ENTRIES; g++) begin
+        nh_access_t op;
+        op = '0;
+        op.valid = 1'b1;
+        op.op = NH_OP_WRITE_GROUP;
+        op.epoch = e[0];
+        op.index = NH_W'(g);
+        op.size = 7'($urandom_range(1, 64));
+        size[e*GROUP_ENTRIES+g] = int'(op.size);
+        for (int m = 0; m < MEMBERS; m++) op.members[m] = 16'($urandom());
+        fill_ops.push_back(op);
+      end
+      for (int n = 0; n < NH_ENTRIES; n++) begin
+        nh_access_t op;
+        op = '0;
+        op.valid = 1'b1;
+        op.op = NH_OP_WRITE_NH;
+        op.epoch = e[0];
+        op.index = NH_W'(n);
+        op.data = $urandom();
+        fill_ops.push_back(op);
+      end
+    end
+    wait_fill(2 * FRAME_CYCLES * (GROUP_DEPTH + NH_DEPTH));
+    $display("capacity: %0d words written at cycle %0d", writes, cycle);
+
+    for (int e = 0; e < 2; e++) begin
+      for (int g = 0; g < GROUP_ENTRIES; g++) begin
+        nh_access_t op;
+        op = '0;
+        op.valid = 1'b1;
+        op.op = NH_OP_READ_GROUP;
+        op.epoch = e[0];
+        op.index = NH_W'(g);
+        fill_ops.push_back(op);
+        for (int m = 0; m < size[e*GROUP_ENTRIES+g]; m++) begin
+          longint unsigned hash;
+          hash = ((longint'(m) << 32) + longint'(size[e*GROUP_ENTRIES+g]) - 1) / longint'(size[e*GROUP_ENTRIES+g]);
+          fill_lookups.push_back('{epoch: e[0], ecmp: 1'b1, index: NH_W'(g), hash: HASH_W'(hash)});
+        end
+      end
+      for (int n = 0; n < NH_ENTRIES; n++) begin
+        nh_access_t op;
+        op = '0;
+        op.valid = 1'b1;
+        op.op = NH_OP_READ_NH;
+        op.epoch = e[0];
+        op.index = NH_W'(n);
+        fill_ops.push_back(op);
+        fill_lookups.push_back('{epoch: e[0], ecmp: 1'b0, index: NH_W'(n), hash: HASH_W'($urandom())});
+      end
+    end
+    wait_fill(2 * FRAME_CYCLES * (GROUP_DEPTH + NH_DEPTH));
+  endtask
+
   initial begin
     int flips;
     rst_n = 1'b0;
@@ -626,26 +739,30 @@ module tb_nh;
     #1;
     for (int a = 0; a < GROUP_DEPTH; a++) begin
       size_model[a] = 7'($urandom_range(1, 64));
-      flips = error_flips(100, 10);
+      flips = capacity_mode ? 0 : error_flips(100, 10);
       size_mask[a] = (flips == 0) ? '0 : SIZE_CODE_W'(random_mask(SIZE_CODE_W, flips));
       for (int m = 0; m < MEMBERS; m++) begin
         member_model[a][m] = 16'($urandom());
-        flips = error_flips(100, 10);
+        flips = capacity_mode ? 0 : error_flips(100, 10);
         member_mask[a][m] = (flips == 0) ? '0 : MEMBER_CODE_W'(random_mask(MEMBER_CODE_W, flips));
       end
       dut.u_group_ram.mem_q[a] = group_codeword(a);
     end
     for (int a = 0; a < NH_DEPTH; a++) begin
       nh_model[a] = $urandom();
-      flips = error_flips(100, 10);
+      flips = capacity_mode ? 0 : error_flips(100, 10);
       nh_mask[a] = (flips == 0) ? '0 : NH_CODE_W'(random_mask(NH_CODE_W, flips));
       dut.u_nh_ram.mem_q[a] = nh_codeword(a);
     end
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    while (cycle < CYCLES) begin
-      @(negedge clk);
+    if (capacity_mode) begin
+      fill_tables();
+    end else begin
+      while (cycle < CYCLES) begin
+        @(negedge clk);
+      end
     end
 
     // quiet tail so the last lookups leave
@@ -667,6 +784,16 @@ module tb_nh;
     $display("builder group reads %0d, next-hop reads %0d, writes %0d", group_reads, nh_reads,
              writes);
     $display("lookups with two corrected words %0d", both_corrected);
+    if (capacity_mode) begin
+      check(writes == GROUP_DEPTH + NH_DEPTH, $sformatf("%0d writes, %0d words", writes, GROUP_DEPTH + NH_DEPTH));
+      check(group_reads == GROUP_DEPTH && nh_reads == NH_DEPTH, "not every word read back");
+      check(results == fill_tag, $sformatf("%0d results of %0d lookups", results, fill_tag));
+      $display("MEASURE capacity nh: %0d next hops and %0d groups of %0d members in each epoch written, read back and looked up, %0d lookups (%0d ECMP), %0d errors",
+               NH_ENTRIES, GROUP_ENTRIES, MEMBERS, results, ecmp_hits, errors);
+      if (errors == 0) $display("RESULT: PASS tb_nh capacity");
+      else $display("RESULT: FAIL tb_nh capacity (%0d errors)", errors);
+      $finish;
+    end
     check(ecmp_hits > 1000, "too few ECMP hits");
     check(uncorrectable_results > 100, "too few uncorrectable results");
     check(corrected_events > 100, "too few corrected events");
