@@ -73,7 +73,7 @@ Weaknesses
 - ACL adds and deletes go through the installer one at a time, and the parser waits for each, so a batch of ACL rules takes at least two frames a rule and holds route records behind it.
 
 - An allocation sets its bit in the route engine's new-node RAM a few cycles after the pool answers, through a queue of eight. A probe that returned the node before then would take it as old and copy it once more. That cannot happen, because a node is reached by a probe only through a parent word written to its bank after the allocation, but it rests on that reasoning and on the engine checker, which compares every probe return's answer with its own record of the batch's allocations in every simulation. Retirement clears whole words of that RAM, which the fresh unit's checker guards by asserting that no set is pending or queued when a clear arrives.
-- Every simulation runs at the reduced table size. The full size is linted and read by the synthesis checker, and only the route engine's unit test, its capacity run (``make capacity``) and the ACL capacity test (``unit_acl_capacity``) have been run at full size.
+- Every simulation runs at the reduced table size. The full size is linted and read by the synthesis checker, and only the route engine's unit test, the capacity runs of the route engine, the host installer and the next-hop unit (``make capacity``) and the ACL capacity test (``unit_acl_capacity``) have been run at full size. Host table B has no capacity case.
 - ``make test`` runs eight top-level tests under Verilator (``dv/verilator.list``), and only ``make coverage`` runs the other top-level rows there. Since loops are unrolled in the Verilator builds, ``top_ecc`` takes 46 s under Verilator (472 s before on the same machine), ``top_late_commit`` 89 s (588 s before) and ``top_commit_chassis`` 203 s (1,080 s before), against 34 to 47 s, 84 to 194 s and 229 to 296 s in the simulator. The card library at -O2 with unrolled loops took 14.7 minutes to build with two compile jobs on the shared machine, 9.5 minutes before.
 - A touched-log overflow (2,048 entries at the default size) fails the batch, so one batch cannot set more than about 2,000 next hops and groups.
 - The replay copies one touched entry at a time, two slots each, and copies an uncorrectable word as read without reporting it.
