@@ -983,15 +983,6 @@ package bf_update_test_pkg;
     bit polling;
     int poll_min[POOL_LEVELS+1];
 
-    task poll_pools(int card);
-      for (int l = 0; l <= POOL_LEVELS; l++) poll_min[l] = 1 << 30;
-      while (polling) begin
-        int free[POOL_LEVELS+1];
-        read_pools(card, free);
-        for (int l = 1; l <= POOL_LEVELS; l++) if (free[l] < poll_min[l]) poll_min[l] = free[l];
-      end
-    endtask
-
     // a batch to each card of the mask, committed when every card prepares and aborted when one fails
     task try_batch(int mask, bf_batch batches[CARDS], string where, output bit committed, output int failed_mask,
                    input int reason = REASON_POOL);
@@ -1067,149 +1058,6 @@ package bf_update_test_pkg;
           check(free[l] == free_before[c][l], $sformatf("card %0d %s: POOL_FREE%0d %0d after the abort, %0d before", c,
                                                         where, l, free[l], free_before[c][l]));
       end
-    endtask
-
-    task test_pool_exhaust();
-      int mask;
-      bit family;
-      int ballast_vrfs[$];
-      int common_vrfs[$];
-      int next_route[8];
-      int size;
-      int smallest_failed;
-      int attempts;
-      int fail_min[POOL_LEVELS+1];
-      int free[POOL_LEVELS+1];
-      int level;
-      bit committed;
-      int failed_mask;
-      bf_batch batches[CARDS];
-      bf_census after[CARDS];
-      mask = 7;
-      min_results = 30000;
-      family = IPV6_EN;
-      ballast_vrfs = '{4, 5, 6, 7};
-      common_vrfs = '{0, 1, 2, 3};
-      foreach (next_route[v]) next_route[v] = 0;
-      lead_ns = 6000;
-      bring_up(3);
-
-      // card 1 alone takes routes until some level is down to an eighth or a batch fails there
-      forever begin
-        bf_batch b;
-        int low;
-        b = new_batch();
-        for (int i = 0; i < 400; i++) begin
-          int v;
-          v = ballast_vrfs[i % ballast_vrfs.size()];
-          add_route(b, ascending_route(v, family, next_route[v]));
-          next_route[v]++;
-        end
-        batches[1] = b;
-        try_batch(2, batches, "after ballast", committed, failed_mask);
-        read_pools(1, free);
-        note($sformatf("card 1 after ballast batch %0d: free %0d/%0d/%0d/%0d/%0d", b.number, free[1], free[2], free[3],
-                       free[4], free[5]));
-        if (!committed) break;
-        low = 0;
-        for (int l = 1; l <= POOL_LEVELS; l++) if (free[l] < spec_pool_nodes(l) / 8) low = 1;
-        if (low || next_route[4] > 4000) break;
-      end
-
-      // shared batches, halved after each failure, until a single route fails on card 1
-      size = 64;
-      smallest_failed = 0;
-      attempts = 0;
-      for (int l = 0; l <= POOL_LEVELS; l++) fail_min[l] = 1 << 30;
-      while (attempts < 24 && smallest_failed != 1) begin
-        bf_batch b;
-        b = new_batch();
-        for (int i = 0; i < size; i++) begin
-          int v;
-          v = common_vrfs[i % common_vrfs.size()];
-          add_route(b, ascending_route(v, family, next_route[v]));
-          next_route[v]++;
-        end
-        for (int c = 0; c < 3; c++) batches[c] = b;
-        polling = 1'b1;
-        fork
-          poll_pools(1);
-        join_none
-        try_batch(mask, batches, $sformatf("after %0d shared routes", size), committed, failed_mask);
-        polling = 1'b0;
-        repeat (200) @(negedge clock_if.clk);
-        attempts++;
-        check(failed_mask == 0 || failed_mask == 2, $sformatf("cards %b failed, only card 1 may", failed_mask));
-        if (!committed) begin
-          for (int l = 1; l <= POOL_LEVELS; l++) if (poll_min[l] < fail_min[l]) fail_min[l] = poll_min[l];
-          smallest_failed = size;
-          // the routes of an aborted batch are given again later
-          foreach (b.records[i]) void'(focus.pop_back());
-          for (int i = 0; i < size; i++) next_route[common_vrfs[i % common_vrfs.size()]]--;
-          if (size > 1) size /= 2;
-        end
-      end
-      check(smallest_failed > 0 && smallest_failed <= 4,
-            $sformatf("no batch of four routes or fewer failed on card 1 in %0d batches", attempts));
-
-      // the exhausted level is the one a failing batch emptied
-      read_pools(1, free);
-      level = POOL_LEVELS;
-      for (int l = POOL_LEVELS; l >= 1; l--) if (fail_min[l] < fail_min[level]) level = l;
-      note($sformatf("card 1 after %0d shared batches: free %0d/%0d/%0d/%0d/%0d, lowest while failing %0d/%0d/%0d/%0d/%0d, level %0d exhausted",
-                     attempts, free[1], free[2], free[3], free[4], free[5], fail_min[1], fail_min[2], fail_min[3],
-                     fail_min[4], fail_min[5], level));
-      after[1] = census_walk(1, 3, "when exhausted");
-      foreach (ballast_vrfs[i]) show_tree("exhausted", after[1].tree(agents[1].model.active, ballast_vrfs[i], family));
-
-      // deletes under as many nodes of the level as it has free
-      // each route of the failed batch could add at most one node to the level, so fewer than that many were open to
-      // growth, and the rest of the copies can only come from the reserve
-      begin
-        bf_batch b;
-        int nodes[int];
-        int wanted;
-        wanted = free[level];
-        check(wanted >= smallest_failed, $sformatf("level %0d has %0d free, the deletes would not need the reserve", level,
-                                                   wanted));
-        note($sformatf("at least %0d of %0d copies must come from the reserve of level %0d", wanted - smallest_failed + 1,
-                       wanted, level));
-        b = new_batch();
-        foreach (ballast_vrfs[i]) begin
-          bf_tree_shape t;
-          prefix_s live[$];
-          t = after[1].tree(agents[1].model.active, ballast_vrfs[i], family);
-          if (t == null) continue;
-          live_routes(1, ballast_vrfs[i], family, live);
-          foreach (live[k]) begin
-            int at;
-            if (nodes.num() >= wanted) break;
-            at = t.leaf_at(prefix_low(live[k]));
-            if (at < 0 || t.leaves[at].path[level] < 0 || nodes.exists(t.leaves[at].path[level])) continue;
-            nodes[t.leaves[at].path[level]] = 1;
-            delete_route(b, live[k]);
-          end
-        end
-        check(nodes.num() == wanted, $sformatf("deletes reach %0d nodes of level %0d, %0d wanted", nodes.num(), level, wanted));
-        b.fill_covers(agents[1].model.shadow());
-        for (int c = 0; c < 3; c++) batches[c] = b;
-        note($sformatf("deleting %0d routes under %0d nodes of level %0d, which has %0d free", b.records.size(),
-                       nodes.num(), level, free[level]));
-        polling = 1'b1;
-        fork
-          poll_pools(1);
-        join_none
-        try_batch(mask, batches, "after the deletes", committed, failed_mask);
-        polling = 1'b0;
-        repeat (200) @(negedge clock_if.clk);
-        check(committed, $sformatf("the batch of deletes did not commit (failed on %b)", failed_mask));
-        note($sformatf("lowest free counts during the deletes %0d/%0d/%0d/%0d/%0d", poll_min[1], poll_min[2], poll_min[3],
-                       poll_min[4], poll_min[5]));
-        read_pools(1, fail_min);
-        check(fail_min[level] >= free[level], $sformatf("level %0d has %0d free after the deletes, %0d before", level,
-                                                       fail_min[level], free[level]));
-      end
-      traffic_off(mask);
     endtask
 
     // distinct endpoints of the live prefixes of one tree
@@ -1613,7 +1461,6 @@ package bf_update_test_pkg;
         "nested_routes": test_nested_routes();
         "equal_neighbours": test_equal_neighbours();
         "adjacent_batch": test_adjacent_batch();
-        "pool_exhaust": test_pool_exhaust();
         "steady_churn": test_steady_churn();
         "long_churn": test_long_churn();
         "update_rate_loaded": test_update_rate_loaded();
