@@ -74,7 +74,7 @@ Limits, errors and mode changes
      - With a pool level at zero free nodes, a batch of deletes also needs copy-on-write nodes and fails, and nothing frees nodes without a commit.
      - high
      - A reserve per level that only a batch whose node count there does not grow may use, sized by finding C3.
-     - ``unit_mem`` (reserve rule), ``unit_build_tree`` (a level filled to exhaustion, then deletes that prepare through the reserve), ``top_pool_exhaust`` (level 4 of one card exhausted through the ports, the NACK and abort, then deletes that need every free node of the level), which fails at present (see the known issues)
+     - ``unit_mem`` (reserve rule), ``unit_build_tree`` (a level filled to exhaustion, then deletes that prepare through the reserve), ``top_pool_exhaust`` (level 4 of one line card held at its reserve through the ports, a growth batch refused with the NACK and abort on three cards, the guaranteed deletes committed, a larger batch refused with the pool reason, then the table emptied in chunks of 64 deletes)
    * - L5
      - A double-bit error in a shared node fails every batch that probes through it.
      - high

@@ -13,7 +13,6 @@ Not built
 Failing tests
 -------------
 
-- test ``top_pool_exhaust``: the test takes the level with the lowest free count while its growth batches fail as the exhausted one, which no longer holds with the sized reserves. With seed 1, level 4 of card 1 stops at its reserve of 16 free nodes while levels 1 and 2, which the trees never reach, keep all 8 of theirs, so the test picks level 2 and finds no route under a level-2 node to delete (t=1401772). Its delete batch also asks for as many deletes as the level has free nodes, more than the 4 that the interface specification guarantees in the reduced build, so it has to be written again from the reserve rule.
 - test ``top_recovery_cut_unmask``: fails in ``make test`` (seed 1). After software clears card 1 from COORD_MASK during recovery, the coordinator's link still retransmits the STATUS_REQ it had sent to card 1 (sequence numbers 1 to 3 at t=188060), and the test takes any frame to a card outside the mask as an error. The Commit protocol document says that recovery no longer waits for such a card, not whether frames already sent to it stop, so the specification must decide before either side is changed.
 - test ``top_lagging_abort``: fails in ``make test`` (seed 1). Batch 4, which includes the card that had lagged, aborts on every card at t=86532 where the test expects a commit. Card 4, which never lagged, reports batch 4 failed (interrupt 1), so its NACK aborts the batch. Whether its builder failed on the test's records or on a fault of the design has not been found.
 - test ``top_lagging_reset``: fails in ``make test`` (seed 1) in the same way as ``top_lagging_abort``. Batch 4, committed without the lagging card, aborts on the other cards at t=78104 where the test expects a commit, with the supervisor's card showing interrupts 0, 3 and 8. The cause has not been looked for.
@@ -92,7 +91,7 @@ Weaknesses
 - The fabric model's link cut lets a frame that is already entering the card finish, and loses every other frame in flight on the link.
 - The guaranteed delete batch of the reduced build is 4 route deletes, not one sorter chunk of 64, because a chunk can need 256 copies at level 5 and the reduced level 5 would then keep half of its 512 nodes in reserve and leave 256 leaves for trees such as those of ``top_update_rate_loaded``, which hold about 2,000 routes after its timed batch. The default size keeps the full guarantee.
 - Since the reserves were sized, ``top_pool_exhaust``, ``top_sorted_pool_level4``, ``top_update_rate_loaded`` and ``top_nack_pool`` have been run (seed 1), and only the first fails. ``top_sorted_pool_level5``, ``top_mixed_churn`` and the other top-level tests that fill a pool level have not been run with the new sizes.
-- The bound of four copies a level for each route delete rests on reading the route engine (two boundary paths, one rebalanced sibling for each removed endpoint, joins that allocate nothing). No test searches for a delete that copies more. ``unit_mem`` checks the reserve rule at the bound in the pool alone, and no top-level test has yet run the guaranteed delete batch against a level with only its reserve free.
+- The bound of four copies a level for each route delete rests on reading the route engine (two boundary paths, one rebalanced sibling for each removed endpoint, joins that allocate nothing). No test searches for a delete that copies more. ``unit_mem`` checks the reserve rule at the bound in the pool alone, and ``top_pool_exhaust`` (seed 1) commits the guaranteed batch of 4 deletes under distinct level-4 nodes of a line card whose level 4 has only its reserve of 16 free. There no batch of 64 deletes was refused, so its fallback to guaranteed batches did not run.
 
 - Dropped receive frames are counted only by the simulation checker, not in a register.
 - The route engine's write queues drain from the leaves up, so the root of a changed path reaches its bank a frame or more after its leaf, and a walk that probes right after an operation meets a stale path and repeats its probe more often. With the testbench of ``unit_build_tree`` before this order was added (seed 1), the sorted rate went from 90 to 95 cycles a route and the rate one route at a time from 94 to 95.
