@@ -90,7 +90,6 @@ Weaknesses
 - The card agent takes the supervisor's own COMMIT from its first COMMIT frame or from PART_STATUS, not from the internal path, so it checks the supervisor's flip only against the activation time and fails a test whose lead leaves less than 16 cycles between the two. The k + 10 cycle of a commit armed from the finished record is checked only where the card holds the batch when the frame arrives, and a held batch is taken as prepared.
 - The fabric model's link cut lets a frame that is already entering the card finish, and loses every other frame in flight on the link.
 - The guaranteed delete batch of the reduced build is 4 route deletes, not one sorter chunk of 64, because a chunk can need 256 copies at level 5 and the reduced level 5 would then keep half of its 512 nodes in reserve and leave 256 leaves for trees such as those of ``top_update_rate_loaded``, which hold about 2,000 routes after its timed batch. The default size keeps the full guarantee.
-- Since the reserves were sized, ``top_pool_exhaust``, ``top_sorted_pool_level4``, ``top_update_rate_loaded`` and ``top_nack_pool`` have been run (seed 1), and only the first fails. ``top_sorted_pool_level5``, ``top_mixed_churn`` and the other top-level tests that fill a pool level have not been run with the new sizes.
 - The bound of four copies a level for each route delete rests on reading the route engine (two boundary paths, one rebalanced sibling for each removed endpoint, joins that allocate nothing). No test searches for a delete that copies more. ``unit_mem`` checks the reserve rule at the bound in the pool alone, and ``top_pool_exhaust`` (seed 1) commits the guaranteed batch of 4 deletes under distinct level-4 nodes of a line card whose level 4 has only its reserve of 16 free. There no batch of 64 deletes was refused, so its fallback to guaranteed batches did not run.
 
 - Dropped receive frames are counted only by the simulation checker, not in a register.
@@ -107,6 +106,6 @@ Weaknesses
 - The installer's search is a random walk with one victim per bucket read, not a breadth-first search, and a bucket whose four entries are all on the path ends the search as a bound failure.
 - The replay copies each logged host row with one read and one write, and a row written several times in a batch is logged and copied that many times. The host log holds 2,048 rows a table at the default size (256 reduced), and an overflow fails the batch with reason 5.
 - The top-level tests that preload tables by hierarchical reference place host routes without moves, and such a load fails when both buckets of a route are full.
-- A five-card top-level row holds several times the memory of a one-card row. ``top_mixed_churn`` peaked at 7,642 MB and its lossy row at 7,676 MB (one simulator thread, seed 1, before the model's prefix index was added), and a five-card run of ``top_long_churn`` at its full length held 7.9 GB when it was stopped after five minutes. On one card ``top_long_churn`` peaked at 1,412 MB at its CI length. The memory grows through a run from about 1 GB after elaboration. No cause was found in the testbench, whose queues of requests, expected results and fabric frames stay short (the frame log held 444 frames in ``top_mixed_churn``), and the five-card testbench itself was not made smaller. Only the tests that use the supervisor alone were moved to one card.
+- A five-card top-level row holds several times the memory of a one-card row. ``top_mixed_churn`` peaked at 7,642 MB and its lossy row at 7,676 MB (one simulator thread, seed 1, before the model's prefix index was added). With the sized reserves they peaked at 7,697 MB and 8,712 MB. A five-card run of ``top_long_churn`` at its full length held 7.9 GB when it was stopped after five minutes. On one card ``top_long_churn`` peaked at 1,412 MB at its CI length. The memory grows through a run from about 1 GB after elaboration. No cause was found in the testbench, whose queues of requests, expected results and fabric frames stay short (the frame log held 444 frames in ``top_mixed_churn``), and the five-card testbench itself was not made smaller. Only the tests that use the supervisor alone were moved to one card.
 - ``dv/tests.figures`` does not hold a figure for every row, because the rows were measured on the shared machine one at a time as its memory ledger allowed. The runner counts a row without a figure as the largest row of the file, so such rows run with fewer others beside them than they need.
 - ``make regress`` has not been run as a whole. The README's figures for ``top_steady_churn`` and ``top_long_churn`` were measured at what is now the full length, which ``make test`` no longer runs, and have not been measured again since the CI lengths were added.
