@@ -13,7 +13,6 @@ Not built
 Failing tests
 -------------
 
-- test ``top_pool_exhaust``: the test takes the level with the lowest free count while its growth batches fail as the exhausted one, which no longer holds with the sized reserves. With seed 1, level 4 of card 1 stops at its reserve of 16 free nodes while levels 1 and 2, which the trees never reach, keep all 8 of theirs, so the test picks level 2 and finds no route under a level-2 node to delete (t=1401772). Its delete batch also asks for as many deletes as the level has free nodes, more than the 4 that the interface specification guarantees in the reduced build, so it has to be written again from the reserve rule.
 - test ``top_recovery_cut_unmask``: fails in ``make test`` (seed 1). After software clears card 1 from COORD_MASK during recovery, the coordinator's link still retransmits the STATUS_REQ it had sent to card 1 (sequence numbers 1 to 3 at t=188060), and the test takes any frame to a card outside the mask as an error. The Commit protocol document says that recovery no longer waits for such a card, not whether frames already sent to it stop, so the specification must decide before either side is changed.
 - test ``top_lagging_abort``: fails in ``make test`` (seed 1). Batch 4, which includes the card that had lagged, aborts on every card at t=86532 where the test expects a commit. Card 4, which never lagged, reports batch 4 failed (interrupt 1), so its NACK aborts the batch. Whether its builder failed on the test's records or on a fault of the design has not been found.
 - test ``top_lagging_reset``: fails in ``make test`` (seed 1) in the same way as ``top_lagging_abort``. Batch 4, committed without the lagging card, aborts on the other cards at t=78104 where the test expects a commit, with the supervisor's card showing interrupts 0, 3 and 8. The cause has not been looked for.
@@ -74,7 +73,7 @@ Weaknesses
 - ACL adds and deletes go through the installer one at a time, and the parser waits for each, so a batch of ACL rules takes at least two frames a rule and holds route records behind it.
 
 - An allocation sets its bit in the route engine's new-node RAM a few cycles after the pool answers, through a queue of eight. A probe that returned the node before then would take it as old and copy it once more. That cannot happen, because a node is reached by a probe only through a parent word written to its bank after the allocation, but it rests on that reasoning and on the engine checker, which compares every probe return's answer with its own record of the batch's allocations in every simulation. Retirement clears whole words of that RAM, which the fresh unit's checker guards by asserting that no set is pending or queued when a clear arrives.
-- Every simulation runs at the reduced table size. The full size is linted and read by the synthesis checker, and only the route engine's unit test, its capacity run (``make capacity``) and the ACL capacity test (``unit_acl_capacity``) have been run at full size.
+- Every simulation runs at the reduced table size. The full size is linted and read by the synthesis checker, and only the route engine's unit test, the capacity runs of the route engine, the host installer and the next-hop unit (``make capacity``) and the ACL capacity test (``unit_acl_capacity``) have been run at full size. Host table B has no capacity case.
 - ``make test`` runs eight top-level tests under Verilator (``dv/verilator.list``), and only ``make coverage`` runs the other top-level rows there. Since loops are unrolled in the Verilator builds, ``top_ecc`` takes 46 s under Verilator (472 s before on the same machine), ``top_late_commit`` 89 s (588 s before) and ``top_commit_chassis`` 203 s (1,080 s before), against 34 to 47 s, 84 to 194 s and 229 to 296 s in the simulator. The card library at -O2 with unrolled loops took 14.7 minutes to build with two compile jobs on the shared machine, 9.5 minutes before.
 - A touched-log overflow (2,048 entries at the default size) fails the batch, so one batch cannot set more than about 2,000 next hops and groups.
 - The replay copies one touched entry at a time, two slots each, and copies an uncorrectable word as read without reporting it.
@@ -92,8 +91,7 @@ Weaknesses
 - The card agent takes the supervisor's own COMMIT from its first COMMIT frame or from PART_STATUS, not from the internal path, so it checks the supervisor's flip only against the activation time and fails a test whose lead leaves less than 16 cycles between the two. The k + 10 cycle of a commit armed from the finished record is checked only where the card holds the batch when the frame arrives, and a held batch is taken as prepared.
 - The fabric model's link cut lets a frame that is already entering the card finish, and loses every other frame in flight on the link.
 - The guaranteed delete batch of the reduced build is 4 route deletes, not one sorter chunk of 64, because a chunk can need 256 copies at level 5 and the reduced level 5 would then keep half of its 512 nodes in reserve and leave 256 leaves for trees such as those of ``top_update_rate_loaded``, which hold about 2,000 routes after its timed batch. The default size keeps the full guarantee.
-- Since the reserves were sized, ``top_pool_exhaust``, ``top_sorted_pool_level4``, ``top_update_rate_loaded`` and ``top_nack_pool`` have been run (seed 1), and only the first fails. ``top_sorted_pool_level5``, ``top_mixed_churn`` and the other top-level tests that fill a pool level have not been run with the new sizes.
-- The bound of four copies a level for each route delete rests on reading the route engine (two boundary paths, one rebalanced sibling for each removed endpoint, joins that allocate nothing). No test searches for a delete that copies more. ``unit_mem`` checks the reserve rule at the bound in the pool alone, and no top-level test has yet run the guaranteed delete batch against a level with only its reserve free.
+- The bound of four copies a level for each route delete rests on reading the route engine (two boundary paths, one rebalanced sibling for each removed endpoint, joins that allocate nothing). No test searches for a delete that copies more. ``unit_mem`` checks the reserve rule at the bound in the pool alone, and ``top_pool_exhaust`` (seed 1) commits the guaranteed batch of 4 deletes under distinct level-4 nodes of a line card whose level 4 has only its reserve of 16 free. There no batch of 64 deletes was refused, so its fallback to guaranteed batches did not run.
 
 - Dropped receive frames are counted only by the simulation checker, not in a register.
 - The route engine's write queues drain from the leaves up, so the root of a changed path reaches its bank a frame or more after its leaf, and a walk that probes right after an operation meets a stale path and repeats its probe more often. With the testbench of ``unit_build_tree`` before this order was added (seed 1), the sorted rate went from 90 to 95 cycles a route and the rate one route at a time from 94 to 95.
@@ -109,6 +107,6 @@ Weaknesses
 - The installer's search is a random walk with one victim per bucket read, not a breadth-first search, and a bucket whose four entries are all on the path ends the search as a bound failure.
 - The replay copies each logged host row with one read and one write, and a row written several times in a batch is logged and copied that many times. The host log holds 2,048 rows a table at the default size (256 reduced), and an overflow fails the batch with reason 5.
 - The top-level tests that preload tables by hierarchical reference place host routes without moves, and such a load fails when both buckets of a route are full.
-- A five-card top-level row held several times the memory of a one-card row (``top_mixed_churn`` 7,642 MB, ``top_duplicate_commit`` 7,370 MB in a run sampled every 3 s, where it rose from 2 GB to 7.4 GB within 40 s and fell to 5.9 GB before the end). The cause was found on one card by sampling the simulator's resident memory in ``top_long_churn`` and leaving out bound checkers by halves: with all checkers it passed 950 MB at 160,000 ns, without any it held about 700 MB at 640,000 ns, and the slot pass checker alone (``bf_build_tree_slot_chk``) gave 989 MB at 200,000 ns. Its one assertion, whose antecedent holds in nearly every cycle, kept memory for its attempts under ``disable iff``. The same check with reset in the antecedent stayed at 690 MB up to 480,000 ns. The five-card rows have not been run again since this change, so their peaks in ``dv/tests.figures`` are those from before it, and the runner still reserves that much for them. Other checkers were tested only on one card in ``top_long_churn``. That row at its CI length still grew with the change, and was stopped at 1,123 MB after 116 s before it finished (its figure from before is 1,265 MB), so the growth has at least one other source that was not found.
+- A five-card top-level row held several times the memory of a one-card row (``top_mixed_churn`` 7,642 MB, ``top_duplicate_commit`` 7,370 MB in a run sampled every 3 s, where it rose from 2 GB to 7.4 GB within 40 s and fell to 5.9 GB before the end). The cause was found on one card by sampling the simulator's resident memory in ``top_long_churn`` and leaving out bound checkers by halves: with all checkers it passed 950 MB at 160,000 ns, without any it held about 700 MB at 640,000 ns, and the slot pass checker alone (``bf_build_tree_slot_chk``) gave 989 MB at 200,000 ns. Its one assertion, whose antecedent holds in nearly every cycle, kept memory for its attempts under ``disable iff``. The same check with reset in the antecedent stayed at 690 MB up to 480,000 ns. After the change ``top_duplicate_commit`` peaked at 3,041 MB (seed 1), and the other five-card rows have not been run again, so their peaks in ``dv/tests.figures`` are those from before it and the runner still reserves that much for them. Other checkers were tested only on one card in ``top_long_churn``. That row at its CI length still grew with the change, and was stopped at 1,123 MB after 116 s before it finished (its figure from before is 1,265 MB), so the growth has at least one other source that was not found.
 - ``dv/tests.figures`` does not hold a figure for every row, because the rows were measured on the shared machine one at a time as its memory ledger allowed. The runner counts a row without a figure as the largest row of the file, so such rows run with fewer others beside them than they need.
 - ``make regress`` has not been run as a whole. The README's figures for ``top_steady_churn`` and ``top_long_churn`` were measured at what is now the full length, which ``make test`` no longer runs, and have not been measured again since the CI lengths were added.
