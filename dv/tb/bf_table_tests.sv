@@ -1,6 +1,7 @@
 package bf_table_test_pkg;
   import bf_pkg::*;
   import bf_model_pkg::*;
+  import bf_tb_cover_pkg::*;
   import bf_tb_pkg::*;
   import bf_test_pkg::*;
   import bf_update_test_pkg::*;
@@ -953,6 +954,7 @@ package bf_table_test_pkg;
           $display("MEASURE host_kick_bound: first failure with %0d of %0d entries of table A in use (%0d %%), reason %0d",
                    placed, host_capacity(1'b0), placed * 100 / host_capacity(1'b0), status[7:4]);
           failed_batch_done(1, b, REASON_NO_ENTRY);
+          if (status[7:4] == REASON_NO_ENTRY) coverage().sample_corner(CORNER_KICK_BOUND_HOST);
         end else begin
           check(status[2:0] == BATCH_PREPARED, $sformatf("batch %0d state %0d", b.number, status[2:0]));
           coordinate(1, b.number, table_lead, 400000, 600000, outcome);
@@ -1561,6 +1563,7 @@ package bf_table_test_pkg;
               $sformatf("%s, %0d-bit error: %s_WHERE %h, expected table %0d address %h", target.name, bits, bits == 1 ? "CORR" : "UNCORR",
                         where, target.table_id, target.addr));
         cover_hit($sformatf("ecc_%0d_bit_table_%0d", bits, target.table_id));
+        coverage().sample_ecc(bits, target.table_id);
       end
       a.reg_read(REG_IRQ_STATUS, status);
       check(status[IRQ_UNCORRECTABLE] == (bits == 2 && expected > 0),
@@ -2176,6 +2179,7 @@ package bf_table_test_pkg;
       records.push_back(acl_stim.rule_record(1'b1, 5, keys[2 * RULE_BUCKET_ENTRIES], table_stim.nh_entries, table_stim.group_entries));
       failing_round(1, batch_of(records, 16'(number++)), REASON_NO_ENTRY);
       cover_hit("acl_search_bound");
+      coverage().sample_corner(CORNER_KICK_BOUND_ACL);
       hold_traffic(2000);
 
       // a delete of one of the eight makes room

@@ -1,6 +1,7 @@
 package bf_tb_pkg;
   import bf_pkg::*;
   import bf_model_pkg::*;
+  import bf_tb_cover_pkg::*;
 
   // register map
   localparam bit [15:0] REG_ID = 16'h0000;
@@ -151,6 +152,7 @@ package bf_tb_pkg;
 
     function void on_reset();
       resets++;
+      coverage().forget_card(id);
       expected.delete();
       model.reset();
       ready_rise = -1;
@@ -193,7 +195,10 @@ package bf_tb_pkg;
       flip_due = -1;
       flips++;
       flip_edge = k;
-      if (last_accept_edge == k - 1) cover_hit("accept_one_cycle_before_tick");
+      if (last_accept_edge == k - 1) begin
+        cover_hit("accept_one_cycle_before_tick");
+        coverage().sample_corner(CORNER_LOOKUP_BEFORE_TICK);
+      end
       open_queued();
     endfunction
 
@@ -288,10 +293,18 @@ package bf_tb_pkg;
 
     function void check_result(expect_s e, result_t observed, longint k);
       result_checks++;
+      coverage().sample_result(e.request.family, e.expected.route_hit, int'(e.expected.source), e.expected.acl_hit);
+      if (e.expected.route_hit && e.expected.prefix_len == (e.request.family ? 128 : 32) && max_address(e.request) &&
+          model.tables[e.expected.epoch].find(e.request.vrf, e.request.family, '0, 0) >= 0)
+        coverage().sample_corner(CORNER_DEFAULT_WITH_MAX_HOST);
       // messages are formatted only on a failure, because this runs for every result
       check(observed == e.expected, observed == e.expected ? "" :
             $sformatf("card %0d edge %0d: %s\n  expected %s\n  observed %s", id, k, request_text(e.request),
                       result_text(e.expected), result_text(observed)));
+    endfunction
+
+    static function bit max_address(request_t q);
+      return q.family ? &q.dst_addr : &q.dst_addr[31:0];
     endfunction
 
     function void sample();
@@ -519,6 +532,8 @@ package bf_tb_pkg;
       vif.s_axil_arvalid = 1'b0;
       vif.s_axil_rready = 1'b0;
       axil_lock.put();
+      if (resp == RESP_OKAY && addr == REG_BATCH_STATUS && data[2:0] == 3'(BATCH_FAILED)) coverage().sample_reason(data[7:4]);
+      if (resp == RESP_OKAY && addr == REG_IRQ_STATUS) coverage().sample_irqs(data);
     endtask
 
     task reg_write(bit [15:0] addr, bit [31:0] data);
@@ -566,6 +581,10 @@ package bf_tb_pkg;
     task send_batch(bf_batch b);
       bit [31:0] words[$];
       open_or_queue(b);
+      foreach (b.records[i])
+        if (b.records[i].raw_kind < 0 && b.records[i].raw_words < 0)
+          coverage().sample_record(b.records[i].kind, b.records[i].family, route_source(b.records[i].prefix()));
+      coverage().sample_record(REC_BATCH_END, 1'b0, 0);
       b.encode(words);
       write_words(words);
     endtask
@@ -881,6 +900,7 @@ package bf_tb_pkg;
         enqueue(again);
         echoes++;
         cover_hit("frame_echoed");
+        if (echo_kind == FRM_COMMIT) coverage().sample_corner(CORNER_COMMIT_AFTER_ACTIVATION);
       end
       for (int i = 0; i < copies; i++) begin
         bf_frame again;

@@ -1,6 +1,7 @@
 package bf_test_pkg;
   import bf_pkg::*;
   import bf_model_pkg::*;
+  import bf_tb_cover_pkg::*;
   import bf_tb_pkg::*;
 
   localparam int SUPERVISOR = 0;
@@ -1196,6 +1197,7 @@ package bf_test_pkg;
       results = 0;
       foreach (agents[c]) results += agents[c].result_checks;
       cover_report();
+      coverage().report();
       $display("SUMMARY %s: %0d checks, %0d cycle checks, %0d errors, %0d results checked, %0d frames sent, %0d dropped", test_name,
                check_count, cycle_check_count, error_count, results, fabric.sent, fabric.dropped);
       if (error_count == 0 && check_count >= min_checks && results >= min_results) begin

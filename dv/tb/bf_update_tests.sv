@@ -1,6 +1,7 @@
 package bf_update_test_pkg;
   import bf_pkg::*;
   import bf_model_pkg::*;
+  import bf_tb_cover_pkg::*;
   import bf_tb_pkg::*;
   import bf_test_pkg::*;
 
@@ -288,6 +289,9 @@ package bf_update_test_pkg;
         for (int v = 0; v < (1 << VRF_IDX_W); v++)
           for (int f = 0; f < (IPV6_EN ? 2 : 1); f++) walk_tree(card, c, e[0], v, f[0], where);
       end
+      foreach (c.trees[r])
+        if (c.trees[r].epoch == agents[card].model.active)
+          coverage().sample_tree(card, c.trees[r].vrf, c.trees[r].family, c.trees[r].height, c.trees[r].nodes);
       return c;
     endfunction
 
@@ -582,6 +586,7 @@ package bf_update_test_pkg;
           at_parent = t.parent_boundary(prefix_low(routes[f][i])) || t.parent_boundary(prefix_high(routes[f][i]));
           if (at_leaf && (chosen < 4 || (at_parent && upper == 0))) begin
             delete_route(b, routes[f][i]);
+            coverage().sample_corner(CORNER_DELETE_ACROSS_LEAF_BOUNDARY);
             chosen++;
             if (at_parent) upper++;
           end

@@ -1,4 +1,5 @@
 dv/tb/bf_model_pkg.sv
+dv/tb/bf_tb_cover.sv
 dv/tb/bf_card_if.sv
 dv/tb/bf_tb_pkg.sv
 dv/tb/bf_tests.sv

@@ -1,4 +1,5 @@
 rtl/bf_pkg.sv
+dv/tb/bf_tb_cover.sv
 rtl/bf_fifo.sv
 rtl/bf_ram_sp.sv
 rtl/bf_build_tree_pkg.sv

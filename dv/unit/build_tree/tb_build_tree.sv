@@ -1,6 +1,7 @@
 module tb_build_tree;
 
   import bf_pkg::*;
+  import bf_tb_cover_pkg::*;
 
   localparam longint WATCHDOG_CYCLES = 64'd4000000;
   localparam int RESERVE = 2;
@@ -598,15 +599,34 @@ module tb_build_tree;
       if (u_dut.u_sep.top_write) begin
         count_separator++;
         separator_level = int'(u_dut.u_sep.sep_level_q);
+        coverage().sample_separator(separator_level);
       end
-      if (u_dut.u_join.lower_go) count_lower++;
+      if (u_dut.u_join.lower_go) begin
+        count_lower++;
+        coverage().sample_engine(ENGINE_ROOT_LOWERED);
+      end
       if (u_dut.u_sep.sep_path_drain) count_separator_drain++;
       if (u_dut.u_sep.sep_seq_done && u_dut.u_sep.drained_q && (|u_dut.u_sep.stale_q)) count_separator_stale++;
-      if (u_dut.u_split.link_push) count_split++;
-      if (u_dut.u_split.tri_push && (u_dut.u_split.tri_out == u_dut.u_split.tri_out_second_q)) count_tri++;
-      if (u_dut.u_shift.link_go && !u_dut.u_shift.underflow_q) count_shift++;
-      if (u_dut.u_shift.link_go && u_dut.u_shift.underflow_q) count_rebalance++;
-      if (u_dut.join_seq_replace_abandon && !lower_last) count_join++;
+      if (u_dut.u_split.link_push) begin
+        count_split++;
+        coverage().sample_engine(ENGINE_SPLIT);
+      end
+      if (u_dut.u_split.tri_push && (u_dut.u_split.tri_out == u_dut.u_split.tri_out_second_q)) begin
+        count_tri++;
+        coverage().sample_engine(ENGINE_THREE_WAY_SPLIT);
+      end
+      if (u_dut.u_shift.link_go && !u_dut.u_shift.underflow_q) begin
+        count_shift++;
+        coverage().sample_engine(ENGINE_SHIFT);
+      end
+      if (u_dut.u_shift.link_go && u_dut.u_shift.underflow_q) begin
+        count_rebalance++;
+        coverage().sample_engine(ENGINE_REBALANCE);
+      end
+      if (u_dut.join_seq_replace_abandon && !lower_last) begin
+        count_join++;
+        coverage().sample_engine(ENGINE_JOIN);
+      end
       lower_last = u_dut.u_join.lower_go;
     end
   end
@@ -2635,6 +2655,7 @@ module tb_build_tree;
     if ($value$plusargs("capacity=%s", capacity_name)) begin
       test_capacity(capacity_name);
       $display("%0d keys checked, %0d errors", checks, errors);
+      coverage().report();
       if (errors == 0) $display("RESULT: PASS tb_build_tree capacity %s", capacity_name);
       else $display("RESULT: FAIL tb_build_tree capacity %s", capacity_name);
       $finish;
@@ -2691,6 +2712,7 @@ module tb_build_tree;
              count_separator, count_separator_drain, count_separator_stale);
     $display("engine events: %0d roots lowered", count_lower);
     $display("%0d keys checked, %0d errors", checks, errors);
+    coverage().report();
     if (errors == 0) $display("RESULT: PASS tb_build_tree");
     else $display("RESULT: FAIL tb_build_tree");
     $finish;
