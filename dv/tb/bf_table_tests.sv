@@ -1,6 +1,7 @@
 package bf_table_test_pkg;
   import bf_pkg::*;
   import bf_model_pkg::*;
+  import bf_tb_stim_pkg::*;
   import bf_tb_cover_pkg::*;
   import bf_tb_pkg::*;
   import bf_test_pkg::*;
@@ -108,6 +109,40 @@ package bf_table_test_pkg;
   endfunction
 
   // routes of every length, with host routes nested under tree routes and under each other
+  class bf_host_route_item extends bf_route_item;
+    rand bit host;
+    rand int unsigned keep_low;
+    int host_percent;
+    int long_percent;
+
+    constraint c_length {
+      host dist {1'b1 := host_percent, 1'b0 := 100 - host_percent};
+      if (host) {
+        if (!family) len == 32;
+        else if (!HOST_EN) len == 64;
+        else len dist {128 := 100 - long_percent, 65 := 8, 127 := 8, [66:126] :/ (long_percent - 16)};
+      } else {
+        if (family) len dist {0 := 3, 64 := 12, [1:63] :/ 85};
+        else len dist {0 := 3, [1:31] :/ 97};
+      }
+    }
+
+    constraint c_keep_low {
+      keep_low <= ((len > 64) ? len - 64 : 0);
+    }
+
+    // host table B routes get random bits below the /64 too
+    function void post_randomize();
+      super.post_randomize();
+      if (family && len > 64) begin
+        bit [127:0] noise;
+        noise = bf_stimulus::random_address();
+        for (int b = 0; b < 64; b++) if (63 - b >= keep_low) addr[b] = noise[b];
+        addr = prefix_clean(family, addr, len);
+      end
+    endfunction
+  endclass
+
   class bf_host_stimulus extends bf_stimulus;
     int host_percent;
     int long_percent;
@@ -118,36 +153,19 @@ package bf_table_test_pkg;
       long_percent = 50;
     endfunction
 
-    virtual function int random_length(bit family);
-      int roll;
-      roll = $urandom_range(99);
-      if (roll < host_percent) begin
-        if (!family) return 32;
-        if (!HOST_EN) return 64;
-        roll = $urandom_range(99);
-        if (roll >= long_percent) return 128;
-        if (roll < 8) return 65;
-        if (roll < 16) return 127;
-        return $urandom_range(126, 66);
-      end
-      roll = $urandom_range(99);
-      if (roll < 3) return 0;
-      if (family) return (roll < 15) ? 64 : $urandom_range(63, 1);
-      return $urandom_range(31, 1);
+    virtual function bf_route_item new_route_item();
+      bf_host_route_item item;
+      item = new();
+      return item;
     endfunction
 
-    virtual function prefix_s random_prefix(bit [VRF_W-1:0] vrf, bit family, int groups_set);
-      prefix_s p;
-      p = super.random_prefix(vrf, family, groups_set);
-      if (family && p.len > 64) begin
-        bit [127:0] noise;
-        int keep;
-        noise = random_address();
-        keep = $urandom_range(p.len - 64, 0);
-        for (int b = 0; b < 64; b++) if (63 - b >= keep) p.addr[b] = noise[b];
-        p.addr = prefix_clean(family, p.addr, p.len);
+    virtual function void setup_item(bf_route_item item, int vrf_count, bit allow_v6, int groups_set);
+      bf_host_route_item host_item;
+      super.setup_item(item, vrf_count, allow_v6, groups_set);
+      if ($cast(host_item, item)) begin
+        host_item.host_percent = host_percent;
+        host_item.long_percent = long_percent;
       end
-      return p;
     endfunction
 
     // inside, at the ends of and just outside a random prefix of the vrf

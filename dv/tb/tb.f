@@ -1,5 +1,6 @@
 dv/tb/bf_model_pkg.sv
 dv/tb/bf_tb_cover.sv
+dv/tb/bf_tb_stim.sv
 dv/tb/bf_card_if.sv
 dv/tb/bf_tb_pkg.sv
 dv/tb/bf_tests.sv

@@ -1,6 +1,7 @@
 module tb_self;
   import bf_pkg::*;
   import bf_model_pkg::*;
+  import bf_tb_stim_pkg::*;
 
   // crc of the usual check string
   task automatic check_crc();
