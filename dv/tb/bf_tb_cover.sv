@@ -269,7 +269,7 @@ package bf_tb_cover_pkg;
         end
       end
       last_height[tree] = height;
-      last_nodes[tree] = nodes;
+      for (int l = 0; l <= SPEC_POOL_LEVELS; l++) last_nodes[tree][l] = nodes[l];
     endfunction
 
     // a card's trees start empty after its reset
@@ -302,6 +302,8 @@ package bf_tb_cover_pkg;
                                                "acl_delete", "range_set", "tuple_set", "default_set", "batch_end"};
       string source_names[5] = '{"", "tree", "host_a", "host_b", "acl"};
       string family_names[2] = '{"v4", "v6"};
+      string remove_names[2] = '{"add", "delete"};
+      string bits_names[3] = '{"", "single", "double"};
       string reason_names[SPEC_REASONS + 1] = '{"", "pool", "height", "malformed", "count", "log_overflow",
                                                 "uncorrectable", "search_bound", "host_b_full"};
       string corner_names[CORNER_COUNT] = '{"default_with_max_host", "delete_across_leaf_boundary",
@@ -320,7 +322,7 @@ package bf_tb_cover_pkg;
         for (int s = SOURCE_TREE; s <= SOURCE_HOST_B; s++)
           for (int f = 0; f < 2; f++)
             if (s != SOURCE_HOST_B || f == 1)
-              show($sformatf("route.%s.%s_%s", r ? "delete" : "add", source_names[s], family_names[f]), route_hits[r][s][f],
+              show($sformatf("route.%s.%s_%s", remove_names[r], source_names[s], family_names[f]), route_hits[r][s][f],
                    defined, hit);
       for (int s = SOURCE_TREE; s <= SOURCE_ACL; s++)
         for (int f = 0; f < 2; f++)
@@ -330,7 +332,7 @@ package bf_tb_cover_pkg;
       for (int i = 0; i < SPEC_IRQS; i++) show($sformatf("irq.%0d", i), irq_hits[i], defined, hit);
       for (int b = 1; b <= 2; b++)
         for (int t = 0; t < SPEC_TABLE_CODES; t++)
-          show($sformatf("ecc.%s.table_%0d", b == 1 ? "single" : "double", t), ecc_hits[b][t], defined, hit);
+          show($sformatf("ecc.%s.table_%0d", bits_names[b], t), ecc_hits[b][t], defined, hit);
       foreach (corner_hits[i]) show($sformatf("corner.%s", corner_names[i]), corner_hits[i], defined, hit);
       for (int c = 0; c < SHAPE_COUNT; c++)
         for (int l = 1; l <= SPEC_POOL_LEVELS; l++)
