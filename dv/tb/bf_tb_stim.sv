@@ -20,7 +20,8 @@ package bf_tb_stim_pkg;
     int vrf_count;
     int groups_set;
     int nh_entries;
-    int anchor_count[2];
+    int v4_anchors;
+    int v6_anchors;
     bf_stimulus owner;
     bit [127:0] addr;
 
@@ -38,16 +39,19 @@ package bf_tb_stim_pkg;
       else len dist {0 := 2, 32 := 8, [1:7] :/ 10, [8:31] :/ 80};
     }
 
+    // a dist is taken as a hard constraint by Verilator, so every dist below is guarded by the condition
+    // under which all of its values are legal
     constraint c_result {
-      groups_set == 0 -> !ecmp;
-      ecmp dist {1'b1 := 1, 1'b0 := 3};
+      if (groups_set > 0) ecmp dist {1'b1 := 1, 1'b0 := 3};
+      else !ecmp;
       ecmp -> index < groups_set;
       !ecmp -> index < nh_entries;
     }
 
-    // the leading bits kept from the anchor, so that routes nest and share endpoints
+    // the leading bits kept from the anchor, so that routes nest and share endpoints; the anchor
+    // counts are two scalars because Verilator's solver cannot index an array by a rand field
     constraint c_anchor {
-      anchor < anchor_count[family];
+      anchor < (family ? v6_anchors : v4_anchors);
       keep <= ((len > 4) ? len - 4 : 0);
     }
 
@@ -93,16 +97,22 @@ package bf_tb_stim_pkg;
     int live_count;
 
     constraint c_change {
-      change dist {CHANGE_DELETE := 25, CHANGE_RESULT := 15, CHANGE_NEW := 60};
-      live_count == 0 -> change == CHANGE_NEW;
-      live_count > 0 -> pick < live_count;
+      if (live_count > 0) {
+        change dist {CHANGE_DELETE := 25, CHANGE_RESULT := 15, CHANGE_NEW := 60};
+        pick < live_count;
+      } else {
+        change == CHANGE_NEW;
+      }
     }
 
     constraint c_extra {
       next_hop dist {1'b1 := 1, 1'b0 := 49};
-      group dist {1'b1 := 1, 1'b0 := 99};
-      groups_set == 0 -> !group;
-      groups_set > 0 -> group_pick < groups_set;
+      if (groups_set > 0) {
+        group dist {1'b1 := 1, 1'b0 := 99};
+        group_pick < groups_set;
+      } else {
+        !group;
+      }
     }
   endclass
 
@@ -170,8 +180,8 @@ package bf_tb_stim_pkg;
       item.vrf_count = vrf_count;
       item.groups_set = groups_set;
       item.nh_entries = nh_entries;
-      item.anchor_count[0] = anchors[0].size();
-      item.anchor_count[1] = anchors[1].size();
+      item.v4_anchors = anchors[0].size();
+      item.v6_anchors = anchors[1].size();
     endfunction
 
     virtual function prefix_s random_prefix(bit [VRF_W-1:0] vrf, bit family, int groups_set);
