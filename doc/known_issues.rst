@@ -7,7 +7,7 @@ Not built
 ---------
 
 - The route engine tries only one sibling (the right one where it exists) before splitting or joining.
-- The test plan's cover points are counted by named cover calls in the testbench (``COVER`` lines in each log), not by covergroups, and no report lists every bin with the test that hit it. Records and batches are drawn by the stimulus functions of the model package, not by classes with rand fields and constraints.
+- The route engine's events carry a level only for a removed separator, so a three-way split, a shift and a rebalance are covered at some level (``engine.*`` bins of ``unit_build_tree``) and not at each level. Splits, joins and root changes are covered per level from the tree census of the top-level tests, which sees only the net change in node counts between two walks, so a split and a join at one level in the same batch leave no bin.
 - The link layer of the commit unit (``bf_tpc_link``) has a formal proof of duplicate suppression on the receive side only. Its sequence numbers on the send side and its retransmission have no proof.
 
 Failing tests
