@@ -17,9 +17,11 @@ package bf_table_test_pkg;
 
   // failure reasons and table codes
   localparam int REASON_MALFORMED = 3;
+  localparam int REASON_LOG_OVERFLOW = 5;
   localparam int REASON_UNCORRECTABLE = 6;
   localparam int REASON_NO_ENTRY = 7;
   localparam int REASON_LONG_ROUTES = 8;
+  localparam int SPEC_TOUCHED_LOG = REDUCED ? 512 : 2048;
   localparam int TABLE_CODE_GROUP = 6;
   localparam int TABLE_CODE_NH = 7;
   localparam int TABLE_CODE_HOST_A = 8;
@@ -418,6 +420,7 @@ package bf_table_test_pkg;
         "acl_minimal": test_acl_minimal();
         "acl_capacity": test_acl_capacity();
         "ecc": test_ecc();
+        "log_overflow": test_log_overflow();
         default: super.run_more();
       endcase
     endtask
@@ -866,6 +869,41 @@ package bf_table_test_pkg;
     endtask
 
     // entries in use through adds, changes and deletes within and across batches
+    // next-hop records that take more entries of the touched log than it holds, then a batch that fits
+    task test_log_overflow();
+      bf_batch b;
+      int number;
+      min_results = 4000;
+      start(1);
+      mixed_traffic_on(1);
+      commit_round(1, first_batch(table_stim, 16'd1), table_lead, 1'b1);
+      number = 2;
+
+      // five next hops in turn, so that every write is four entries past its last one and takes a new entry
+      b = new(16'(number++));
+      for (int i = 0; i < SPEC_TOUCHED_LOG + 8; i++) begin
+        bf_record r;
+        r = new(REC_NH_SET);
+        r.nh_index = NH_W'(i % 5);
+        r.nh_data = $urandom;
+        b.records.push_back(r);
+      end
+      failing_round(1, b, REASON_LOG_OVERFLOW);
+      hold_traffic(2000);
+
+      b = new(16'(number++));
+      for (int i = 0; i < 5; i++) begin
+        bf_record r;
+        r = new(REC_NH_SET);
+        r.nh_index = NH_W'(i);
+        r.nh_data = $urandom;
+        b.records.push_back(r);
+      end
+      commit_round(1, b, table_lead, 1'b1);
+      hold_traffic(2000);
+      traffic_off(1);
+    endtask
+
     task test_host_entry_counts();
       prefix_s routes[$];
       prefix_s none[$];
