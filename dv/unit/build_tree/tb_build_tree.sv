@@ -1159,6 +1159,8 @@ module tb_build_tree;
     if (count_join == joins_before) begin
       errors++;
       $error("leaf boundary: no leaf was joined");
+    end else begin
+      coverage().sample_corner(CORNER_DELETE_ACROSS_LEAF_BOUNDARY);
     end
   endtask
 
