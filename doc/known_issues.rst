@@ -22,6 +22,18 @@ Failing tests
 - ``unit_cuckoo`` does not build under Verilator. With loops unrolled up to 1,024 passes, Verilator stops on duplicate declarations of ``key__Vnext`` and ``key__Vmore`` in the loops of its testbench (``tb_cuckoo.sv`` lines 330, 391, 539 and 597). It was not tried without the unrolling.
 
 
+Cover bins not hit
+------------------
+
+``dv/coverage/bins.py`` has not been run over a full run of ``dv/tests.list``. The rows that hold more than 1 GB did not get memory on the shared machine in time, so the only run is of the 47 rows under 1 GB, ``top_log_overflow`` and the two route engine rows, in which 74 of the 106 bins were hit. The bins below were not hit there, and the reason is given where it is known. Each of the others is sampled by a row that has not run, as named.
+
+- bin ``reason.2_height``: no test fails a batch for height. At the reduced size pool level 1 holds 8 nodes, fewer than the children of a full root at height 5 (16 IPv4, 11 IPv6), so a batch runs out of level-1 nodes (reason 1) before a tree can pass height 5, and no test loads a tree that deep at the full size.
+- bin ``engine.separator.level_1``: ``unit_build_tree`` removed separators at levels 0, 2, 3 and 4 only. A level-1 removal needs a deeper tree than its cases build.
+- bins ``reason.1_pool``, ``reason.4_count`` and ``reason.6_uncorrectable``: sampled by ``top_nack_pool``, ``top_pool_reserve`` and ``top_mixed_churn``, which did not run.
+- bins ``irq.4``, ``irq.5``, ``irq.7``, ``irq.8``, ``irq.9`` and ``irq.10``: sampled by the commit tests (``top_late_commit``, ``top_failed_batch``, ``top_card_reset``, ``top_silent_card``, ``top_recovery_cut_link`` and ``top_lagging_reset``), which did not run.
+- bin ``corner.commit_after_activation``: sampled by ``top_duplicate_commit`` and its minimal and no-coordinator rows, which did not run.
+- bins ``shape.*``: sampled from the tree census, which only the update-path tests take (``top_leaf_join``, ``top_long_churn``, ``top_sorted_*`` and the others of their classes), none of which ran. Whether the reduced pool lets a tree reach levels 1 to 3 in those tests is not known.
+
 Deliberate test bugs that survive
 ---------------------------------
 
