@@ -77,6 +77,9 @@ Targets not met
 Weaknesses
 ----------
 
+- The covergroups and the stimulus classes have not been built in a top-level row under Verilator, because the card library's build did not get memory in time. Verilator 5.052 built ``dv/tb/bf_tb_cover.sv`` alone with a small driver module, and ran ``tb_self`` with ``dv/tb/bf_tb_stim.sv``, which passes and takes 38 s of wall time, most of it in the solver behind ``randomize()``.
+- The corner bins of the kick bound and of the leaf-boundary delete are sampled in the code of ``host_kick_bound``, ``acl_kick_bound``, ``leaf_join`` and the route engine's unit test, not by a general watch of the ports, so another test that meets those cases does not count.
+- A change item of a random batch draws its new routes with the plain length profile, also from the host-route stimulus, whose own profile applies only to single routes. No test draws random batches from the host-route stimulus today.
 - CI misses the requirements' aim of half an hour. On a clean clone on this machine, lint, elab and formal took about 11 minutes, and the simulator rows of ``make test`` ran for over 70 minutes with most five-card rows scheduled two at a time, because they had no measured peak in ``dv/tests.figures`` yet. The figures of that run are now in the file. The Verilator rows and a whole ``.ci/run`` after that change have not been timed.
 - Units are laid out alone, with budgets at their ports. A data port leaves 30 % of the cycle to the logic beyond it, and a port that the block joins straight to a register of another unit leaves 10 %. A path that crosses two units with logic at both ends can therefore take up to 70 % of the cycle in each, and only a layout of the whole block can show that it meets the clock. The registered ports are listed by hand in ``pnr/bf_layout.sdc``, for bf_key, bf_tree, bf_host and bf_nh only, and every other port of those units has the 30 % budget.
 - The layout of bf_key times the range-overlap check from ``tpc_key_epoch`` as a data input with 30 % of the cycle beyond it. In the block that input is ``epoch_q ^ flip`` of the commit participant, so the path from the flip logic through the overlap compares into the builder's row register is only checked in part.
