@@ -113,20 +113,31 @@ package bf_table_test_pkg;
   // routes of every length, with host routes nested under tree routes and under each other
   class bf_host_route_item extends bf_route_item;
     rand bit host;
+    rand int unsigned long_pick;
+    rand int unsigned short_pick;
     rand int unsigned keep_low;
     int host_percent;
     int long_percent;
 
-    constraint c_length {
+    // the lengths go through picks whose dists stand at the top level, because Verilator's solver failed
+    // most draws with the dists nested under the host and family conditions
+    constraint c_pick {
       host dist {1'b1 := host_percent, 1'b0 := 100 - host_percent};
-      if (host) {
-        if (!family) len == 32;
-        else if (!HOST_EN) len == 64;
-        else len dist {128 := 100 - long_percent, 65 := 8, 127 := 8, [66:126] :/ (long_percent - 16)};
-      } else {
-        if (family) len dist {0 := 3, 64 := 12, [1:63] :/ 85};
-        else len dist {0 := 3, [1:31] :/ 97};
-      }
+      long_pick dist {0 := 100 - long_percent, 1 := 8, 2 := 8, 3 := long_percent - 16};
+      short_pick dist {0 := 3, 1 := 12, 2 := 85};
+    }
+
+    constraint c_length {
+      host && !family -> len == 32;
+      host && family && !HOST_EN -> len == 64;
+      host && family && HOST_EN && long_pick == 0 -> len == 128;
+      host && family && HOST_EN && long_pick == 1 -> len == 65;
+      host && family && HOST_EN && long_pick == 2 -> len == 127;
+      host && family && HOST_EN && long_pick == 3 -> len inside {[66:126]};
+      !host && short_pick == 0 -> len == 0;
+      !host && short_pick == 1 && family -> len == 64;
+      !host && short_pick != 0 && !family -> len inside {[1:31]};
+      !host && short_pick == 2 && family -> len inside {[1:63]};
     }
 
     constraint c_keep_low {
