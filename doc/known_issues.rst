@@ -25,7 +25,7 @@ Failing tests
 Cover bins not hit
 ------------------
 
-``dv/coverage/bins.py`` has not been run over a full run of ``dv/tests.list``. The rows that hold more than 1 GB did not get memory on the shared machine in time, so the only run is of the 47 rows under 1 GB, ``top_log_overflow`` and the two route engine rows, in which 74 of the 106 bins were hit. The bins below were not hit there, and the reason is given where it is known. Each of the others is sampled by a row that has not run, as named.
+``dv/coverage/bins.py`` has not been run over a full run of ``dv/tests.list``. The rows that hold more than 1 GB did not get memory on the shared machine in time, so the only run is of the 47 rows under 1 GB (the two route engine rows among them) and ``top_log_overflow``, in which 74 of the 106 bins were hit. The bins below were not hit there, and the reason is given where it is known. Each of the others is sampled by a row that has not run, as named.
 
 - bin ``reason.2_height``: no test fails a batch for height. At the reduced size pool level 1 holds 8 nodes, fewer than the children of a full root at height 5 (16 IPv4, 11 IPv6), so a batch runs out of level-1 nodes (reason 1) before a tree can pass height 5, and no test loads a tree that deep at the full size.
 - bin ``engine.separator.level_1``: ``unit_build_tree`` removed separators at levels 0, 2, 3 and 4 only. A level-1 removal needs a deeper tree than its cases build.
