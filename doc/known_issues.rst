@@ -25,7 +25,7 @@ Failing tests
 Cover bins not hit
 ------------------
 
-``dv/coverage/bins.py`` has not been run over a full run of ``dv/tests.list``. The rows that hold more than 1 GB did not get memory on the shared machine in time, so the only run is of the 47 rows under 1 GB (the two route engine rows among them) and ``top_log_overflow``, in which 74 of the 106 bins were hit. The bins below were not hit there, and the reason is given where it is known. Each of the others is sampled by a row that has not run, as named.
+``dv/coverage/bins.py`` has not been run over a full run of ``dv/tests.list``. The rows that hold more than 1 GB have not been run with the covergroups, so the only run is of the 47 rows under 1 GB (the two route engine rows among them) and ``top_log_overflow``, in which 74 of the 106 bins were hit. The bins below were not hit there, and the reason is given where it is known. Each of the others is sampled by a row that has not run, as named.
 
 - bin ``reason.2_height``: no test fails a batch for height. At the reduced size pool level 1 holds 8 nodes, fewer than the children of a full root at height 5 (16 IPv4, 11 IPv6), so a batch runs out of level-1 nodes (reason 1) before a tree can pass height 5, and no test loads a tree that deep at the full size.
 - bin ``engine.separator.level_1``: ``unit_build_tree`` removed separators at levels 0, 2, 3 and 4 only. A level-1 removal needs a deeper tree than its cases build.
@@ -77,7 +77,7 @@ Targets not met
 Weaknesses
 ----------
 
-- The covergroups and the stimulus classes have not been built in a top-level row under Verilator, because the card library's build did not get memory in time. Verilator 5.052 built ``dv/tb/bf_tb_cover.sv`` alone with a small driver module, and ran ``tb_self`` with ``dv/tb/bf_tb_stim.sv``, which passes and takes 38 s of wall time, most of it in the solver behind ``randomize()``.
+- The covergroups and the stimulus classes have not been built in a top-level row under Verilator. Verilator 5.052 built ``dv/tb/bf_tb_cover.sv`` alone with a small driver module, and ran ``tb_self`` with ``dv/tb/bf_tb_stim.sv``, which passes and takes 38 s of wall time, most of it in the solver behind ``randomize()``.
 - The corner bins of the kick bound and of the leaf-boundary delete are sampled in the code of ``host_kick_bound``, ``acl_kick_bound``, ``leaf_join`` and the route engine's unit test, not by a general watch of the ports, so another test that meets those cases does not count.
 - A change item of a random batch draws its new routes with the plain length profile, also from the host-route stimulus, whose own profile applies only to single routes. No test draws random batches from the host-route stimulus today.
 - CI misses the requirements' aim of half an hour. On a clean clone on this machine, lint, elab and formal took about 11 minutes, and the simulator rows of ``make test`` ran for over 70 minutes with most five-card rows scheduled two at a time, because they had no measured peak in ``dv/tests.figures`` yet. The figures of that run are now in the file. The Verilator rows and a whole ``.ci/run`` after that change have not been timed.
