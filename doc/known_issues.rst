@@ -77,7 +77,7 @@ Targets not met
 Weaknesses
 ----------
 
-- The covergroups and the stimulus classes have not been built in a top-level row under Verilator. Verilator 5.052 built ``dv/tb/bf_tb_cover.sv`` alone with a small driver module, and ran ``tb_self`` with ``dv/tb/bf_tb_stim.sv``, which passes and takes 38 s of wall time, most of it in the solver behind ``randomize()``.
+- The covergroups and the stimulus classes have not been built in a top-level row under Verilator. Verilator 5.052 built ``dv/tb/bf_tb_cover.sv`` and ``dv/tb/bf_tb_stim.sv`` each with a small driver module, where four random batches of 40 changes took 12 s of wall time, and ran ``tb_self``, which passes in 38 s, most of it in the solver behind ``randomize()``. The host-route item was drawn there only in a copy of its constraints.
 - The corner bins of the kick bound and of the leaf-boundary delete are sampled in the code of ``host_kick_bound``, ``acl_kick_bound``, ``leaf_join`` and the route engine's unit test, not by a general watch of the ports, so another test that meets those cases does not count.
 - A change item of a random batch draws its new routes with the plain length profile, also from the host-route stimulus, whose own profile applies only to single routes. No test draws random batches from the host-route stimulus today.
 - CI misses the requirements' aim of half an hour. On a clean clone on this machine, lint, elab and formal took about 11 minutes, and the simulator rows of ``make test`` ran for over 70 minutes with most five-card rows scheduled two at a time, because they had no measured peak in ``dv/tests.figures`` yet. The figures of that run are now in the file. The Verilator rows and a whole ``.ci/run`` after that change have not been timed.
