@@ -7,7 +7,7 @@ Not built
 ---------
 
 - The route engine tries only one sibling (the right one where it exists) before splitting or joining.
-- The test plan's cover points are counted by named cover calls in the testbench (``COVER`` lines in each log), not by covergroups, and no report lists every bin with the test that hit it. Records and batches are drawn by the stimulus functions of the model package, not by classes with rand fields and constraints.
+- The route engine's events carry a level only for a removed separator, so a three-way split, a shift and a rebalance are covered at some level (``engine.*`` bins of ``unit_build_tree``) and not at each level. Splits, joins and root changes are covered per level from the tree census of the top-level tests, which sees only the net change in node counts between two walks, so a split and a join at one level in the same batch leave no bin.
 - The link layer of the commit unit (``bf_tpc_link``) has a formal proof of duplicate suppression on the receive side only. Its sequence numbers on the send side and its retransmission have no proof.
 
 Failing tests
@@ -20,6 +20,18 @@ Failing tests
 - ``unit_sort`` and ``unit_sort_min`` fail under Verilator in ``make coverage``, at t=125000 in their event check (an event of route 1 where route 2 is expected), although they pass in the simulator. The cause has not been looked for.
 - ``unit_cuckoo`` does not build under Verilator. With loops unrolled up to 1,024 passes, Verilator stops on duplicate declarations of ``key__Vnext`` and ``key__Vmore`` in the loops of its testbench (``tb_cuckoo.sv`` lines 330, 391, 539 and 597). It was not tried without the unrolling.
 
+
+Cover bins not hit
+------------------
+
+``dv/coverage/bins.py`` has not been run over a full run of ``dv/tests.list``. The rows that hold more than 1 GB have not been run with the covergroups, so the only run is of the 47 rows under 1 GB (the two route engine rows among them) and ``top_log_overflow``, in which 74 of the 106 bins were hit. The bins below were not hit there, and the reason is given where it is known. Each of the others is sampled by a row that has not run, as named.
+
+- bin ``reason.2_height``: no test fails a batch for height. At the reduced size pool level 1 holds 8 nodes, fewer than the children of a full root at height 5 (16 IPv4, 11 IPv6), so a batch runs out of level-1 nodes (reason 1) before a tree can pass height 5, and no test loads a tree that deep at the full size.
+- bin ``engine.separator.level_1``: ``unit_build_tree`` removed separators at levels 0, 2, 3 and 4 only. A level-1 removal needs a deeper tree than its cases build.
+- bins ``reason.1_pool``, ``reason.4_count`` and ``reason.6_uncorrectable``: sampled by ``top_nack_pool``, ``top_pool_reserve`` and ``top_mixed_churn``, which did not run.
+- bins ``irq.4``, ``irq.5``, ``irq.7``, ``irq.8``, ``irq.9`` and ``irq.10``: sampled by the commit tests (``top_late_commit``, ``top_failed_batch``, ``top_card_reset``, ``top_silent_card``, ``top_recovery_cut_link`` and ``top_lagging_reset``), which did not run.
+- bin ``corner.commit_after_activation``: sampled by ``top_duplicate_commit`` and its minimal and no-coordinator rows, which did not run.
+- bins ``shape.*``: sampled from the tree census, which only the update-path tests take (``top_leaf_join``, ``top_long_churn``, ``top_sorted_*`` and the others of their classes), none of which ran. Whether the reduced pool lets a tree reach levels 1 to 3 in those tests is not known.
 
 Deliberate test bugs that survive
 ---------------------------------
@@ -65,7 +77,10 @@ Targets not met
 Weaknesses
 ----------
 
-- CI may still miss the requirements' aim of half an hour. ``make ci`` now runs lint, elab, formal and the deliberate test bugs as rows of ``dv/ci.list`` beside the simulator and Verilator rows, under one memory budget and longest row first, but a whole ``.ci/run`` of this scheme has not been timed, because the shared machine's memory ledger did not give it 20 GB in the time available. The rows of ``dv/ci.list`` and of ``dv/verilator.list`` have no figure in ``dv/tests.figures`` yet, so each is counted as the largest row and started first, which leaves room for only two of them at once. The last timed CI run took 4,542 s with the phases one after another.
+- CI may still miss the requirements' aim of half an hour. ``make ci`` now runs lint, elab, formal and the deliberate test bugs as rows of ``dv/ci.list`` beside the simulator and Verilator rows, under one memory budget and longest row first, but a whole ``.ci/run`` of this scheme has not been timed, because the shared machine's memory ledger did not give it 20 GB in the time available. The figures of the rows of ``dv/ci.list`` and ``dv/verilator.list`` in ``dv/tests.figures`` are estimates from earlier phase times, with 5,000 MB for every Verilator row because the build's compiler is not counted in a row's own peak. The last timed CI run took 4,542 s with the phases one after another.
+- The covergroups and the stimulus classes have not been built in a top-level row under Verilator. Verilator 5.052 built ``dv/tb/bf_tb_cover.sv`` and ``dv/tb/bf_tb_stim.sv`` each with a small driver module, where four random batches of 40 changes took 12 s of wall time, and ran ``tb_self``, which passes in 38 s, most of it in the solver behind ``randomize()``. The host-route item was drawn there only in a copy of its constraints.
+- The corner bins of the kick bound and of the leaf-boundary delete are sampled in the code of ``host_kick_bound``, ``acl_kick_bound``, ``leaf_join`` and the route engine's unit test, not by a general watch of the ports, so another test that meets those cases does not count.
+- A change item of a random batch draws its new routes with the plain length profile, also from the host-route stimulus, whose own profile applies only to single routes. No test draws random batches from the host-route stimulus today.
 - Units are laid out alone, with budgets at their ports. A data port leaves 30 % of the cycle to the logic beyond it, and a port that the block joins straight to a register of another unit leaves 10 %. A path that crosses two units with logic at both ends can therefore take up to 70 % of the cycle in each, and only a layout of the whole block can show that it meets the clock. The registered ports are listed by hand in ``pnr/bf_layout.sdc``, for bf_key, bf_tree, bf_host and bf_nh only, and every other port of those units has the 30 % budget.
 - The layout of bf_key times the range-overlap check from ``tpc_key_epoch`` as a data input with 30 % of the cycle beyond it. In the block that input is ``epoch_q ^ flip`` of the commit participant, so the path from the flip logic through the overlap compares into the builder's row register is only checked in part.
 - The ACL stage is large: 517,602 cells at the reduced size (``make synth UNIT=bf_acl``), about half of them in the 832 granule decoders of its 32 banks, which every lookup reads.

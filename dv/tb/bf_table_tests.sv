@@ -1,6 +1,8 @@
 package bf_table_test_pkg;
   import bf_pkg::*;
   import bf_model_pkg::*;
+  import bf_tb_stim_pkg::*;
+  import bf_tb_cover_pkg::*;
   import bf_tb_pkg::*;
   import bf_test_pkg::*;
   import bf_update_test_pkg::*;
@@ -15,9 +17,11 @@ package bf_table_test_pkg;
 
   // failure reasons and table codes
   localparam int REASON_MALFORMED = 3;
+  localparam int REASON_LOG_OVERFLOW = 5;
   localparam int REASON_UNCORRECTABLE = 6;
   localparam int REASON_NO_ENTRY = 7;
   localparam int REASON_LONG_ROUTES = 8;
+  localparam int SPEC_TOUCHED_LOG = REDUCED ? 512 : 2048;
   localparam int TABLE_CODE_GROUP = 6;
   localparam int TABLE_CODE_NH = 7;
   localparam int TABLE_CODE_HOST_A = 8;
@@ -107,6 +111,51 @@ package bf_table_test_pkg;
   endfunction
 
   // routes of every length, with host routes nested under tree routes and under each other
+  class bf_host_route_item extends bf_route_item;
+    rand bit host;
+    rand int unsigned long_pick;
+    rand int unsigned short_pick;
+    rand int unsigned keep_low;
+    int host_percent;
+    int long_percent;
+
+    // the lengths go through picks whose dists stand at the top level, because Verilator's solver failed
+    // most draws with the dists nested under the host and family conditions
+    constraint c_pick {
+      host dist {1'b1 := host_percent, 1'b0 := 100 - host_percent};
+      long_pick dist {0 := 100 - long_percent, 1 := 8, 2 := 8, 3 := long_percent - 16};
+      short_pick dist {0 := 3, 1 := 12, 2 := 85};
+    }
+
+    constraint c_length {
+      host && !family -> len == 32;
+      host && family && !HOST_EN -> len == 64;
+      host && family && HOST_EN && long_pick == 0 -> len == 128;
+      host && family && HOST_EN && long_pick == 1 -> len == 65;
+      host && family && HOST_EN && long_pick == 2 -> len == 127;
+      host && family && HOST_EN && long_pick == 3 -> len inside {[66:126]};
+      !host && short_pick == 0 -> len == 0;
+      !host && short_pick == 1 && family -> len == 64;
+      !host && short_pick != 0 && !family -> len inside {[1:31]};
+      !host && short_pick == 2 && family -> len inside {[1:63]};
+    }
+
+    constraint c_keep_low {
+      keep_low <= ((len > 64) ? len - 64 : 0);
+    }
+
+    // host table B routes get random bits below the /64 too
+    function void post_randomize();
+      super.post_randomize();
+      if (family && len > 64) begin
+        bit [127:0] noise;
+        noise = bf_stimulus::random_address();
+        for (int b = 0; b < 64; b++) if (63 - b >= keep_low) addr[b] = noise[b];
+        addr = prefix_clean(family, addr, len);
+      end
+    endfunction
+  endclass
+
   class bf_host_stimulus extends bf_stimulus;
     int host_percent;
     int long_percent;
@@ -117,36 +166,19 @@ package bf_table_test_pkg;
       long_percent = 50;
     endfunction
 
-    virtual function int random_length(bit family);
-      int roll;
-      roll = $urandom_range(99);
-      if (roll < host_percent) begin
-        if (!family) return 32;
-        if (!HOST_EN) return 64;
-        roll = $urandom_range(99);
-        if (roll >= long_percent) return 128;
-        if (roll < 8) return 65;
-        if (roll < 16) return 127;
-        return $urandom_range(126, 66);
-      end
-      roll = $urandom_range(99);
-      if (roll < 3) return 0;
-      if (family) return (roll < 15) ? 64 : $urandom_range(63, 1);
-      return $urandom_range(31, 1);
+    virtual function bf_route_item new_route_item();
+      bf_host_route_item item;
+      item = new();
+      return item;
     endfunction
 
-    virtual function prefix_s random_prefix(bit [VRF_W-1:0] vrf, bit family, int groups_set);
-      prefix_s p;
-      p = super.random_prefix(vrf, family, groups_set);
-      if (family && p.len > 64) begin
-        bit [127:0] noise;
-        int keep;
-        noise = random_address();
-        keep = $urandom_range(p.len - 64, 0);
-        for (int b = 0; b < 64; b++) if (63 - b >= keep) p.addr[b] = noise[b];
-        p.addr = prefix_clean(family, p.addr, p.len);
+    virtual function void setup_item(bf_route_item item, int vrf_count, bit allow_v6, int groups_set);
+      bf_host_route_item host_item;
+      super.setup_item(item, vrf_count, allow_v6, groups_set);
+      if ($cast(host_item, item)) begin
+        host_item.host_percent = host_percent;
+        host_item.long_percent = long_percent;
       end
-      return p;
     endfunction
 
     // inside, at the ends of and just outside a random prefix of the vrf
@@ -399,6 +431,7 @@ package bf_table_test_pkg;
         "acl_minimal": test_acl_minimal();
         "acl_capacity": test_acl_capacity();
         "ecc": test_ecc();
+        "log_overflow": test_log_overflow();
         default: super.run_more();
       endcase
     endtask
@@ -847,6 +880,41 @@ package bf_table_test_pkg;
     endtask
 
     // entries in use through adds, changes and deletes within and across batches
+    // next-hop records that take more entries of the touched log than it holds, then a batch that fits
+    task test_log_overflow();
+      bf_batch b;
+      int number;
+      min_results = 4000;
+      start(1);
+      mixed_traffic_on(1);
+      commit_round(1, first_batch(table_stim, 16'd1), table_lead, 1'b1);
+      number = 2;
+
+      // five next hops in turn, so that every write is four entries past its last one and takes a new entry
+      b = new(16'(number++));
+      for (int i = 0; i < SPEC_TOUCHED_LOG + 8; i++) begin
+        bf_record r;
+        r = new(REC_NH_SET);
+        r.nh_index = NH_W'(i % 5);
+        r.nh_data = $urandom;
+        b.records.push_back(r);
+      end
+      failing_round(1, b, REASON_LOG_OVERFLOW);
+      hold_traffic(2000);
+
+      b = new(16'(number++));
+      for (int i = 0; i < 5; i++) begin
+        bf_record r;
+        r = new(REC_NH_SET);
+        r.nh_index = NH_W'(i);
+        r.nh_data = $urandom;
+        b.records.push_back(r);
+      end
+      commit_round(1, b, table_lead, 1'b1);
+      hold_traffic(2000);
+      traffic_off(1);
+    endtask
+
     task test_host_entry_counts();
       prefix_s routes[$];
       prefix_s none[$];
@@ -953,6 +1021,7 @@ package bf_table_test_pkg;
           $display("MEASURE host_kick_bound: first failure with %0d of %0d entries of table A in use (%0d %%), reason %0d",
                    placed, host_capacity(1'b0), placed * 100 / host_capacity(1'b0), status[7:4]);
           failed_batch_done(1, b, REASON_NO_ENTRY);
+          if (status[7:4] == REASON_NO_ENTRY) coverage().sample_corner(CORNER_KICK_BOUND_HOST);
         end else begin
           check(status[2:0] == BATCH_PREPARED, $sformatf("batch %0d state %0d", b.number, status[2:0]));
           coordinate(1, b.number, table_lead, 400000, 600000, outcome);
@@ -1561,6 +1630,7 @@ package bf_table_test_pkg;
               $sformatf("%s, %0d-bit error: %s_WHERE %h, expected table %0d address %h", target.name, bits, bits == 1 ? "CORR" : "UNCORR",
                         where, target.table_id, target.addr));
         cover_hit($sformatf("ecc_%0d_bit_table_%0d", bits, target.table_id));
+        coverage().sample_ecc(bits, target.table_id);
       end
       a.reg_read(REG_IRQ_STATUS, status);
       check(status[IRQ_UNCORRECTABLE] == (bits == 2 && expected > 0),
@@ -2176,6 +2246,7 @@ package bf_table_test_pkg;
       records.push_back(acl_stim.rule_record(1'b1, 5, keys[2 * RULE_BUCKET_ENTRIES], table_stim.nh_entries, table_stim.group_entries));
       failing_round(1, batch_of(records, 16'(number++)), REASON_NO_ENTRY);
       cover_hit("acl_search_bound");
+      coverage().sample_corner(CORNER_KICK_BOUND_ACL);
       hold_traffic(2000);
 
       // a delete of one of the eight makes room
