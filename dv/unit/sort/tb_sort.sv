@@ -161,22 +161,60 @@ module tb_sort;
   end
 
   // input side
+  // One process drives the inputs and takes the handshake at the clock edge. A task that set
+  // valid low and then high again in one time step left it low in the Verilator build, and the
+  // model took a route that the sorter never saw.
+  typedef struct {
+    route_op_t op;
+    bit route;
+    bit flush;
+  } send_s;
+
+  send_s send_queue[$];
+  send_s sending;
+  bit driving = 1'b0;
+  int driven = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      driving = 1'b0;
+    end else if (driving && (!sending.route || in_ready)) begin
+      if (sending.route) model_accept(sending.op, sending.flush);
+      else model_close();
+      driving = 1'b0;
+    end
+
+    if (!driving && send_queue.size() != 0) begin
+      sending = send_queue.pop_front();
+      driving = 1'b1;
+      driven++;
+    end
+    in_valid <= driving && sending.route;
+    in_op <= driving ? sending.op : in_op;
+    flush <= driving && sending.flush;
+  end
+
+  task automatic send(input send_s item);
+    int ticket;
+    send_queue.push_back(item);
+    ticket = driven + send_queue.size();
+    wait (driven >= ticket);
+  endtask
+
   task automatic put_route(input route_op_t op, input bit with_flush);
-    in_valid <= 1'b1;
-    in_op <= op;
-    flush <= with_flush;
-    @(posedge clk);
-    while (!in_ready) @(posedge clk);
-    in_valid <= 1'b0;
-    flush <= 1'b0;
-    model_accept(op, with_flush);
+    send_s item;
+    item.op = op;
+    item.route = 1'b1;
+    item.flush = with_flush;
+    send(item);
   endtask
 
   task automatic put_flush();
-    flush <= 1'b1;
-    @(posedge clk);
-    flush <= 1'b0;
-    model_close();
+    send_s item;
+    item.op = '0;
+    item.route = 1'b0;
+    item.flush = 1'b1;
+    send(item);
   endtask
 
   task automatic gap(input int most);
@@ -186,7 +224,7 @@ module tb_sort;
   task automatic wait_drained(input string name);
     int waited;
     waited = 0;
-    while ((expected.size() != 0 || !idle) && waited < DRAIN_LIMIT) begin
+    while ((send_queue.size() != 0 || driving || expected.size() != 0 || !idle) && waited < DRAIN_LIMIT) begin
       @(posedge clk);
       waited++;
     end
@@ -220,10 +258,13 @@ module tb_sort;
 
   function automatic route_op_t random_route(input int vrfs);
     bit family;
+    int pick;
     route_op_t op;
     family = IPV6_EN ? 1'($urandom) : 1'b0;
     if ($urandom % 4 == 0) begin
-      op = pool[$urandom % 8];
+      // the index is drawn first, because the Verilator build drew it again for every word of the copy
+      pick = $urandom % 8;
+      op = pool[pick];
       op.remove = 1'($urandom);
       op.result.index = NH_W'($urandom);
       return op;
@@ -259,8 +300,7 @@ module tb_sort;
       end
     join_any
     disable fork;
-    in_valid <= 1'b0;
-    flush <= 1'b0;
+    send_queue.delete();
     @(negedge clk);
     if (use_reset) begin
       rst_n = 1'b0;
