@@ -327,41 +327,48 @@ module tb_cuckoo;
 
     // every key keeps its answer in both epochs while an op runs, and every hit on one key agrees
     task automatic check_findable();
-      foreach (prior[key]) begin
-        for (int epoch = 0; epoch < 2; epoch++) begin
-          half_t seen;
-          int hits;
-          bit exempt;
-          hits = 0;
-          seen = '0;
-          for (int w = 0; w < 2; w++) begin
-            int b;
-            b = home(key, w);
-            for (int s = 0; s < 4; s++) begin
-              if (in_use(table_q[w][b][s]) && table_q[w][b][s].key == key &&
-                  half_of(table_q[w][b][s], epoch).valid) begin
-                if (hits > 0 && !same_half(seen, half_of(table_q[w][b][s], epoch))) begin
-                  $error("case %0d: two hits on key %h in epoch %0d disagree", c, key, epoch);
-                  errors++;
+      logic [KEY_W-1:0] key;
+
+      // associative arrays are walked with first and next, because foreach over them did not
+      // build under Verilator with loops unrolled
+      if (prior.first(key)) begin
+        do begin
+            for (int epoch = 0; epoch < 2; epoch++) begin
+              half_t seen;
+              int hits;
+              bit exempt;
+              hits = 0;
+              seen = '0;
+              for (int w = 0; w < 2; w++) begin
+                int b;
+                b = home(key, w);
+                for (int s = 0; s < 4; s++) begin
+                  if (in_use(table_q[w][b][s]) && table_q[w][b][s].key == key &&
+                      half_of(table_q[w][b][s], epoch).valid) begin
+                    if (hits > 0 && !same_half(seen, half_of(table_q[w][b][s], epoch))) begin
+                      $error("case %0d: two hits on key %h in epoch %0d disagree", c, key, epoch);
+                      errors++;
+                    end
+                    seen = half_of(table_q[w][b][s], epoch);
+                    hits++;
+                  end
                 end
-                seen = half_of(table_q[w][b][s], epoch);
-                hits++;
+              end
+              exempt = current_sync ? epoch == int'(shadow_epoch) : key == current_key;
+              if (!exempt && !same_half(hits > 0 ? seen : '0, prior[key][epoch])) begin
+                $error("case %0d: key %h in epoch %0d reads %0d/%h, expected %0d/%h", c, key, epoch,
+                       hits > 0, seen.data, prior[key][epoch].valid, prior[key][epoch].data);
+                errors++;
               end
             end
-          end
-          exempt = current_sync ? epoch == int'(shadow_epoch) : key == current_key;
-          if (!exempt && !same_half(hits > 0 ? seen : '0, prior[key][epoch])) begin
-            $error("case %0d: key %h in epoch %0d reads %0d/%h, expected %0d/%h", c, key, epoch,
-                   hits > 0, seen.data, prior[key][epoch].valid, prior[key][epoch].data);
-            errors++;
-          end
-        end
+        end while (prior.next(key));
       end
     endtask
 
     // whole table against the model between ops
     task automatic check_table(input string where);
       int found [logic [KEY_W-1:0]];
+      logic [KEY_W-1:0] key;
       for (int w = 0; w < 2; w++) begin
         for (int b = 0; b < BUCKETS; b++) begin
           for (int s = 0; s < 4; s++) begin
@@ -388,11 +395,13 @@ module tb_cuckoo;
           end
         end
       end
-      foreach (model[key]) begin
-        if (!found.exists(key) || found[key] != 1) begin
-          $error("case %0d %s: key %h found %0d times", c, where, key, found.exists(key) ? found[key] : 0);
-          errors++;
-        end
+      if (model.first(key)) begin
+        do begin
+            if (!found.exists(key) || found[key] != 1) begin
+              $error("case %0d %s: key %h found %0d times", c, where, key, found.exists(key) ? found[key] : 0);
+              errors++;
+            end
+        end while (model.next(key));
       end
     endtask
 
@@ -480,7 +489,8 @@ module tb_cuckoo;
         errors++;
       end else begin
         if (!present) begin
-          model[key] = '{'0, '0};
+          model[key][0] = '0;
+          model[key][1] = '0;
         end
         model[key][shadow_epoch] = '{valid: 1'b1, data: data};
         if (taken != !present) begin
@@ -530,13 +540,17 @@ module tb_cuckoo;
       int dropped;
       int freed_total;
       logic [KEY_W-1:0] keys [$];
+      logic [KEY_W-1:0] key;
       @(negedge clk);
       if (commit) begin
         shadow_epoch = !shadow_epoch;
       end
       dropped = 0;
       freed_total = 0;
-      foreach (model[key]) keys.push_back(key);
+      if (model.first(key)) begin
+        do keys.push_back(key);
+        while (model.next(key));
+      end
       foreach (keys[i]) begin
         model[keys[i]][shadow_epoch] = model[keys[i]][!shadow_epoch];
         if (!model[keys[i]][0].valid && !model[keys[i]][1].valid) begin
@@ -594,8 +608,14 @@ module tb_cuckoo;
 
     function automatic logic [KEY_W-1:0] model_key();
       logic [KEY_W-1:0] keys [$];
-      foreach (model[key]) keys.push_back(key);
-      return keys[$urandom_range(keys.size() - 1)];
+      logic [KEY_W-1:0] key;
+      int pick;
+      if (model.first(key)) begin
+        do keys.push_back(key);
+        while (model.next(key));
+      end
+      pick = $urandom_range(keys.size() - 1);
+      return keys[pick];
     endfunction
 
     // random batches of sets, changes and deletes, each committed or aborted
