@@ -44,9 +44,11 @@ regress:
 	exit $$status
 
 # line and branch coverage of the RTL under Verilator, every unit and top-level row of the test
-# list in both builds, exclusions in dv/coverage/exclude.vlt
+# list in the default and the minimal build, exclusions in dv/coverage/exclude.vlt; MEMSLOT names
+# a command that waits for the memory of each build and row on a shared machine
+MEMSLOT ?=
 coverage:
-	@dv/coverage/run.sh dv/tests.list $(BUILD)/coverage
+	@MEMSLOT="$(MEMSLOT)" dv/coverage/run.sh dv/tests.list $(BUILD)/coverage
 
 # the synthesis reader on the whole design, every build at both sizes
 elab: | $(BUILD)

@@ -1,45 +1,99 @@
 #!/bin/bash
 # run.sh LIST OUT: every unit and top-level row of LIST under Verilator with line and branch
-# coverage of the RTL, merged over both builds and reported per file against the target
+# coverage of the RTL, merged over the default and the minimal build and reported per file
 set -u
 list="$1"
 out="${2:-build/coverage}"
+figures="${FIGURES:-dv/tests.figures}"
 start=$(date +%s)
 rm -rf "$out"
 mkdir -p "$out/data"
 
-# Top-level rows place the card library in place of the card, as in dv/verilator.list. The model
-# self-test holds no RTL. The first top-level row of the default build goes first, the unit rows
-# next and the first row of the minimal build after them, so that the two card libraries are
-# verilated one after the other while the unit rows run.
-grep -v '^\s*#' "$list" | grep -v '^\s*$' | awk -v data="$out/data" '
-  $1 == "top_selftest" { next }
+# Rows of the single-option builds are left out, because their card libraries would add three
+# more builds of about 5 GB each. The model self-test holds no RTL.
+grep -v '^\s*#' "$list" | grep -v '^\s*$' | \
+  awk '$1 == "top_selftest" || $2 ~ /BF_NO_/ { print $1 }' > "$out/left_out.txt"
+
+# Row order: the first top-level row of the default build, whose card library takes longest, then
+# the unit rows beside it, then the first row of the minimal build and the other top-level rows,
+# longest first. Each row gets the memory of the build it will most likely make, or of its run.
+grep -v '^\s*#' "$list" | grep -v '^\s*$' | awk -v data="$out/data" -v left="$out/left_out.txt" '
+  FILENAME == left { skip[$1] = 1; next }
+  FILENAME != "-" { if ($2 ~ /^[0-9]+$/) seconds[$1] = $3; next }
+  $1 in skip { next }
   {
     sub(/dv\/tb\/tb\.f/, "dv/tb/bf_tb_card.sv,dv/tb/verilator.f")
-    row = $0 " +verilator+coverage+file+" data "/" $1 ".dat"
-    build = $2 " " $3 " " $4
-    if ($3 != "tb_top") units[++u] = row
-    else if (build in seen) rest[++r] = row
-    else if ($2 ~ /BF_MINIMAL/) { seen[build] = 1; minimal[++m] = row }
-    else { seen[build] = 1; default[++d] = row }
+    name[NR] = $1
+    row[NR] = $0 " +verilator+coverage+file+" data "/" $1 ".dat"
+    build[NR] = $2 " " $3 " " $4
+    minimal[NR] = $2 ~ /BF_MINIMAL/
+    top[NR] = $3 == "tb_top"
+    one_card[NR] = $2 ~ /BF_TB_ONE_CARD/
+    if (!top[NR]) order[++n] = NR
+    else if (!minimal[NR] && !first_default) first_default = NR
+    else if (minimal[NR] && !first_minimal) first_minimal = NR
+    else rest[++r] = NR
   }
   END {
-    for (i = 1; i <= d; i++) print default[i]
-    for (i = 1; i <= u; i++) print units[i]
-    for (i = 1; i <= m; i++) print minimal[i]
-    for (i = 1; i <= r; i++) print rest[i]
-  }' > "$out/rows.list"
+    for (i = 1; i <= r; i++)
+      for (j = i; j > 1 && seconds[name[rest[j]]] > seconds[name[rest[j - 1]]]; j--) {
+        t = rest[j]; rest[j] = rest[j - 1]; rest[j - 1] = t
+      }
+    if (first_default) print_row(first_default)
+    for (i = 1; i <= n; i++) print_row(order[i])
+    if (first_minimal) print_row(first_minimal)
+    for (i = 1; i <= r; i++) print_row(rest[i])
+  }
+  function print_row(k,    gb, opt, jobs, library) {
+    opt = "-O2"; jobs = 1
+    library = minimal[k] ? "minimal" : "default"
+    if (!top[k]) {
+      opt = "-O1"
+      gb = (build[k] in built) ? 1 : (name[k] ~ /acl|mem/ ? 4 : 2)
+    } else if (!(library in libraries)) {
+      gb = 5; jobs = 2; libraries[library] = 1
+    } else if (!(build[k] in built)) {
+      gb = 3.5
+    } else {
+      gb = one_card[k] ? 1.5 : 3
+    }
+    built[build[k]] = 1
+    print row[k] " +coverage_gb=" gb " +coverage_opt=" opt " +coverage_jobs=" jobs
+  }' "$out/left_out.txt" "$figures" - > "$out/rows.list"
 
-# Builds take their own lock, so different builds run side by side, but the two card libraries
-# are built one after the other.
+# peak of the resident memory of every process of the run, sampled every five seconds
+sample() {
+  local peak=0 now
+  while :; do
+    now=$(ps -eo pid=,ppid=,rss= | awk -v root=$$ '
+      { parent[$1] = $2; rss[$1] = $3 }
+      END {
+        for (p in parent) {
+          q = p
+          while (q > 1 && q != root) q = parent[q]
+          if (q == root) sum += rss[p]
+        }
+        print int(sum / 1024)
+      }')
+    [ "$now" -gt "$peak" ] && peak=$now && echo "$peak" > "$out/peak_mb.txt"
+    sleep 5
+  done
+}
+sample &
+sampler=$!
+
+# Every build is made once, by the first row that needs it, and each card library once for its
+# build. The rows go through dv/coverage/sim.sh, which takes the memory through MEMSLOT.
 export VERILATOR_OUT="$out/verilator"
 export VERILATOR_LOCK=build
-export VERILATOR_JOBS="${VERILATOR_JOBS:-4}"
 export VERILATOR_FLAGS="${VERILATOR_FLAGS:-} --coverage-line $(pwd)/dv/coverage/exclude.vlt"
-export JOBS="${JOBS:-$(nproc)}"
+export JOBS="${JOBS:-2}"
+export TEST_MEMORY="${TEST_MEMORY:-1000000}"
+export TEST_TIMEOUT="${TEST_TIMEOUT:-5400}"
 mkdir -p "$VERILATOR_OUT"
-SIM=dv/verilator.sh dv/run_tests.sh "$out/rows.list" "$out/test"
+SIM=dv/coverage/sim.sh dv/run_tests.sh "$out/rows.list" "$out/test"
 tests=$?
+kill "$sampler" 2>/dev/null
 
 # every row must leave its data, or its coverage is unknown
 missing=0
@@ -50,11 +104,14 @@ while read -r name rest; do
   fi
 done < "$out/rows.list"
 
-verilator_coverage --write "$out/merged.dat" "$out"/data/*.dat > "$out/merge.log" 2>&1 \
+shopt -s nullglob
+data=("$out"/data/*.dat)
+[ ${#data[@]} -gt 0 ] || { echo "coverage: no row left data"; exit 1; }
+verilator_coverage --write "$out/merged.dat" "${data[@]}" > "$out/merge.log" 2>&1 \
   || { cat "$out/merge.log"; echo "coverage: merge failed"; exit 1; }
 verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat" > "$out/annotate.log" 2>&1
 python3 dv/coverage/report.py "$out/merged.dat" --missed "$out/missed.txt" | tee "$out/report.txt"
 report=${PIPESTATUS[0]}
-echo "coverage: $(wc -l < "$out/rows.list") rows, $missing without data, $(($(date +%s) - start)) s," \
-  "points never hit in $out/missed.txt, annotated sources in $out/annotated"
+echo "coverage: $(wc -l < "$out/rows.list") rows, $missing without data, $(wc -l < "$out/left_out.txt") left out" \
+  "(listed in $out/left_out.txt), $(($(date +%s) - start)) s, peak $(cat "$out/peak_mb.txt" 2>/dev/null || echo 0) MB"
 [ "$report" -eq 0 ] && [ "$tests" -eq 0 ] && [ "$missing" -eq 0 ]
