@@ -38,6 +38,29 @@ def read_exclusions(path):
     return ranges
 
 
+# whole files that the control file takes out of coverage
+def read_excluded_files(path):
+    patterns = []
+    with open(path, encoding="utf-8") as control:
+        for line in control:
+            found = re.match(r'\s*coverage_off\s+-file\s+"([^"]+)"\s*$', line)
+            if found:
+                patterns.append(found.group(1))
+    return patterns
+
+
+def read_sources(path, seen=None):
+    seen = seen if seen is not None else []
+    with open(path, encoding="utf-8") as listing:
+        for line in listing:
+            word = line.strip()
+            if word.startswith("-f "):
+                read_sources(word[3:].strip(), seen)
+            elif word.endswith(".sv") and word not in seen:
+                seen.append(word)
+    return seen
+
+
 def excluded(ranges, source, number):
     return any(fnmatch.fnmatch(source, pattern) and first <= number <= last for pattern, first, last in ranges)
 
@@ -52,6 +75,7 @@ def main():
     parser.add_argument("--exclude", default="dv/coverage/exclude.vlt")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--missed", help="file for the points that were never hit")
+    parser.add_argument("--sources", nargs="*", default=[], help="file lists whose every source needs a figure")
     args = parser.parse_args()
 
     ranges = read_exclusions(args.exclude)
@@ -65,6 +89,16 @@ def main():
         totals[source][kind][1] += 1
         if count > 0:
             totals[source][kind][0] += 1
+
+    # a source of the design that no row reached has no figure, which fails like a missed target
+    unreached = []
+    whole_files = read_excluded_files(args.exclude)
+    for listing in args.sources:
+        for source in read_sources(listing):
+            if any(fnmatch.fnmatch(source, pattern) for pattern in whole_files):
+                continue
+            if not any(reached.endswith(source) for reached in totals) and source not in unreached:
+                unreached.append(source)
 
     failed = []
     rows = []
@@ -91,6 +125,10 @@ def main():
     for source, lines, line, branches, branch, verdict in rows:
         print(f"{source:34} {lines[0]:>7}/{lines[1]:<7} {line:6.1f}% {branches[0]:>7}/{branches[1]:<7} {branch:6.1f}%  {verdict}")
 
+    for source in unreached:
+        print(f"{source:34} {'no figure':>41}  MISSED")
+        failed.append(source)
+
     if args.missed:
         with open(args.missed, "w", encoding="utf-8") as missed:
             for (source, number, column, kind, name, span), count in sorted(points.items()):
@@ -98,7 +136,7 @@ def main():
                     missed.write(f"{source}:{span}:{column} {kind} {name}\n")
 
     if failed:
-        print(f"coverage: target of {args.target:.0f} % missed by {len(failed)} of {len(rows)} entries: {', '.join(failed)}")
+        print(f"coverage: target of {args.target:.0f} % missed by {len(failed)} of {len(rows) + len(unreached)} entries: {', '.join(failed)}")
         return 1
     print(f"coverage: every unit and the whole RTL at or above {args.target:.0f} %")
     return 0

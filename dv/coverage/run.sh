@@ -110,7 +110,7 @@ data=("$out"/data/*.dat)
 verilator_coverage --write "$out/merged.dat" "${data[@]}" > "$out/merge.log" 2>&1 \
   || { cat "$out/merge.log"; echo "coverage: merge failed"; exit 1; }
 verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat" > "$out/annotate.log" 2>&1
-python3 dv/coverage/report.py "$out/merged.dat" --missed "$out/missed.txt" | tee "$out/report.txt"
+python3 dv/coverage/report.py "$out/merged.dat" --missed "$out/missed.txt" --sources rtl/bf_default.f | tee "$out/report.txt"
 report=${PIPESTATUS[0]}
 echo "coverage: $(wc -l < "$out/rows.list") rows, $missing without data, $(wc -l < "$out/left_out.txt") left out" \
   "(listed in $out/left_out.txt), $(($(date +%s) - start)) s, peak $(cat "$out/peak_mb.txt" 2>/dev/null || echo 0) MB"
