@@ -793,12 +793,14 @@ module tb_acl;
       if (!s_req_tvalid || request_taken) begin
         request_t q;
         int kind;
+        int pick;
         if (request_taken) sent++;
         kind = $urandom_range(0, 9);
         if (focus_on && kind < 5) begin
           q = regenerate(focus_request);
         end else if (kind < 7 && rules_requests.size() > 0) begin
-          q = rules_requests[$urandom_range(0, rules_requests.size() - 1)];
+          pick = $urandom_range(0, rules_requests.size() - 1);
+          q = rules_requests[pick];
           q = regenerate(q);
         end else begin
           logic [REQ_W-1:0] bits;
@@ -911,6 +913,7 @@ module tb_acl;
           int kind;
           logic shadow;
           acl_key_t key;
+          int pick;
           shadow = !tpc_key_epoch;
           t = ($urandom_range(0, 1) == 0) ? heavy : $urandom_range(0, 13);
           kind = $urandom_range(0, 19);
@@ -923,11 +926,13 @@ module tb_acl;
             q.tag = {11'd0, shadow, 4'(t)};
             rules_requests.push_back(q);
           end else if (kind < 15 && rules[shadow][t].size() > 0) begin
-            key = rules[shadow][t][$urandom_range(0, rules[shadow][t].size() - 1)].key;
+            pick = $urandom_range(0, rules[shadow][t].size() - 1);
+            key = rules[shadow][t][pick].key;
             rule_add(t, key, random_half(), 1'b0, reason);
             check(reason == FAIL_NONE, "replacement failed");
           end else if (kind < 18 && rules[shadow][t].size() > 0) begin
-            key = rules[shadow][t][$urandom_range(0, rules[shadow][t].size() - 1)].key;
+            pick = $urandom_range(0, rules[shadow][t].size() - 1);
+            key = rules[shadow][t][pick].key;
             rule_delete(t, key, reason);
             check(reason == FAIL_NONE, "delete failed");
           end else if (kind < 19) begin

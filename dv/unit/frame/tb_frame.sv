@@ -266,10 +266,10 @@ module tb_frame;
     case (kind)
       BURST_BAD_CRC: begin
         position = $urandom_range(0, FRAME_BEATS);
-        if (position == FRAME_BEATS) beats[position][$urandom_range(0, 31)] ^= 1'b1;
-        else beats[position][$urandom_range(0, 63)] ^= 1'b1;
+        if (position == FRAME_BEATS) beats[position] ^= 64'(1) << $urandom_range(0, 31);
+        else beats[position] ^= 64'(1) << $urandom_range(0, 63);
       end
-      BURST_BAD_UPPER: beats[FRAME_BEATS][$urandom_range(32, 63)] ^= 1'b1;
+      BURST_BAD_UPPER: beats[FRAME_BEATS] ^= 64'(1) << $urandom_range(32, 63);
       BURST_SHORT: while (beats.size() > $urandom_range(1, FRAME_BEATS)) void'(beats.pop_back());
       BURST_LONG, BURST_LATE_LAST: begin
         position = $urandom_range(1, 3);

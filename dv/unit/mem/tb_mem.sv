@@ -414,7 +414,7 @@ module tb_mem;
         errors++;
       end
       dirty = clean;
-      dirty[$urandom_range(NODE_CODE_W - 1)] ^= 1'b1;
+      dirty ^= NODE_CODE_W'(1) << $urandom_range(NODE_CODE_W - 1);
       backdoor_write(level, addr, dirty);
       lookup_read(level, addr, word, uncorrectable, 1'b0, 1'b1);
       if (word !== node_t'(model[level][addr]) || uncorrectable !== 1'b0) begin
@@ -455,7 +455,7 @@ module tb_mem;
   task automatic flip_bit(input int level, input int addr);
     logic [NODE_CODE_W-1:0] code;
     code = backdoor_read(level, addr);
-    code[$urandom_range(NODE_CODE_W - 1)] ^= 1'b1;
+    code ^= NODE_CODE_W'(1) << $urandom_range(NODE_CODE_W - 1);
     backdoor_write(level, addr, code);
   endtask
 
@@ -896,7 +896,7 @@ module tb_mem;
         backdoor_write(level, double_addr[level], code);
         if (level > 0) begin
           code = model_encode_node(random_node());
-          code[$urandom_range(NODE_CODE_W - 1)] ^= 1'b1;
+          code ^= NODE_CODE_W'(1) << $urandom_range(NODE_CODE_W - 1);
           backdoor_write(level, scrub_limit(level), code);
           code = model_encode_node(random_node());
           code[bit_a+:2] ^= 2'b11;
