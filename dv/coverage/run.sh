@@ -88,6 +88,8 @@ export VERILATOR_OUT="$out/verilator"
 export VERILATOR_LOCK=build
 export VERILATOR_FLAGS="${VERILATOR_FLAGS:-} --coverage-line $(pwd)/dv/coverage/exclude.vlt"
 export JOBS="${JOBS:-2}"
+# every row keeps the place in the memory queue that the run took when it started
+export MEMSLOT_T0="${MEMSLOT_T0:-$start}"
 export TEST_MEMORY="${TEST_MEMORY:-1000000}"
 export TEST_TIMEOUT="${TEST_TIMEOUT:-5400}"
 mkdir -p "$VERILATOR_OUT"
