@@ -1313,7 +1313,9 @@ module tb_acl;
     for (int n = 0; n < 200; n++) begin
       request_t q;
       acl_key_t key;
-      q = rules_requests[$urandom_range(0, rules_requests.size() - 1)];
+      int pick;
+      pick = $urandom_range(0, rules_requests.size() - 1);
+      q = rules_requests[pick];
       if (q.tag[4] != tpc_key_epoch) continue;
       t = int'(q.tag[3:0]);
       if (!tuple_key(q, tpc_key_epoch, t, key)) continue;
@@ -1351,7 +1353,9 @@ module tb_acl;
     int rows_w [$];
     int rows_b [$];
     for (int n = 0; n < 200 && rows_t.size() < 3; n++) begin
-      q = rules_requests[$urandom_range(0, rules_requests.size() - 1)];
+      int pick;
+      pick = $urandom_range(0, rules_requests.size() - 1);
+      q = rules_requests[pick];
       if (q.tag[4] != tpc_key_epoch) continue;
       rows_t.delete();
       rows_w.delete();

@@ -1273,11 +1273,13 @@ module tb_build_tree;
         int vrf;
         int length;
         logic [63:0] addr;
+        int pick;
         vrf = $urandom() % vrfs;
         family = IPV6_EN ? ($urandom() % 4 == 0) : 1'b0;
         remove = (table_q.size() > 8) && ($urandom() % 3 == 0);
         if (remove) begin
-          p = table_q[$urandom() % table_q.size()];
+          pick = $urandom() % table_q.size();
+          p = table_q[pick];
         end else begin
           length = family ? ($urandom() % 65) : ($urandom() % 33);
           if ($urandom() % 16 == 0) length = $urandom() % 9;

@@ -606,6 +606,7 @@ module tb_host;
   initial begin
     int init_cycles;
     probe_key_t k;
+    int pick;
     logic [ADDR_W-1:0] groups [$];
     logic [VRF_IDX_W-1:0] group_vrf [$];
 
@@ -659,7 +660,8 @@ module tb_host;
       k.addr = random_address();
       if (!k.family) k.addr[127:32] = '0;
       if (n % 10 == 9) begin
-        k = pool[$urandom_range(pool.size() - 1)];
+        pick = $urandom_range(pool.size() - 1);
+        k = pool[pick];
         k.vrf = k.vrf + 1'b1;
       end
       hash_of(k);
