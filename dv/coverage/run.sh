@@ -17,7 +17,8 @@ grep -v '^\s*#' "$list" | grep -v '^\s*$' | \
 # Row order: the first top-level row of the default build, whose card library takes longest, then
 # the unit rows beside it, then the first row of the minimal build and the other top-level rows,
 # longest first. Each row gets the memory of the build it will most likely make, or of its run.
-grep -v '^\s*#' "$list" | grep -v '^\s*$' | awk -v data="$out/data" -v left="$out/left_out.txt" '
+grep -v '^\s*#' "$list" | grep -v '^\s*$' | awk -v data="$out/data" -v left="$out/left_out.txt" \
+  -v unit_opt="${UNIT_OPT:--O1}" '
   FILENAME == left { skip[$1] = 1; next }
   FILENAME != "-" { if ($2 ~ /^[0-9]+$/) seconds[$1] = $3; next }
   $1 in skip { next }
@@ -48,7 +49,7 @@ grep -v '^\s*#' "$list" | grep -v '^\s*$' | awk -v data="$out/data" -v left="$ou
     opt = "-O2"; jobs = 1
     library = minimal[k] ? "minimal" : "default"
     if (!top[k]) {
-      opt = "-O1"
+      opt = unit_opt
       gb = (build[k] in built) ? 1 : (name[k] ~ /acl|mem/ ? 4 : 2)
     } else if (!(library in libraries)) {
       gb = 5; jobs = 2; libraries[library] = 1
