@@ -90,14 +90,18 @@ def main():
         if count > 0:
             totals[source][kind][0] += 1
 
-    # a source of the design that no row reached has no figure, which fails like a missed target
+    # A source with an always block that no row reached has no figure, which fails like a missed
+    # target. Verilator puts no line point on continuous assignments or package functions, so a
+    # source without an always block has none of its own.
     unreached = []
     whole_files = read_excluded_files(args.exclude)
     for listing in args.sources:
         for source in read_sources(listing):
             if any(fnmatch.fnmatch(source, pattern) for pattern in whole_files):
                 continue
-            if not any(reached.endswith(source) for reached in totals) and source not in unreached:
+            with open(source, encoding="utf-8") as text:
+                procedural = re.search(r"\balways(_ff|_comb|_latch)?\b", text.read())
+            if procedural and not any(reached.endswith(source) for reached in totals) and source not in unreached:
                 unreached.append(source)
 
     failed = []
