@@ -27,3 +27,12 @@ coverage_off -file "*rtl/bf_build_tree_shift.sv" -lines 337
 coverage_off -file "*rtl/bf_build_tree_slot.sv" -lines 241
 coverage_off -file "*rtl/bf_build_tree_split.sv" -lines 392
 coverage_off -file "*rtl/bf_tpc_coord.sv" -lines 294
+coverage_off -file "*rtl/bf_build_tree_fresh.sv" -lines 121
+
+// Bound guards that the loop bounds always meet. A merge reaches its right node's places only
+// past the left count, and a two-into-three split's part is below WIDE_KEYS, because it takes
+// 171/512 of at most 2 * WIDE_KEYS - 1 shared keys, so these indices stay inside the arrays.
+coverage_off -file "*rtl/bf_build_tree_merge.sv" -lines 32
+coverage_off -file "*rtl/bf_build_tree_tri.sv" -lines 90
+coverage_off -file "*rtl/bf_build_tree_tri.sv" -lines 96-97
+coverage_off -file "*rtl/bf_build_tree_tri.sv" -lines 102
