@@ -18,9 +18,6 @@ Failing tests
 - test ``top_lagging_abort``: fails in ``make test`` (seed 1). Batch 4, which includes the card that had lagged, aborts on every card at t=86532 where the test expects a commit. Card 4, which never lagged, reports batch 4 failed (interrupt 1), so its NACK aborts the batch. Whether its builder failed on the test's records or on a fault of the design has not been found.
 - test ``top_lagging_reset``: fails in ``make test`` (seed 1) in the same way as ``top_lagging_abort``. Batch 4, committed without the lagging card, aborts on the other cards at t=78104 where the test expects a commit, with the supervisor's card showing interrupts 0, 3 and 8. The cause has not been looked for.
 
-- ``unit_sort`` and ``unit_sort_min`` fail under Verilator in ``make coverage``, at t=125000 in their event check (an event of route 1 where route 2 is expected), although they pass in the simulator. The cause has not been looked for.
-- ``unit_cuckoo`` does not build under Verilator. With loops unrolled up to 1,024 passes, Verilator stops on duplicate declarations of ``key__Vnext`` and ``key__Vmore`` in the loops of its testbench (``tb_cuckoo.sv`` lines 330, 391, 539 and 597). It was not tried without the unrolling.
-
 
 Deliberate test bugs that survive
 ---------------------------------
@@ -60,7 +57,20 @@ Targets not met
 - bf_tree misses hold by 136.8 ps at both corners (``make pnr UNIT=bf_tree``), on paths that pass straight through the unit from the node words ``mem_tree_word`` to the probe returns ``tree_build_probe_return``. Both ends are ports, so the unit alone sees a wire between a 20 ps input and a 0 ps output, while in the block the path starts at a RAM macro's read data and ends at a register of the builder. It meets setup (+68.0 ps at WC, +291.6 ps at BC), with every net routed, no router violation and the routed netlist (92,716 cells) proved equal. Its first layout stopped at pin placement, because its 16,578 ports did not fit the perimeter of a die sized by its cells, and it now has a fixed 420 um die.
 - bf_mem, bf_acl, bf_build, bf_tpc and the whole block have not been laid out.
 
-- ``make coverage`` has not completed a run, so the coverage target (90 % of lines and of branches in every unit and in the whole RTL) is not shown to be met. In the one run made, on the shared machine with three jobs, the card libraries of both builds and the unit builds of ``unit_build``, ``unit_mem_min``, ``unit_acl`` and ``unit_acl_capacity`` were stopped before they finished, to keep the machine within memory (the run held up to 14.5 GB while a card library and two unit builds compiled at -O2, against 5 GB reserved), ``unit_build_min`` reached the 1,800 s row limit while it compiled, and no top-level row ran. The 20 unit rows that left data gave 98.9 % of line points (710 of 718) and 96.7 % of branch points (1,222 of 1,264) over the 36 files they reach. Of those, bf_build_tree_merge (87.5 % of branches), bf_build_tree_rotate (85.7 %), bf_build_tree_split (86.9 %) and bf_build_tree_tri (80.8 %) are below the target. The ACL stage, the builder apart from the route engine, the sorter, bf_tree, bf_rst_sync and bf_top have no figure. The run took 49 minutes, and its full time and peak memory are not known.
+- ``make coverage`` has not completed a run, so the coverage target (90 % of lines and of branches in every unit and in the whole RTL) is not shown to be met. Every build and row of the run now waits for its own memory figure (``make coverage MEMSLOT=CMD``). In the run on the shared machine, the card library of the default build, which needs 10 GB, had not received its memory after RUN_WAIT, and no top-level row ran. The unit rows ran in it as their memory came: UNIT_ROWS_DONE.
+- The unit figures below come from the unit rows run by ``dv/coverage/run.sh`` on a list of those rows alone, two at a time with the address space of each held to 1.6 GB so that they needed no memory slot, with unit builds at -O0 and ``unit_build_tree`` at -O0 on its own. ``unit_build``, ``unit_build_min``, ``unit_mem``, ``unit_mem_min``, ``unit_host``, ``unit_acl``, ``unit_acl_capacity`` and ``unit_cuckoo`` stopped at that limit while they compiled and left no data. The 20 rows that did gave 96.8 % of line points (604 of 624) and 96.6 % of branch points (1,099 of 1,138) over the 30 files they reach. Two files are below target, and no case was added for them:
+
+  ============================ ============== ================ =========================================================
+  file                         lines          branches         points never hit
+  ============================ ============== ================ =========================================================
+  bf_build_tree_split.sv       95.5 % (64/67) 86.9 % (73/84)   11 branches, among them a root split at height 5, a split whose allocation fails, a full write queue after a split and a two-into-three split whose allocation fails
+  bf_build_tree_fresh.sv       90.0 % (9/10)  88.5 % (23/26)   the write state, entered when a probe lookup or a clear takes the RAM port in the cycle after a set's read
+  ============================ ============== ================ =========================================================
+
+  A root split at height 5 cannot be built at the reduced size, where levels 1 and 2 hold 8 nodes, and the top-level tests that fill the pool or the height have not run under coverage. The ACL stage, the builder apart from the route engine, the host tables, bf_mem and its pool, bf_row_scrub, bf_rst_sync and bf_top have no figure.
+- A row that fails leaves no coverage data, because the Verilator build stops at its first error. While ``top_pool_exhaust``, ``top_recovery_cut_unmask``, ``top_lagging_abort`` and ``top_lagging_reset`` fail, ``make coverage`` fails for want of their data even when every figure meets the target.
+- ``make coverage`` cannot join ``.ci/run`` within 30 minutes. Each card library takes about 15 minutes with two compile jobs and 10 GB, the 28 unit builds about a minute each at -O1, and the top-level rows alone about 8,200 s of run time in the simulator (59 of the 71 rows that have a figure), which their Verilator runs matched where measured. On eight cores the builds and rows alone take over half an hour, before the rest of CI. It would take the top-level Verilator rows of ``make test`` built with coverage on, so that one card library per build serves both, far fewer top-level rows under coverage (one-card rows and CI lengths chosen for coverage), and a CI machine with more memory than two libraries and the rows beside them.
+- Verilator keeps its own memory (4.7 GB for a card library) while it runs the C++ compile of ``--build``. Running the compile as a separate step after Verilator exits would halve a library build's peak, but ``dv/verilator.sh`` has not been changed.
 
 Weaknesses
 ----------
@@ -94,6 +104,7 @@ Weaknesses
 - Since the reserves were sized, ``top_pool_exhaust``, ``top_sorted_pool_level4``, ``top_update_rate_loaded`` and ``top_nack_pool`` have been run (seed 1), and only the first fails. ``top_sorted_pool_level5``, ``top_mixed_churn`` and the other top-level tests that fill a pool level have not been run with the new sizes.
 - The bound of four copies a level for each route delete rests on reading the route engine (two boundary paths, one rebalanced sibling for each removed endpoint, joins that allocate nothing). No test searches for a delete that copies more. ``unit_mem`` checks the reserve rule at the bound in the pool alone, and no top-level test has yet run the guaranteed delete batch against a level with only its reserve free.
 
+- In the Verilator build of ``unit_sort``, a route copied from the testbench's pool with ``$urandom`` in the index came out as words of several routes, because the index was drawn again for each word of the record. Every unit testbench now draws such an index before the copy. The top-level testbench still picks records this way (``bf_mixed_tests.sv``, ``bf_recovery_tests.sv``, ``bf_sorted_tests.sv`` and ``bf_tests.sv``), so its Verilator rows may send records that the model never made. It was not changed.
 - Dropped receive frames are counted only by the simulation checker, not in a register.
 - The route engine's write queues drain from the leaves up, so the root of a changed path reaches its bank a frame or more after its leaf, and a walk that probes right after an operation meets a stale path and repeats its probe more often. With the testbench of ``unit_build_tree`` before this order was added (seed 1), the sorted rate went from 90 to 95 cycles a route and the rate one route at a time from 94 to 95.
 - The leaf-run merge saves work only where a chunk puts several endpoints into one leaf. The 1,024 random routes of ``top_update_rate`` are spread over 16 trees, so a chunk of 64 seldom does, and there the engine's handling of every endpoint event costs about as much as the merge saves.
