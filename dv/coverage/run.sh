@@ -17,8 +17,8 @@ grep -v '^\s*#' "$list" | grep -v '^\s*$' | \
 # Row order: the first top-level row of the default build, whose card library takes longest, then
 # the unit rows beside it, then the first row of the minimal build and the other top-level rows,
 # longest first. Each row gets the memory of the build it will most likely make, or of its run.
-# A card library takes 10 GB, because Verilator keeps its own 4.7 GB while two compile jobs of
-# about 2.2 GB each run.
+# A card library takes 15 GB, because Verilator keeps its own 4.7 GB while two compile jobs of
+# up to 5.1 GB each run.
 grep -v '^\s*#' "$list" | grep -v '^\s*$' | awk -v data="$out/data" -v left="$out/left_out.txt" \
   -v unit_opt="${UNIT_OPT:--O1}" '
   FILENAME == left { skip[$1] = 1; next }
@@ -52,9 +52,9 @@ grep -v '^\s*#' "$list" | grep -v '^\s*$' | awk -v data="$out/data" -v left="$ou
     library = minimal[k] ? "minimal" : "default"
     if (!top[k]) {
       opt = unit_opt
-      gb = (build[k] in built) ? 1 : (name[k] ~ /acl|mem/ ? 4 : 2)
+      gb = (build[k] in built) ? 1 : (name[k] ~ /acl|mem|build|host|cuckoo/ ? 4 : 2)
     } else if (!(library in libraries)) {
-      gb = 10; jobs = 2; libraries[library] = 1
+      gb = 15; jobs = 2; libraries[library] = 1
     } else if (!(build[k] in built)) {
       gb = 3.5
     } else {
