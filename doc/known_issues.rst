@@ -57,7 +57,7 @@ Targets not met
 - bf_tree misses hold by 136.8 ps at both corners (``make pnr UNIT=bf_tree``), on paths that pass straight through the unit from the node words ``mem_tree_word`` to the probe returns ``tree_build_probe_return``. Both ends are ports, so the unit alone sees a wire between a 20 ps input and a 0 ps output, while in the block the path starts at a RAM macro's read data and ends at a register of the builder. It meets setup (+68.0 ps at WC, +291.6 ps at BC), with every net routed, no router violation and the routed netlist (92,716 cells) proved equal. Its first layout stopped at pin placement, because its 16,578 ports did not fit the perimeter of a die sized by its cells, and it now has a fixed 420 um die.
 - bf_mem, bf_acl, bf_build, bf_tpc and the whole block have not been laid out.
 
-- ``make coverage`` has not completed a run, so the coverage target (90 % of lines and of branches in every unit and in the whole RTL) is not shown to be met. Every build and row of the run now waits for its own memory figure (``make coverage MEMSLOT=CMD``). In the run on the shared machine, the card library of the default build, which needs 10 GB, had not received its memory after RUN_WAIT, and no top-level row ran. The unit rows ran in it as their memory came: UNIT_ROWS_DONE.
+- ``make coverage`` has not completed a run, so the coverage target (90 % of lines and of branches in every unit and in the whole RTL) is not shown to be met. Every build and row of the run now waits for its own memory figure (``make coverage MEMSLOT=CMD``). The last run on the shared machine was stopped after 41 minutes with no top-level row run. The card library of the default build waited 25 minutes for the 10 GB it then asked for, and after 16 minutes of building it held 14.1 GB (Verilator 4.7 GB, two compile jobs of 5.1 and 4.3 GB), so the run was stopped to keep the machine within its memory, and the figures are now 15 GB for a card library and 4 GB for the larger unit builds (``unit_build`` held 3.4 GB against 2 GB). The run's own peak was 16.9 GB. Of the unit rows, the 13 from ``unit_secded`` to ``unit_frame_min`` passed, with 22 to 132 s for each build and run at -O1.
 - The unit figures below come from the unit rows run by ``dv/coverage/run.sh`` on a list of those rows alone, two at a time with the address space of each held to 1.6 GB so that they needed no memory slot, with unit builds at -O0 and ``unit_build_tree`` at -O0 on its own. ``unit_build``, ``unit_build_min``, ``unit_mem``, ``unit_mem_min``, ``unit_host``, ``unit_acl``, ``unit_acl_capacity`` and ``unit_cuckoo`` stopped at that limit while they compiled and left no data. The 20 rows that did gave 96.8 % of line points (604 of 624) and 96.6 % of branch points (1,099 of 1,138) over the 30 files they reach. Two files are below target, and no case was added for them:
 
   ============================ ============== ================ =========================================================
