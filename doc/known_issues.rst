@@ -68,6 +68,7 @@ Targets not met
   ============================ ============== ================ =========================================================
 
   A root split at height 5 cannot be built at the reduced size, where levels 1 and 2 hold 8 nodes, and the top-level tests that fill the pool or the height have not run under coverage. The ACL stage, the builder apart from the route engine, the host tables, bf_mem and its pool, bf_row_scrub, bf_rst_sync and bf_top have no figure.
+- ``unit_sort`` and ``unit_sort_min`` pass under Verilator since their testbench drives the sorter from one clocked process and draws its pool index before the copy. ``tb_cuckoo.sv`` now passes Verilator's front end with loops unrolled, but its C++ compile has only been tried at the 1.6 GB limit above, where it stopped, so ``unit_cuckoo`` has not yet run under Verilator.
 - A row that fails leaves no coverage data, because the Verilator build stops at its first error. While ``top_pool_exhaust``, ``top_recovery_cut_unmask``, ``top_lagging_abort`` and ``top_lagging_reset`` fail, ``make coverage`` fails for want of their data even when every figure meets the target.
 - ``make coverage`` cannot join ``.ci/run`` within 30 minutes. Each card library takes about 15 minutes with two compile jobs and 10 GB, the 28 unit builds about a minute each at -O1, and the top-level rows alone about 8,200 s of run time in the simulator (59 of the 71 rows that have a figure), which their Verilator runs matched where measured. On eight cores the builds and rows alone take over half an hour, before the rest of CI. It would take the top-level Verilator rows of ``make test`` built with coverage on, so that one card library per build serves both, far fewer top-level rows under coverage (one-card rows and CI lengths chosen for coverage), and a CI machine with more memory than two libraries and the rows beside them.
 - Verilator keeps its own memory (4.7 GB for a card library) while it runs the C++ compile of ``--build``. Running the compile as a separate step after Verilator exits would halve a library build's peak, but ``dv/verilator.sh`` has not been changed.
