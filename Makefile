@@ -45,9 +45,14 @@ regress:
 # line and branch coverage of the RTL under Verilator, every unit and top-level row of the test
 # list in the default and the minimal build, exclusions in dv/coverage/exclude.vlt; MEMSLOT names
 # a command that waits for the memory of each build and row on a shared machine
+# Then every covergroup bin of the test plan against the logs of a make test run in BIN_LOGS.
 MEMSLOT ?=
+BIN_LOGS ?= $(BUILD)/test
 coverage:
-	@MEMSLOT="$(MEMSLOT)" dv/coverage/run.sh dv/tests.list $(BUILD)/coverage
+	@status=0; \
+	MEMSLOT="$(MEMSLOT)" dv/coverage/run.sh dv/tests.list $(BUILD)/coverage || status=1; \
+	python3 dv/coverage/bins.py dv/tests.list $(BIN_LOGS) || status=1; \
+	exit $$status
 
 # the synthesis reader on the whole design, every build at both sizes
 elab: | $(BUILD)
