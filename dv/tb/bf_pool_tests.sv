@@ -1,6 +1,7 @@
 package bf_pool_test_pkg;
   import bf_pkg::*;
   import bf_model_pkg::*;
+  import bf_tb_stim_pkg::*;
   import bf_tb_pkg::*;
   import bf_test_pkg::*;
   import bf_update_test_pkg::*;
