@@ -94,7 +94,7 @@ package bf_tb_pkg;
     // holds the lookup driver idle, requests stay queued
     bit paused;
 
-    semaphore axil_lock;
+    std::semaphore axil_lock;
 
     function new(int index, virtual bf_card_if card_if);
       id = index;
