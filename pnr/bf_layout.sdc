@@ -19,6 +19,10 @@ set registered_inputs {
   bf_tree {key_tree_token_c1*}
   bf_host {key_host_token_c1* key_host_req_c1*}
   bf_nh {tree_nh_result_c25* host_nh_result_c25* acl_nh_result_c25*}
+  bf_tpc {csr_tpc_* build_tpc_batch* build_tpc_reason* frame_tpc_rx*}
+  bf_mem {build_mem_batch_begin build_mem_retire build_mem_retire_commit csr_mem_scrub_enable}
+  bf_build {tpc_build_epoch}
+  bf_acl {key_tree_token_c1* key_req_c1* key_acl_src_match_c2* key_acl_dst_match_c2* csr_acl_scrub_enable}
 }
 set registered_outputs {
   bf_key {key_build_overlap_src* key_build_overlap_dst*}
