@@ -99,7 +99,7 @@ capacity:
 
 # layout outside CI, unit by unit at the reduced size (make pnr, or make pnr UNIT=bf_key), settings
 # in pnr/
-PNR_UNITS ?= bf_key bf_nh bf_tree bf_csr bf_csr_frame bf_host bf_sort
+PNR_UNITS ?= bf_key bf_nh bf_tree bf_csr bf_csr_frame bf_host bf_sort bf_tpc bf_mem bf_build bf_acl
 
 pnr:
 	@passed=0; failed=0; \
