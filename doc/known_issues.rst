@@ -85,7 +85,7 @@ Weaknesses
 - A card that voted YES on a batch, missed its decision and then learns from the finished record that the coordinator has moved past it discards the batch out of sync (interrupt 10), also when the batch was aborted, because the record names only the last finished batch. Software must then reload the card.
 - A card left out of every later mask keeps a batch that it built while it lagged until it is next in a mask or is reset, because only a frame that reaches it settles the batch.
 - The rule that a held batch earlier than the finished record is finished needs software to start batches in rising serial order and to write a batch only to the cards of its mask. Nothing in the RTL checks either.
-- The commit unit's new paths (the serial compare of the held batch against the finished record, and the catch-up send) have not been synthesized, so ``make synth UNIT=bf_tpc`` has not shown that bf_tpc still meets 1.739 ns.
+- ``make synth UNIT=bf_tpc`` has not been run since the commit unit's new paths were added (the serial compare of the held batch against the finished record, and the catch-up send). ``make pnr UNIT=bf_tpc`` synthesized the unit with them under the layout's port budgets, where the estimate met 1.739 ns by 11.3 ps and the netlist slack with ideal clocks was −197.0 ps, and the routed unit meets setup by 198.3 ps at WC.
 - An ABORT lost on every link followed by a coordinator reset lets the same batch number commit later. Cards never disagree, but software must not take an ABORT as final before COORD_STATUS shows the decision finished and COORD_UNACKED is clear.
 - The message model checks for stuck states instead of liveness and runs two participants and two batches. Only its down_reset configuration combines a coordinator reset with a participant reset, and only with the cuts listed in the Commit protocol document. Its recovery timeout asks again only a card with nothing in flight, which is the only card that a second request can wake, and its lag runs lose no frame, because the acknowledgement wait alone makes a live card lag.
 - The card agent takes the supervisor's own COMMIT from its first COMMIT frame or from PART_STATUS, not from the internal path, so it checks the supervisor's flip only against the activation time and fails a test whose lead leaves less than 16 cycles between the two. The k + 10 cycle of a commit armed from the finished record is checked only where the card holds the batch when the frame arrives, and a held batch is taken as prepared.
