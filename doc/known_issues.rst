@@ -59,7 +59,7 @@ Targets not met
 - bf_host misses hold at BC by 5.6 ps (``make pnr UNIT=bf_host``), on the path from the table B row register ``u_table_b.row_c6`` to the port ``host_build_b_return``, which has only a buffer between the register and the port. It meets setup at WC (+141.0 ps), hold at WC (+9.7 ps) and setup at BC, with every net routed, no router violation and the routed netlist proved equal. Its first layout, before the port clock followed the clock tree, missed hold by 388.4 ps at WC and 228.9 ps at BC at the inputs of its RAM macros.
 - bf_tree misses hold by 136.8 ps at both corners (``make pnr UNIT=bf_tree``), on paths that pass straight through the unit from the node words ``mem_tree_word`` to the probe returns ``tree_build_probe_return``. Both ends are ports, so the unit alone sees a wire between a 20 ps input and a 0 ps output, while in the block the path starts at a RAM macro's read data and ends at a register of the builder. It meets setup (+68.0 ps at WC, +291.6 ps at BC), with every net routed, no router violation and the routed netlist (92,716 cells) proved equal. Its first layout stopped at pin placement, because its 16,578 ports did not fit the perimeter of a die sized by its cells, and it now has a fixed 420 um die.
 - bf_mem misses hold by 213.2 ps at WC and 130.2 ps at BC after one attempt (``make pnr UNIT=bf_mem``), on a 460 um die with 45 RAM macros and 193,473 cells. It meets setup (+72.9 ps at WC, +297.2 ps at BC), with every net routed, no router violation and the routed netlist proved equal. The worst path runs from the input ``build_mem_write`` through one buffer into ``write_code_q``, whose clock arrives 514 ps after the clock pin while the port clock, which follows the tree, takes 258 ps, so the register at the far leaf sees the port data change 256 ps early. Recovery and removal from ``rst_n`` also miss (removal −55.2 ps at WC). A second attempt was not run in the time.
-- bf_build and bf_acl and the whole block have not been laid out. The run of bf_build was stopped in global placement for lack of time, after synthesis (158,008 cells, 4 macros, estimate +43.4 ps) and the floorplan of its 680 um die with pins on M4 to M7, which placed its 42,870 ports. bf_acl has a 950 um floorplan for its 256 macros in ``pnr/units/bf_acl.mk`` that no run has tried.
+- bf_build, bf_acl and the whole block have not been laid out. The run of bf_build was stopped in global placement for lack of time, after synthesis (158,008 cells, 4 macros, estimate +43.4 ps) and the floorplan of its 680 um die with pins on M4 to M7, which placed its 42,870 ports. bf_acl has a 950 um floorplan for its 256 macros in ``pnr/units/bf_acl.mk`` that no run has tried.
 
 - ``make coverage`` has not completed a run, so the coverage target (90 % of lines and of branches in every unit and in the whole RTL) is not shown to be met. In the one run made, on the shared machine with three jobs, the card libraries of both builds and the unit builds of ``unit_build``, ``unit_mem_min``, ``unit_acl`` and ``unit_acl_capacity`` were stopped before they finished, to keep the machine within memory (the run held up to 14.5 GB while a card library and two unit builds compiled at -O2, against 5 GB reserved), ``unit_build_min`` reached the 1,800 s row limit while it compiled, and no top-level row ran. The 20 unit rows that left data gave 98.9 % of line points (710 of 718) and 96.7 % of branch points (1,222 of 1,264) over the 36 files they reach. Of those, bf_build_tree_merge (87.5 % of branches), bf_build_tree_rotate (85.7 %), bf_build_tree_split (86.9 %) and bf_build_tree_tri (80.8 %) are below the target. The ACL stage, the builder apart from the route engine, the sorter, bf_tree, bf_rst_sync and bf_top have no figure. The run took 49 minutes, and its full time and peak memory are not known.
 
