@@ -64,10 +64,11 @@ Targets not met
 - The route engine meets 1.739 ns on the synthesis estimate by 76.0 ps as a whole (``make synth UNIT=bf_build_tree``), at 596,631 cells and 112,005 registers. Its netlist slack with ideal clocks and unbuffered nets is −339.4 ps, from the side flag ``right_q`` of the sibling shift through the join's merge into ``merged_node_q`` of bf_build_tree_join. Its units alone meet the estimate as follows, with the worst netlist slack in brackets: the sibling shift with its datapath by 8.1 ps (−146.0 ps, from ``underflow_q`` into the rotated receiver ``receiver_q``, ``make synth UNIT=bf_build_tree_shift``), the joins and root lowering by 1.6 ps (−188.2 ps, from the port ``shift_units_right`` into ``merged_node_q``, ``make synth UNIT=bf_build_tree_join``), the separator removal by 14.1 ps (−43.8 ps, from ``cpl_q`` into ``lifted_q``, ``make synth UNIT=bf_build_tree_sep``) and the write queues by 2.0 ps (−179.2 ps, from a queue's head pointer into the address compares of a probe return, ``make synth UNIT=bf_build_tree_wq``). The path, slot, split and datapath units were not synthesized again alone, and their figures in the README date from before the change of the endpoint-removal rule.
 - The whole block meets 1.739 ns on the synthesis estimate at the full size by 58.6 ps (``make synth UNIT=bf_top SIZE=full``), with 1,645,490 cells, 223,348 registers and 3,237 RAM macros as black boxes. The run peaked at 5.8 GB on three threads. The earlier runs that ran out of memory were made while the route engine held a register bit for every pool node, a record that is now a bit RAM per pool level. Its latest path by the estimate runs in bf_mem, from the row register of bank 5's RAM wrapper into ``mem_tree_uncorrectable[5]``, and the next ones run in the route engine (+89.9 ps, from ``pass_q`` into the compare register ``le_q`` of the path unit). Its netlist slack with ideal clocks and unbuffered nets is −10,592.4 ps, from ``access_q`` of bf_nh into the write data of every macro of the next-hop RAM, and at least 100,000 endpoints fail, which is the limit of the report. Within those endpoints the worst netlist slack of each unit is −10,592.4 ps in bf_nh, −5,693.2 ps in bf_mem, −1,739.3 ps in bf_csr, −1,680.9 ps in the host tables, −722.5 ps in the ACL stage, −523.2 ps in the route engine, −340.4 ps in the rest of bf_build and −280.2 ps in bf_tpc. The full-size units that were synthesized alone are listed in the README, and none of them was synthesized again.
 - At the full size two arrays of over 4,096 register bits outside the route engine's write queues and path cache are read by an index, although such arrays belong in a RAM (``flop_arrays.txt`` of ``make synth UNIT=bf_top SIZE=full``, read against the RTL). They are the replay's record of the roots already logged, ``root_seen_q`` of bf_build_replay (8,192 bits, one for each root, one bit read a cycle), and the ACL replay's map of touched rows, ``row_touched_q`` of bf_build_acl_rows (5,120 bits, 160 for each bank, one bank read at a time). Each is cleared as a whole in one cycle, which a single-port RAM cannot do, so a RAM version needs a clearing sweep or a batch tag in each word. The split's three working nodes ``tri_node_q`` of bf_build_tree_split (5,289 bits) are also read by a two-bit index, but they are written together in one cycle and are not a RAM candidate. The other arrays over 4,096 bits are the path cache (``c_node_q``, 10,578 bits, and its probe returns ``ret_word_q`` and ``raw_word_q``, 7,980 bits each), the six write queues (5,320 bits each), the sorter's keys (5,120 bits, moved between neighbouring cells), and bf_mem's held write codes (8,997 bits) and node words to bf_tree (8,064 bits), which are kept per level and read at fixed places. The scrubber takes one of those node words by a one-hot select of its bank.
-- ``make pnr`` passes bf_key, bf_nh, bf_csr, bf_csr_frame and bf_sort at the reduced size, and fails bf_host and bf_tree.
+- ``make pnr`` passes bf_key, bf_nh, bf_csr, bf_csr_frame, bf_sort and bf_tpc at the reduced size, and fails bf_host, bf_tree and bf_mem.
 - bf_host misses hold at BC by 5.6 ps (``make pnr UNIT=bf_host``), on the path from the table B row register ``u_table_b.row_c6`` to the port ``host_build_b_return``, which has only a buffer between the register and the port. It meets setup at WC (+141.0 ps), hold at WC (+9.7 ps) and setup at BC, with every net routed, no router violation and the routed netlist proved equal. Its first layout, before the port clock followed the clock tree, missed hold by 388.4 ps at WC and 228.9 ps at BC at the inputs of its RAM macros.
 - bf_tree misses hold by 136.8 ps at both corners (``make pnr UNIT=bf_tree``), on paths that pass straight through the unit from the node words ``mem_tree_word`` to the probe returns ``tree_build_probe_return``. Both ends are ports, so the unit alone sees a wire between a 20 ps input and a 0 ps output, while in the block the path starts at a RAM macro's read data and ends at a register of the builder. It meets setup (+68.0 ps at WC, +291.6 ps at BC), with every net routed, no router violation and the routed netlist (92,716 cells) proved equal. Its first layout stopped at pin placement, because its 16,578 ports did not fit the perimeter of a die sized by its cells, and it now has a fixed 420 um die.
-- bf_mem, bf_acl, bf_build, bf_tpc and the whole block have not been laid out.
+- bf_mem misses hold by 213.2 ps at WC and 130.2 ps at BC after one attempt (``make pnr UNIT=bf_mem``), on a 460 um die with 45 RAM macros and 193,473 cells. It meets setup (+72.9 ps at WC, +297.2 ps at BC), with every net routed, no router violation and the routed netlist proved equal. The worst path runs from the input ``build_mem_write`` through one buffer into ``write_code_q``, whose clock arrives 514 ps after the clock pin while the port clock, which follows the tree, takes 258 ps, so the register at the far leaf sees the port data change 256 ps early. Recovery and removal from ``rst_n`` also miss (removal −55.2 ps at WC). A second attempt was not run in the time.
+- bf_build, bf_acl and the whole block have not been laid out. The run of bf_build was stopped in global placement for lack of time, after synthesis (158,008 cells, 4 macros, estimate +43.4 ps) and the floorplan of its 680 um die with pins on M4 to M7, which placed its 42,870 ports. bf_acl has a 950 um floorplan for its 256 macros in ``pnr/units/bf_acl.mk`` that no run has tried.
 
 - ``make coverage`` has not completed a run, so the coverage target (90 % of lines and of branches in every unit and in the whole RTL) is not shown to be met. Every build and row of the run now waits for its own memory figure (``make coverage MEMSLOT=CMD``). The last run on the shared machine was stopped after 41 minutes with no top-level row run. The card library of the default build waited 25 minutes for the 10 GB it then asked for, and after 16 minutes of building it held 14.1 GB (Verilator 4.7 GB, two compile jobs of 5.1 and 4.3 GB), so the run was stopped to keep the machine within its memory, and the figures are now 15 GB for a card library and 4 GB for the larger unit builds (``unit_build`` held 3.4 GB against 2 GB). The run's own peak was 16.9 GB. Of the unit rows, the 13 from ``unit_secded`` to ``unit_frame_min`` passed, with 22 to 132 s for each build and run at -O1.
 - The unit figures below come from the unit rows run by ``dv/coverage/run.sh`` on a list of those rows alone, two at a time with the address space of each held to 1.6 GB so that they needed no memory slot, with unit builds at -O0 and ``unit_build_tree`` at -O0 on its own. ``unit_build``, ``unit_build_min``, ``unit_mem``, ``unit_mem_min``, ``unit_host``, ``unit_acl``, ``unit_acl_capacity`` and ``unit_cuckoo`` stopped at that limit while they compiled and left no data. The 20 rows that did gave 96.8 % of line points (604 of 624) and 96.6 % of branch points (1,099 of 1,138) over the 30 files they reach. Two files are below target, and no case was added for them:
@@ -92,7 +93,7 @@ Weaknesses
 - The covergroups and the stimulus classes have not been built in a top-level row under Verilator. Verilator 5.052 built ``dv/tb/bf_tb_cover.sv`` and ``dv/tb/bf_tb_stim.sv`` each with a small driver module, where four random batches of 40 changes took 12 s of wall time, and ran ``tb_self``, which passes in 38 s, most of it in the solver behind ``randomize()``. The host-route item was drawn there only in a copy of its constraints.
 - The corner bins of the kick bound and of the leaf-boundary delete are sampled in the code of ``host_kick_bound``, ``acl_kick_bound``, ``leaf_join`` and the route engine's unit test, not by a general watch of the ports, so another test that meets those cases does not count.
 - A change item of a random batch draws its new routes with the plain length profile, also from the host-route stimulus, whose own profile applies only to single routes. No test draws random batches from the host-route stimulus today.
-- Units are laid out alone, with budgets at their ports. A data port leaves 30 % of the cycle to the logic beyond it, and a port that the block joins straight to a register of another unit leaves 10 %. A path that crosses two units with logic at both ends can therefore take up to 70 % of the cycle in each, and only a layout of the whole block can show that it meets the clock. The registered ports are listed by hand in ``pnr/bf_layout.sdc``, for bf_key, bf_tree, bf_host and bf_nh only, and every other port of those units has the 30 % budget.
+- Units are laid out alone, with budgets at their ports. A data port leaves 30 % of the cycle to the logic beyond it, and a port that the block joins straight to a register of another unit leaves 10 %. A path that crosses two units with logic at both ends can therefore take up to 70 % of the cycle in each, and only a layout of the whole block can show that it meets the clock. The registered ports are listed by hand in ``pnr/bf_layout.sdc``, for bf_key, bf_tree, bf_host, bf_nh, bf_tpc, bf_mem, bf_build and bf_acl, and every other port has the 30 % budget. For bf_tpc, bf_mem, bf_build and bf_acl the list holds only the inputs whose driver in the other unit was read in the RTL and found to be a register (the CSR fields, the key unit's tokens and match vectors, the builder's batch number, reason and retirement pulses, the frame unit's received frame and the epoch). The other ports of those units were not traced, so some of them may be registered in the block and are timed more tightly than they need to be.
 - The layout of bf_key times the range-overlap check from ``tpc_key_epoch`` as a data input with 30 % of the cycle beyond it. In the block that input is ``epoch_q ^ flip`` of the commit participant, so the path from the flip logic through the overlap compares into the builder's row register is only checked in part.
 - The ACL stage is large: 517,602 cells at the reduced size (``make synth UNIT=bf_acl``), about half of them in the 832 granule decoders of its 32 banks, which every lookup reads.
 - A sync in the ACL replay that meets a double-bit error leaves that row's shadow halves as they were, and the replay goes on. Only the error counters show it.
@@ -112,6 +113,7 @@ Weaknesses
 - A card left out of every later mask keeps a batch that it built while it lagged until it is next in a mask or is reset, because only a frame that reaches it settles the batch.
 - The rule that a held batch earlier than the finished record is finished needs software to start batches in rising serial order and to write a batch only to the cards of its mask. Nothing in the RTL checks either.
 - The commit unit with its serial compare of the held batch against the finished record and its catch-up send meets 1.739 ns on the synthesis estimate by only 2.7 ps, at 20,580 cells at both sizes (``make synth UNIT=bf_tpc``), on the path from the port ``csr_tpc_card`` into the coordinator's ``time_commit_q``. Its netlist slack with ideal clocks and unbuffered nets is −260.6 ps, in the link's time count ``now_q``.
+- ``make pnr UNIT=bf_tpc`` synthesized the unit under the layout's port budgets, where the estimate met 1.739 ns by 11.3 ps and the netlist slack with ideal clocks was −197.0 ps, and the routed unit meets setup by 198.3 ps at WC.
 - An ABORT lost on every link followed by a coordinator reset lets the same batch number commit later. Cards never disagree, but software must not take an ABORT as final before COORD_STATUS shows the decision finished and COORD_UNACKED is clear.
 - The message model checks for stuck states instead of liveness and runs two participants and two batches. Only its down_reset configuration combines a coordinator reset with a participant reset, and only with the cuts listed in the Commit protocol document. Its recovery timeout asks again only a card with nothing in flight, which is the only card that a second request can wake, and its lag runs lose no frame, because the acknowledgement wait alone makes a live card lag.
 - The card agent takes the supervisor's own COMMIT from its first COMMIT frame or from PART_STATUS, not from the internal path, so it checks the supervisor's flip only against the activation time and fails a test whose lead leaves less than 16 cycles between the two. The k + 10 cycle of a commit armed from the finished record is checked only where the card holds the batch when the frame arrives, and a held batch is taken as prepared.
