@@ -4,7 +4,7 @@
 # is not caught.
 set -u
 here=$(cd "$(dirname "$0")" && pwd)
-out=${MODEL_BUILD:-${TMPDIR:-/tmp}/bf_model}
+out=${1:-${MODEL_BUILD:-${TMPDIR:-/tmp}/bf_model}}
 limit=${MODEL_LIMIT:-300}
 threads=${MODEL_THREADS:-0}
 mkdir -p "$out"
