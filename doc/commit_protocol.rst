@@ -122,6 +122,8 @@ Recovery decides only once every card in the mask has reported, because a card t
 
 COORD_SILENT follows the reports as they arrive. Software can take a card out of recovery by clearing its bit in COORD_MASK while COORD_STATUS bit 9 is set. Recovery then no longer waits for it, and the card is left out of the requested batch too. Software must do so only for a card that it knows holds no COMMIT (for example one that it has reset, or whose PART_STATUS it has read), because a card taken out can hold a COMMIT that recovery then aborts. Bit 9 and COORD_SILENT clear when recovery decides.
 
+A card taken out of the mask gets no further frame from the coordinator. The STATUS_REQ still outstanding to it is dropped from the link in the second cycle after COORD_MASK changes and is not retransmitted. A copy that the link has already taken for the fabric port by then is still sent. Frames from the card are still received and acknowledged, and a STATUS it sends is ignored. The card's sequence numbers go on, so a later start that includes it again reaches it with a newer number, and an acknowledgement of the dropped request changes nothing.
+
 Lagging cards
 ~~~~~~~~~~~~~
 
@@ -282,7 +284,7 @@ STATUS while replaying or building           state 5 or 1 as BATCH_STATUS shows 
 first commit through the coordinator         COORD_VOTES shows the YES of all four cards, the coordinator's own card included
 COMMIT 22 reaches card 1 only, coordinator   recovery waits with COORD_SILENT 2 and sends no ABORT 22 while card 1 is cut, then sends COMMIT 22
 reset, card 1 cut off during recovery        once card 1 reports, cards 2 and 3 activate it late, and 23 commits
-card 3 in reset during the recovery for 24   COORD_SILENT 8 until COORD_MASK drops card 3, then 24 commits on cards 0 to 2 and card 3 gets no COMMIT 24
+card 3 in reset during the recovery for 24   COORD_SILENT 8 until COORD_MASK drops card 3, then 24 commits on cards 0 to 2, and card 3 gets no COMMIT 24 and no frame from 16 cycles after the drop
 card 3 cut off across COMMIT 26, then 27     card 3 lags, 27 aborts on its NACK, card 3 activates 26 late once its link returns, learns that 27
 with card 3 lagging                          aborted and aborts it without the out-of-sync or protocol interrupt, and 28 commits on every card
 card 3 lags on COMMIT 42, 43 without it,     recovery finishes 43, the PREPARE of 44 tells card 3 that the coordinator is past 42, card 3 discards 42

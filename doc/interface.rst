@@ -487,6 +487,6 @@ Sequence numbers, acknowledgements, retransmission, incarnations, the participan
 
 A card that takes a COMMIT frame whose last beat is transferred in cycle k flips its epoch in cycle max(k + 9, c_T), where c_T is the first cycle whose registered chassis time is at or past the activation time, and raises the late-activation interrupt exactly when that cycle is later than c_T.
 
-COORD_TIMEOUT bounds the vote. In the coordinator's recovery after its own reset it does not end recovery: recovery decides only once every card in the mask has reported, and each COORD_TIMEOUT without every report raises interrupt 9, shows the cards still silent in COORD_SILENT and asks them again. Software may clear a silent card's bit in COORD_MASK to take it out of recovery.
+COORD_TIMEOUT bounds the vote. In the coordinator's recovery after its own reset it does not end recovery: recovery decides only once every card in the mask has reported, and each COORD_TIMEOUT without every report raises interrupt 9, shows the cards still silent in COORD_SILENT and asks them again. Software may clear a silent card's bit in COORD_MASK to take it out of recovery. The coordinator then stops retransmitting its request to that card and sends it nothing more, while frames from the card are still acknowledged.
 
 A decision is retransmitted until every card in the mask acknowledges it. When COORD_ACK_WAIT is not 0 and that many cycles pass after the decision is sent without every acknowledgement, the coordinator finishes the batch anyway, sets the missing cards in COORD_UNACKED and raises interrupt 8, and the next batch can start. A card in COORD_UNACKED keeps getting its decision and nothing else until it acknowledges, also after a reset of that card, and a batch whose mask includes it counts it as a NACK vote. Once it acknowledges, it gets the decision in progress or a STATUS request carrying the last finished batch, and PREPARE frames carry it too, so a card never waits without end on a batch that the coordinator has finished. Where the outcome can no longer be known, the card discards its shadow and raises interrupt 10.

@@ -79,6 +79,7 @@ module bf_tpc
   logic [TIME_W-1:0] coord_time;
   logic [BATCH_W-1:0] coord_last_batch;
   decision_e coord_last_decision;
+  logic [CARDS-1:0] coord_cancel_mask;
   logic coord_own_valid;
   logic [CARDS-1:0] link_pending;
   logic deliver_valid;
@@ -112,6 +113,7 @@ module bf_tpc
     .coord_time(coord_time),
     .coord_last_batch(coord_last_batch),
     .coord_last_decision(coord_last_decision),
+    .coord_cancel_mask(coord_cancel_mask),
     .part_send(reply_valid && !reply_internal),
     .part_peer(reply_peer),
     .part_kind(reply_kind),
@@ -297,6 +299,7 @@ module bf_tpc
       .send_last_batch(coord_last_batch),
       .send_last_decision(coord_last_decision),
       .own_valid(coord_own_valid),
+      .cancel_mask(coord_cancel_mask),
       .link_pending(link_pending),
       .coord_status(tpc_csr_coord_status),
       .coord_votes(tpc_csr_coord_votes),
@@ -316,6 +319,7 @@ module bf_tpc
     assign coord_last_batch = '0;
     assign coord_last_decision = DECISION_NONE;
     assign coord_own_valid = 1'b0;
+    assign coord_cancel_mask = '0;
     assign tpc_csr_coord_status = '0;
     assign tpc_csr_coord_votes = '0;
     assign tpc_csr_coord_unacked = '0;

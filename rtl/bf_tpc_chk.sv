@@ -77,6 +77,14 @@ module bf_tpc_chk
 
     a_unacked_outstanding : assert property (@(posedge clk) disable iff (!rst_n)
       (g_coord.u_coord.unacked_q & ~$past(g_coord.u_coord.link_pending)) == '0);
+
+    // a card taken out of the mask in recovery gets no further coordinator frame
+    a_cancel_stops_retransmit : assert property (@(posedge clk) disable iff (!rst_n)
+      (g_coord.u_coord.cancel_mask != '0)
+      |=> (u_link.pending_q & ~u_link.owner_part_q & $past(g_coord.u_coord.cancel_mask)) == '0);
+
+    a_no_send_after_cancel : assert property (@(posedge clk) disable iff (!rst_n)
+      (g_coord.u_coord.cancel_mask != '0) |-> (g_coord.u_coord.mask_q & g_coord.u_coord.cancel_mask) == '0);
   end
 
 `endif

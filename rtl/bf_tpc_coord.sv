@@ -31,6 +31,7 @@ module bf_tpc_coord
   output logic [BATCH_W-1:0] send_last_batch,
   output decision_e send_last_decision,
   output logic own_valid,
+  output logic [CARDS-1:0] cancel_mask,
   input  logic [CARDS-1:0] link_pending,
 
   output logic [31:0] coord_status,
@@ -157,6 +158,7 @@ module bf_tpc_coord
       send_mask <= '0;
       send_kind <= FRM_PREPARE;
       own_valid <= 1'b0;
+      cancel_mask <= '0;
       decision_sent <= 1'b0;
       event_vote_timeout <= 1'b0;
       event_ack_timeout <= 1'b0;
@@ -168,6 +170,7 @@ module bf_tpc_coord
       catch_up_sent = '0;
       send <= 1'b0;
       own_valid <= 1'b0;
+      cancel_mask <= '0;
       decision_sent <= 1'b0;
       event_vote_timeout <= 1'b0;
       event_ack_timeout <= 1'b0;
@@ -210,8 +213,9 @@ module bf_tpc_coord
 
         C_RECOVER: begin
           timer_q <= timer_q + 32'd1;
-          // software takes a silent card out by clearing its mask bit
+          // software takes a silent card out by clearing its mask bit, and its request stops
           mask_q <= mask_q & cfg_mask;
+          cancel_mask <= mask_q & ~cfg_mask & ~own_bit;
           if (status_in) begin
             got_q[msg_peer] <= 1'b1;
             if (msg_info.last_decision == DECISION_COMMIT

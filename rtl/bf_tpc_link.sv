@@ -16,6 +16,7 @@ module bf_tpc_link
   input  logic [TIME_W-1:0] coord_time,
   input  logic [BATCH_W-1:0] coord_last_batch,
   input  decision_e coord_last_decision,
+  input  logic [CARDS-1:0] coord_cancel_mask,
   input  logic part_send,
   input  logic [CARD_W-1:0] part_peer,
   input  frame_kind_e part_kind,
@@ -287,6 +288,12 @@ module bf_tpc_link
           pending_q[p] <= 1'b1;
           fresh_q[p] <= 1'b1;
           owner_part_q[p] <= part_send && part_peer == CARD_W'(p);
+        end
+
+        // a coordinator frame to a card taken out of the mask is no longer retransmitted
+        if (coord_cancel_mask[p] && !(part_send && part_peer == CARD_W'(p))
+            && (!owner_part_q[p] || (coord_send && coord_send_mask[p]))) begin
+          pending_q[p] <= 1'b0;
         end
         tx_seq_q[p] <= tx_next;
       end

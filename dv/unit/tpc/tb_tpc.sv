@@ -1390,6 +1390,7 @@ module tb_tpc;
     int other;
     int n;
     int waits;
+    int dropped_from;
     int late_before[N];
 
     // COMMIT 22 reaches card 1 only, the coordinator is reset, and card 1 is cut off while recovery runs
@@ -1447,11 +1448,17 @@ module tb_tpc;
     check(coord_status[0][2:0] == 3'd1 && coord_silent[0] == 16'h0008, $sformatf("batch 24: recovery status %h silent %h",
                                                                                   coord_status[0], coord_silent[0]));
     coord_mask = 16'h7;
+    repeat (16) @(posedge clk);
+    dropped_from = sent_frame.size();
     wait_coord_idle(80000);
     wait_time(commit_time_sent(16'd24));
     check_activation(16'd24, 4'b0111, commit_time_sent(16'd24), '0);
     count_sent_to(3, first, FRM_COMMIT, 16'd24, commit_time_sent(16'd24), same, other);
     check(same == 0 && find_sent(FRM_PREPARE, 16'd24, first) >= 0, "batch 24: card 3 was not left out");
+
+    // the request to card 3 in flight when it left the mask is not retransmitted
+    count_sent_to(3, dropped_from, FRM_STATUS_REQ, 16'd24, '0, same, other);
+    check(same + other == 0, $sformatf("batch 24: %0d frames sent to card 3 after it left the mask", same + other));
     @(negedge clk);
     rst_n[3] = 1'b1;
     coord_mask = 16'hf;
