@@ -12,6 +12,8 @@ package bf_protocol_test_pkg;
   localparam bit [15:0] REG_COORD_SILENT = 16'h012C;
   localparam int IRQ_SILENT = 9;
   localparam int IRQ_OUT_OF_SYNC = 10;
+  // edges from a COORD_MASK write to the last frame that the link may still put out to a card it drops
+  localparam int UNMASK_SLACK = 64;
 
   // reserve of pool levels 1 to 5, and the largest batch of route deletes that must prepare
   function automatic int spec_reserve(int level);
@@ -86,6 +88,7 @@ package bf_protocol_test_pkg;
       int recovery_timeout;
       longint unsigned activation;
       longint start_edge;
+      longint unmasked_at;
       bit [31:0] status;
       bf_batch delta;
       bf_batch next;
@@ -168,6 +171,7 @@ package bf_protocol_test_pkg;
         check(!status[2] && status[31:16] == 16'd2 && status[1:0] == DECISION_COMMIT,
               $sformatf("card %0d: PART_STATUS %h, expected batch 2 its last decision and nothing armed", silent, status));
         agents[SUPERVISOR].reg_write(REG_COORD_MASK, 32'(others));
+        unmasked_at = agents[SUPERVISOR].now;
         for (int c = 0; c < card_count; c++) begin
           bit [31:0] outcome;
           if (!others[c]) continue;
@@ -186,11 +190,16 @@ package bf_protocol_test_pkg;
               $sformatf("COORD_STATUS %h after recovery without card %0d and batch 4", status, silent));
         agents[SUPERVISOR].reg_expect(REG_COORD_SILENT, 32'h0, 32'hFFFF_FFFF, "COORD_SILENT after recovery");
         agents[SUPERVISOR].reg_expect(REG_COORD_VOTES, {16'h0, 16'(others)}, 32'hFFFF_FFFF, "COORD_VOTES of batch 4");
+        // requests sent before the mask write are allowed, and one frame can still be leaving the port
         foreach (fabric.log[i]) begin
           frame_t f;
           f = fabric.log[i].body();
-          if (int'(f.header.dst) == silent && f.info.batch == 16'd4 && f.header.kind != FRM_ACK)
-            check(1'b0, $sformatf("card %0d, taken out of the mask, was sent %s", silent, fabric.log[i].text()));
+          if (fabric.log[i].source != SUPERVISOR || int'(f.header.dst) != silent || f.header.kind == FRM_ACK) continue;
+          if (fabric.log[i].sent > unmasked_at + UNMASK_SLACK)
+            check(1'b0, $sformatf("card %0d, taken out of the mask at edge %0d, was sent %s at edge %0d", silent, unmasked_at,
+                                  fabric.log[i].text(), fabric.log[i].sent));
+          else if (f.header.kind != FRM_STATUS_REQ)
+            check(1'b0, $sformatf("card %0d was sent %s during recovery", silent, fabric.log[i].text()));
         end
         check(agents[silent].flips == flips_before[silent] && agents[silent].batch_open,
               $sformatf("card %0d left batch 3 while out of the mask", silent));
@@ -300,6 +309,9 @@ package bf_protocol_test_pkg;
       agents[SUPERVISOR].reg_expect(REG_COORD_UNACKED, 32'(1 << lagging), 32'hFFFF_FFFF, "COORD_UNACKED");
       check(agents[lagging].batch_open, $sformatf("model: card %0d took the ABORT of batch 3 over a cut link", lagging));
       settle(all_cards & ~(1 << lagging), 100000);
+      // the outcome of the next batch is read from these bits
+      check_protocol(all_cards & ~(1 << lagging), "after batch 3 aborted");
+      clear_irqs(all_cards & ~(1 << lagging));
       note($sformatf("batch 3 aborted while card %0d was cut off", lagging));
 
       next = stim.random_batch(agents[1].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd4);
@@ -343,6 +355,8 @@ package bf_protocol_test_pkg;
       check(!agents[lagging].pending && agents[lagging].flips == flips_before[lagging],
             $sformatf("card %0d activated after it came back", lagging));
       expect_irq(lagging, IRQ_COMMIT, 1'b0, "after it came back");
+      check_protocol(1 << lagging, "after it came back");
+      clear_irqs(1 << lagging);
       note($sformatf("card %0d left the lagging cards and prepared batch 4", lagging));
 
       // batch 4 with the card commits everywhere
