@@ -66,14 +66,18 @@ any other                                                           protocol-err
 
 A held ABORT is recorded as the last decision at once and is replaced by the next decision. The card holds no batch while its builder is idle, building, discarding or replaying, which covers a card that was reset and lost the batch, and while a commit is armed, so an ABORT that reaches a card without a batch never raises the protocol-error interrupt. An ABORT of the next batch that arrives before the flip, after that batch's vote has timed out, is therefore held and taken once the builder shows the batch. An ABORT of B that reaches a card still holding an earlier batch, which happens to a card that lagged (see Coordinator), is held and also replaces the card's copy of the finished record with B and outcome abort, because the coordinator finished the earlier batch before it started B. The earlier batch is then settled from that record (see Finished batches). A COMMIT for a batch the card does not show as prepared, an ABORT of a committed batch, and an ABORT for an earlier batch while the card holds another all raise the interrupt.
 
+A COMMIT refused because the card does not hold its batch, and which is not for the card's last decided batch, is still remembered with its batch number and activation time, and a reset clears it. This happens to a card that voted YES, was reset and is rebuilding the batch when the COMMIT arrives. When the builder later shows that batch, the card settles it by the refused COMMIT as the next section describes. Without this the card, which lost its YES vote in the reset, could abort the batch on the finished record of a later batch while the other cards had activated it.
+
 Finished batches
 ~~~~~~~~~~~~~~~~
 
-Every PREPARE and STATUS_REQ that the participant delivers, from the fabric or the internal path, and whose last decision is not 0, replaces the participant's copy of the finished record. A reset clears the copy. In every cycle in which the card holds a batch H and the copy names a batch F, the participant settles H by this table, in which "earlier" is the 16-bit serial order of batch numbers:
+Every PREPARE and STATUS_REQ that the participant delivers, from the fabric or the internal path, and whose last decision is not 0, replaces the participant's copy of the finished record. A reset clears the copy. In every cycle in which the card holds a batch H and either a refused COMMIT names H or the copy names a batch F, the participant settles H by this table, in which "earlier" is the 16-bit serial order of batch numbers. The first row that matches applies.
 
 ================================================ =====================================================================
 Held batch H against the finished record F       Effect
 ================================================ =====================================================================
+a refused COMMIT names H, H prepared             the activation is armed with that COMMIT's time
+a refused COMMIT names H, H failed               the shadow is discarded out of sync, as in the fourth row below
 H is F, F committed, H prepared                  the activation is armed with F's activation time, as for a COMMIT
 H is F, F aborted                                the decision pulse is given, as for an ABORT
 H earlier than F, the card has not voted YES     the decision pulse is given, as for an ABORT, because a COMMIT of H
@@ -298,6 +302,8 @@ card holding 38 without a vote
 STATUS_REQ that records 47 committed, to a   card 3 discards 46 out of sync (last decision 3, PART_STATUS bit 7, interrupt 10)
 card that voted YES on 46
 ABORT 2 to a card holding 1 without a vote   1 aborts at once, 2 is held and taken once the builder shows it, no protocol-error interrupt
+COMMIT 60 to a card still building 60, then  the COMMIT is refused with the protocol-error interrupt, 60 activates late as soon as the
+ABORT 61                                     builder shows it prepared, and ABORT 61 is taken after it
 COMMIT with a lead of 0 to 30 ns, in steps   every flip in cycle max(r + 7, c_T) for the frame offered in cycle r, and the late-activation
 of 2 ns                                      interrupt exactly when that cycle is later than c_T
 ============================================ ==============================================================================

@@ -40,6 +40,8 @@ const
   PEER_INC_CHECK: true;
   -- false: a lagging card is sent new frames like any other, which replace its decision on the link
   LAG_HOLD: true;
+  -- false: a COMMIT refused because the card was rebuilding its batch after a reset is forgotten
+  REFUSED_COMMIT: true;
 
 type
   pid: 1..NP;
@@ -117,6 +119,8 @@ type
     fin: batch_t;
     fin_dec: dec_t;
     fin_tm: time_t;
+    cb: batch_t;
+    ctm: time_t;
     lk: link_t;
   end;
 
@@ -421,11 +425,11 @@ begin
   end;
 end;
 
--- the card holds a batch that the finished record settles
+-- the card holds a batch that a refused COMMIT or the finished record settles
 function part_can_settle(p: pid): boolean;
 begin
-  return FINISHED_RECORD & (pa[p].bst = PREPARED | pa[p].bst = FAILED) & pa[p].fin_dec != D_NONE
-         & pa[p].bnum <= pa[p].fin;
+  return (pa[p].bst = PREPARED | pa[p].bst = FAILED)
+         & ((FINISHED_RECORD & pa[p].fin_dec != D_NONE & pa[p].bnum <= pa[p].fin) | (pa[p].cb != 0 & pa[p].cb = pa[p].bnum));
 end;
 
 procedure part_deliver(p: pid; m: msg_t);
@@ -451,8 +455,13 @@ begin
         pa[p].defer := false;
         part_activate(p, m.batch, m.tm);
       else
-        -- protocol error, only possible after this card lost its batch in a reset
+        -- protocol error, only possible after this card lost its batch in a reset; the COMMIT is kept, because the
+        -- card can rebuild the batch and must not abort it later for want of a YES it gave before the reset
         assert g_reset[p] "COMMIT for a batch this card does not hold";
+        if REFUSED_COMMIT & pa[p].lbatch != m.batch then
+          pa[p].cb := m.batch;
+          pa[p].ctm := m.tm;
+        end;
       end;
     case ABORT:
       if MAX_PART_RESETS + MAX_DOWNS > 0 then g_got[p][m.batch] := true; end;
@@ -673,6 +682,8 @@ begin
     pa[p].fin := 0;
     pa[p].fin_dec := D_NONE;
     pa[p].fin_tm := 0;
+    pa[p].cb := 0;
+    pa[p].ctm := 0;
     link_reset(pa[p].lk);
     g_reset[p] := false;
     g_out_of_sync[p] := false;
@@ -831,6 +842,8 @@ begin
   pa[p].fin := 0;
   pa[p].fin_dec := D_NONE;
   pa[p].fin_tm := 0;
+  pa[p].cb := 0;
+  pa[p].ctm := 0;
   link_reset(pa[p].lk);
 end;
 
@@ -881,7 +894,20 @@ ruleset p: pid do
   begin
     h := pa[p].bnum;
     pa[p].defer := false;
-    if h = pa[p].fin & pa[p].fin_dec = D_COMMIT & pa[p].bst = PREPARED then
+    if pa[p].cb = h & pa[p].bst = PREPARED then
+      pa[p].lbatch := h;
+      pa[p].ldec := D_COMMIT;
+      pa[p].ltm := pa[p].ctm;
+      part_activate(p, h, pa[p].ctm);
+    elsif pa[p].cb = h then
+      -- committed elsewhere while this card's rebuilt batch failed
+      assert g_reset[p] "refused COMMIT without a reset";
+      g_out_of_sync[p] := true;
+      pa[p].lbatch := h;
+      pa[p].ldec := D_LOST;
+      pa[p].ltm := 0;
+      builder_next(p);
+    elsif h = pa[p].fin & pa[p].fin_dec = D_COMMIT & pa[p].bst = PREPARED then
       pa[p].lbatch := h;
       pa[p].ldec := D_COMMIT;
       pa[p].ltm := pa[p].fin_tm;

@@ -81,6 +81,7 @@ lag_focus='s/^  LAG_FOCUS: false;/  LAG_FOCUS: true;/'
 old_recovery='s/^  OLD_RECOVERY: false;/  OLD_RECOVERY: true;/'
 one_lag='s/^  MAX_ACK_TIMEOUTS: .*/  MAX_ACK_TIMEOUTS: 1;/'
 no_finished='s/^  FINISHED_RECORD: true;/  FINISHED_RECORD: false;/'
+no_refused_commit='s/^  REFUSED_COMMIT: true;/  REFUSED_COMMIT: false;/'
 
 # coordinator resets, participant resets, losses, duplicates, failed builds, any frame lost, any frame duplicated,
 # participants held down
@@ -99,6 +100,7 @@ check messages_loss_reset_old_recovery "$messages" fail "$loss_reset" "$recovery
 check messages_dup_reset "$messages" pass "$dup_reset"
 check messages_part_reset "$messages" pass "$part_reset"
 check messages_part_reset_no_peer_incarnation "$messages" fail "$part_reset" "$no_peer_check"
+check messages_part_reset_no_refused_commit "$messages" fail "$part_reset" "$no_refused_commit"
 check messages_loss_dup "$messages" pass "$loss_dup"
 check messages_down_fail "$messages" pass "$down_fail" "$ack_wait"
 check messages_down_fail_no_lag_hold "$messages" fail "$down_fail" "$ack_wait" "$no_lag_hold"

@@ -68,6 +68,10 @@ module bf_tpc_part
   logic yes_valid_q;
   logic [BATCH_W-1:0] yes_batch_q;
   logic out_of_sync_q;
+  // a COMMIT refused because the builder did not show its batch, which happens to a card rebuilding after a reset
+  logic refused_valid_q;
+  logic [BATCH_W-1:0] refused_batch_q;
+  logic [TIME_W-1:0] refused_time_q;
   // the batch this card decided last, which the builder can show for a few cycles more
   logic done_valid_q;
   logic [BATCH_W-1:0] done_batch_q;
@@ -111,6 +115,7 @@ module bf_tpc_part
   wire commit_dup = is_commit && same_last && last_decision_q == DECISION_COMMIT;
   wire commit_new = is_commit && !commit_dup && !(same_last && last_decision_q == DECISION_ABORT)
                     && build_prepared && build_batch == msg_batch && !act_q;
+  wire commit_refused = is_commit && !commit_dup && !commit_new && !same_last;
   wire abort_dup = is_abort && same_last && last_decision_q == DECISION_ABORT;
   wire abort_bad = is_abort && same_last && last_decision_q == DECISION_COMMIT;
   wire abort_now = is_abort && !abort_dup && !abort_bad && open_known && build_batch == msg_batch;
@@ -120,13 +125,16 @@ module bf_tpc_part
                      && (!open_known || shown_decided || (held && later(msg_batch, build_batch)));
   wire deferred_hit = defer_q && open_known && build_batch == last_batch_q;
 
-  // settling a held batch from the finished record
+  // settling a held batch from a refused COMMIT or the finished record
+  wire refused_same = refused_valid_q && refused_batch_q == build_batch;
   wire fin_same = fin_batch_q == build_batch;
   wire fin_past = later(fin_batch_q, build_batch);
   wire voted_yes_held = yes_valid_q && yes_batch_q == build_batch;
-  wire settle = fin_valid_q && held && (fin_same || fin_past) && !deferred_hit && !is_commit && !is_abort;
-  wire settle_commit = settle && fin_same && fin_decision_q == DECISION_COMMIT && build_prepared;
-  wire settle_abort = settle && ((fin_same && fin_decision_q == DECISION_ABORT) || (fin_past && !voted_yes_held));
+  wire settle = held && (refused_same || (fin_valid_q && (fin_same || fin_past))) && !deferred_hit && !is_commit && !is_abort;
+  wire settle_commit = settle && build_prepared && (refused_same || (fin_same && fin_decision_q == DECISION_COMMIT));
+  wire settle_abort = settle && !refused_same
+                      && ((fin_same && fin_decision_q == DECISION_ABORT) || (fin_past && !voted_yes_held));
+  wire [TIME_W-1:0] settle_time = refused_same ? refused_time_q : fin_time_q;
   wire settle_lost = settle && !settle_commit && !settle_abort;
   wire protocol = (is_commit && !commit_dup && !commit_new) || (is_abort && !abort_dup && !abort_now && !abort_defer)
                   || (msg_valid && (msg_kind == FRM_VOTE || msg_kind == FRM_STATUS || msg_kind == FRM_ACK));
@@ -170,7 +178,7 @@ module bf_tpc_part
       if (settle_commit) begin
         act_q <= 1'b1;
         arm_q <= '0;
-        last_time_q <= fin_time_q;
+        last_time_q <= settle_time;
       end
       if (settle_abort || settle_lost) begin
         build_decide <= 1'b1;
@@ -214,7 +222,7 @@ module bf_tpc_part
 
   always_ff @(posedge clk) begin
     if (commit_new) act_time_q <= msg_time;
-    else if (settle_commit) act_time_q <= fin_time_q;
+    else if (settle_commit) act_time_q <= settle_time;
   end
 
   // votes
@@ -237,6 +245,9 @@ module bf_tpc_part
       fin_time_q <= '0;
       yes_valid_q <= 1'b0;
       yes_batch_q <= '0;
+      refused_valid_q <= 1'b0;
+      refused_batch_q <= '0;
+      refused_time_q <= '0;
       done_valid_q <= 1'b0;
       done_batch_q <= '0;
     end else begin
@@ -261,6 +272,11 @@ module bf_tpc_part
       if (vote_ready && vote_yes) begin
         yes_valid_q <= 1'b1;
         yes_batch_q <= ask_batch_q;
+      end
+      if (commit_refused) begin
+        refused_valid_q <= 1'b1;
+        refused_batch_q <= msg_batch;
+        refused_time_q <= msg_time;
       end
     end
   end

@@ -1668,6 +1668,31 @@ module tb_tpc;
     check(card_decision[0][1] == 2 && card_decision[0][2] == 2 && protocol_count[0] == protocol_before,
           "card 0: ABORT 2 while holding 1 did not abort both without the protocol interrupt");
 
+    // card 1 is rebuilding 60, as after a reset, when COMMIT 60 arrives: it is refused, and 60 activates late once the
+    // builder shows it, before ABORT 61 can take 60 for a batch without this card's vote
+    protocol_before = protocol_count[1];
+    late_before = late_count[1];
+    sync_before = out_of_sync_count[1];
+    forget(16'd60);
+    forget(16'd61);
+    set_builder(1, B_BUILDING, 16'd59);
+    set_next(1, B_PREPARED, 16'd61);
+    t = reg_time + 64'd10;
+    tbc_send(1, FRM_COMMIT, 16'd60, t);
+    tbc_wait_acked(4'b0010, 2000);
+    repeat (40) @(posedge clk);
+    check(protocol_count[1] == protocol_before + 1 && card_decision[1][60] == 0,
+          "card 1: COMMIT 60 while building was not refused with the protocol-error interrupt");
+    set_builder(1, B_PREPARED, 16'd60);
+    repeat (40) @(posedge clk);
+    tbc_send(1, FRM_ABORT, 16'd61, '0);
+    tbc_wait_acked(4'b0010, 2000);
+    repeat (100) @(posedge clk);
+    check(card_decision[1][60] == 1 && late_count[1] == late_before + 1 && out_of_sync_count[1] == sync_before
+          && card_time[1][60] >= t, $sformatf("card 1: 60 decided %0d after its refused COMMIT, expected a late activation",
+                                             card_decision[1][60]));
+    check(card_decision[1][61] == 2, "card 1: ABORT 61 not taken after 60");
+
     // a COMMIT whose time falls before, at and after the seventh cycle from the frame
     for (int k = 0; k < 16; k++) begin
       b = 16'd200 + 16'(k);
