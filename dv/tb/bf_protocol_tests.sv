@@ -190,11 +190,13 @@ package bf_protocol_test_pkg;
               $sformatf("COORD_STATUS %h after recovery without card %0d and batch 4", status, silent));
         agents[SUPERVISOR].reg_expect(REG_COORD_SILENT, 32'h0, 32'hFFFF_FFFF, "COORD_SILENT after recovery");
         agents[SUPERVISOR].reg_expect(REG_COORD_VOTES, {16'h0, 16'(others)}, 32'hFFFF_FFFF, "COORD_VOTES of batch 4");
-        // requests sent before the mask write are allowed, and one frame can still be leaving the port
+        // requests of the new coordinator sent before the mask write are allowed, and one frame can still be leaving the port
         foreach (fabric.log[i]) begin
           frame_t f;
           f = fabric.log[i].body();
-          if (fabric.log[i].source != SUPERVISOR || int'(f.header.dst) != silent || f.header.kind == FRM_ACK) continue;
+          if (fabric.log[i].source != SUPERVISOR || int'(f.header.dst) != silent || f.header.kind == FRM_ACK
+              || f.incarnation != supervisor_incarnation())
+            continue;
           if (fabric.log[i].sent > unmasked_at + UNMASK_SLACK)
             check(1'b0, $sformatf("card %0d, taken out of the mask at edge %0d, was sent %s at edge %0d", silent, unmasked_at,
                                   fabric.log[i].text(), fabric.log[i].sent));
@@ -208,7 +210,13 @@ package bf_protocol_test_pkg;
         check_epochs(lines);
         wait_coordinator_idle();
         cover_hit("recovery_unmasked");
-        for (int c = 1; c < card_count; c++) check_reachable(c);
+
+        // a card left out of every later mask keeps its batch, so only its active trees are walked
+        agents[silent].reg_read(REG_BATCH_STATUS, status);
+        check(status[2:0] == BATCH_PREPARED && status[31:16] == 16'd3,
+              $sformatf("card %0d: BATCH_STATUS %h, expected batch 3 still held", silent, status));
+        walk_reachable(silent, 1 << agents[silent].model.active);
+        for (int c = 1; c < card_count; c++) if (c != silent) check_reachable(c);
         traffic_off(all_cards);
         return;
       end
