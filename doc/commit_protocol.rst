@@ -66,7 +66,7 @@ any other                                                           protocol-err
 
 A held ABORT is recorded as the last decision at once and is replaced by the next decision. The card holds no batch while its builder is idle, building, discarding or replaying, which covers a card that was reset and lost the batch, and while a commit is armed, so an ABORT that reaches a card without a batch never raises the protocol-error interrupt. An ABORT of the next batch that arrives before the flip, after that batch's vote has timed out, is therefore held and taken once the builder shows the batch. An ABORT of B that reaches a card still holding an earlier batch, which happens to a card that lagged (see Coordinator), is held and also replaces the card's copy of the finished record with B and outcome abort, because the coordinator finished the earlier batch before it started B. The earlier batch is then settled from that record (see Finished batches). A COMMIT for a batch the card does not show as prepared, an ABORT of a committed batch, and an ABORT for an earlier batch while the card holds another all raise the interrupt.
 
-A COMMIT refused because the card does not hold its batch, and which is not for the card's last decided batch, is still remembered with its batch number and activation time, and a reset clears it. This happens to a card that voted YES, was reset and is rebuilding the batch when the COMMIT arrives. When the builder later shows that batch, the card settles it by the refused COMMIT as the next section describes. Without this the card, which lost its YES vote in the reset, could abort the batch on the finished record of a later batch while the other cards had activated it.
+A COMMIT refused because the card does not hold its batch, and which is not for the card's last decided batch, is still remembered with its batch number and activation time, and a reset clears it. When the builder later shows that batch, the card settles it by the refused COMMIT as the next section describes. This matters only where software breaks the reload rule under Finished batches and writes a reset card a batch that it had voted YES on before the reset. The card lost that vote with the reset, and without the refused COMMIT it could abort the batch on the finished record of a later batch while the other cards activated it.
 
 Finished batches
 ~~~~~~~~~~~~~~~~
@@ -90,7 +90,7 @@ H later than F                                   nothing, H is still open at the
 
 The card remembers the last batch it voted YES on, so the third and fourth rows can be told apart. An out-of-sync card has lost the outcome of a batch that may have committed elsewhere. Its tables may differ from the other cards' from then on, and software must reload it (reset the card and write its tables again). PART_STATUS bit 7 stays set until the card is reset.
 
-A card in the mask of a batch that holds an earlier batch never waits on it without end: the batch's own decision reaches it (see Coordinator), or the next PREPARE or STATUS_REQ that reaches it settles the batch by the table above. Software must write a batch only to the change queues of the cards in its mask, and must give each start a batch number later, in serial order, than the last batch the coordinator finished. Both rules are what make "earlier than F" mean that the coordinator has finished H.
+A card in the mask of a batch that holds an earlier batch never waits on it without end: the batch's own decision reaches it (see Coordinator), or the next PREPARE or STATUS_REQ that reaches it settles the batch by the table above. Software must write a batch only to the change queues of the cards in its mask, and must give each start a batch number later, in serial order, than the last batch the coordinator finished. Both rules are what make "earlier than F" mean that the coordinator has finished H. After a card is reset, software must reload its tables under a batch number that the coordinator had not started when the card left reset, and must never write it again a batch that was started before. The card keeps no record of the votes it gave before its reset, so it takes "no YES vote on H" to mean that H cannot have committed, which is true only for batches started since the reset. The refused COMMIT covers a reset card that takes the COMMIT while it rebuilds such a batch, but not one that was held in reset while the COMMIT was sent (the model's down_reset run with this rule broken, under Model).
 
 Activation cycle
 ~~~~~~~~~~~~~~~~
@@ -208,9 +208,8 @@ dup_reset   one coordinator reset, one duplicated            duplicated VOTE, ST
 part_reset  one participant reset, one failed build          losses, duplicates, coordinator resets
 loss_dup    one lost and one duplicated frame of any kind,   coordinator and participant resets
             one failed build
-down_fail   one participant held in reset for a while, one   losses, duplicates, coordinator resets
-            failed build, the acknowledgement wait, which
-            may end for a live card too
+down_fail   one participant held in reset for a while, one   losses, duplicates, coordinator resets, a wait
+            failed build, the acknowledgement wait           that ends for a live card
 down_reset  one coordinator reset, one participant held in   losses, duplicates, failed builds, a wait that ends
             reset for a while, the acknowledgement wait,     for a live card, a card going down outside the
             the recovery timeout                             deciding state or returning before it lags, a
@@ -218,13 +217,15 @@ down_reset  one coordinator reset, one participant held in   losses, duplicates,
 lag_live    the acknowledgement wait, which may end once,    losses, duplicates, resets, failed builds, a second
             also for a live card                             lag
 lag_reset   one coordinator reset while a card lags, the     losses, duplicates, participant resets, failed
-            acknowledgement wait as in lag_live, the         builds, a second lag, a coordinator reset while no
-            recovery timeout                                 card lags
+            acknowledgement wait as in lag_live              builds, a second lag, a coordinator reset while no
+                                                             card lags, the recovery timeout
 =========== ================================================ ======================================================
 
 loss_reset also lets the recovery timeout fire. In the lag runs a live card lags because the acknowledgement wait ends while its acknowledgement is still on the way, so no frame needs to be lost.
 
 A participant in the model votes once its builder has prepared or failed the asked batch, and activates a COMMIT when it is delivered, so the armed window is not modelled. It settles a held batch from the finished record in a step of its own, which may come at any time after the record arrives. The runs without the acknowledgement wait model COORD_ACK_WAIT at 0. The recovery timeout asks a card that has not reported again, and the model fires it only for a card with nothing in flight and nothing outstanding, because only such a card needs a second request: a participant reset during recovery loses the STATUS reply after the request has been acknowledged, and without the second request recovery would wait for ever. The earlier rule, under which recovery ends at the timeout and decides without the missing reports, is kept as a switch of the model (OLD_RECOVERY) and fires for any card that has not reported, live or not.
+
+A participant that is reset, or that returns from being held in reset, builds next the first batch that the coordinator has not started, as the reload rule under Finished batches requires. The switch REWRITE_AFTER_RESET lets it build the batch it held before instead.
 
 The check that a decision is acknowledged only by a card that delivered it runs in part_reset, down_fail and down_reset. The delivery history of a sender's older incarnations is not kept, because the link drops every frame of an older incarnation before delivery.
 

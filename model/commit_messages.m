@@ -42,6 +42,9 @@ const
   LAG_HOLD: true;
   -- false: a COMMIT refused because the card was rebuilding its batch after a reset is forgotten
   REFUSED_COMMIT: true;
+  -- true: software breaks its rule and writes a reset card again a batch that the coordinator started before
+  -- the card's reset ended, instead of reloading the card under a later number
+  REWRITE_AFTER_RESET: false;
 
 type
   pid: 1..NP;
@@ -144,6 +147,8 @@ var
   g_got: array [pid] of array [batch_t] of boolean;
   g_reset: array [pid] of boolean;
   g_out_of_sync: array [pid] of boolean;
+  -- the latest batch the coordinator has started, across its resets, kept only where participants are reset
+  g_started: batch_t;
 
 -- channel
 
@@ -693,6 +698,7 @@ begin
   end;
   undefine net;
   net_used := 0;
+  g_started := 0;
   part_resets := 0;
   downs := 0;
   dups := 0;
@@ -729,6 +735,9 @@ rule "start"
 ==>
 begin
   co.batch := co.next;
+  if MAX_PART_RESETS + MAX_DOWNS > 0 & co.next > g_started then
+    g_started := co.next;
+  end;
   co.phase := PREP;
   for p: pid do
     co.yes[p] := false;
@@ -821,6 +830,20 @@ ruleset p: pid do
   end;
 end;
 
+-- software reloads a reset card under a batch number that the coordinator has not started yet
+procedure part_skip_started(p: pid);
+begin
+  if !REWRITE_AFTER_RESET & pa[p].bst != DONE & pa[p].bnum <= g_started then
+    if g_started < NB then
+      pa[p].bnum := g_started + 1;
+      pa[p].bst := BUILDING;
+    else
+      pa[p].bnum := NB + 1;
+      pa[p].bst := DONE;
+    end;
+  end;
+end;
+
 -- a participant leaves reset with a new incarnation, no batch open and nothing on its link
 procedure part_lose_state(p: pid);
 begin
@@ -845,6 +868,7 @@ begin
   pa[p].cb := 0;
   pa[p].ctm := 0;
   link_reset(pa[p].lk);
+  part_skip_started(p);
 end;
 
 -- participant rules
@@ -958,6 +982,7 @@ ruleset p: pid do
   ==>
   begin
     pa[p].down := false;
+    part_skip_started(p);
   end;
 end;
 

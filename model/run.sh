@@ -82,6 +82,7 @@ old_recovery='s/^  OLD_RECOVERY: false;/  OLD_RECOVERY: true;/'
 one_lag='s/^  MAX_ACK_TIMEOUTS: .*/  MAX_ACK_TIMEOUTS: 1;/'
 no_finished='s/^  FINISHED_RECORD: true;/  FINISHED_RECORD: false;/'
 no_refused_commit='s/^  REFUSED_COMMIT: true;/  REFUSED_COMMIT: false;/'
+rewrite='s/^  REWRITE_AFTER_RESET: false;/  REWRITE_AFTER_RESET: true;/'
 
 # coordinator resets, participant resets, losses, duplicates, failed builds, any frame lost, any frame duplicated,
 # participants held down
@@ -100,15 +101,17 @@ check messages_loss_reset_old_recovery "$messages" fail "$loss_reset" "$recovery
 check messages_dup_reset "$messages" pass "$dup_reset"
 check messages_part_reset "$messages" pass "$part_reset"
 check messages_part_reset_no_peer_incarnation "$messages" fail "$part_reset" "$no_peer_check"
-check messages_part_reset_no_refused_commit "$messages" fail "$part_reset" "$no_refused_commit"
+check messages_part_reset_rewrite "$messages" pass "$part_reset" "$rewrite"
+check messages_part_reset_rewrite_no_refused_commit "$messages" fail "$part_reset" "$rewrite" "$no_refused_commit"
 check messages_loss_dup "$messages" pass "$loss_dup"
-check messages_down_fail "$messages" pass "$down_fail" "$ack_wait"
-check messages_down_fail_no_lag_hold "$messages" fail "$down_fail" "$ack_wait" "$no_lag_hold"
+check messages_down_fail "$messages" pass "$down_fail" "$ack_wait" "$down_only"
+check messages_down_fail_no_lag_hold "$messages" fail "$down_fail" "$ack_wait" "$down_only" "$no_lag_hold"
 check messages_down_reset "$messages" pass "$down_reset" "$ack_wait" "$down_only" "$lag_focus" "$recovery_timeout"
+check messages_down_reset_rewrite "$messages" fail "$down_reset" "$ack_wait" "$down_only" "$lag_focus" "$recovery_timeout" "$rewrite"
 check messages_lag_live "$messages" pass "$lag_live" "$ack_wait" "$one_lag"
 check messages_lag_live_no_finished_record "$messages" fail "$lag_live" "$ack_wait" "$one_lag" "$no_finished"
-check messages_lag_reset "$messages" pass "$lag_reset" "$ack_wait" "$one_lag" "$lag_focus" "$recovery_timeout"
-check messages_lag_reset_no_finished_record "$messages" fail "$lag_reset" "$ack_wait" "$one_lag" "$lag_focus" "$recovery_timeout" "$no_finished"
+check messages_lag_reset "$messages" pass "$lag_reset" "$ack_wait" "$one_lag" "$lag_focus"
+check messages_lag_reset_no_finished_record "$messages" fail "$lag_reset" "$ack_wait" "$one_lag" "$lag_focus" "$no_finished"
 check commit_pipeline "$pipeline" pass
 check commit_pipeline_earliest_retire "$pipeline" pass 's/^  RETIRE_FROM: 2;/  RETIRE_FROM: 0;/'
 check commit_pipeline_no_drain "$pipeline" fail 's/^  WAIT_FOR_DRAIN: true;/  WAIT_FOR_DRAIN: false;/'

@@ -68,7 +68,7 @@ module bf_tpc_part
   logic yes_valid_q;
   logic [BATCH_W-1:0] yes_batch_q;
   logic out_of_sync_q;
-  // a COMMIT refused because the builder did not show its batch, which happens to a card rebuilding after a reset
+  // a COMMIT refused because the builder did not show its batch, kept in case the batch is written to this card again
   logic refused_valid_q;
   logic [BATCH_W-1:0] refused_batch_q;
   logic [TIME_W-1:0] refused_time_q;
