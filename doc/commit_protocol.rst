@@ -229,27 +229,46 @@ A participant that is reset, or that returns from being held in reset, builds ne
 
 The check that a decision is acknowledged only by a card that delivered it runs in part_reset, down_fail and down_reset. The delivery history of a sender's older incarnations is not kept, because the link drops every frame of an older incarnation before delivery.
 
-Six variants must fail. ``loss_reset`` without the split status (the last decision reported only while no batch is open) must reach the chassis split of the review's case R2. The shortest trace found: COMMIT 1 reaches card 1 but not card 2, the coordinator resets, card 1 activates 1, prepares 2 and reports only 2, card 2 reports its YES vote on 1, and recovery sends ABORT 1 while card 1 has activated it. ``loss_reset`` with the earlier recovery timeout must reach the review's case C1. Its trace: COMMIT 1 is on its way to card 1 when the coordinator resets, recovery times out before any card has reported, the coordinator starts batch 1 again and aborts it by the vote timeout, and card 1 then activates the COMMIT. ``part_reset`` without the peer incarnation check must reach the review's case R6, a decision acknowledged by a card that never delivered it. ``down_fail`` with a lagging card sent new frames like any other must fail, because a new frame replaces the card's decision on the link. The run stops at the first violation it meets, a late decision acknowledged but never delivered or an ABORT for a batch the card does not hold. ``lag_live`` and ``lag_reset`` without the finished record (no record in PREPARE and STATUS_REQ, and nothing sent to a card that leaves the lag) must end in a state with a card that holds a batch whose decision is finished, the review's case C2. The trace of lag_live: batch 1 aborts by the vote timeout, the acknowledgement wait ends with both cards lagging, batch 2 counts both as NACK votes and aborts at once, and both cards then take ABORT 1, build batch 2 and hold it for ever.
+Eight variants of the message model must fail. ``loss_reset`` without the split status (the last decision reported only while no batch is open) must reach the chassis split of the review's case R2. The shortest trace found: COMMIT 1 reaches card 1 but not card 2, the coordinator resets, card 1 activates 1, prepares 2 and reports only 2, card 2 reports its YES vote on 1, and recovery sends ABORT 1 while card 1 has activated it. ``loss_reset`` with the earlier recovery timeout must reach the review's case C1. Its trace: COMMIT 1 is on its way to card 1 when the coordinator resets, recovery times out before any card has reported, the coordinator starts batch 1 again and aborts it by the vote timeout, and card 1 then activates the COMMIT. ``part_reset`` without the peer incarnation check must reach the review's case R6, a decision acknowledged by a card that never delivered it. ``part_reset`` with the reload rule broken passes, and fails once the refused COMMIT is forgotten as well. Its trace: card 2 votes YES on batch 1 and is reset, rebuilds batch 1 and refuses the COMMIT of 1 that reaches it while it builds. The coordinator finishes 1, card 2 misses PREPARE 2, and the ABORT of 2 by the vote timeout reaches card 2 while it holds 1 without a YES vote of its new incarnation, so it aborts 1, which card 1 has activated. ``down_reset`` with the reload rule broken reaches the same split with no COMMIT to refuse. Card 2 votes YES on 1 and is held in reset while COMMIT 1 is sent, 1 finishes by the acknowledgement wait and 2 aborts, card 2 returns and rebuilds 1, the coordinator is reset, and the ABORT of 2 that recovery sends makes card 2 abort 1. ``down_fail`` with a lagging card sent new frames like any other must fail, because a new frame replaces the card's decision on the link. The run stops at the first violation it meets, a late decision acknowledged but never delivered or an ABORT for a batch the card does not hold. ``lag_live`` and ``lag_reset`` without the finished record (no record in PREPARE and STATUS_REQ, and nothing sent to a card that leaves the lag) must end in a state with a card that holds a batch whose decision is finished, the review's case C2. The trace of lag_live: batch 1 aborts by the vote timeout, the acknowledgement wait ends with both cards lagging, batch 2 counts both as NACK votes and aborts at once, and both cards then take ABORT 1, build batch 2 and hold it for ever.
 
-The runs on the model as it stands, on this machine shared with other jobs and with two threads each, gave the following. "Three lags" means that the acknowledgement wait of that run could end three times instead of once.
+Every check of ``make model`` was run once on the model as committed with this document, on this machine shared with other jobs, with two threads each, except that the change to the model for the lag_reset failure below came after that run. The times depend on the load.
 
-========================================== ======================================= ========
-Run                                        Result                                  Time (s)
-========================================== ======================================= ========
-loss_reset                                 no error, 16,763,488 states             182
-loss_reset without the split status        ABORT of a batch a card committed
-loss_reset, earlier recovery timeout       card activates a batch the coordinator
-                                           aborted
-lag_live                                   no error, 12,653,172 states             229
-lag_live without the finished record       a card holds a finished batch (stuck)
-lag_reset without the record, three lags   a card holds a finished batch (stuck)
-========================================== ======================================= ========
+============================================== ========================================== ============ ========
+Run                                            Result                                     States       Time (s)
+============================================== ========================================== ============ ========
+loss_reset                                     no error                                   16,763,488   169
+loss_reset without the split status            ABORT of a batch a card committed          11,246,564   101
+loss_reset, earlier recovery timeout           card activates a batch the coordinator     19,259,354   148
+                                               aborted
+dup_reset                                      no error                                   22,184,828   198
+part_reset                                     no error                                   2,990,927    25
+part_reset without the peer incarnation check  decision acknowledged, never delivered     1,327        0
+part_reset, reload rule broken                 no error                                   2,816,019    21
+part_reset, rule broken, no refused COMMIT     card aborts a batch another card           2,639,654    19
+                                               activated
+loss_dup                                       no error                                   8,798,174    74
+down_fail                                      no error                                   6,882,655    58
+down_fail, lagging card sent new frames        late decision acknowledged, never          23,773       0
+                                               delivered
+down_reset                                     no error                                   4,640,432    36
+down_reset, reload rule broken                 card aborts a batch another card           6,224,984    59
+                                               activated
+lag_live                                       no error                                   12,653,172   130
+lag_live without the finished record           a card holds a finished batch (stuck)      11,544       0
+lag_reset                                      COMMIT for a batch the card does not hold  30,631,893   274
+lag_reset without the finished record          a card holds a finished batch (stuck)      66,013       1
+commit_pipeline                                no error                                   5,127        0
+commit_pipeline, retirement from cycle 0       no error                                   4,311        0
+commit_pipeline without the drain              lookup reads a freed node                  1,435        0
+============================================== ========================================== ============ ========
 
-The times depend on the load. lag_reset without the limit of one lag did not finish in five minutes (19.5 million states with 2.5 million still queued), which is why the acknowledgement wait of the lag runs may end only once. lag_reset with that limit, dup_reset, part_reset, loss_dup, down_fail, down_reset and the pipeline model have not been run on the model as it stands, because the shared machine had no memory free for them. Their last results, on the model before the finished record and the new recovery rule, were no error for each configuration and the expected failure for each variant.
+lag_reset fails on an assertion of the model, not on a split. After the coordinator's reset a card that had voted YES on batch 1 settles it out of sync from the finished record of batch 2, and the COMMIT of 1 that recovery then sends is refused, as the decision table requires. The model took a refused COMMIT as possible only after a participant reset. It now accepts one for a batch the card discarded out of sync after a coordinator reset, and lag_reset has not been run again since that change.
+
+Before the acknowledgement wait was limited to one lag, lag_reset did not finish in five minutes (19.5 million states with 2.5 million still queued). With the recovery timeout, lag_reset and down_fail with a wait that may end for a live card did not finish in five minutes either (27.9 and 36.7 million states explored), so both were cut down as the table of faults shows.
 
 The pipeline model steps the epoch flip, drain, retirement and replay cycle by cycle against lookups in flight. It shows that retirement is safe from the first cycle after the activation cycle, and that a retirement that does not wait for the old epoch's count frees a node an old-epoch lookup still reads.
 
-The message model found two faults that the directed tests had not. A participant's VOTE could replace its unacknowledged STATUS during recovery, and the coordinator, which took only STATUS there, waited for ever. Taking a VOTE as the report removed the deadlock, and then the model found that a participant resent a VOTE built before the coordinator's reset to the new coordinator, which took it as a report older than the card's commit and aborted a committed batch. Participant frames are therefore dropped on a new coordinator incarnation, as described under Links.
+The message model found two faults that the directed tests had not. A participant's VOTE could replace its unacknowledged STATUS during recovery, and the coordinator, which took only STATUS there, waited for ever. Taking a VOTE as the report removed the deadlock, and then the model found that a participant resent a VOTE built before the coordinator's reset to the new coordinator, which took it as a report older than the card's commit and aborted a committed batch. Participant frames are therefore dropped on a new coordinator incarnation, as described under Links. The runs of part_reset and down_reset on the model with the finished record found the two splits above, which the refused COMMIT and the reload rule under Finished batches remove.
 
 Directed tests
 --------------

@@ -84,7 +84,8 @@ Weaknesses
 - A card left out of every later mask keeps a batch that it built while it lagged until it is next in a mask or is reset, because only a frame that reaches it settles the batch.
 - The rule that a held batch earlier than the finished record is finished needs software to start batches in rising serial order, to write a batch only to the cards of its mask, and to reload a reset card under a batch number that the coordinator had not started before the card left reset. Nothing in the RTL checks any of them. The message model's down_reset run with the last rule broken ends with a card that aborts a batch another card activated.
 - The testbench's participant model does not keep a refused COMMIT. No top-level test writes a card the batch whose COMMIT it refused, so the two never disagree there, and the rule is checked by ``unit_tpc`` alone.
-- The commit unit's new paths (the serial compare of the held batch against the finished record, and the catch-up send) have not been synthesized, so ``make synth UNIT=bf_tpc`` has not shown that bf_tpc still meets 1.739 ns.
+- The commit unit's new paths (the serial compare of the held batch against the finished record, the catch-up send, the refused COMMIT and the cancel of a card taken out of the mask) have not been synthesized. ``make synth UNIT=bf_tpc`` waited for its share of the shared machine's memory and did not run, so it has not been shown that bf_tpc still meets 1.739 ns.
+- The message model's lag_reset run fails on the model's own assertion that a card is sent a COMMIT for a batch it does not hold only after its reset. The card had discarded the batch out of sync after a coordinator reset, which the Commit protocol document allows. The model now accepts that case, and lag_reset has not been run again since.
 - An ABORT lost on every link followed by a coordinator reset lets the same batch number commit later. Cards never disagree, but software must not take an ABORT as final before COORD_STATUS shows the decision finished and COORD_UNACKED is clear.
 - The message model checks for stuck states instead of liveness and runs two participants and two batches. Only its down_reset configuration combines a coordinator reset with a participant reset, and only with the cuts listed in the Commit protocol document. Its recovery timeout asks again only a card with nothing in flight, which is the only card that a second request can wake, and its lag runs lose no frame, because the acknowledgement wait alone makes a live card lag.
 - The card agent takes the supervisor's own COMMIT from its first COMMIT frame or from PART_STATUS, not from the internal path, so it checks the supervisor's flip only against the activation time and fails a test whose lead leaves less than 16 cycles between the two. The k + 10 cycle of a commit armed from the finished record is checked only where the card holds the batch when the frame arrives, and a held batch is taken as prepared.

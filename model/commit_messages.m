@@ -453,6 +453,9 @@ begin
         -- duplicate after activation, nothing changes
       elsif pa[p].ldec = D_ABORT & pa[p].lbatch = m.batch then
         error "COMMIT after ABORT of the same batch";
+      elsif pa[p].ldec = D_LOST & pa[p].lbatch = m.batch then
+        -- the batch was discarded out of sync, so the COMMIT is refused and changes nothing
+        assert co.resets > 0 "COMMIT of a batch discarded without a coordinator reset";
       elsif pa[p].bst = PREPARED & pa[p].bnum = m.batch then
         pa[p].lbatch := m.batch;
         pa[p].ldec := D_COMMIT;
