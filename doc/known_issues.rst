@@ -14,7 +14,6 @@ Failing tests
 -------------
 
 - test ``top_pool_exhaust``: the test takes the level with the lowest free count while its growth batches fail as the exhausted one, which no longer holds with the sized reserves. With seed 1, level 4 of card 1 stops at its reserve of 16 free nodes while levels 1 and 2, which the trees never reach, keep all 8 of theirs, so the test picks level 2 and finds no route under a level-2 node to delete (t=1401772). Its delete batch also asks for as many deletes as the level has free nodes, more than the 4 that the interface specification guarantees in the reduced build, so it has to be written again from the reserve rule.
-- test ``top_recovery_cut_unmask``: fails in ``make test`` (seed 1). After software clears card 1 from COORD_MASK during recovery, the coordinator's link still retransmits the STATUS_REQ it had sent to card 1 (sequence numbers 1 to 3 at t=188060), and the test takes any frame to a card outside the mask as an error. The Commit protocol document says that recovery no longer waits for such a card, not whether frames already sent to it stop, so the specification must decide before either side is changed.
 
 - ``unit_sort`` and ``unit_sort_min`` fail under Verilator in ``make coverage``, at t=125000 in their event check (an event of route 1 where route 2 is expected), although they pass in the simulator. The cause has not been looked for.
 - ``unit_cuckoo`` does not build under Verilator. With loops unrolled up to 1,024 passes, Verilator stops on duplicate declarations of ``key__Vnext`` and ``key__Vmore`` in the loops of its testbench (``tb_cuckoo.sv`` lines 330, 391, 539 and 597). It was not tried without the unrolling.
@@ -84,7 +83,7 @@ Weaknesses
 - A card left out of every later mask keeps a batch that it built while it lagged until it is next in a mask or is reset, because only a frame that reaches it settles the batch.
 - The rule that a held batch earlier than the finished record is finished needs software to start batches in rising serial order, to write a batch only to the cards of its mask, and to reload a reset card under a batch number that the coordinator had not started before the card left reset. Nothing in the RTL checks any of them. The message model's down_reset run with the last rule broken ends with a card that aborts a batch another card activated.
 - The testbench's participant model does not keep a refused COMMIT. No top-level test writes a card the batch whose COMMIT it refused, so the two never disagree there, and the rule is checked by ``unit_tpc`` alone.
-- The commit unit's new paths (the serial compare of the held batch against the finished record, the catch-up send, the refused COMMIT and the cancel of a card taken out of the mask) have not been synthesized. ``make synth UNIT=bf_tpc`` waited for its share of the shared machine's memory and did not run, so it has not been shown that bf_tpc still meets 1.739 ns.
+- bf_tpc meets 1.739 ns on the synthesis estimate at the reduced size by 16.6 ps (``make synth UNIT=bf_tpc``, 21,243 cells), with its worst path in the link's retransmission timer (``now_q`` to ``elapsed_s2_q``), so the serial compare of the held batch, the catch-up send, the refused COMMIT and the cancel of a card taken out of the mask are not on it. Its netlist slack with ideal clocks and unbuffered nets is −166.3 ps at 32 failing endpoints, in the coordinator's 32-bit ``timer_q`` increment. That path was not changed.
 - The message model's lag_reset run fails on the model's own assertion that a card is sent a COMMIT for a batch it does not hold only after its reset. The card had discarded the batch out of sync after a coordinator reset, which the Commit protocol document allows. The model now accepts that case, and lag_reset has not been run again since.
 - An ABORT lost on every link followed by a coordinator reset lets the same batch number commit later. Cards never disagree, but software must not take an ABORT as final before COORD_STATUS shows the decision finished and COORD_UNACKED is clear.
 - The message model checks for stuck states instead of liveness and runs two participants and two batches. Only its down_reset configuration combines a coordinator reset with a participant reset, and only with the cuts listed in the Commit protocol document. Its recovery timeout asks again only a card with nothing in flight, which is the only card that a second request can wake, and its lag runs lose no frame, because the acknowledgement wait alone makes a live card lag.
