@@ -262,7 +262,7 @@ commit_pipeline, retirement from cycle 0       no error                         
 commit_pipeline without the drain              lookup reads a freed node                  1,435        0
 ============================================== ========================================== ============ ========
 
-lag_reset fails on an assertion of the model, not on a split. After the coordinator's reset a card that had voted YES on batch 1 settles it out of sync from the finished record of batch 2, and the COMMIT of 1 that recovery then sends is refused, as the decision table requires. The model took a refused COMMIT as possible only after a participant reset. It now accepts one for a batch the card discarded out of sync after a coordinator reset, and lag_reset has not been run again since that change.
+lag_reset fails on an assertion of the model, not on a split. After the coordinator's reset a card that had voted YES on batch 1 settles it out of sync from the finished record of batch 2, and the COMMIT of 1 that recovery then sends is refused, as the decision table requires. The model took a refused COMMIT as possible only after a participant reset. It now accepts one for the batch the card last discarded out of sync after a coordinator reset, and lag_reset run again after that change still fails at the same assertion, for a reason not yet found.
 
 Before the acknowledgement wait was limited to one lag, lag_reset did not finish in five minutes (19.5 million states with 2.5 million still queued). With the recovery timeout, lag_reset and down_fail with a wait that may end for a live card did not finish in five minutes either (27.9 and 36.7 million states explored), so both were cut down as the table of faults shows.
 
