@@ -66,14 +66,18 @@ any other                                                           protocol-err
 
 A held ABORT is recorded as the last decision at once and is replaced by the next decision. The card holds no batch while its builder is idle, building, discarding or replaying, which covers a card that was reset and lost the batch, and while a commit is armed, so an ABORT that reaches a card without a batch never raises the protocol-error interrupt. An ABORT of the next batch that arrives before the flip, after that batch's vote has timed out, is therefore held and taken once the builder shows the batch. An ABORT of B that reaches a card still holding an earlier batch, which happens to a card that lagged (see Coordinator), is held and also replaces the card's copy of the finished record with B and outcome abort, because the coordinator finished the earlier batch before it started B. The earlier batch is then settled from that record (see Finished batches). A COMMIT for a batch the card does not show as prepared, an ABORT of a committed batch, and an ABORT for an earlier batch while the card holds another all raise the interrupt.
 
+A COMMIT refused because the card does not hold its batch, and which is not for the card's last decided batch, is still remembered with its batch number and activation time, and a reset clears it. When the builder later shows that batch, the card settles it by the refused COMMIT as the next section describes. This matters only where software breaks the reload rule under Finished batches and writes a reset card a batch that it had voted YES on before the reset. The card lost that vote with the reset, and without the refused COMMIT it could abort the batch on the finished record of a later batch while the other cards activated it.
+
 Finished batches
 ~~~~~~~~~~~~~~~~
 
-Every PREPARE and STATUS_REQ that the participant delivers, from the fabric or the internal path, and whose last decision is not 0, replaces the participant's copy of the finished record. A reset clears the copy. In every cycle in which the card holds a batch H and the copy names a batch F, the participant settles H by this table, in which "earlier" is the 16-bit serial order of batch numbers:
+Every PREPARE and STATUS_REQ that the participant delivers, from the fabric or the internal path, and whose last decision is not 0, replaces the participant's copy of the finished record. A reset clears the copy. In every cycle in which the card holds a batch H and either a refused COMMIT names H or the copy names a batch F, the participant settles H by this table, in which "earlier" is the 16-bit serial order of batch numbers. The first row that matches applies.
 
 ================================================ =====================================================================
 Held batch H against the finished record F       Effect
 ================================================ =====================================================================
+a refused COMMIT names H, H prepared             the activation is armed with that COMMIT's time
+a refused COMMIT names H, H failed               the shadow is discarded out of sync, as in the fourth row below
 H is F, F committed, H prepared                  the activation is armed with F's activation time, as for a COMMIT
 H is F, F aborted                                the decision pulse is given, as for an ABORT
 H earlier than F, the card has not voted YES     the decision pulse is given, as for an ABORT, because a COMMIT of H
@@ -86,7 +90,7 @@ H later than F                                   nothing, H is still open at the
 
 The card remembers the last batch it voted YES on, so the third and fourth rows can be told apart. An out-of-sync card has lost the outcome of a batch that may have committed elsewhere. Its tables may differ from the other cards' from then on, and software must reload it (reset the card and write its tables again). PART_STATUS bit 7 stays set until the card is reset.
 
-A card in the mask of a batch that holds an earlier batch never waits on it without end: the batch's own decision reaches it (see Coordinator), or the next PREPARE or STATUS_REQ that reaches it settles the batch by the table above. Software must write a batch only to the change queues of the cards in its mask, and must give each start a batch number later, in serial order, than the last batch the coordinator finished. Both rules are what make "earlier than F" mean that the coordinator has finished H.
+A card in the mask of a batch that holds an earlier batch never waits on it without end: the batch's own decision reaches it (see Coordinator), or the next PREPARE or STATUS_REQ that reaches it settles the batch by the table above. Software must write a batch only to the change queues of the cards in its mask, and must give each start a batch number later, in serial order, than the last batch the coordinator finished. Both rules are what make "earlier than F" mean that the coordinator has finished H. After a card is reset, software must reload its tables under a batch number that the coordinator had not started when the card left reset, and must never write it again a batch that was started before. The card keeps no record of the votes it gave before its reset, so it takes "no YES vote on H" to mean that H cannot have committed, which is true only for batches started since the reset. The refused COMMIT covers a reset card that takes the COMMIT while it rebuilds such a batch, but not one that was held in reset while the COMMIT was sent (the model's down_reset run with this rule broken, under Model).
 
 Activation cycle
 ~~~~~~~~~~~~~~~~
@@ -121,6 +125,8 @@ Recovery decides only once every card in the mask has reported, because a card t
 * and starts the timeout again.
 
 COORD_SILENT follows the reports as they arrive. Software can take a card out of recovery by clearing its bit in COORD_MASK while COORD_STATUS bit 9 is set. Recovery then no longer waits for it, and the card is left out of the requested batch too. Software must do so only for a card that it knows holds no COMMIT (for example one that it has reset, or whose PART_STATUS it has read), because a card taken out can hold a COMMIT that recovery then aborts. Bit 9 and COORD_SILENT clear when recovery decides.
+
+A card taken out of the mask gets no further frame from the coordinator. The STATUS_REQ still outstanding to it is dropped from the link in the second cycle after COORD_MASK changes and is not retransmitted. A copy that the link has already taken for the fabric port by then is still sent. Frames from the card are still received and acknowledged, and a STATUS it sends is ignored. The card's sequence numbers go on, so a later start that includes it again reaches it with a newer number, and an acknowledgement of the dropped request changes nothing.
 
 Lagging cards
 ~~~~~~~~~~~~~
@@ -202,9 +208,8 @@ dup_reset   one coordinator reset, one duplicated            duplicated VOTE, ST
 part_reset  one participant reset, one failed build          losses, duplicates, coordinator resets
 loss_dup    one lost and one duplicated frame of any kind,   coordinator and participant resets
             one failed build
-down_fail   one participant held in reset for a while, one   losses, duplicates, coordinator resets
-            failed build, the acknowledgement wait, which
-            may end for a live card too
+down_fail   one participant held in reset for a while, one   losses, duplicates, coordinator resets, a wait
+            failed build, the acknowledgement wait           that ends for a live card
 down_reset  one coordinator reset, one participant held in   losses, duplicates, failed builds, a wait that ends
             reset for a while, the acknowledgement wait,     for a live card, a card going down outside the
             the recovery timeout                             deciding state or returning before it lags, a
@@ -212,37 +217,58 @@ down_reset  one coordinator reset, one participant held in   losses, duplicates,
 lag_live    the acknowledgement wait, which may end once,    losses, duplicates, resets, failed builds, a second
             also for a live card                             lag
 lag_reset   one coordinator reset while a card lags, the     losses, duplicates, participant resets, failed
-            acknowledgement wait as in lag_live, the         builds, a second lag, a coordinator reset while no
-            recovery timeout                                 card lags
+            acknowledgement wait as in lag_live              builds, a second lag, a coordinator reset while no
+                                                             card lags, the recovery timeout
 =========== ================================================ ======================================================
 
 loss_reset also lets the recovery timeout fire. In the lag runs a live card lags because the acknowledgement wait ends while its acknowledgement is still on the way, so no frame needs to be lost.
 
 A participant in the model votes once its builder has prepared or failed the asked batch, and activates a COMMIT when it is delivered, so the armed window is not modelled. It settles a held batch from the finished record in a step of its own, which may come at any time after the record arrives. The runs without the acknowledgement wait model COORD_ACK_WAIT at 0. The recovery timeout asks a card that has not reported again, and the model fires it only for a card with nothing in flight and nothing outstanding, because only such a card needs a second request: a participant reset during recovery loses the STATUS reply after the request has been acknowledged, and without the second request recovery would wait for ever. The earlier rule, under which recovery ends at the timeout and decides without the missing reports, is kept as a switch of the model (OLD_RECOVERY) and fires for any card that has not reported, live or not.
 
+A participant that is reset, or that returns from being held in reset, builds next the first batch that the coordinator has not started, as the reload rule under Finished batches requires. The switch REWRITE_AFTER_RESET lets it build the batch it held before instead.
+
 The check that a decision is acknowledged only by a card that delivered it runs in part_reset, down_fail and down_reset. The delivery history of a sender's older incarnations is not kept, because the link drops every frame of an older incarnation before delivery.
 
-Six variants must fail. ``loss_reset`` without the split status (the last decision reported only while no batch is open) must reach the chassis split of the review's case R2. The shortest trace found: COMMIT 1 reaches card 1 but not card 2, the coordinator resets, card 1 activates 1, prepares 2 and reports only 2, card 2 reports its YES vote on 1, and recovery sends ABORT 1 while card 1 has activated it. ``loss_reset`` with the earlier recovery timeout must reach the review's case C1. Its trace: COMMIT 1 is on its way to card 1 when the coordinator resets, recovery times out before any card has reported, the coordinator starts batch 1 again and aborts it by the vote timeout, and card 1 then activates the COMMIT. ``part_reset`` without the peer incarnation check must reach the review's case R6, a decision acknowledged by a card that never delivered it. ``down_fail`` with a lagging card sent new frames like any other must fail, because a new frame replaces the card's decision on the link. The run stops at the first violation it meets, a late decision acknowledged but never delivered or an ABORT for a batch the card does not hold. ``lag_live`` and ``lag_reset`` without the finished record (no record in PREPARE and STATUS_REQ, and nothing sent to a card that leaves the lag) must end in a state with a card that holds a batch whose decision is finished, the review's case C2. The trace of lag_live: batch 1 aborts by the vote timeout, the acknowledgement wait ends with both cards lagging, batch 2 counts both as NACK votes and aborts at once, and both cards then take ABORT 1, build batch 2 and hold it for ever.
+Eight variants of the message model must fail. ``loss_reset`` without the split status (the last decision reported only while no batch is open) must reach the chassis split of the review's case R2. The shortest trace found: COMMIT 1 reaches card 1 but not card 2, the coordinator resets, card 1 activates 1, prepares 2 and reports only 2, card 2 reports its YES vote on 1, and recovery sends ABORT 1 while card 1 has activated it. ``loss_reset`` with the earlier recovery timeout must reach the review's case C1. Its trace: COMMIT 1 is on its way to card 1 when the coordinator resets, recovery times out before any card has reported, the coordinator starts batch 1 again and aborts it by the vote timeout, and card 1 then activates the COMMIT. ``part_reset`` without the peer incarnation check must reach the review's case R6, a decision acknowledged by a card that never delivered it. ``part_reset`` with the reload rule broken passes, and fails once the refused COMMIT is forgotten as well. Its trace: card 2 votes YES on batch 1 and is reset, rebuilds batch 1 and refuses the COMMIT of 1 that reaches it while it builds. The coordinator finishes 1, card 2 misses PREPARE 2, and the ABORT of 2 by the vote timeout reaches card 2 while it holds 1 without a YES vote of its new incarnation, so it aborts 1, which card 1 has activated. ``down_reset`` with the reload rule broken reaches the same split with no COMMIT to refuse. Card 2 votes YES on 1 and is held in reset while COMMIT 1 is sent, 1 finishes by the acknowledgement wait and 2 aborts, card 2 returns and rebuilds 1, the coordinator is reset, and the ABORT of 2 that recovery sends makes card 2 abort 1. ``down_fail`` with a lagging card sent new frames like any other must fail, because a new frame replaces the card's decision on the link. The run stops at the first violation it meets, a late decision acknowledged but never delivered or an ABORT for a batch the card does not hold. ``lag_live`` and ``lag_reset`` without the finished record (no record in PREPARE and STATUS_REQ, and nothing sent to a card that leaves the lag) must end in a state with a card that holds a batch whose decision is finished, the review's case C2. The trace of lag_live: batch 1 aborts by the vote timeout, the acknowledgement wait ends with both cards lagging, batch 2 counts both as NACK votes and aborts at once, and both cards then take ABORT 1, build batch 2 and hold it for ever.
 
-The runs on the model as it stands, on this machine shared with other jobs and with two threads each, gave the following. "Three lags" means that the acknowledgement wait of that run could end three times instead of once.
+Every check of ``make model`` was run once on the model as committed with this document, on this machine shared with other jobs, with two threads each, except that the change to the model for the lag_reset failure below came after that run. The times depend on the load.
 
-========================================== ======================================= ========
-Run                                        Result                                  Time (s)
-========================================== ======================================= ========
-loss_reset                                 no error, 16,763,488 states             182
-loss_reset without the split status        ABORT of a batch a card committed
-loss_reset, earlier recovery timeout       card activates a batch the coordinator
-                                           aborted
-lag_live                                   no error, 12,653,172 states             229
-lag_live without the finished record       a card holds a finished batch (stuck)
-lag_reset without the record, three lags   a card holds a finished batch (stuck)
-========================================== ======================================= ========
+============================================== ========================================== ============ ========
+Run                                            Result                                     States       Time (s)
+============================================== ========================================== ============ ========
+loss_reset                                     no error                                   16,763,488   169
+loss_reset without the split status            ABORT of a batch a card committed          11,246,564   101
+loss_reset, earlier recovery timeout           card activates a batch the coordinator     19,259,354   148
+                                               aborted
+dup_reset                                      no error                                   22,184,828   198
+part_reset                                     no error                                   2,990,927    25
+part_reset without the peer incarnation check  decision acknowledged, never delivered     1,327        0
+part_reset, reload rule broken                 no error                                   2,816,019    21
+part_reset, rule broken, no refused COMMIT     card aborts a batch another card           2,639,654    19
+                                               activated
+loss_dup                                       no error                                   8,798,174    74
+down_fail                                      no error                                   6,882,655    58
+down_fail, lagging card sent new frames        late decision acknowledged, never          23,773       0
+                                               delivered
+down_reset                                     no error                                   4,640,432    36
+down_reset, reload rule broken                 card aborts a batch another card           6,224,984    59
+                                               activated
+lag_live                                       no error                                   12,653,172   130
+lag_live without the finished record           a card holds a finished batch (stuck)      11,544       0
+lag_reset                                      COMMIT for a batch the card does not hold  30,631,893   274
+lag_reset without the finished record          a card holds a finished batch (stuck)      66,013       1
+commit_pipeline                                no error                                   5,127        0
+commit_pipeline, retirement from cycle 0       no error                                   4,311        0
+commit_pipeline without the drain              lookup reads a freed node                  1,435        0
+============================================== ========================================== ============ ========
 
-The times depend on the load. lag_reset without the limit of one lag did not finish in five minutes (19.5 million states with 2.5 million still queued), which is why the acknowledgement wait of the lag runs may end only once. lag_reset with that limit, dup_reset, part_reset, loss_dup, down_fail, down_reset and the pipeline model have not been run on the model as it stands, because the shared machine had no memory free for them. Their last results, on the model before the finished record and the new recovery rule, were no error for each configuration and the expected failure for each variant.
+lag_reset fails on an assertion of the model, not on a split. After the coordinator's reset a card that had voted YES on batch 1 settles it out of sync from the finished record of batch 2, and the COMMIT of 1 that recovery then sends is refused, as the decision table requires. The model took a refused COMMIT as possible only after a participant reset. It now accepts one for the batch the card last discarded out of sync after a coordinator reset, and lag_reset run again after that change still fails at the same assertion, for a reason not yet found.
+
+Before the acknowledgement wait was limited to one lag, lag_reset did not finish in five minutes (19.5 million states with 2.5 million still queued). With the recovery timeout, lag_reset and down_fail with a wait that may end for a live card did not finish in five minutes either (27.9 and 36.7 million states explored), so both were cut down as the table of faults shows.
 
 The pipeline model steps the epoch flip, drain, retirement and replay cycle by cycle against lookups in flight. It shows that retirement is safe from the first cycle after the activation cycle, and that a retirement that does not wait for the old epoch's count frees a node an old-epoch lookup still reads.
 
-The message model found two faults that the directed tests had not. A participant's VOTE could replace its unacknowledged STATUS during recovery, and the coordinator, which took only STATUS there, waited for ever. Taking a VOTE as the report removed the deadlock, and then the model found that a participant resent a VOTE built before the coordinator's reset to the new coordinator, which took it as a report older than the card's commit and aborted a committed batch. Participant frames are therefore dropped on a new coordinator incarnation, as described under Links.
+The message model found two faults that the directed tests had not. A participant's VOTE could replace its unacknowledged STATUS during recovery, and the coordinator, which took only STATUS there, waited for ever. Taking a VOTE as the report removed the deadlock, and then the model found that a participant resent a VOTE built before the coordinator's reset to the new coordinator, which took it as a report older than the card's commit and aborted a committed batch. Participant frames are therefore dropped on a new coordinator incarnation, as described under Links. The runs of part_reset and down_reset on the model with the finished record found the two splits above, which the refused COMMIT and the reload rule under Finished batches remove.
 
 Directed tests
 --------------
@@ -282,7 +308,7 @@ STATUS while replaying or building           state 5 or 1 as BATCH_STATUS shows 
 first commit through the coordinator         COORD_VOTES shows the YES of all four cards, the coordinator's own card included
 COMMIT 22 reaches card 1 only, coordinator   recovery waits with COORD_SILENT 2 and sends no ABORT 22 while card 1 is cut, then sends COMMIT 22
 reset, card 1 cut off during recovery        once card 1 reports, cards 2 and 3 activate it late, and 23 commits
-card 3 in reset during the recovery for 24   COORD_SILENT 8 until COORD_MASK drops card 3, then 24 commits on cards 0 to 2 and card 3 gets no COMMIT 24
+card 3 in reset during the recovery for 24   COORD_SILENT 8 until COORD_MASK drops card 3, then 24 commits on cards 0 to 2, and card 3 gets no COMMIT 24 and no frame from 16 cycles after the drop
 card 3 cut off across COMMIT 26, then 27     card 3 lags, 27 aborts on its NACK, card 3 activates 26 late once its link returns, learns that 27
 with card 3 lagging                          aborted and aborts it without the out-of-sync or protocol interrupt, and 28 commits on every card
 card 3 lags on COMMIT 42, 43 without it,     recovery finishes 43, the PREPARE of 44 tells card 3 that the coordinator is past 42, card 3 discards 42
@@ -296,6 +322,8 @@ card holding 38 without a vote
 STATUS_REQ that records 47 committed, to a   card 3 discards 46 out of sync (last decision 3, PART_STATUS bit 7, interrupt 10)
 card that voted YES on 46
 ABORT 2 to a card holding 1 without a vote   1 aborts at once, 2 is held and taken once the builder shows it, no protocol-error interrupt
+COMMIT 60 to a card still building 60, then  the COMMIT is refused with the protocol-error interrupt, 60 activates late as soon as the
+ABORT 61                                     builder shows it prepared, and ABORT 61 is taken after it
 COMMIT with a lead of 0 to 30 ns, in steps   every flip in cycle max(r + 7, c_T) for the frame offered in cycle r, and the late-activation
 of 2 ns                                      interrupt exactly when that cycle is later than c_T
 ============================================ ==============================================================================

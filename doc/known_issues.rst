@@ -13,10 +13,7 @@ Not built
 Failing tests
 -------------
 
-- test ``top_recovery_cut_unmask``: fails in ``make test`` (seed 1). After software clears card 1 from COORD_MASK during recovery, the coordinator's link still retransmits the STATUS_REQ it had sent to card 1 (sequence numbers 1 to 3 at t=188060), and the test takes any frame to a card outside the mask as an error. The Commit protocol document says that recovery no longer waits for such a card, not whether frames already sent to it stop, so the specification must decide before either side is changed.
-- test ``top_lagging_abort``: fails in ``make test`` (seed 1). Batch 4, which includes the card that had lagged, aborts on every card at t=86532 where the test expects a commit. Card 4, which never lagged, reports batch 4 failed (interrupt 1), so its NACK aborts the batch. Whether its builder failed on the test's records or on a fault of the design has not been found.
-- test ``top_lagging_reset``: fails in ``make test`` (seed 1) in the same way as ``top_lagging_abort``. Batch 4, committed without the lagging card, aborts on the other cards at t=78104 where the test expects a commit, with the supervisor's card showing interrupts 0, 3 and 8. The cause has not been looked for.
-
+No test of ``make test`` is known to fail.
 
 Cover bins not hit
 ------------------
@@ -111,8 +108,10 @@ Weaknesses
 - Coordinator recovery waits without end for a card in the mask that never reports, until software clears the card's bit in COORD_MASK. Software that takes out a card holding the COMMIT makes recovery abort a batch that card activated.
 - A card that voted YES on a batch, missed its decision and then learns from the finished record that the coordinator has moved past it discards the batch out of sync (interrupt 10), also when the batch was aborted, because the record names only the last finished batch. Software must then reload the card.
 - A card left out of every later mask keeps a batch that it built while it lagged until it is next in a mask or is reset, because only a frame that reaches it settles the batch.
-- The rule that a held batch earlier than the finished record is finished needs software to start batches in rising serial order and to write a batch only to the cards of its mask. Nothing in the RTL checks either.
-- The commit unit with its serial compare of the held batch against the finished record and its catch-up send meets 1.739 ns on the synthesis estimate by only 2.7 ps, at 20,580 cells at both sizes (``make synth UNIT=bf_tpc``), on the path from the port ``csr_tpc_card`` into the coordinator's ``time_commit_q``. Its netlist slack with ideal clocks and unbuffered nets is −260.6 ps, in the link's time count ``now_q``.
+- The rule that a held batch earlier than the finished record is finished needs software to start batches in rising serial order, to write a batch only to the cards of its mask, and to reload a reset card under a batch number that the coordinator had not started before the card left reset. Nothing in the RTL checks any of them. The message model's down_reset run with the last rule broken ends with a card that aborts a batch another card activated.
+- The testbench's participant model does not keep a refused COMMIT. No top-level test writes a card the batch whose COMMIT it refused, so the two never disagree there, and the rule is checked by ``unit_tpc`` alone.
+- bf_tpc meets 1.739 ns on the synthesis estimate at the reduced size by 16.6 ps (``make synth UNIT=bf_tpc``, 21,243 cells), with its worst path in the link's retransmission timer (``now_q`` to ``elapsed_s2_q``), so the serial compare of the held batch, the catch-up send, the refused COMMIT and the cancel of a card taken out of the mask are not on it. Its netlist slack with ideal clocks and unbuffered nets is −166.3 ps at 32 failing endpoints, in the coordinator's 32-bit ``timer_q`` increment. That path was not changed.
+- The message model's lag_reset run fails on the model's assertion that a card is sent a COMMIT for a batch it does not hold only after its own reset (30,631,893 states, 274 s). In the trace a card settles batch 1 out of sync after a coordinator reset and then gets the COMMIT of 1 from recovery. The model was changed to accept a COMMIT for the batch that the card last discarded out of sync, and the run after that change fails at the same assertion. Whether this is a gap of the model or a fault of the protocol has not been found.
 - ``make pnr UNIT=bf_tpc`` synthesized the unit under the layout's port budgets, where the estimate met 1.739 ns by 11.3 ps and the netlist slack with ideal clocks was −197.0 ps, and the routed unit meets setup by 198.3 ps at WC.
 - An ABORT lost on every link followed by a coordinator reset lets the same batch number commit later. Cards never disagree, but software must not take an ABORT as final before COORD_STATUS shows the decision finished and COORD_UNACKED is clear.
 - The message model checks for stuck states instead of liveness and runs two participants and two batches. Only its down_reset configuration combines a coordinator reset with a participant reset, and only with the cuts listed in the Commit protocol document. Its recovery timeout asks again only a card with nothing in flight, which is the only card that a second request can wake, and its lag runs lose no frame, because the acknowledgement wait alone makes a live card lag.

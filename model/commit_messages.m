@@ -40,6 +40,11 @@ const
   PEER_INC_CHECK: true;
   -- false: a lagging card is sent new frames like any other, which replace its decision on the link
   LAG_HOLD: true;
+  -- false: a COMMIT refused because the card was rebuilding its batch after a reset is forgotten
+  REFUSED_COMMIT: true;
+  -- true: software breaks its rule and writes a reset card again a batch that the coordinator started before
+  -- the card's reset ended, instead of reloading the card under a later number
+  REWRITE_AFTER_RESET: false;
 
 type
   pid: 1..NP;
@@ -117,6 +122,8 @@ type
     fin: batch_t;
     fin_dec: dec_t;
     fin_tm: time_t;
+    cb: batch_t;
+    ctm: time_t;
     lk: link_t;
   end;
 
@@ -140,6 +147,8 @@ var
   g_got: array [pid] of array [batch_t] of boolean;
   g_reset: array [pid] of boolean;
   g_out_of_sync: array [pid] of boolean;
+  -- the latest batch the coordinator has started, across its resets, kept only where participants are reset
+  g_started: batch_t;
 
 -- channel
 
@@ -421,11 +430,11 @@ begin
   end;
 end;
 
--- the card holds a batch that the finished record settles
+-- the card holds a batch that a refused COMMIT or the finished record settles
 function part_can_settle(p: pid): boolean;
 begin
-  return FINISHED_RECORD & (pa[p].bst = PREPARED | pa[p].bst = FAILED) & pa[p].fin_dec != D_NONE
-         & pa[p].bnum <= pa[p].fin;
+  return (pa[p].bst = PREPARED | pa[p].bst = FAILED)
+         & ((FINISHED_RECORD & pa[p].fin_dec != D_NONE & pa[p].bnum <= pa[p].fin) | (pa[p].cb != 0 & pa[p].cb = pa[p].bnum));
 end;
 
 procedure part_deliver(p: pid; m: msg_t);
@@ -444,6 +453,9 @@ begin
         -- duplicate after activation, nothing changes
       elsif pa[p].ldec = D_ABORT & pa[p].lbatch = m.batch then
         error "COMMIT after ABORT of the same batch";
+      elsif pa[p].ldec = D_LOST & pa[p].lbatch = m.batch then
+        -- the batch was discarded out of sync, so the COMMIT is refused and changes nothing
+        assert co.resets > 0 "COMMIT of a batch discarded without a coordinator reset";
       elsif pa[p].bst = PREPARED & pa[p].bnum = m.batch then
         pa[p].lbatch := m.batch;
         pa[p].ldec := D_COMMIT;
@@ -451,8 +463,13 @@ begin
         pa[p].defer := false;
         part_activate(p, m.batch, m.tm);
       else
-        -- protocol error, only possible after this card lost its batch in a reset
+        -- protocol error, only possible after this card lost its batch in a reset; the COMMIT is kept, because the
+        -- card can rebuild the batch and must not abort it later for want of a YES it gave before the reset
         assert g_reset[p] "COMMIT for a batch this card does not hold";
+        if REFUSED_COMMIT & pa[p].lbatch != m.batch then
+          pa[p].cb := m.batch;
+          pa[p].ctm := m.tm;
+        end;
       end;
     case ABORT:
       if MAX_PART_RESETS + MAX_DOWNS > 0 then g_got[p][m.batch] := true; end;
@@ -673,6 +690,8 @@ begin
     pa[p].fin := 0;
     pa[p].fin_dec := D_NONE;
     pa[p].fin_tm := 0;
+    pa[p].cb := 0;
+    pa[p].ctm := 0;
     link_reset(pa[p].lk);
     g_reset[p] := false;
     g_out_of_sync[p] := false;
@@ -682,6 +701,7 @@ begin
   end;
   undefine net;
   net_used := 0;
+  g_started := 0;
   part_resets := 0;
   downs := 0;
   dups := 0;
@@ -718,6 +738,9 @@ rule "start"
 ==>
 begin
   co.batch := co.next;
+  if MAX_PART_RESETS + MAX_DOWNS > 0 & co.next > g_started then
+    g_started := co.next;
+  end;
   co.phase := PREP;
   for p: pid do
     co.yes[p] := false;
@@ -810,6 +833,20 @@ ruleset p: pid do
   end;
 end;
 
+-- software reloads a reset card under a batch number that the coordinator has not started yet
+procedure part_skip_started(p: pid);
+begin
+  if !REWRITE_AFTER_RESET & pa[p].bst != DONE & pa[p].bnum <= g_started then
+    if g_started < NB then
+      pa[p].bnum := g_started + 1;
+      pa[p].bst := BUILDING;
+    else
+      pa[p].bnum := NB + 1;
+      pa[p].bst := DONE;
+    end;
+  end;
+end;
+
 -- a participant leaves reset with a new incarnation, no batch open and nothing on its link
 procedure part_lose_state(p: pid);
 begin
@@ -831,7 +868,10 @@ begin
   pa[p].fin := 0;
   pa[p].fin_dec := D_NONE;
   pa[p].fin_tm := 0;
+  pa[p].cb := 0;
+  pa[p].ctm := 0;
   link_reset(pa[p].lk);
+  part_skip_started(p);
 end;
 
 -- participant rules
@@ -881,7 +921,20 @@ ruleset p: pid do
   begin
     h := pa[p].bnum;
     pa[p].defer := false;
-    if h = pa[p].fin & pa[p].fin_dec = D_COMMIT & pa[p].bst = PREPARED then
+    if pa[p].cb = h & pa[p].bst = PREPARED then
+      pa[p].lbatch := h;
+      pa[p].ldec := D_COMMIT;
+      pa[p].ltm := pa[p].ctm;
+      part_activate(p, h, pa[p].ctm);
+    elsif pa[p].cb = h then
+      -- committed elsewhere while this card's rebuilt batch failed
+      assert g_reset[p] "refused COMMIT without a reset";
+      g_out_of_sync[p] := true;
+      pa[p].lbatch := h;
+      pa[p].ldec := D_LOST;
+      pa[p].ltm := 0;
+      builder_next(p);
+    elsif h = pa[p].fin & pa[p].fin_dec = D_COMMIT & pa[p].bst = PREPARED then
       pa[p].lbatch := h;
       pa[p].ldec := D_COMMIT;
       pa[p].ltm := pa[p].fin_tm;
@@ -932,6 +985,7 @@ ruleset p: pid do
   ==>
   begin
     pa[p].down := false;
+    part_skip_started(p);
   end;
 end;
 
