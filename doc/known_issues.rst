@@ -135,6 +135,6 @@ Weaknesses
 - The installer's search is a random walk with one victim per bucket read, not a breadth-first search, and a bucket whose four entries are all on the path ends the search as a bound failure.
 - The replay copies each logged host row with one read and one write, and a row written several times in a batch is logged and copied that many times. The host log holds 2,048 rows a table at the default size (256 reduced), and an overflow fails the batch with reason 5.
 - The top-level tests that preload tables by hierarchical reference place host routes without moves, and such a load fails when both buckets of a route are full.
-- A five-card top-level row held several times the memory of a one-card row (``top_mixed_churn`` 7,642 MB, ``top_duplicate_commit`` 7,370 MB in a run sampled every 3 s, where it rose from 2 GB to 7.4 GB within 40 s and fell to 5.9 GB before the end). The cause was found on one card by sampling the simulator's resident memory in ``top_long_churn`` and leaving out bound checkers by halves: with all checkers it passed 950 MB at 160,000 ns, without any it held about 700 MB at 640,000 ns, and the slot pass checker alone (``bf_build_tree_slot_chk``) gave 989 MB at 200,000 ns. Its one assertion, whose antecedent holds in nearly every cycle, kept memory for its attempts under ``disable iff``. The same check with reset in the antecedent stayed at 690 MB up to 480,000 ns. After the change ``top_duplicate_commit`` peaked at 3,041 MB (seed 1), and the other five-card rows have not been run again, so their peaks in ``dv/tests.figures`` are those from before it and the runner still reserves that much for them. Other checkers were tested only on one card in ``top_long_churn``. That row at its CI length still grew with the change, and was stopped at 1,123 MB after 116 s before it finished (its figure from before is 1,265 MB), so the growth has at least one other source that was not found.
+- The five-card top-level rows peak at 6 GB to 8 GB, and the cause is not found. The slot pass checker's one assertion now takes reset into its antecedent instead of a ``disable iff``, after a one-card run of ``top_long_churn`` with that checker alone held more memory than one without checkers, but the five-card rows do not show a gain that can be told from the swing between runs: ``top_duplicate_commit`` peaked at 3,041 MB in one run after the change and at 6,873 MB in another, against 7,665 MB before. A rewrite of every same-cycle assertion of the checkers in the same form was tried on a branch and brought no change that sampling could separate from that swing (``top_duplicate_commit`` 6,402 MB, ``top_mixed_churn`` 7,833 MB, ``top_steady_churn`` 5,974 MB), so it was not taken. On one card ``top_long_churn`` swings between about 650 MB and 1.1 GB with or without the checkers. The reference model's copy of the route tables at each activation is not the cause either (at most 960 prefixes, 157 MB gained and given back between two activations). In ``top_duplicate_commit`` the memory stays near 2 GB for about 60 s and rises to its peak in the last 40 s, which is where a search should start. ``dv/tests.figures`` keeps the larger of the figures measured for each of these rows.
 - ``dv/tests.figures`` does not hold a figure for every row, because the rows were measured on the shared machine one at a time as its memory ledger allowed. The runner counts a row without a figure as the largest row of the file, so such rows run with fewer others beside them than they need.
 - ``make regress`` has not been run as a whole. The README's figures for ``top_steady_churn`` and ``top_long_churn`` were measured at what is now the full length, which ``make test`` no longer runs, and have not been measured again since the CI lengths were added.
