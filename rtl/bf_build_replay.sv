@@ -73,8 +73,7 @@ module bf_build_replay import bf_pkg::*; #(
   logic [RECENT-1:0] recent_valid_q;
   logic [RECENT-1:0][ENTRY_W-1:0] recent_q;
   logic [2:0] lost_q;
-  logic [ROOT_INDICES-1:0] root_seen_q;
-  logic root_seen_hit_q;
+  logic root_seen_hit;
   logic [ROOT_INDEX_W-1:0] root_index;
   logic duplicate;
   logic log_push;
@@ -87,8 +86,134 @@ module bf_build_replay import bf_pkg::*; #(
   // root slots are deduplicated exactly, other entries against the last few pushed
   assign root_index = {root_vrf[VRF_IDX_W-1:0], root_family};
 
+  // seen roots, a bit per root index in words of a RAM
+  // A word counts as zero until its valid bit is set, so the start of a replay clears every word
+  // at once by clearing the valid bits, and the RAM needs no reset sweep.
+  localparam int SEEN_WORD_W = 32;
+  localparam int SEEN_BIT_W = 5;
+  localparam int SEEN_WORDS_USED = (ROOT_INDICES + SEEN_WORD_W - 1) / SEEN_WORD_W;
+  localparam int SEEN_WORDS = (SEEN_WORDS_USED < 2) ? 2 : SEEN_WORDS_USED;
+  localparam int SEEN_ADDR_W = $clog2(SEEN_WORDS);
+  localparam int SET_DEPTH = 4;
+  localparam int SET_PTR_W = $clog2(SET_DEPTH);
+
+  function automatic logic [SEEN_ADDR_W-1:0] seen_addr(input logic [ROOT_INDEX_W-1:0] index);
+    return SEEN_ADDR_W'(index >> SEEN_BIT_W);
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SEEN_BIT_W-1:0] seen_bit(input logic [ROOT_INDEX_W-1:0] index);
+    return SEEN_BIT_W'(index);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [SEEN_WORD_W-1:0] seen_mask(input logic [ROOT_INDEX_W-1:0] index);
+    return SEEN_WORD_W'(1) << seen_bit(index);
+  endfunction
+
+  logic [SEEN_WORDS-1:0] seen_valid_q;
+  logic seen_valid_hit_q;
+  logic [SEEN_WORD_W-1:0] seen_pending_q;
+  logic [SEEN_WORD_W-1:0] seen_current;
+  logic [ROOT_INDEX_W-1:0] candidate_root;
+  logic candidate_is_root;
+  logic seen_enable;
+  logic seen_write;
+  logic [SEEN_ADDR_W-1:0] seen_ram_addr;
+  logic [SEEN_WORD_W-1:0] seen_rdata;
+
+  // seen words waiting for a cycle without a lookup, searched whole
+  logic [SET_DEPTH-1:0] set_valid_q;
+  logic [SET_DEPTH-1:0][SEEN_ADDR_W-1:0] set_addr_q;
+  logic [SET_DEPTH-1:0][SEEN_WORD_W-1:0] set_word_q;
+  logic [SET_PTR_W-1:0] set_head_q;
+  logic [SET_PTR_W-1:0] set_tail_q;
+  logic set_push;
+  logic set_pop;
+  logic set_full;
+  logic set_lost;
+  logic [SEEN_WORD_W-1:0] set_match;
+
+  assign candidate_root = candidate_q[ROOT_INDEX_W-1:0];
+  assign candidate_is_root = candidate_valid_q && candidate_q[ENTRY_W-1-:2] == KIND_ROOT;
+
+  // word of the candidate as the batch has set it so far
+  assign seen_current = (seen_valid_hit_q ? seen_rdata : '0) | seen_pending_q;
+  assign root_seen_hit = seen_current[seen_bit(candidate_root)];
+
+  assign set_full = &set_valid_q;
+  assign set_pop = !root_touched && set_valid_q[set_head_q];
+  assign set_push = candidate_is_root && !duplicate && (!set_full || set_pop);
+  assign set_lost = candidate_is_root && !duplicate && set_full && !set_pop;
+
+  assign seen_enable = root_touched || set_pop;
+  assign seen_write = !root_touched;
+  assign seen_ram_addr = root_touched ? seen_addr(root_index) : set_addr_q[set_head_q];
+
+  bf_ram_sp #(
+    .WIDTH(SEEN_WORD_W),
+    .DEPTH(SEEN_WORDS)
+  ) u_seen (
+    .clk(clk),
+    .enable(seen_enable),
+    .write(seen_write),
+    .addr(seen_ram_addr),
+    .wdata(set_word_q[set_head_q]),
+    .rdata(seen_rdata)
+  );
+
+  // The candidate in flight is forwarded whether or not it is new, because its word then holds
+  // exactly the roots set so far. Without it a root set in the last cycle would be lost from the
+  // word written back for the next candidate of that word.
   always_comb begin
-    duplicate = candidate_q[ENTRY_W-1-:2] == KIND_ROOT && root_seen_hit_q;
+    set_match = '0;
+    for (int i = 0; i < SET_DEPTH; i++) begin
+      if (set_valid_q[i] && set_addr_q[i] == seen_addr(root_index)) begin
+        set_match = set_match | set_word_q[i];
+      end
+    end
+    if (candidate_is_root && seen_addr(candidate_root) == seen_addr(root_index)) begin
+      set_match = set_match | seen_current | seen_mask(candidate_root);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_valid_q <= '0;
+      seen_valid_hit_q <= 1'b0;
+      set_valid_q <= '0;
+      set_head_q <= '0;
+      set_tail_q <= '0;
+    end else begin
+      seen_valid_hit_q <= seen_valid_q[seen_addr(root_index)];
+      if (set_pop) begin
+        seen_valid_q[set_addr_q[set_head_q]] <= 1'b1;
+        set_valid_q[set_head_q] <= 1'b0;
+        set_head_q <= set_head_q + 1'b1;
+      end
+      if (set_push) begin
+        set_valid_q[set_tail_q] <= 1'b1;
+        set_tail_q <= set_tail_q + 1'b1;
+      end
+      if (start) begin
+        seen_valid_q <= '0;
+        set_valid_q <= '0;
+        set_head_q <= '0;
+        set_tail_q <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    seen_pending_q <= set_match;
+    if (set_push) begin
+      set_addr_q[set_tail_q] <= seen_addr(candidate_root);
+      set_word_q[set_tail_q] <= seen_current | seen_mask(candidate_root);
+    end
+  end
+
+  always_comb begin
+    duplicate = candidate_q[ENTRY_W-1-:2] == KIND_ROOT && root_seen_hit;
     for (int i = 0; i < RECENT; i++) begin
       if (recent_valid_q[i] && recent_q[i] == candidate_q) begin
         duplicate = 1'b1;
@@ -104,23 +229,22 @@ module bf_build_replay import bf_pkg::*; #(
       candidate_valid_q <= 1'b0;
       recent_valid_q <= '0;
       lost_q <= '0;
-      root_seen_q <= '0;
-      root_seen_hit_q <= 1'b0;
     end else begin
       candidate_valid_q <= root_touched || table_valid;
-      root_seen_hit_q <= root_seen_q[root_index];
       if (candidate_valid_q && !duplicate) begin
         recent_valid_q <= {recent_valid_q[RECENT-2:0], 1'b1};
-      end
-      if (candidate_valid_q && candidate_q[ENTRY_W-1-:2] == KIND_ROOT) begin
-        root_seen_q[candidate_q[ROOT_INDEX_W-1:0]] <= 1'b1;
       end
       if (candidate_valid_q && !duplicate && log_full) begin
         lost_q[candidate_q[ENTRY_W-1-:2]] <= 1'b1;
       end
+
+      // A root that finds no room among the waiting words is no longer deduplicated, so it is
+      // treated as a lost log entry: the batch fails and the replay copies every root slot.
+      if (set_lost) begin
+        lost_q[KIND_ROOT] <= 1'b1;
+      end
       if (start) begin
         recent_valid_q <= '0;
-        root_seen_q <= '0;
       end
       if (done) begin
         lost_q <= '0;

@@ -1,6 +1,7 @@
 rtl/bf_acl_chk.sv
 rtl/bf_build_acl_chk.sv
 rtl/bf_build_acl_rows_chk.sv
+rtl/bf_build_replay_chk.sv
 rtl/bf_build_chk.sv
 rtl/bf_build_cuckoo_chk.sv
 rtl/bf_build_tree_chk.sv
