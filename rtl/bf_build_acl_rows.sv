@@ -39,9 +39,10 @@ module bf_build_acl_rows
   localparam logic [1:0] OP_DELETE = 2'd1;
   localparam logic [1:0] OP_SYNC = 2'd2;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     R_IDLE,
     R_SCAN,
+    R_LOAD,
     R_ISSUE,
     R_WAIT
   } replay_state_e;
@@ -62,16 +63,18 @@ module bf_build_acl_rows
   logic [BANK_W-1:0] bank_q;
   logic [ACL_BUCKET_W-1:0] bucket_q;
   logic [BANKS-1:0] bank_touched_q;
-  logic [BANKS-1:0][ACL_BUCKETS-1:0] row_touched_q;
+  logic scan_loaded_q;
+  logic [ACL_BUCKETS-1:0] scan_word_q;
   logic [2**ACL_BUCKET_W-1:0] scan_row;
   logic scan_touched;
+  logic scan_next_bank;
   logic last_bucket;
   logic last_bank;
 
   assign last_bucket = bucket_q == ACL_BUCKET_W'(ACL_BUCKETS - 1);
 
-  // scanned row, padded with zeros to the range of the bucket index
-  assign scan_row = (2**ACL_BUCKET_W)'(row_touched_q[bank_q]);
+  // scanned bank's word, padded with zeros to the range of the bucket index
+  assign scan_row = (2**ACL_BUCKET_W)'(scan_word_q);
   assign scan_touched = scan_row[bucket_q];
   assign last_bank = bank_q == BANK_W'(BANKS - 1);
   assign replay_busy = replay_q != R_IDLE;
@@ -204,18 +207,79 @@ module bf_build_acl_rows
 
   assign entries = entries_q;
 
-  // touched rows, and the replay that syncs each once
+  // touched-row words, a word of bucket bits per bank in a RAM
+  // A bank's word counts as zero while its bank_touched_q bit is clear, so clearing that bit at
+  // the end of the bank's scan clears the word, and the RAM needs no reset sweep. A touch is
+  // written by a read and a write of its bank's word. Touches come from slot accesses, at most
+  // one in a frame, so the two cycles always end before the next touch.
+  typedef enum logic [1:0] {
+    T_IDLE,
+    T_READ,
+    T_WRITE
+  } touch_state_e;
+
+  touch_state_e touch_q;
+  logic [BANK_W-1:0] touch_bank_q;
+  logic [ACL_BUCKET_W-1:0] touch_bucket_q;
+  logic [ACL_BUCKETS-1:0] touch_word;
+  logic scan_read;
+  logic rows_enable;
+  logic rows_write;
+  logic [BANK_W-1:0] rows_addr;
+  logic [ACL_BUCKETS-1:0] rows_rdata;
+
+  assign scan_read = replay_q == R_SCAN && bank_touched_q[bank_q] && !scan_loaded_q;
+  assign touch_word = (bank_touched_q[touch_bank_q] ? rows_rdata : '0) |
+                      ACL_BUCKETS'(ACL_BUCKETS'(1) << touch_bucket_q);
+  assign rows_enable = touch_q != T_IDLE || scan_read;
+  assign rows_write = touch_q == T_WRITE;
+  assign rows_addr = (touch_q != T_IDLE) ? touch_bank_q : bank_q;
+
+  bf_ram_sp #(
+      .WIDTH(ACL_BUCKETS),
+      .DEPTH(BANKS)
+  ) u_rows (
+      .clk(clk),
+      .enable(rows_enable),
+      .write(rows_write),
+      .addr(rows_addr),
+      .wdata(touch_word),
+      .rdata(rows_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      touch_q <= T_IDLE;
+    end else begin
+      case (touch_q)
+        T_IDLE: if (touch_valid) touch_q <= T_READ;
+        T_READ: touch_q <= T_WRITE;
+        T_WRITE: touch_q <= T_IDLE;
+        default: touch_q <= T_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (touch_valid) begin
+      touch_bank_q <= {tuple_q, touch_way};
+      touch_bucket_q <= touch_bucket;
+    end
+  end
+
+  // the replay that syncs each touched row once
+  assign scan_next_bank = !bank_touched_q[bank_q] || scan_loaded_q && last_bucket && !scan_touched;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       replay_q <= R_IDLE;
       bank_q <= '0;
       bucket_q <= '0;
       bank_touched_q <= '0;
-      row_touched_q <= '0;
+      scan_loaded_q <= 1'b0;
     end else begin
-      if (touch_valid) begin
-        bank_touched_q[{tuple_q, touch_way}] <= 1'b1;
-        row_touched_q[{tuple_q, touch_way}][touch_bucket] <= 1'b1;
+      if (touch_q == T_WRITE) begin
+        bank_touched_q[touch_bank_q] <= 1'b1;
       end
       case (replay_q)
         R_IDLE: begin
@@ -223,21 +287,29 @@ module bf_build_acl_rows
             replay_q <= R_SCAN;
             bank_q <= '0;
             bucket_q <= '0;
+            scan_loaded_q <= 1'b0;
           end
         end
         R_SCAN: begin
-          if (!bank_touched_q[bank_q] || last_bucket && !scan_touched) begin
+          if (scan_next_bank) begin
             bank_touched_q[bank_q] <= 1'b0;
+            scan_loaded_q <= 1'b0;
             bucket_q <= '0;
             bank_q <= bank_q + 1'b1;
             if (last_bank) begin
               replay_q <= R_IDLE;
             end
+          end else if (!scan_loaded_q) begin
+            replay_q <= R_LOAD;
           end else if (scan_touched) begin
             replay_q <= R_ISSUE;
           end else begin
             bucket_q <= bucket_q + 1'b1;
           end
+        end
+        R_LOAD: begin
+          scan_loaded_q <= 1'b1;
+          replay_q <= R_SCAN;
         end
         R_ISSUE: begin
           if (installer_ready) begin
@@ -247,12 +319,20 @@ module bf_build_acl_rows
         R_WAIT: begin
           // a sync that meets a double-bit error leaves its row as it is, and the error is counted
           if (installer_done) begin
-            row_touched_q[bank_q][bucket_q] <= 1'b0;
             replay_q <= R_SCAN;
           end
         end
         default: replay_q <= R_IDLE;
       endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (replay_q == R_LOAD) begin
+      scan_word_q <= rows_rdata;
+    end
+    if (replay_q == R_WAIT && installer_done) begin
+      scan_word_q[bucket_q] <= 1'b0;
     end
   end
 
