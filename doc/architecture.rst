@@ -120,6 +120,8 @@ host A         2 × 5,120      864          a bank per way, four entries a row
 host B         2 × 512        864          a bank per way, four entries a row
 new-node bits  4 + 16 + 64    32           levels 1 to 3 of the route engine, one bit a node
 new-node bits  512 + 3,072    32           levels 4 and 5 of the route engine, one bit a node
+seen roots     256            32           touched log, one bit a root index
+touched rows   32             160          ACL replay, one word a bank and one bit a bucket row
 ============== ============== ============ ===============================================
 
 Every RAM is a single-port bf_ram_sp. Arrays up to 4,096 bits are flops; larger ones are tiled from the PDK's one-port fakeram macros, which have no write mask, so whole words are written. Synthesis keeps the macros as black boxes, and simulation uses the project's own models of them.
@@ -272,7 +274,7 @@ Cycle       Work
 
 An entry holds the masked key (308 bits) and one half per epoch of 48 bits: valid, 14-bit priority, action, 14-bit count index and the redirect target. Four entries make 1,616 data bits, stored as 26 granules of 72,64 SECDED, 1,872 bits a row. The descriptors and the default action are registers with a copy per epoch, and the 32 + 32 port ranges stay in bf_key, which also gives the builder the overlaps of one shadow range with the others of its port for the batch-end check.
 
-The builder's bank port takes at most one access per way in each slot cycle, aimed at one tuple, and returns the corrected row two cycles later. The write code, the scrubber's choice of row and every bank's enable, write and address for the slot are registered a cycle before the banks, so an access is taken only when it was already offered in the cycle before the slot reaches them. bf_build_acl runs the project's cuckoo installer (bf_build_cuckoo) for ACL adds and deletes, one rule at a time, with its own copy of the hash two cycles behind the installer's key. It keeps a bit per bucket row for the rows the installer wrote in the batch, and at replay it syncs each marked row once, copying the active halves to the shadow halves in two frames a row. The entry count of a tuple follows every row write: the entries in use in the written row less those in the same row as the installer last read it.
+The builder's bank port takes at most one access per way in each slot cycle, aimed at one tuple, and returns the corrected row two cycles later. The write code, the scrubber's choice of row and every bank's enable, write and address for the slot are registered a cycle before the banks, so an access is taken only when it was already offered in the cycle before the slot reaches them. bf_build_acl runs the project's cuckoo installer (bf_build_cuckoo) for ACL adds and deletes, one rule at a time, with its own copy of the hash two cycles behind the installer's key. It marks the rows the installer wrote in the batch in a RAM word per bank, with a bit per bucket row, and keeps a valid flop per bank. A word whose flop is clear reads as zero, so the RAM needs no reset sweep and a bank is cleared by clearing its flop. A touch reads its bank's word and writes it back with the row's bit set in the next cycle. Touches come from slot accesses, at most one a frame, so a touch always ends before the next one. At replay the banks are scanned in order. An unmarked bank takes one cycle, and a marked bank has its word read into a register in two cycles before its buckets are walked in order. Each marked row is synced once, copying the active halves to the shadow halves in two frames a row. The word read adds two cycles for every marked bank, at most 64 cycles a replay. The entry count of a tuple follows every row write: the entries in use in the written row less those in the same row as the installer last read it.
 
 Epochs and recovery
 -------------------
@@ -280,6 +282,8 @@ Epochs and recovery
 The epoch bit selects one copy of every versioned table: root slots, group words, next hops, ACL entry halves, descriptors, default action and range comparators, and the halves of every host entry. Pool nodes are shared, and copy-on-write keeps those reachable from the active roots unchanged.
 
 On activation the bit flips in one cycle and nothing else changes then. bf_mem counts the lookups and probes in flight per epoch. Once the old epoch's count is zero, the replaced nodes are freed and bf_build replays the touched log: every touched root slot is read from the new active copy in one slot and written to the new shadow copy in a later one, and every touched next hop and group is copied the same way. The host installers copy the active halves into the shadow halves of the host rows the batch wrote. On abort or failure the batch's new nodes are freed instead (those taken fresh by lowering the high-water mark again), and the same replay restores the shadow, so every free count returns to its value before the batch. In the replay's first cycle the ACL descriptors, default action and port ranges of the active epoch are copied whole into the shadow copy, and the ACL rows the batch wrote are synced while the route replay runs. No record of the next batch is taken until the replay ends.
+
+The touched log keeps a root slot to one entry per batch with a seen bit per root index, held in a RAM of 32-bit words with a valid flop per word. A root reads its word in the cycle before it reaches the log, and a word whose flop is clear reads as zero, so the replay's start clears every bit in one cycle and the RAM needs no reset sweep. The updated word of a new root waits in one of four registers until a cycle without a root lookup writes it. Each lookup merges the waiting words and the root of the cycle before into the word it reads. A new root that finds all four registers taken is no longer deduplicated, so it counts as a lost log entry: the batch fails with reason 5 and the replay copies every root slot. The route engine changes its root only between operations, which are frames apart, so this is not expected, and the bound checker flags it. The replay's cycles are the same as with a flop per root index.
 
 Two-phase commit
 ----------------
