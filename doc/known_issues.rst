@@ -78,6 +78,8 @@ Weaknesses
 - ``make test`` runs eight top-level tests under Verilator (``dv/verilator.list``), and only ``make coverage`` runs the other top-level rows there. Since loops are unrolled in the Verilator builds, ``top_ecc`` takes 46 s under Verilator (472 s before on the same machine), ``top_late_commit`` 89 s (588 s before) and ``top_commit_chassis`` 203 s (1,080 s before), against 34 to 47 s, 84 to 194 s and 229 to 296 s in the simulator. The card library at -O2 with unrolled loops took 14.7 minutes to build with two compile jobs on the shared machine, 9.5 minutes before.
 - A touched-log overflow (2,048 entries at the default size) fails the batch, so one batch cannot set more than about 2,000 next hops and groups.
 - The replay copies one touched entry at a time, two slots each, and copies an uncorrectable word as read without reporting it.
+- A new root of the touched log waits for a cycle without a root lookup before its seen word is written, in one of four registers. A fifth new root with no such cycle would fail its batch with reason 5, which the interface specification does not list for a log of one entry per root. That the route engine cannot produce it rests on reading the engine (it changes its root only between operations) and on the bound checker's ``a_set_room``, which no test has fired. It is not proved.
+- The touched ACL rows are written by a read and a write of the bank's word, which relies on touches coming at most once a frame from the slot. The bound checker asserts the spacing in simulation, and it is not proved. At the full size, where that RAM and the seen roots are macros, only synthesis reads them, and the replay's unit testbench (``unit_replay``) runs the behavioural array.
 - One VRF holding all 64K IPv6 routes needs a seventh level if every node falls to half fill.
 - A separator above the leaves is kept when the probe of its left side is still stale after one repeat, or when the leaf to its right holds no key. Neither happened in the 499 separator removals of ``unit_build_tree``. It is also kept when the longest result on its left side is longer than the one on its right, although neither has the key as a boundary, because the left side's nodes would take over the leaf's first interval with a result that need not cover it. This happens when the key is the first address of a deleted route and a longer container of that route, which a later operation of the same batch deletes, is stored left of it. Such a key goes only when a later delete of a route with that endpoint finds it in a leaf, or when a join brings it down into one. No directed test builds this case.
 - The child of a lowered root is still written once by the flush of its operation, which costs one write slot of its bank.
