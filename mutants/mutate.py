@@ -34,11 +34,17 @@ def candidates(text):
 
 
 def apply(text, name):
-    pattern, replacement = {n: (p, r) for n, p, r in OPERATORS}[name]
+    # NAME@N changes the Nth match instead of the first, for a fault that a rewritten line moved
+    # behind another match of the same operator
+    base, _, nth = name.partition("@")
+    pattern, replacement = {n: (p, r) for n, p, r in OPERATORS}[base]
     code, sep, comment = text.partition("//")
-    new_code, count = re.subn(pattern, replacement, code, count=1)
-    if count != 1:
+    matches = list(re.finditer(pattern, code))
+    place = int(nth) if nth else 1
+    if place < 1 or len(matches) < place:
         raise SystemExit(f"operator {name} does not apply")
+    match = matches[place - 1]
+    new_code = code[:match.start()] + match.expand(replacement) + code[match.end():]
     return new_code + sep + comment
 
 
