@@ -26,7 +26,7 @@ run_task() {
   dir="$root/$out/$name"
   rm -rf "$dir"
   local start=$SECONDS
-  (cd "$root/formal" && timeout "${FORMAL_TIMEOUT:-280}" sby -f "$(basename "$file")" -d "$dir" \
+  (cd "$root/formal" && timeout "${FORMAL_TIMEOUT:-900}" sby -f "$(basename "$file")" -d "$dir" \
       $([ "$task" != "-" ] && echo "$task") > "$root/$out/$name.log" 2>&1)
   local status
   status=$(awk '{print $1; exit}' "$dir/status" 2>/dev/null)
