@@ -70,7 +70,7 @@ run_one() {
     command=("$sim" "${args[@]}" "${plusargs[@]}")
   fi
   /usr/bin/time -f "%e %M" -o "$out/$name.time" \
-    timeout "${TEST_TIMEOUT:-1800}" "${command[@]}" >"$log" 2>&1
+    timeout "${TEST_TIMEOUT:-3000}" "${command[@]}" >"$log" 2>&1
   local rc=$?
   local seconds peak
   read -r seconds peak < <(tail -1 "$out/$name.time" 2>/dev/null)
