@@ -141,6 +141,7 @@ Weaknesses
 - The installer's search is a random walk with one victim per bucket read, not a breadth-first search, and a bucket whose four entries are all on the path ends the search as a bound failure.
 - The replay copies each logged host row with one read and one write, and a row written several times in a batch is logged and copied that many times. The host log holds 2,048 rows a table at the default size (256 reduced), and an overflow fails the batch with reason 5.
 - The top-level tests that preload tables by hierarchical reference place host routes without moves, and such a load fails when both buckets of a route are full.
-- The five-card top-level rows peak at 6 GB to 8 GB, and the cause is not found. The slot pass checker's one assertion now takes reset into its antecedent instead of a ``disable iff``, after a one-card run of ``top_long_churn`` with that checker alone held more memory than one without checkers, but the five-card rows do not show a gain that can be told from the swing between runs: ``top_duplicate_commit`` peaked at 3,041 MB in one run after the change and at 6,873 MB in another, against 7,665 MB before. A rewrite of every same-cycle assertion of the checkers in the same form was tried on a branch and brought no change that sampling could separate from that swing (``top_duplicate_commit`` 6,402 MB, ``top_mixed_churn`` 7,833 MB, ``top_steady_churn`` 5,974 MB), so it was not taken. On one card ``top_long_churn`` swings between about 650 MB and 1.1 GB with or without the checkers. The reference model's copy of the route tables at each activation is not the cause either (at most 960 prefixes, 157 MB gained and given back between two activations). In ``top_duplicate_commit`` the memory stays near 2 GB for about 60 s and rises to its peak in the last 40 s, which is where a search should start. ``dv/tests.figures`` keeps the larger of the figures measured for each of these rows.
+- The five-card top-level rows peak at 2 GB to 3 GB in some runs and at 6 GB to 8.4 GB in others with the same seed, and the memory is taken by the simulator's code builder, not by the testbench. The simulator runs a second thread that builds faster code for the running simulation. In a run of the whole suite sampled every 5 s, the five-card rows gained 65.9 GB of resident memory in the 645 samples in which that thread ran, against 1.2 GB in the 551 samples in which it was idle. ``top_churn`` swung between 4.7 GB and 7.0 GB for six minutes while the thread ran and fell to 1.7 GB when it stopped, and ``top_acl_churn`` reached 7.6 GB, against at most 2.6 GB while the thread was idle. With the builder thread turned off the builds run on the simulation thread, and ``top_duplicate_commit`` held 3.2 GB after 76 s, still at the start of its first batch, which the default run reached in 10 s at 1.7 GB. A default run of ``top_duplicate_commit`` peaked at 3,137 MB and held 2,014 MB through its end-of-test checks and reports, so the late rise seen before follows the builder's timing, which changes with the machine's load. The simulator's self-check and cache options changed neither. The cause inside the builder, and any simulator setting that bounds it, are not found. ``dv/tests.figures`` keeps the largest peak measured for each row.
+- Each simulation takes a second core while its code builder runs, but ``dv/run_tests.sh`` counts one core a row, so the machine is oversubscribed when rows run side by side.
 - ``dv/tests.figures`` does not hold a figure for every row, because the rows were measured on the shared machine one at a time as its memory ledger allowed. The runner counts a row without a figure as the largest row of the file, so such rows run with fewer others beside them than they need.
 - ``make regress`` has not been run as a whole. The README's figures for ``top_steady_churn`` and ``top_long_churn`` were measured at what is now the full length, which ``make test`` no longer runs, and have not been measured again since the CI lengths were added.
