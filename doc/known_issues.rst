@@ -64,7 +64,7 @@ Targets not met
 - The whole block meets 1.739 ns on the synthesis estimate at the reduced size by 48.4 ps (``make synth UNIT=bf_top``), with its worst path in the route engine's leaf-run merge (from ``event_key_q`` to ``merge_le_q`` of bf_build_tree). Its netlist slack with ideal clocks and unbuffered nets is −1,517.6 ps at 76,913 failing endpoints, from the ACL stage's ``init_done_q`` through the read enable of a tuple into the row register of its RAM wrapper.
 - The route engine meets 1.739 ns on the synthesis estimate by 76.0 ps as a whole (``make synth UNIT=bf_build_tree``), at 596,631 cells and 112,005 registers. Its netlist slack with ideal clocks and unbuffered nets is −339.4 ps, from the side flag ``right_q`` of the sibling shift through the join's merge into ``merged_node_q`` of bf_build_tree_join. Its units alone meet the estimate as follows, with the worst netlist slack in brackets: the sibling shift with its datapath by 8.1 ps (−146.0 ps, from ``underflow_q`` into the rotated receiver ``receiver_q``, ``make synth UNIT=bf_build_tree_shift``), the joins and root lowering by 1.6 ps (−188.2 ps, from the port ``shift_units_right`` into ``merged_node_q``, ``make synth UNIT=bf_build_tree_join``), the separator removal by 14.1 ps (−43.8 ps, from ``cpl_q`` into ``lifted_q``, ``make synth UNIT=bf_build_tree_sep``), the write queues by 2.0 ps (−179.2 ps, from a queue's head pointer into the address compares of a probe return, ``make synth UNIT=bf_build_tree_wq``), one write queue level by 7.7 ps (+62.7 ps, ``make synth UNIT=bf_build_tree_wq_level``), the path cache and walk by 5.6 ps (−164.3 ps, from the walk's upper bound ``walk_hi_q`` into the span difference ``diff_q``, ``make synth UNIT=bf_build_tree_path``), the slot pass by 27.3 ps (+46.3 ps, ``make synth UNIT=bf_build_tree_slot``), the splits by 3.2 ps (−461.9 ps, from the port ``shift_units_right`` into the merged keys ``all_key_q`` of the three-way split, ``make synth UNIT=bf_build_tree_split``), the three-way split datapath by 2.8 ps (−306.9 ps, from the merged key count ``total_q`` to the output ``second``, ``make synth UNIT=bf_build_tree_tri``), the join datapath by 2.9 ps (+94.3 ps, ``make synth UNIT=bf_build_tree_merge``) and the record of the nodes allocated in the open batch by 84.2 ps (+151.1 ps, ``make synth UNIT=bf_build_tree_fresh``). The last is synthesized alone at its default parameter, which is level 1, while the engine holds one for each of levels 1 to 5.
 - The whole block meets 1.739 ns on the synthesis estimate at the full size by 17.8 ps (``make synth UNIT=bf_top SIZE=full``), with 1,606,958 cells, 210,768 registers and 3,239 RAM macros as black boxes. The run peaked at 4.7 GB and took 477 s on two threads. The earlier runs that ran out of memory were made while the route engine held a register bit for every pool node, a record that is now a bit RAM per pool level. Its four latest paths by the estimate run in the route engine's split, from the span lengths ``tri_cpl_q`` of the three formed nodes into the results ``tri_lift_q`` lifted to their parent (+17.8 to +22.9 ps), and the next one runs in bf_csr, from ``ar_held_q`` to the port ``s_axil_arready`` (+139.3 ps). Its netlist slack with ideal clocks and unbuffered nets is −10,587.9 ps, from ``access_q`` of bf_nh into the write data of every macro of the next-hop RAM, and at least 100,000 endpoints fail, which is the limit of the report. Within those endpoints the worst netlist slack of each unit is −10,587.9 ps in bf_nh, −5,747.7 ps in bf_mem (at the address of a pool level's RAM of returned nodes), −1,587.4 ps in the host tables, −1,246.1 ps in bf_csr, −718.2 ps in the ACL stage, −494.6 ps in the route engine, −458.0 ps in the rest of bf_build (the builder's host installer), −312.5 ps in the replay and −307.3 ps in bf_tpc. Its list of register arrays over 4,096 bits (``flop_arrays.txt``) no longer holds the replay's ``root_seen_q`` or the ACL replay's ``row_touched_q``, which are now RAMs. The full-size units that were synthesized alone are listed in the README, and none of them was synthesized again.
-- The full-size synthesis of the whole block (``make synth UNIT=bf_top SIZE=full``) listed two arrays of over 4,096 register bits read by an index outside the route engine's write queues and path cache: the replay's record of the roots already logged (``root_seen_q`` of bf_build_replay, 8,192 bits) and the ACL replay's map of touched rows (``row_touched_q`` of bf_build_acl_rows, 5,120 bits). Both are now RAMs behind the RAM wrapper, and ``make synth UNIT=bf_build SIZE=full`` no longer lists them, but the whole block has not been synthesized at the full size since that change. The split's three working nodes ``tri_node_q`` of bf_build_tree_split (5,289 bits) are also read by a two-bit index, but they are written together in one cycle and are not a RAM candidate. The other arrays over 4,096 bits are the path cache (``c_node_q``, 10,578 bits, and its probe returns ``ret_word_q`` and ``raw_word_q``, 7,980 bits each), the six write queues (5,320 bits each), the sorter's keys (5,120 bits, moved between neighbouring cells), and bf_mem's held write codes (8,997 bits) and node words to bf_tree (8,064 bits), which are kept per level and read at fixed places. The scrubber takes one of those node words by a one-hot select of its bank.
+- The full-size synthesis of the whole block (``make synth UNIT=bf_top SIZE=full``) listed two arrays of over 4,096 register bits read by an index outside the route engine's write queues and path cache: the replay's record of the roots already logged (``root_seen_q`` of bf_build_replay, 8,192 bits) and the ACL replay's map of touched rows (``row_touched_q`` of bf_build_acl_rows, 5,120 bits). Both are now RAMs behind the RAM wrapper, and neither ``make synth UNIT=bf_build SIZE=full`` nor the whole block's full-size run (``make synth UNIT=bf_top SIZE=full``) lists them any more. The split's three working nodes ``tri_node_q`` of bf_build_tree_split (5,289 bits) are also read by a two-bit index, but they are written together in one cycle and are not a RAM candidate. The other arrays over 4,096 bits are the path cache (``c_node_q``, 10,578 bits, and its probe returns ``ret_word_q`` and ``raw_word_q``, 7,980 bits each), the six write queues (5,320 bits each), the sorter's keys (5,120 bits, moved between neighbouring cells), and bf_mem's held write codes (8,997 bits) and node words to bf_tree (8,064 bits), which are kept per level and read at fixed places. The scrubber takes one of those node words by a one-hot select of its bank.
 - ``make pnr`` passes bf_key, bf_nh, bf_csr, bf_csr_frame, bf_sort and bf_tpc at the reduced size, and fails bf_host, bf_tree and bf_mem.
 - bf_host misses hold at BC by 5.6 ps (``make pnr UNIT=bf_host``), on the path from the table B row register ``u_table_b.row_c6`` to the port ``host_build_b_return``, which has only a buffer between the register and the port. It meets setup at WC (+141.0 ps), hold at WC (+9.7 ps) and setup at BC, with every net routed, no router violation and the routed netlist proved equal. Its first layout, before the port clock followed the clock tree, missed hold by 388.4 ps at WC and 228.9 ps at BC at the inputs of its RAM macros.
 - bf_tree misses hold by 136.8 ps at both corners (``make pnr UNIT=bf_tree``), on paths that pass straight through the unit from the node words ``mem_tree_word`` to the probe returns ``tree_build_probe_return``. Both ends are ports, so the unit alone sees a wire between a 20 ps input and a 0 ps output, while in the block the path starts at a RAM macro's read data and ends at a register of the builder. It meets setup (+68.0 ps at WC, +291.6 ps at BC), with every net routed, no router violation and the routed netlist (92,716 cells) proved equal. Its first layout stopped at pin placement, because its 16,578 ports did not fit the perimeter of a die sized by its cells, and it now has a fixed 420 um die.

@@ -7,7 +7,8 @@ limit=${2:-4096}
 
 # A register's name is its array's name with the element and bit indexes behind it, and a suffix
 # that synthesis adds after a dollar sign.
-awk -v limit="$limit" '
+list=$(awk -v limit="$limit" '
+  NF == 3 && $3 == "(" { cells++ }
   $1 ~ /^(DFF|SDF|ASYNC_DFF)/ {
     name = $2
     sub(/^\\/, "", name)
@@ -17,7 +18,11 @@ awk -v limit="$limit" '
     total++
   }
   END {
-    if (total == 0) { print "flop_arrays: no register found"; exit 1 }
+    if (cells == 0) { print "flop_arrays: no cell found"; exit 1 }
+    if (total == 0) { print "flop_arrays: no register found"; exit 0 }
     for (name in bits) if (bits[name] > limit) printf "%8d  %s\n", bits[name], name
     printf "%8d  register bits in all\n", total
-  }' "$netlist" | sort -rn
+  }' "$netlist")
+status=$?
+printf '%s\n' "$list" | sort -rn
+exit $status
