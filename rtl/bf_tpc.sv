@@ -187,6 +187,8 @@ module bf_tpc
     .msg_valid(part_msg_valid),
     .msg_kind(part_msg_kind),
     .msg_batch(part_msg_batch),
+    .fabric_batch(deliver_frame.info.batch),
+    .own_batch(coord_batch),
     .msg_time(part_msg_time),
     .msg_last_batch(part_msg_last_batch),
     .msg_last_decision(part_msg_last_decision),

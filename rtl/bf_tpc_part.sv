@@ -10,6 +10,9 @@ module bf_tpc_part
   input  logic msg_valid,
   input  frame_kind_e msg_kind,
   input  logic [BATCH_W-1:0] msg_batch,
+  // msg_batch of each source, ahead of the select
+  input  logic [BATCH_W-1:0] fabric_batch,
+  input  logic [BATCH_W-1:0] own_batch,
   input  logic [TIME_W-1:0] msg_time,
   input  logic [BATCH_W-1:0] msg_last_batch,
   input  decision_e msg_last_decision,
@@ -115,13 +118,22 @@ module bf_tpc_part
   wire commit_dup = is_commit && same_last && last_decision_q == DECISION_COMMIT;
   wire commit_new = is_commit && !commit_dup && !(same_last && last_decision_q == DECISION_ABORT)
                     && build_prepared && build_batch == msg_batch && !act_q;
-  wire commit_refused = is_commit && !commit_dup && !commit_new && !same_last;
   wire abort_dup = is_abort && same_last && last_decision_q == DECISION_ABORT;
   wire abort_bad = is_abort && same_last && last_decision_q == DECISION_COMMIT;
   wire abort_now = is_abort && !abort_dup && !abort_bad && open_known && build_batch == msg_batch;
+
+  // decisions for a batch the card has passed
+  // each source is compared from its own register and only the results are selected, which keeps this compare
+  // off the path through the source select
+  wire passed_fabric = later(last_batch_q, fabric_batch);
+  wire passed_own = later(last_batch_q, own_batch);
+  wire passed = last_decision_q != DECISION_NONE && (msg_internal ? passed_own : passed_fabric)
+                && !(open_known && build_batch == msg_batch);
+  wire commit_refused = is_commit && !commit_dup && !commit_new && !same_last && !passed;
+
   // a batch shown without a decision, which the finished record can settle
   wire held = open_known && !shown_decided && !act_q && !(done_valid_q && build_batch == done_batch_q);
-  wire abort_defer = is_abort && !abort_dup && !abort_bad
+  wire abort_defer = is_abort && !abort_dup && !abort_bad && !passed
                      && (!open_known || shown_decided || (held && later(msg_batch, build_batch)));
   wire deferred_hit = defer_q && open_known && build_batch == last_batch_q;
 
@@ -136,7 +148,8 @@ module bf_tpc_part
                       && ((fin_same && fin_decision_q == DECISION_ABORT) || (fin_past && !voted_yes_held));
   wire [TIME_W-1:0] settle_time = refused_same ? refused_time_q : fin_time_q;
   wire settle_lost = settle && !settle_commit && !settle_abort;
-  wire protocol = (is_commit && !commit_dup && !commit_new) || (is_abort && !abort_dup && !abort_now && !abort_defer)
+  wire protocol = (is_commit && !commit_dup && !commit_new && !passed)
+                  || (is_abort && !abort_dup && !abort_now && !abort_defer && !passed)
                   || (msg_valid && (msg_kind == FRM_VOTE || msg_kind == FRM_STATUS || msg_kind == FRM_ACK));
 
   always_ff @(posedge clk or negedge rst_n) begin
