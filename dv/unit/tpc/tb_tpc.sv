@@ -1693,6 +1693,84 @@ module tb_tpc;
                                              card_decision[1][60]));
     check(card_decision[1][61] == 2, "card 1: ABORT 61 not taken after 60");
 
+    // card 1 has committed 60 and aborted 61 when COMMIT 60 comes again as a new message, as from a recovery that
+    // heard of 60 before the card took 61, and then a stale ABORT of 59: both are acknowledged and change nothing
+    repeat (40) @(posedge clk);
+    protocol_before = protocol_count[1];
+    snapshot();
+    tbc_send(1, FRM_COMMIT, 16'd60, reg_time + 64'd10);
+    tbc_wait_acked(4'b0010, 2000);
+    repeat (40) @(posedge clk);
+    check(protocol_count[1] == protocol_before, "card 1: stale COMMIT 60 raised the protocol-error interrupt");
+    check_unchanged("stale COMMIT 60");
+    tbc_send(1, FRM_ABORT, 16'd59, '0);
+    tbc_wait_acked(4'b0010, 2000);
+    repeat (40) @(posedge clk);
+    check(protocol_count[1] == protocol_before, "card 1: stale ABORT 59 raised the protocol-error interrupt");
+    check_unchanged("stale ABORT 59");
+    check(part_status[1][1:0] == DECISION_ABORT && part_status[1][31:16] == 16'd61 && !part_status[1][6],
+          $sformatf("card 1: status %h after the stale decisions, expected 61 aborted and no held ABORT", part_status[1]));
+
+    // a stale COMMIT is not kept as a refused one: 57 shown afterwards is held undecided, and its ABORT is taken
+    tbc_send(1, FRM_COMMIT, 16'd57, reg_time + 64'd10);
+    tbc_wait_acked(4'b0010, 2000);
+    repeat (40) @(posedge clk);
+    forget(16'd57);
+    set_builder(1, B_PREPARED, 16'd57);
+    repeat (60) @(posedge clk);
+    check(card_decision[1][57] == 0 && !part_status[1][2], "card 1: 57 settled by a stale COMMIT");
+    tbc_send(1, FRM_ABORT, 16'd57, '0);
+    tbc_wait_acked(4'b0010, 2000);
+    repeat (40) @(posedge clk);
+    check(card_decision[1][57] == 2 && protocol_count[1] == protocol_before, "card 1: ABORT 57 not taken after the stale COMMIT");
+
+    // the next batches settle as usual
+    repeat (40) @(posedge clk);
+    forget(16'd62);
+    forget(16'd63);
+    set_builder(1, B_PREPARED, 16'd62);
+    tbc_vote(1, 16'd62);
+    t = reg_time + 64'd200;
+    tbc_send(1, FRM_COMMIT, 16'd62, t);
+    tbc_wait_acked(4'b0010, 2000);
+    wait_time(t);
+    check_exact(1, 16'd62, t, commit_rx_cycle[1], 7, "COMMIT 62 after the stale decisions");
+    repeat (40) @(posedge clk);
+    set_builder(1, B_PREPARED, 16'd63);
+    tbc_vote(1, 16'd63);
+    tbc_send(1, FRM_ABORT, 16'd63, '0);
+    tbc_wait_acked(4'b0010, 2000);
+    repeat (40) @(posedge clk);
+    check(card_decision[1][63] == 2 && protocol_count[1] == protocol_before && part_status[1][31:16] == 16'd63,
+          "card 1: ABORT 63 after the stale decisions");
+
+    // the internal path: the coordinator's own card has aborted 2, recovery finishes 2 again and batch 1 then
+    // aborts by the vote timeout, and ABORT 1 reaches the own card as a stale decision
+    if (COORD_EN) begin
+      repeat (40) @(posedge clk);
+      protocol_before = protocol_count[0];
+      coord_mask = 16'h1;
+      forget(16'd1);
+      set_builder(0, B_IDLE, 16'd0);
+      snapshot();
+      run_start(16'd1);
+      wait_coord_idle(20000);
+      repeat (40) @(posedge clk);
+      check(coord_status[0][5:4] == DECISION_ABORT && coord_status[0][31:16] == 16'd1 && coord_status[0][7],
+            $sformatf("coordinator status %h, expected 1 aborted by the vote timeout", coord_status[0]));
+      check(protocol_count[0] == protocol_before, "card 0: stale ABORT 1 on the internal path raised the protocol-error interrupt");
+      check(csr_epoch[0] == epoch_snap[0] && decide_count[0] == decide_snap[0], "card 0: stale ABORT 1 changed the epoch or decided");
+      check(part_status[0][1:0] == DECISION_ABORT && part_status[0][31:16] == 16'd2 && !part_status[0][6],
+            $sformatf("card 0: status %h after the stale ABORT 1, expected 2 aborted and no held ABORT", part_status[0]));
+      forget(16'd3);
+      set_builder(0, B_PREPARED, 16'd3);
+      run_start(16'd3);
+      wait_coord_idle(20000);
+      wait_time(part_time[0]);
+      check(card_decision[0][3] == 1 && part_status[0][31:16] == 16'd3, "card 0: batch 3 did not commit after the stale ABORT");
+      coord_mask = 16'hf;
+    end
+
     // a COMMIT whose time falls before, at and after the seventh cycle from the frame
     for (int k = 0; k < 16; k++) begin
       b = 16'd200 + 16'(k);
