@@ -45,6 +45,12 @@ const
   -- true: software breaks its rule and writes a reset card again a batch that the coordinator started before
   -- the card's reset ended, instead of reloading the card under a later number
   REWRITE_AFTER_RESET: false;
+  -- false: the earlier rule, under which a COMMIT of a batch earlier than the card's last decided batch is
+  -- refused like any COMMIT for a batch the card does not hold
+  STALE_COMMIT: true;
+  -- false: an ABORT of a batch earlier than the card's last decided batch is held like any ABORT for a batch
+  -- the card does not show, and becomes its last decision
+  STALE_ABORT: true;
 
 type
   pid: 1..NP;
@@ -389,6 +395,24 @@ begin
   return m;
 end;
 
+-- the YES vote, refused COMMIT and finished record of a batch the builder has passed are never read again, so
+-- they are cleared to keep such states apart only where they differ
+procedure part_forget_passed(p: pid);
+begin
+  if pa[p].yes < pa[p].bnum then
+    pa[p].yes := 0;
+  end;
+  if pa[p].cb < pa[p].bnum then
+    pa[p].cb := 0;
+    pa[p].ctm := 0;
+  end;
+  if pa[p].fin < pa[p].bnum then
+    pa[p].fin := 0;
+    pa[p].fin_dec := D_NONE;
+    pa[p].fin_tm := 0;
+  end;
+end;
+
 procedure builder_next(p: pid);
 begin
   if pa[p].bnum < NB then
@@ -400,6 +424,7 @@ begin
   end;
   pa[p].ask := 0;
   pa[p].vote := V_NONE;
+  part_forget_passed(p);
 end;
 
 procedure part_activate(p: pid; b: batch_t; t: time_t);
@@ -427,6 +452,7 @@ begin
     pa[p].fin := m.lbatch;
     pa[p].fin_dec := m.ldec;
     pa[p].fin_tm := m.tm;
+    part_forget_passed(p);
   end;
 end;
 
@@ -435,6 +461,12 @@ function part_can_settle(p: pid): boolean;
 begin
   return (pa[p].bst = PREPARED | pa[p].bst = FAILED)
          & ((FINISHED_RECORD & pa[p].fin_dec != D_NONE & pa[p].bnum <= pa[p].fin) | (pa[p].cb != 0 & pa[p].cb = pa[p].bnum));
+end;
+
+-- a decision for a batch earlier than the card's last decided one, which the builder does not show
+function part_stale(p: pid; b: batch_t): boolean;
+begin
+  return pa[p].ldec != D_NONE & b < pa[p].lbatch & part_open(p) != b;
 end;
 
 procedure part_deliver(p: pid; m: msg_t);
@@ -462,6 +494,10 @@ begin
         pa[p].ltm := m.tm;
         pa[p].defer := false;
         part_activate(p, m.batch, m.tm);
+      elsif STALE_COMMIT & part_stale(p, m.batch) then
+        -- the card is past the batch, so the COMMIT is a duplicate and changes nothing
+        assert co.resets > 0 "stale COMMIT without a coordinator reset";
+        assert pa[p].bnum > m.batch "stale COMMIT for a batch the card can still build";
       else
         -- protocol error, only possible after this card lost its batch in a reset; the COMMIT is kept, because the
         -- card can rebuild the batch and must not abort it later for want of a YES it gave before the reset
@@ -483,6 +519,9 @@ begin
         pa[p].ltm := 0;
         pa[p].defer := false;
         part_abort(p, m.batch);
+      elsif STALE_ABORT & part_stale(p, m.batch) then
+        assert co.resets > 0 "stale ABORT without a coordinator reset";
+        assert pa[p].bnum > m.batch "stale ABORT for a batch the card can still build";
       elsif pa[p].bst = BUILDING | (FINISHED_RECORD & (pa[p].bst = DONE | (part_open(p) != 0 & part_open(p) < m.batch))) then
         -- number not known yet, no batch left, or an earlier batch still held: abort it when the builder reports it
         pa[p].lbatch := m.batch;
@@ -493,6 +532,7 @@ begin
           pa[p].fin := m.batch;
           pa[p].fin_dec := D_ABORT;
           pa[p].fin_tm := 0;
+          part_forget_passed(p);
         end;
       else
         assert g_reset[p] "ABORT for another batch";
@@ -845,6 +885,7 @@ begin
       pa[p].bst := DONE;
     end;
   end;
+  part_forget_passed(p);
 end;
 
 -- a participant leaves reset with a new incarnation, no batch open and nothing on its link

@@ -83,6 +83,7 @@ one_lag='s/^  MAX_ACK_TIMEOUTS: .*/  MAX_ACK_TIMEOUTS: 1;/'
 no_finished='s/^  FINISHED_RECORD: true;/  FINISHED_RECORD: false;/'
 no_refused_commit='s/^  REFUSED_COMMIT: true;/  REFUSED_COMMIT: false;/'
 rewrite='s/^  REWRITE_AFTER_RESET: false;/  REWRITE_AFTER_RESET: true;/'
+no_stale_commit='s/^  STALE_COMMIT: true;/  STALE_COMMIT: false;/'
 
 # coordinator resets, participant resets, losses, duplicates, failed builds, any frame lost, any frame duplicated,
 # participants held down
@@ -111,6 +112,7 @@ check messages_down_reset_rewrite "$messages" fail "$down_reset" "$ack_wait" "$d
 check messages_lag_live "$messages" pass "$lag_live" "$ack_wait" "$one_lag"
 check messages_lag_live_no_finished_record "$messages" fail "$lag_live" "$ack_wait" "$one_lag" "$no_finished"
 check messages_lag_reset "$messages" pass "$lag_reset" "$ack_wait" "$one_lag" "$lag_focus"
+check messages_lag_reset_no_stale_commit "$messages" fail "$lag_reset" "$ack_wait" "$one_lag" "$lag_focus" "$no_stale_commit"
 check messages_lag_reset_no_finished_record "$messages" fail "$lag_reset" "$ack_wait" "$one_lag" "$lag_focus" "$no_finished"
 check commit_pipeline "$pipeline" pass
 check commit_pipeline_earliest_retire "$pipeline" pass 's/^  RETIRE_FROM: 2;/  RETIRE_FROM: 0;/'
