@@ -59,14 +59,17 @@ Decision for batch B and the card's state                           Effect
 the same kind as the last decision, and B is the last decided batch acknowledged, nothing changes
 COMMIT, B shown prepared and not aborted, no commit armed           the activation is armed
 ABORT, the builder shows B prepared or failed                       the decision pulse is given at once
+COMMIT or ABORT, B earlier than the last decided batch, B not shown acknowledged, nothing changes, no interrupt
 ABORT, the card holds no batch, B is not the last committed batch   held (PART_STATUS bit 6), the pulse follows when the builder shows B
 ABORT, the card holds a batch earlier than B                        held, as in the row above
 any other                                                           protocol-error interrupt, nothing changes
 =================================================================== ==============================================================
 
-A held ABORT is recorded as the last decision at once and is replaced by the next decision. The card holds no batch while its builder is idle, building, discarding or replaying, which covers a card that was reset and lost the batch, and while a commit is armed, so an ABORT that reaches a card without a batch never raises the protocol-error interrupt. An ABORT of the next batch that arrives before the flip, after that batch's vote has timed out, is therefore held and taken once the builder shows the batch. An ABORT of B that reaches a card still holding an earlier batch, which happens to a card that lagged (see Coordinator), is held and also replaces the card's copy of the finished record with B and outcome abort, because the coordinator finished the earlier batch before it started B. The earlier batch is then settled from that record (see Finished batches). A COMMIT for a batch the card does not show as prepared, an ABORT of a committed batch, and an ABORT for an earlier batch while the card holds another all raise the interrupt.
+The fourth row takes a decision for a batch that the card has passed as a duplicate. B is earlier, in 16-bit serial order, than the batch in PART_STATUS bits 31:16, and the builder shows B neither prepared nor failed. The row applies whatever the last decision is, also 3 (discarded out of sync), but never to a card without a last decision (PART_STATUS bits 1:0 at 0, as after a reset), whose last decided batch reads 0 and is no batch. Such a decision is only a copy of one the coordinator sent before. The card decided a later batch, which the coordinator started only after it finished B, and under the rules for software in Finished batches the card is never written B again. Recovery can still send it. A card can report batch B as committed, settle a later batch from the finished record it already holds, and then receive the COMMIT of B that recovery sends for a card which lagged on it (the model's lag_reset run). A stale ABORT is ignored as well, because holding it would record B as the last decision in place of the later batch, and the card would then report the older batch to the next recovery. A COMMIT for a batch that the builder shows failed, or shows prepared while another commit is armed, is refused as before.
 
-A COMMIT refused because the card does not hold its batch, and which is not for the card's last decided batch, is still remembered with its batch number and activation time, and a reset clears it. When the builder later shows that batch, the card settles it by the refused COMMIT as the next section describes. This matters only where software breaks the reload rule under Finished batches and writes a reset card a batch that it had voted YES on before the reset. The card lost that vote with the reset, and without the refused COMMIT it could abort the batch on the finished record of a later batch while the other cards activated it.
+A held ABORT is recorded as the last decision at once and is replaced by the next decision. The card holds no batch while its builder is idle, building, discarding or replaying, which covers a card that was reset and lost the batch, and while a commit is armed, so an ABORT that reaches a card without a batch never raises the protocol-error interrupt. An ABORT of the next batch that arrives before the flip, after that batch's vote has timed out, is therefore held and taken once the builder shows the batch. An ABORT of B that reaches a card still holding an earlier batch, which happens to a card that lagged (see Coordinator), is held and also replaces the card's copy of the finished record with B and outcome abort, because the coordinator finished the earlier batch before it started B. The earlier batch is then settled from that record (see Finished batches). A COMMIT for a batch the card does not show as prepared, an ABORT of the last committed batch, and an ABORT for an earlier batch while the card holds another all raise the interrupt, unless the fourth row takes them.
+
+A COMMIT refused because the card does not hold its batch, and which is neither for the card's last decided batch nor for an earlier one, is still remembered with its batch number and activation time, and a reset clears it. When the builder later shows that batch, the card settles it by the refused COMMIT as the next section describes. This matters only where software breaks the reload rule under Finished batches and writes a reset card a batch that it had voted YES on before the reset. The card lost that vote with the reset, and without the refused COMMIT it could abort the batch on the finished record of a later batch while the other cards activated it.
 
 Finished batches
 ~~~~~~~~~~~~~~~~
@@ -191,6 +194,7 @@ The message model checks that:
 * no message is delivered twice from one sender incarnation,
 * a decision is acknowledged only by a card that delivered it, also a decision that a lagging card acknowledges late,
 * a card discards a batch out of sync only after a coordinator reset,
+* a decision that a card takes as stale (the fourth row of the decision table) arrives only after a coordinator reset and names a batch that the card's builder has passed,
 * no state but the finished one (every batch decided at the coordinator, nothing in flight or outstanding, and every card that was not reset past every batch, so that none holds a batch whose decision is finished) is without a next step,
 * a frame that a role or state does not expect is an error.
 
@@ -223,15 +227,15 @@ lag_reset   one coordinator reset while a card lags, the     losses, duplicates,
 
 loss_reset also lets the recovery timeout fire. In the lag runs a live card lags because the acknowledgement wait ends while its acknowledgement is still on the way, so no frame needs to be lost.
 
-A participant in the model votes once its builder has prepared or failed the asked batch, and activates a COMMIT when it is delivered, so the armed window is not modelled. It settles a held batch from the finished record in a step of its own, which may come at any time after the record arrives. The runs without the acknowledgement wait model COORD_ACK_WAIT at 0. The recovery timeout asks a card that has not reported again, and the model fires it only for a card with nothing in flight and nothing outstanding, because only such a card needs a second request: a participant reset during recovery loses the STATUS reply after the request has been acknowledged, and without the second request recovery would wait for ever. The earlier rule, under which recovery ends at the timeout and decides without the missing reports, is kept as a switch of the model (OLD_RECOVERY) and fires for any card that has not reported, live or not.
+A participant in the model votes once its builder has prepared or failed the asked batch, and activates a COMMIT when it is delivered, so the armed window is not modelled. It settles a held batch from the finished record in a step of its own, which may come at any time after the record arrives. A participant's YES vote, refused COMMIT and copy of the finished record are cleared once its builder has passed their batch, because nothing reads them after that, so states that differ only in them are one state. The runs without the acknowledgement wait model COORD_ACK_WAIT at 0. The recovery timeout asks a card that has not reported again, and the model fires it only for a card with nothing in flight and nothing outstanding, because only such a card needs a second request: a participant reset during recovery loses the STATUS reply after the request has been acknowledged, and without the second request recovery would wait for ever. The earlier rule, under which recovery ends at the timeout and decides without the missing reports, is kept as a switch of the model (OLD_RECOVERY) and fires for any card that has not reported, live or not.
 
 A participant that is reset, or that returns from being held in reset, builds next the first batch that the coordinator has not started, as the reload rule under Finished batches requires. The switch REWRITE_AFTER_RESET lets it build the batch it held before instead.
 
 The check that a decision is acknowledged only by a card that delivered it runs in part_reset, down_fail and down_reset. The delivery history of a sender's older incarnations is not kept, because the link drops every frame of an older incarnation before delivery.
 
-Eight variants of the message model must fail. ``loss_reset`` without the split status (the last decision reported only while no batch is open) must reach the chassis split of the review's case R2. The shortest trace found: COMMIT 1 reaches card 1 but not card 2, the coordinator resets, card 1 activates 1, prepares 2 and reports only 2, card 2 reports its YES vote on 1, and recovery sends ABORT 1 while card 1 has activated it. ``loss_reset`` with the earlier recovery timeout must reach the review's case C1. Its trace: COMMIT 1 is on its way to card 1 when the coordinator resets, recovery times out before any card has reported, the coordinator starts batch 1 again and aborts it by the vote timeout, and card 1 then activates the COMMIT. ``part_reset`` without the peer incarnation check must reach the review's case R6, a decision acknowledged by a card that never delivered it. ``part_reset`` with the reload rule broken passes, and fails once the refused COMMIT is forgotten as well. Its trace: card 2 votes YES on batch 1 and is reset, rebuilds batch 1 and refuses the COMMIT of 1 that reaches it while it builds. The coordinator finishes 1, card 2 misses PREPARE 2, and the ABORT of 2 by the vote timeout reaches card 2 while it holds 1 without a YES vote of its new incarnation, so it aborts 1, which card 1 has activated. ``down_reset`` with the reload rule broken reaches the same split with no COMMIT to refuse. Card 2 votes YES on 1 and is held in reset while COMMIT 1 is sent, 1 finishes by the acknowledgement wait and 2 aborts, card 2 returns and rebuilds 1, the coordinator is reset, and the ABORT of 2 that recovery sends makes card 2 abort 1. ``down_fail`` with a lagging card sent new frames like any other must fail, because a new frame replaces the card's decision on the link. The run stops at the first violation it meets, a late decision acknowledged but never delivered or an ABORT for a batch the card does not hold. ``lag_live`` and ``lag_reset`` without the finished record (no record in PREPARE and STATUS_REQ, and nothing sent to a card that leaves the lag) must end in a state with a card that holds a batch whose decision is finished, the review's case C2. The trace of lag_live: batch 1 aborts by the vote timeout, the acknowledgement wait ends with both cards lagging, batch 2 counts both as NACK votes and aborts at once, and both cards then take ABORT 1, build batch 2 and hold it for ever.
+Nine variants of the message model must fail. ``loss_reset`` without the split status (the last decision reported only while no batch is open) must reach the chassis split of the review's case R2. The shortest trace found: COMMIT 1 reaches card 1 but not card 2, the coordinator resets, card 1 activates 1, prepares 2 and reports only 2, card 2 reports its YES vote on 1, and recovery sends ABORT 1 while card 1 has activated it. ``loss_reset`` with the earlier recovery timeout must reach the review's case C1. Its trace: COMMIT 1 is on its way to card 1 when the coordinator resets, recovery times out before any card has reported, the coordinator starts batch 1 again and aborts it by the vote timeout, and card 1 then activates the COMMIT. ``part_reset`` without the peer incarnation check must reach the review's case R6, a decision acknowledged by a card that never delivered it. ``part_reset`` with the reload rule broken passes, and fails once the refused COMMIT is forgotten as well. Its trace: card 2 votes YES on batch 1 and is reset, rebuilds batch 1 and refuses the COMMIT of 1 that reaches it while it builds. The coordinator finishes 1, card 2 misses PREPARE 2, and the ABORT of 2 by the vote timeout reaches card 2 while it holds 1 without a YES vote of its new incarnation, so it aborts 1, which card 1 has activated. ``down_reset`` with the reload rule broken reaches the same split with no COMMIT to refuse. Card 2 votes YES on 1 and is held in reset while COMMIT 1 is sent, 1 finishes by the acknowledgement wait and 2 aborts, card 2 returns and rebuilds 1, the coordinator is reset, and the ABORT of 2 that recovery sends makes card 2 abort 1. ``down_fail`` with a lagging card sent new frames like any other must fail, because a new frame replaces the card's decision on the link. The run stops at the first violation it meets, a late decision acknowledged but never delivered or an ABORT for a batch the card does not hold. ``lag_live`` and ``lag_reset`` without the finished record (no record in PREPARE and STATUS_REQ, and nothing sent to a card that leaves the lag) must end in a state with a card that holds a batch whose decision is finished, the review's case C2. The trace of lag_live: batch 1 aborts by the vote timeout, the acknowledgement wait ends with both cards lagging, batch 2 counts both as NACK votes and aborts at once, and both cards then take ABORT 1, build batch 2 and hold it for ever. ``lag_reset`` with the earlier participant rule, under which a COMMIT for a batch earlier than the card's last decided batch is refused like any COMMIT for a batch the card does not hold, must fail on the model's assertion that such a COMMIT reaches only a card that was reset. Its trace: batch 1 commits on card 1 while card 2 misses the COMMIT and lags, batch 2 aborts, and card 1 learns batch 2's abort from the finished record. The coordinator is then reset. Recovery finds card 2 holding batch 1 with a YES vote and card 1 reporting batch 1 committed, so it sends COMMIT 1 to both cards. Card 1 has meanwhile settled batch 2 from the record, so the COMMIT is older than its last decided batch. No card activates a wrong epoch in it, and the fourth row of the decision table takes the COMMIT as a duplicate.
 
-Every check of ``make model`` was run once on the model as committed with this document, on this machine shared with other jobs, with two threads each, except that the change to the model for the lag_reset failure below came after that run. The times depend on the load.
+Every check of ``make model`` in the table below was run once on this machine, shared with other jobs, with two threads each, on the model as it was before the stale-decision row and the clearing of passed fields were added to its participant. The times depend on the load. The model with both changes has not been run through ``make model``, and neither has its check ``lag_reset`` without the stale-COMMIT rule. One run of ``lag_reset`` with the stale-decision row, before the passed fields were cleared, did not finish in five minutes (26.6 million states explored, 2.5 GB at its peak). The lag_reset row of the table is the earlier participant rule, which the model's run without the stale-COMMIT rule now repeats.
 
 ============================================== ========================================== ============ ========
 Run                                            Result                                     States       Time (s)
@@ -261,8 +265,6 @@ commit_pipeline                                no error                         
 commit_pipeline, retirement from cycle 0       no error                                   4,311        0
 commit_pipeline without the drain              lookup reads a freed node                  1,435        0
 ============================================== ========================================== ============ ========
-
-lag_reset fails on an assertion of the model, not on a split. After the coordinator's reset a card that had voted YES on batch 1 settles it out of sync from the finished record of batch 2, and the COMMIT of 1 that recovery then sends is refused, as the decision table requires. The model took a refused COMMIT as possible only after a participant reset. It now accepts one for the batch the card last discarded out of sync after a coordinator reset, and lag_reset run again after that change still fails at the same assertion, for a reason not yet found.
 
 Before the acknowledgement wait was limited to one lag, lag_reset did not finish in five minutes (19.5 million states with 2.5 million still queued). With the recovery timeout, lag_reset and down_fail with a wait that may end for a live card did not finish in five minutes either (27.9 and 36.7 million states explored), so both were cut down as the table of faults shows.
 
@@ -324,6 +326,11 @@ card that voted YES on 46
 ABORT 2 to a card holding 1 without a vote   1 aborts at once, 2 is held and taken once the builder shows it, no protocol-error interrupt
 COMMIT 60 to a card still building 60, then  the COMMIT is refused with the protocol-error interrupt, 60 activates late as soon as the
 ABORT 61                                     builder shows it prepared, and ABORT 61 is taken after it
+COMMIT 60 again after 60 committed and 61    acknowledged, no flip, no decision pulse, no protocol-error interrupt, PART_STATUS
+aborted, then ABORT 59                       unchanged
+COMMIT 57 after 61, then 57 shown prepared   57 is held undecided and its ABORT is taken, then 62 commits and 63 aborts as usual
+ABORT 1 on the internal path after card 0    recovery sends ABORT 2 again, 1 aborts by the vote timeout with card 0 idle, card 0
+aborted 2                                    holds no ABORT and raises no interrupt, then 3 commits
 COMMIT with a lead of 0 to 30 ns, in steps   every flip in cycle max(r + 7, c_T) for the frame offered in cycle r, and the late-activation
 of 2 ns                                      interrupt exactly when that cycle is later than c_T
 ============================================ ==============================================================================
