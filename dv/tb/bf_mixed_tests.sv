@@ -53,9 +53,11 @@ package bf_mixed_test_pkg;
       while (!feed_stop) begin
         request_t q;
         bf_tables t;
+        int epoch;
         while ((a.requests.size() >= 16 || feed_paused[card]) && !feed_stop) @(negedge clock_if.clk);
         if (feed_stop) break;
-        t = a.model.tables[$urandom_range(1)];
+        epoch = $urandom_range(1);
+        t = a.model.tables[epoch];
         q = table_stim.random_request(t, lookup_vrfs, 1'b1);
         if ($urandom_range(99) < acl_steer_percent) q = steered_request(t, q);
         a.requests.push_back(q);
@@ -285,6 +287,7 @@ package bf_mixed_test_pkg;
       bf_batch b;
       bf_record r;
       int kind;
+      int vrf_pick;
       b = mixed_batch(number++);
       kind = $urandom_range(2);
       if (kind == 0) begin
@@ -294,7 +297,8 @@ package bf_mixed_test_pkg;
         r.raw_words = 2;
       end else if (kind == 1) begin
         // an address bit set below the prefix length
-        r = table_stim.route_add(route4(route_vrfs[$urandom_range(route_vrfs.size() - 1)], 32'h0A00_0000, 24,
+        vrf_pick = $urandom_range(route_vrfs.size() - 1);
+        r = table_stim.route_add(route4(route_vrfs[vrf_pick], 32'h0A00_0000, 24,
                                         $urandom_range(table_stim.nh_entries - 1)));
         r.addr[7:0] = 8'($urandom_range(255, 1));
       end else begin
@@ -324,6 +328,7 @@ package bf_mixed_test_pkg;
       bf_tables t;
       int held[$];
       int tuple;
+      int pick;
       b = mixed_batch(number++);
       t = agents[SUPERVISOR].model.tables[agents[SUPERVISOR].model.active];
       foreach (t.acl.rules[n]) if (t.acl.rules[n].size() > 0) held.push_back(n);
@@ -331,7 +336,8 @@ package bf_mixed_test_pkg;
         check(1'b0, "no tuple holds a rule for the descriptor change");
         return;
       end
-      tuple = held[$urandom_range(held.size() - 1)];
+      pick = $urandom_range(held.size() - 1);
+      tuple = held[pick];
       insert_at_random(b, acl_stim.tuple_record(tuple, acl_stim.random_descriptor()));
       cover_hit("mixed_descriptor_change_refused");
       note($sformatf("batch %0d: descriptor change of tuple %0d, which holds %0d rules", b.number, tuple, t.acl.rules[tuple].size()));
@@ -386,6 +392,7 @@ package bf_mixed_test_pkg;
         prefix_s p;
         int way;
         int bucket;
+        int pick;
 
         // a new result for a route the card holds, so the installer reads the row found to hold it
         ecc_host = active_hosts(SUPERVISOR);
@@ -395,7 +402,8 @@ package bf_mixed_test_pkg;
           check(1'b0, $sformatf("no host route held for the row error of batch %0d", b.number));
           return;
         end
-        p = held[$urandom_range(held.size() - 1)];
+        pick = $urandom_range(held.size() - 1);
+        p = held[pick];
         host_spot(ecc_host, p, way, bucket);
         if (way < 0) begin
           check(1'b0, $sformatf("host route %s not found in the supervisor's rows", prefix_text(p)));
@@ -770,6 +778,7 @@ package bf_mixed_test_pkg;
       bf_batch b;
       target_s target;
       int quiet[$];
+      int pick;
       b = mixed_batch(number++);
       for (int t = 0; t < TUPLES; t++) if (!touches_tuple(b, t)) quiet.push_back(t);
       if (quiet.size() == 0) begin
@@ -779,7 +788,8 @@ package bf_mixed_test_pkg;
       end
       target = '{table_id: TABLE_CODE_ACL, level: 0, addr: 0, member: -1, way: 0, bucket: 0, tuple: 0, key: '{default: 0},
                  name: ""};
-      target.tuple = quiet[$urandom_range(quiet.size() - 1)];
+      pick = $urandom_range(quiet.size() - 1);
+      target.tuple = quiet[pick];
       target.way = $urandom_range(1);
       target.bucket = $urandom_range(ACL_BUCKETS - 1);
       target.addr = acl_row_id(target.tuple, target.way, target.bucket);

@@ -72,7 +72,9 @@ package bf_sorted_test_pkg;
     endfunction
 
     function prefix_s random_filler();
-      return filler(filler_vrfs[$urandom_range(filler_vrfs.size() - 1)], IPV6_EN ? 1'($urandom_range(1)) : 1'b0);
+      int pick;
+      pick = $urandom_range(filler_vrfs.size() - 1);
+      return filler(filler_vrfs[pick], IPV6_EN ? 1'($urandom_range(1)) : 1'b0);
     endfunction
 
     function bf_record add_record(prefix_s p);
@@ -100,7 +102,9 @@ package bf_sorted_test_pkg;
     endfunction
 
     function bf_script random_script(prefix_s p);
-      return script_of(p, scripts[$urandom_range(scripts.size() - 1)]);
+      int pick;
+      pick = $urandom_range(scripts.size() - 1);
+      return script_of(p, scripts[pick]);
     endfunction
 
     // scripts merged at random, each keeping its own order
@@ -110,9 +114,11 @@ package bf_sorted_test_pkg;
       forever begin
         int open[$];
         int pick;
+        int slot;
         foreach (parts[i]) if (at[i] < parts[i].records.size()) open.push_back(i);
         if (open.size() == 0) break;
-        pick = open[$urandom_range(open.size() - 1)];
+        slot = $urandom_range(open.size() - 1);
+        pick = open[slot];
         merged.push_back(parts[pick].records[at[pick]]);
         at[pick]++;
       end
@@ -326,7 +332,11 @@ package bf_sorted_test_pkg;
       r = new(REC_GROUP_SET);
       r.group = GROUP_W'(group);
       r.size = $urandom_range(MEMBERS, 1);
-      for (int m = 0; m < MEMBERS; m++) r.members[m] = 16'(members[$urandom_range(members.size() - 1)]);
+      for (int m = 0; m < MEMBERS; m++) begin
+        int pick;
+        pick = $urandom_range(members.size() - 1);
+        r.members[m] = 16'(members[pick]);
+      end
       return r;
     endfunction
 
@@ -402,8 +412,10 @@ package bf_sorted_test_pkg;
       for (int cut = 0; cut < 4; cut++) begin
         bf_script s;
         int run;
+        int pick;
         run = (cut == 0) ? CHUNK_ROUTES + 3 : $urandom_range(40, 2);
-        s = script_of(random_filler(), scripts[$urandom_range(scripts.size() - 1)]);
+        pick = $urandom_range(scripts.size() - 1);
+        s = script_of(random_filler(), scripts[pick]);
         add_fillers(records, run);
         foreach (s.records[i]) begin
           records.push_back(s.records[i]);

@@ -191,12 +191,14 @@ package bf_table_test_pkg;
       bit [127:0] width;
       bit [127:0] first;
       bit [127:0] key;
+      int pick;
       noise = random_address();
       foreach (t.prefixes[i])
         if (t.prefixes[i].vrf == (vrf & VRF_MASK) && t.prefixes[i].family == family) candidates.push_back(i);
       roll = $urandom_range(99);
       if (candidates.size() == 0 || roll < 12) return noise;
-      p = t.prefixes[candidates[$urandom_range(candidates.size() - 1)]];
+      pick = $urandom_range(candidates.size() - 1);
+      p = t.prefixes[candidates[pick]];
       width = family_mask(family, family ? 128 : 32);
       mask = family_mask(family, p.len);
       first = p.addr & mask;
@@ -384,10 +386,12 @@ package bf_table_test_pkg;
     function bit [15:0] port_in_enabled(bf_acl acl, int side, bit [31:0] enable);
       int picks[$];
       int r;
+      int pick;
       for (int n = 0; n < PORT_RANGES; n++)
         if (enable[n] && acl.range_low[side][n] <= acl.range_high[side][n]) picks.push_back(n);
       if (picks.size() == 0) return 16'($urandom);
-      r = picks[$urandom_range(picks.size() - 1)];
+      pick = $urandom_range(picks.size() - 1);
+      r = picks[pick];
       return 16'($urandom_range(acl.range_high[side][r], acl.range_low[side][r]));
     endfunction
 
@@ -460,8 +464,10 @@ package bf_table_test_pkg;
       while (!feed_stop) begin
         request_t q;
         bf_tables t;
+        int epoch;
         while (a.requests.size() >= 16 && !feed_stop) @(negedge clock_if.clk);
-        t = a.model.tables[$urandom_range(1)];
+        epoch = $urandom_range(1);
+        t = a.model.tables[epoch];
         q = table_stim.random_request(t, lookup_vrfs, 1'b1);
         if (ACL_EN && $urandom_range(99) < acl_steer_percent) q = steered_request(t, q);
         a.requests.push_back(q);
@@ -471,12 +477,16 @@ package bf_table_test_pkg;
     function request_t steered_request(bf_tables t, request_t q);
       int tuples[$];
       int tuple;
+      int pick;
+      int rule_pick;
       acl_rule_s rule;
       request_t steered;
       foreach (t.acl.rules[n]) if (t.acl.rules[n].size() > 0) tuples.push_back(n);
       if (tuples.size() == 0) return q;
-      tuple = tuples[$urandom_range(tuples.size() - 1)];
-      rule = t.acl.rules[tuple][$urandom_range(t.acl.rules[tuple].size() - 1)];
+      pick = $urandom_range(tuples.size() - 1);
+      tuple = tuples[pick];
+      rule_pick = $urandom_range(t.acl.rules[tuple].size() - 1);
+      rule = t.acl.rules[tuple][rule_pick];
       if (q.family != t.acl.tuples[tuple].family) q.dst_addr = table_stim.random_key(t, q.vrf, t.acl.tuples[tuple].family);
       steered = acl_stim.request_for(t.acl, tuple, rule.key, q);
 
@@ -637,9 +647,11 @@ package bf_table_test_pkg;
       for (int i = 0; i < routes; i++) begin
         int roll;
         prefix_s p;
+        int pick;
         roll = $urandom_range(99);
         if (roll < 25 && state.prefixes.size() > 0) begin
-          p = state.prefixes[$urandom_range(state.prefixes.size() - 1)];
+          pick = $urandom_range(state.prefixes.size() - 1);
+          p = state.prefixes[pick];
           b.records.push_back(table_stim.route_delete(p));
           state.remove(p.vrf, p.family, p.addr, p.len);
           // an entry added in this batch is freed at once
@@ -648,7 +660,8 @@ package bf_table_test_pkg;
             if (host_table(p) == 2) long_count[long_group(p)]--;
           end
         end else if (roll < 40 && state.prefixes.size() > 0) begin
-          p = state.prefixes[$urandom_range(state.prefixes.size() - 1)];
+          pick = $urandom_range(state.prefixes.size() - 1);
+          p = state.prefixes[pick];
           p.ecmp = $urandom_range(3) == 0;
           p.index = p.ecmp ? NH_W'($urandom_range(table_stim.group_entries - 1)) : NH_W'($urandom_range(table_stim.nh_entries - 1));
           b.records.push_back(table_stim.route_add(p));
@@ -656,8 +669,10 @@ package bf_table_test_pkg;
         end else begin
           int table_index;
           bit family;
+          int vrf_pick;
           family = IPV6_EN ? 1'($urandom_range(1)) : 1'b0;
-          p = table_stim.random_prefix(VRF_W'(route_vrfs[$urandom_range(route_vrfs.size() - 1)]), family, table_stim.group_entries);
+          vrf_pick = $urandom_range(route_vrfs.size() - 1);
+          p = table_stim.random_prefix(VRF_W'(route_vrfs[vrf_pick]), family, table_stim.group_entries);
           table_index = host_table(p);
           if (table_index != 0 && state.find(p.vrf, p.family, p.addr, p.len) < 0 &&
               !in_use[table_index - 1].exists(prefix_id(p))) begin
@@ -1004,7 +1019,9 @@ package bf_table_test_pkg;
         b = new(16'(number++));
         while (b.records.size() < 8) begin
           prefix_s p;
-          p.vrf = VRF_W'(route_vrfs[$urandom_range(route_vrfs.size() - 1)]);
+          int vrf_pick;
+          vrf_pick = $urandom_range(route_vrfs.size() - 1);
+          p.vrf = VRF_W'(route_vrfs[vrf_pick]);
           p.family = IPV6_EN ? 1'($urandom_range(3) == 0) : 1'b0;
           p.len = p.family ? 128 : 32;
           p.addr = p.family ? table_stim.random_address() : {96'b0, $urandom};
@@ -1325,15 +1342,18 @@ package bf_table_test_pkg;
     // a lookup that reads the target, or any lookup whose reads of it are known
     function request_t window_request(target_s target, bit onto, output int counted);
       request_t q;
+      int pick;
       // with no lookup known to miss a host row, every lookup reads it
       if ((onto || (target.table_id inside {TABLE_CODE_HOST_A, TABLE_CODE_HOST_B} && off_pool.size() == 0)) && onto_pool.size() > 0) begin
-        q = onto_pool[$urandom_range(onto_pool.size() - 1)];
+        pick = $urandom_range(onto_pool.size() - 1);
+        q = onto_pool[pick];
         q.tag = table_stim.next_tag++;
         counted = reads_target(q, target);
         return q;
       end
       if (!onto && off_pool.size() > 0) begin
-        q = off_pool[$urandom_range(off_pool.size() - 1)];
+        pick = $urandom_range(off_pool.size() - 1);
+        q = off_pool[pick];
         q.tag = table_stim.next_tag++;
         counted = reads_target(q, target);
         return q;
@@ -1362,6 +1382,7 @@ package bf_table_test_pkg;
       case (table_id)
         0, 1, 2, 3, 4, 5: begin
           longint keys[$];
+          int pick;
           for (int tries = 0; tries < 3000 && keys.size() == 0; tries++) begin
             request_t q;
             longint path[$];
@@ -1375,7 +1396,8 @@ package bf_table_test_pkg;
             return target;
           end
           target.level = table_id;
-          target.addr = int'(keys[$urandom_range(keys.size() - 1)] & 64'hFFFF_FFFF);
+          pick = $urandom_range(keys.size() - 1);
+          target.addr = int'(keys[pick] & 64'hFFFF_FFFF);
         end
         TABLE_CODE_GROUP, TABLE_CODE_NH: begin
           for (int tries = 0; tries < 1000; tries++) begin
@@ -1444,14 +1466,18 @@ package bf_table_test_pkg;
           bf_tables t;
           int tuples[$];
           acl_rule_s rule;
+          int pick;
+          int rule_pick;
           t = model.tables[epoch];
           foreach (t.acl.rules[n]) if (t.acl.rules[n].size() > 0) tuples.push_back(n);
           if (tuples.size() == 0) begin
             target.table_id = -1;
             return target;
           end
-          target.tuple = tuples[$urandom_range(tuples.size() - 1)];
-          rule = t.acl.rules[target.tuple][$urandom_range(t.acl.rules[target.tuple].size() - 1)];
+          pick = $urandom_range(tuples.size() - 1);
+          target.tuple = tuples[pick];
+          rule_pick = $urandom_range(t.acl.rules[target.tuple].size() - 1);
+          rule = t.acl.rules[target.tuple][rule_pick];
           target.way = $urandom_range(1);
           target.key = rule.key;
           target.bucket = acl_bucket(rule.key, target.way);
@@ -1501,13 +1527,17 @@ package bf_table_test_pkg;
           int base;
           int width;
           int first;
+          int offset;
           backdoor.group(0, target.addr, 1'b0, group_code);
           clean = ECC_WORD_W'(group_code);
           base = (target.member < 0) ? 0 : 13 + 22 * target.member;
           width = (target.member < 0) ? SIZE_CODE_W : MEMBER_CODE_W;
           first = $urandom_range(width - 1);
           group_code[base + first] ^= 1'b1;
-          if (bits == 2) group_code[base + (first + $urandom_range(width - 1, 1)) % width] ^= 1'b1;
+          if (bits == 2) begin
+            offset = $urandom_range(width - 1, 1);
+            group_code[base + (first + offset) % width] ^= 1'b1;
+          end
           backdoor.group(0, target.addr, 1'b1, group_code);
           if (bits == 2 && target.member < 0) model.bad_group_size[target.addr] = 1'b1;
           if (bits == 2 && target.member >= 0) model.bad_member[(longint'(target.addr) << 8) | target.member] = 1'b1;
@@ -1515,11 +1545,15 @@ package bf_table_test_pkg;
         TABLE_CODE_NH: begin
           bit [NH_CODE_W-1:0] nh_code;
           int first;
+          int offset;
           backdoor.nh(0, target.addr, 1'b0, nh_code);
           clean = ECC_WORD_W'(nh_code);
           first = $urandom_range(NH_CODE_W - 1);
           nh_code[first] ^= 1'b1;
-          if (bits == 2) nh_code[(first + $urandom_range(NH_CODE_W - 1, 1)) % NH_CODE_W] ^= 1'b1;
+          if (bits == 2) begin
+            offset = $urandom_range(NH_CODE_W - 1, 1);
+            nh_code[(first + offset) % NH_CODE_W] ^= 1'b1;
+          end
           backdoor.nh(0, target.addr, 1'b1, nh_code);
           if (bits == 2) model.bad_nh[target.addr] = 1'b1;
         end
@@ -1808,6 +1842,7 @@ package bf_table_test_pkg;
         int roll;
         int tuple;
         bf_record r;
+        int pick;
         roll = $urandom_range(99);
         tuple = $urandom_range(TUPLES - 1);
         if (roll < 45) begin
@@ -1818,12 +1853,14 @@ package bf_table_test_pkg;
           touched[tuple] = 1'b1;
         end else if (roll < 65) begin
           if (state.acl.rules[tuple].size() == 0) continue;
-          r = acl_stim.rule_record(1'b0, tuple, state.acl.rules[tuple][$urandom_range(state.acl.rules[tuple].size() - 1)].key,
+          pick = $urandom_range(state.acl.rules[tuple].size() - 1);
+          r = acl_stim.rule_record(1'b0, tuple, state.acl.rules[tuple][pick].key,
                                    table_stim.nh_entries, table_stim.group_entries);
           if ($urandom_range(3) == 0 && state.acl.tuples[tuple].src_mode == ACL_PORT_EXACT) r.acl_key.src_port ^= 16'h0100;
         end else if (roll < 80) begin
           if (state.acl.rules[tuple].size() == 0) continue;
-          r = acl_stim.rule_record(1'b1, tuple, state.acl.rules[tuple][$urandom_range(state.acl.rules[tuple].size() - 1)].key,
+          pick = $urandom_range(state.acl.rules[tuple].size() - 1);
+          r = acl_stim.rule_record(1'b1, tuple, state.acl.rules[tuple][pick].key,
                                    table_stim.nh_entries, table_stim.group_entries);
         end else if (roll < 86) begin
           r = acl_stim.range_record($urandom_range(1), $urandom_range(PORT_RANGES - 1), 1'b0);

@@ -216,8 +216,10 @@ package bf_test_pkg;
       bf_card_agent a;
       a = agents[card];
       for (int i = 0; i < count && !feed_stop; i++) begin
+        int epoch;
         while (a.requests.size() >= 16 && !feed_stop) @(negedge clock_if.clk);
-        a.requests.push_back(stim.random_request(a.model.tables[$urandom_range(1)], vrfs, 1'b1));
+        epoch = $urandom_range(1);
+        a.requests.push_back(stim.random_request(a.model.tables[epoch], vrfs, 1'b1));
       end
     endtask
 
@@ -920,7 +922,9 @@ package bf_test_pkg;
         state = a.model.shadow().copy();
         while (b.routes() < 1024) begin
           prefix_s p;
-          p = stim.random_prefix(VRF_W'(vrfs[$urandom_range(vrfs.size() - 1)]), IPV6_EN ? 1'($urandom_range(1)) : 1'b0,
+          int vrf_pick;
+          vrf_pick = $urandom_range(vrfs.size() - 1);
+          p = stim.random_prefix(VRF_W'(vrfs[vrf_pick]), IPV6_EN ? 1'($urandom_range(1)) : 1'b0,
                                  stim.group_entries);
           if (state.find(p.vrf, p.family, p.addr, p.len) >= 0) continue;
           state.add(p);

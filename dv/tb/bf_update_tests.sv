@@ -223,11 +223,15 @@ package bf_update_test_pkg;
     function request_t focus_request(int card);
       request_t q;
       bf_card_agent a;
+      int epoch;
       a = agents[card];
-      q = stim.random_request(a.model.tables[$urandom_range(1)], all_vrfs, IPV6_EN);
+      epoch = $urandom_range(1);
+      q = stim.random_request(a.model.tables[epoch], all_vrfs, IPV6_EN);
       if (focus.size() > 0 && $urandom_range(9) != 0) begin
         prefix_s p;
-        p = focus[$urandom_range(focus.size() - 1)];
+        int pick;
+        pick = $urandom_range(focus.size() - 1);
+        p = focus[pick];
         q.vrf = p.vrf;
         if (REDUCED && $urandom_range(7) == 0) q.vrf = p.vrf | VRF_W'($urandom_range(15) << VRF_IDX_W);
         q.family = p.family;
@@ -1111,9 +1115,12 @@ package bf_update_test_pkg;
       for (int i = 0; i < changes; i++) begin
         prefix_s p;
         bit family;
+        int vrf_pick;
         family = IPV6_EN ? 1'(i % 2) : 1'b0;
-        do p = stim.random_prefix(VRF_W'(vrfs[$urandom_range(vrfs.size() - 1)]), family, stim.group_entries);
-        while (state.find(p.vrf, p.family, p.addr, p.len) >= 0);
+        do begin
+          vrf_pick = $urandom_range(vrfs.size() - 1);
+          p = stim.random_prefix(VRF_W'(vrfs[vrf_pick]), family, stim.group_entries);
+        end while (state.find(p.vrf, p.family, p.addr, p.len) >= 0);
         state.add(p);
         added.push_back(p);
       end
