@@ -1272,7 +1272,8 @@ package bf_model_pkg;
     TAKE_HOLD,
     TAKE_REPEAT,
     TAKE_ERROR,
-    TAKE_LOST
+    TAKE_LOST,
+    TAKE_STALE
   } take_e;
 
   // participant decision table
@@ -1290,6 +1291,7 @@ package bf_model_pkg;
     int errors;
     int repeats;
     int holds;
+    int stale_commits;
 
     // the coordinator's finished record, and the last batch this card voted YES on
     bit finished;
@@ -1317,6 +1319,7 @@ package bf_model_pkg;
       errors = 0;
       repeats = 0;
       holds = 0;
+      stale_commits = 0;
       finished = 1'b0;
       finished_batch = '0;
       finished_decision = DECISION_NONE;
@@ -1390,6 +1393,13 @@ package bf_model_pkg;
         repeats++;
         return TAKE_REPEAT;
       end
+
+      // a COMMIT older than the last decided batch, which recovery can send to every card for a lagging one
+      if (kind == FRM_COMMIT && last_decision != DECISION_NONE && earlier(batch, last_batch)) begin
+        stale_commits++;
+        return TAKE_STALE;
+      end
+
       if (open && open_batch == batch) begin
         open = 1'b0;
         held = 1'b0;

@@ -37,6 +37,7 @@ package bf_protocol_test_pkg;
         "recovery_cut_unmask": test_recovery_cut_link(1'b1);
         "lagging_abort": test_lagging_abort();
         "lagging_reset": test_lagging_reset();
+        "lagging_recovery": test_lagging_recovery();
         "pool_reserve": test_pool_reserve();
         default: super.run_more();
       endcase
@@ -464,6 +465,298 @@ package bf_protocol_test_pkg;
       for (int c = 1; c < card_count; c++) check_reachable(c);
       traffic_off(all_cards);
       check(cover_count("finished_record_out_of_sync") > 0, "model: no batch discarded out of sync");
+    endtask
+
+    // first STATUS or VOTE that a card sent to the supervisor's current incarnation, from a place in the fabric log on
+    function bit report_from(int card, int log_start, output frame_t report);
+      report = '0;
+      for (int i = log_start; i < fabric.log.size(); i++) begin
+        frame_t f;
+        f = fabric.log[i].body();
+        if (fabric.log[i].source == card && (f.header.kind == FRM_STATUS || f.header.kind == FRM_VOTE) &&
+            f.peer_incarnation == supervisor_incarnation()) begin
+          report = f;
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // card 2 misses COMMIT 3 and card 1 loses its acknowledgement, so both lag and batch 4 aborts on them; card 1 learns
+    // that from the finished record and settles batch 4 once it is written, after it has reported to the recovery that
+    // follows a supervisor reset, so the COMMIT of 3 that recovery sends is older than card 1's last decided batch
+    task test_lagging_recovery();
+      int leading;
+      int lagging;
+      int pair;
+      int lines;
+      int ack_wait;
+      int log_start;
+      int flips_before[CARDS];
+      int flips_mid[CARDS];
+      longint unsigned activation;
+      bit [31:0] outcome[CARDS];
+      bit [31:0] status;
+      bit [31:0] low;
+      bit [31:0] high;
+      frame_t report;
+      bf_batch third;
+      bf_batch dropped;
+      bf_batch fifth;
+      bf_batch sixth;
+      if (!COORD_EN) begin
+        check(1'b0, "lagging_recovery needs the coordinator build");
+        return;
+      end
+      leading = 1;
+      lagging = 2;
+      pair = (1 << leading) | (1 << lagging);
+      ack_wait = 4000;
+      min_results = 20000;
+      chassis_start();
+      lines = all_cards & ~(1 << SUPERVISOR);
+      for (int c = 0; c < card_count; c++) flips_before[c] = agents[c].flips;
+
+      // batch 3, card 2 cut off after its vote and card 1 as it takes the COMMIT
+      agents[SUPERVISOR].reg_write(REG_COORD_ACK_WAIT, 32'(ack_wait));
+      third = stim.random_batch(agents[leading].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd3);
+      deliver_batch(all_cards, third, BATCH_PREPARED);
+      fabric.hold_kind = FRM_COMMIT;
+      fabric.hold_target = lagging;
+      fabric.hold_cycles = 1_000_000;
+      fabric.clear_decisions();
+      fork
+        decide(all_cards, all_cards & ~(1 << lagging), 16'd3, 400000, outcome);
+        begin
+          int n;
+          n = 0;
+          while (fabric.votes_yes[lagging] == 0 && n < 200000) begin
+            @(negedge clock_if.clk);
+            n++;
+          end
+          repeat (fabric.max_delay + 40) @(negedge clock_if.clk);
+          fabric.cut_link(lagging);
+        end
+        begin
+          int n;
+          n = 0;
+          while (!agents[leading].pending && n < 400000) begin
+            @(negedge clock_if.clk);
+            n++;
+          end
+          // the acknowledgement leaves the card some cycles after the COMMIT's last beat, so it is lost with the link
+          check(agents[leading].pending, "COMMIT of batch 3 did not reach card 1");
+          fabric.cut_link(leading);
+        end
+      join
+      activation = fabric.commit_time;
+      fabric.hold_kind = -1;
+      expect_outcome(all_cards & ~(1 << lagging), outcome, 1'b1, 16'd3);
+      begin
+        int n;
+        n = 0;
+        do begin
+          agents[SUPERVISOR].reg_read(REG_COORD_STATUS, status);
+          if (status[2:0] != 3'd0) agents[SUPERVISOR].wait_cycles(256);
+          n += 256;
+        end while (status[2:0] != 3'd0 && n < 4 * ack_wait + 20000);
+      end
+      check(status[2:0] == 3'd0 && status[8] && status[5:4] == DECISION_COMMIT && status[31:16] == 16'd3,
+            $sformatf("COORD_STATUS %h, expected batch 3 committed without every acknowledgement", status));
+      agents[SUPERVISOR].reg_expect(REG_COORD_UNACKED, 32'(pair), 32'hFFFF_FFFF, "COORD_UNACKED after batch 3");
+      settle(all_cards & ~(1 << lagging), 400000);
+      check(agents[lagging].batch_open && agents[lagging].flips == flips_before[lagging],
+            $sformatf("model: card %0d took the COMMIT of batch 3 over a cut link", lagging));
+      check_protocol(all_cards & ~(1 << lagging), "after batch 3");
+      clear_irqs(all_cards & ~(1 << lagging));
+      note($sformatf("batch 3 committed at %0d, cards %0d and %0d lag", activation, leading, lagging));
+
+      // batch 4 asks the two lagging cards alone, which count as NACK votes and get no frame of it
+      dropped = stim.random_batch(agents[leading].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd4);
+      fifth = stim.random_batch(agents[leading].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd5);
+      start_commit(pair, 16'd4, 20000);
+      begin
+        int n;
+        n = 0;
+        do begin
+          agents[SUPERVISOR].reg_read(REG_COORD_STATUS, status);
+          if (status[2:0] != 3'd0 || status[31:16] != 16'd4) agents[SUPERVISOR].wait_cycles(256);
+          n += 256;
+        end while ((status[2:0] != 3'd0 || status[31:16] != 16'd4) && n < 4 * ack_wait + 20000);
+      end
+      check(status[2:0] == 3'd0 && status[5:4] == DECISION_ABORT && status[31:16] == 16'd4,
+            $sformatf("COORD_STATUS %h, expected batch 4 aborted", status));
+      agents[SUPERVISOR].reg_expect(REG_COORD_VOTES, {16'(pair), 16'h0}, 32'hFFFF_FFFF, "COORD_VOTES of batch 4");
+      agents[SUPERVISOR].reg_expect(REG_COORD_UNACKED, 32'(pair), 32'hFFFF_FFFF, "COORD_UNACKED after batch 4");
+      foreach (fabric.log[i]) begin
+        frame_t f;
+        f = fabric.log[i].body();
+        if (fabric.log[i].source == SUPERVISOR && pair[f.header.dst] && f.info.batch == 16'd4 &&
+            (f.header.kind == FRM_PREPARE || f.header.kind == FRM_COMMIT || f.header.kind == FRM_ABORT))
+          check(1'b0, $sformatf("lagging card %0d was sent %s", f.header.dst, fabric.log[i].text()));
+      end
+
+      // card 1 acknowledges a copy of COMMIT 3 once its link returns, and the STATUS request that ends its lag
+      // carries batch 4's abort
+      fabric.restore_link(leading);
+      begin
+        int n;
+        n = 0;
+        do begin
+          agents[SUPERVISOR].reg_read(REG_COORD_UNACKED, status);
+          if (status != 32'(1 << lagging)) agents[SUPERVISOR].wait_cycles(256);
+          n += 256;
+        end while (status != 32'(1 << lagging) && n < 100000);
+        check(status == 32'(1 << lagging), $sformatf("COORD_UNACKED %h long after card %0d came back", status, leading));
+      end
+      begin
+        int n;
+        n = 0;
+        while (!(agents[leading].model.part.finished && agents[leading].model.part.finished_batch == 16'd4) && n < 20000) begin
+          @(negedge clock_if.clk);
+          n++;
+        end
+      end
+      check(agents[leading].model.part.finished && agents[leading].model.part.finished_batch == 16'd4 &&
+            agents[leading].model.part.finished_decision == DECISION_ABORT,
+            $sformatf("card %0d was sent no finished record of batch 4 aborted", leading));
+      agents[leading].reg_read(REG_PART_STATUS, status);
+      check(status[1:0] == DECISION_COMMIT && status[31:16] == 16'd3 && !status[2] && !status[6],
+            $sformatf("card %0d: PART_STATUS %h, expected batch 3 committed as its last decision", leading, status));
+      check_protocol(1 << leading, "after it left the lagging cards");
+      agents[leading].wait_cycles(2000);
+      note($sformatf("batch 4 aborted on the lag, card %0d knows it from the finished record", leading));
+
+      // the supervisor forgets the lag and the finished record, and its recovery waits for card 2
+      reset_card(SUPERVISOR);
+      check_empty(SUPERVISOR);
+      fabric.closed[SUPERVISOR] = 1'b0;
+      send_all(lines & ~(1 << leading), fifth);
+      log_start = fabric.log.size();
+      start_commit(lines, 16'd5, 20000);
+      begin
+        int n;
+        n = 0;
+        while (!report_from(leading, log_start, report) && n < 200000) begin
+          @(negedge clock_if.clk);
+          n++;
+        end
+      end
+      check(report_from(leading, log_start, report), $sformatf("card %0d did not report to recovery", leading));
+      check(report.info.last_decision == DECISION_COMMIT && report.info.last_batch == 16'd3 && report.info.batch == '0 &&
+            report.info.vote == VOTE_NONE && report.time_ns == activation,
+            $sformatf("card %0d reported last %0d/%0d batch %0d vote %0d time %0d, expected batch 3 committed at %0d",
+                      leading, report.info.last_batch, report.info.last_decision, report.info.batch, report.info.vote,
+                      report.time_ns, activation));
+
+      // batch 4 is written to card 1 only now, and the finished record settles it as aborted
+      agents[leading].send_batch(dropped);
+      begin
+        int n;
+        n = 0;
+        do begin
+          agents[leading].reg_read(REG_PART_STATUS, status);
+          if (status[31:16] != 16'd4) agents[leading].wait_cycles(64);
+          n += 64;
+        end while (status[31:16] != 16'd4 && n < 400000);
+      end
+      check(status[31:16] == 16'd4 && status[1:0] == DECISION_ABORT && !status[7],
+            $sformatf("card %0d: PART_STATUS %h, expected batch 4 aborted from the finished record", leading, status));
+      agents[leading].settle_finished(agents[leading].now);
+      check(!agents[leading].batch_open && agents[leading].model.part.last_batch == 16'd4 &&
+            agents[leading].model.part.last_decision == DECISION_ABORT,
+            $sformatf("model: card %0d did not settle batch 4 from the finished record", leading));
+      agents[leading].send_batch(fifth);
+      agents[leading].wait_batch_state(BATCH_PREPARED, 400000, status);
+      check(status[2:0] == BATCH_PREPARED && status[31:16] == 16'd5,
+            $sformatf("card %0d: BATCH_STATUS %h, expected batch 5 prepared", leading, status));
+      expect_irq(leading, IRQ_OUT_OF_SYNC, 1'b0, "after batch 4 settled");
+      check_protocol(1 << leading, "after batch 4 settled");
+      clear_irqs(1 << leading);
+      check(decision_count(FRM_COMMIT, 16'd3, supervisor_incarnation(), -1) == 0 &&
+            decision_count(FRM_ABORT, 16'd3, supervisor_incarnation(), -1) == 0,
+            "recovery decided batch 3 before card 2 reported");
+
+      // card 2 reports, recovery sends COMMIT 3 at card 1's time
+      // PREPARE 5 is held back from card 1 so that the state the stale COMMIT left is read before batch 5 moves on
+      fabric.hold_kind = FRM_PREPARE;
+      fabric.hold_target = leading;
+      fabric.hold_cycles = 4000;
+      fabric.restore_link(lagging);
+      wait_flips(1 << lagging, flips_before, 1, 200000, "card 2 on the COMMIT of batch 3 from recovery");
+      check(fabric.commit_seen && fabric.commit_batch == 16'd3 && fabric.commit_time == activation,
+            $sformatf("recovery sent COMMIT of batch %0d at %0d, expected batch 3 at %0d", fabric.commit_batch,
+                      fabric.commit_time, activation));
+      check(agents[lagging].late_expected, $sformatf("card %0d received the COMMIT of batch 3 before its time", lagging));
+      agents[lagging].reg_read(REG_PART_TIME_LO, low);
+      agents[lagging].reg_read(REG_PART_TIME_HI, high);
+      check({high, low} == activation, $sformatf("card %0d: PART_TIME %0d, batch 3 was armed for %0d", lagging, {high, low},
+                                                 activation));
+      expect_irq(lagging, IRQ_LATE, 1'b1, "after the COMMIT of batch 3 from recovery");
+      expect_irq(lagging, IRQ_COMMIT, 1'b1, "after the COMMIT of batch 3 from recovery");
+      begin
+        int n;
+        n = 0;
+        while (agents[leading].model.part.stale_commits == 0 && n < 200000) begin
+          @(negedge clock_if.clk);
+          n++;
+        end
+      end
+      check(agents[leading].model.part.stale_commits > 0, $sformatf("COMMIT of batch 3 did not reach card %0d", leading));
+      note($sformatf("card %0d took the COMMIT of batch 3 at edge %0d", leading, agents[leading].stale_edge));
+      agents[leading].wait_cycles(32);
+      agents[leading].reg_read(REG_PART_STATUS, status);
+      check(status[1:0] == DECISION_ABORT && status[31:16] == 16'd4 && !status[2],
+            $sformatf("card %0d: PART_STATUS %h after the stale COMMIT of batch 3, expected batch 4 aborted and nothing armed",
+                      leading, status));
+      agents[leading].reg_read(REG_BATCH_STATUS, status);
+      check(status[2:0] == BATCH_PREPARED && status[31:16] == 16'd5,
+            $sformatf("card %0d: BATCH_STATUS %h after the stale COMMIT of batch 3, expected batch 5 prepared", leading, status));
+      agents[leading].reg_read(REG_IRQ_STATUS, status);
+      check(!status[IRQ_COMMIT] && !status[IRQ_ABORT] && !status[IRQ_LATE],
+            $sformatf("card %0d: IRQ_STATUS %h after the stale COMMIT of batch 3, expected no decision", leading, status));
+      check(agents[leading].flips == flips_before[leading] + 1,
+            $sformatf("card %0d flipped on the stale COMMIT of batch 3", leading));
+      check_protocol(lines, "after the COMMIT of batch 3 from recovery");
+      fabric.hold_kind = -1;
+      note($sformatf("card %0d activated batch 3 late, card %0d kept batch 4 as its last decision", lagging, leading));
+
+      // batch 5, prepared by recovery, commits on every line card
+      for (int c = 0; c < card_count; c++) flips_mid[c] = agents[c].flips;
+      wait_flips(lines, flips_mid, 1, 600000, "batch 5 after recovery");
+      for (int c = 0; c < card_count; c++)
+        if (lines[c])
+          check(agents[c].flip_edge == agents[leading].flip_edge,
+                $sformatf("card %0d activated batch 5 at edge %0d, card %0d at %0d", c, agents[c].flip_edge, leading,
+                          agents[leading].flip_edge));
+      settle(lines, 100000);
+      agents[SUPERVISOR].reg_read(REG_COORD_STATUS, status);
+      check(status[6] && status[5:4] == DECISION_COMMIT && status[31:16] == 16'd5,
+            $sformatf("COORD_STATUS %h after recovery and batch 5", status));
+      agents[SUPERVISOR].reg_expect(REG_COORD_UNACKED, 32'h0, 32'hFFFF_FFFF, "COORD_UNACKED after recovery");
+      check_protocol(lines, "after batch 5");
+      check_epochs(lines);
+      clear_irqs(lines);
+
+      // and so does the next one
+      sixth = stim.random_batch(agents[leading].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd6);
+      deliver_batch(lines, sixth, BATCH_PREPARED);
+      coordinate(lines, 16'd6, lead, 400000, 600000, outcome);
+      expect_outcome(lines, outcome, 1'b1, 16'd6);
+      settle(lines, 400000);
+      for (int c = 0; c < card_count; c++)
+        if (lines[c])
+          check(agents[c].flip_edge == agents[leading].flip_edge,
+                $sformatf("card %0d activated batch 6 at edge %0d, card %0d at %0d", c, agents[c].flip_edge, leading,
+                          agents[leading].flip_edge));
+      check_protocol(lines, "after batch 6");
+      check_epochs(lines);
+      same_tables(lagging, leading);
+      wait_coordinator_idle();
+      cover_hit("stale_commit_after_recovery");
+      for (int c = 1; c < card_count; c++) check_reachable(c);
+      traffic_off(all_cards);
+      check(cover_count("stale_commit_ignored") > 0, "model: no stale COMMIT ignored");
     endtask
 
     // one route under each of count distinct nodes of a level, from the active trees of the supervisor

@@ -84,6 +84,7 @@ package bf_tb_pkg;
     bit late_expected;
     longint flip_edge;
     int flips;
+    longint stale_edge;
 
     // batches written behind the open one
     bf_batch queued[$];
@@ -120,6 +121,7 @@ package bf_tb_pkg;
       late_expected = 1'b0;
       flip_edge = -1;
       flips = 0;
+      stale_edge = -1;
     endfunction
 
     function bit in_reset();
@@ -222,7 +224,13 @@ package bf_tb_pkg;
     // k is the edge that took the COMMIT's last beat, or for the supervisor's own participant the edge at which the
     // testbench learned of the decision, which must then leave the activation exact
     function void commit_delivered(bit [BATCH_W-1:0] batch, longint unsigned activation, longint k, bit internal = 1'b0);
-      if (model.part.decide(FRM_COMMIT, batch) != TAKE_ARM) return;
+      take_e take;
+      take = model.part.decide(FRM_COMMIT, batch);
+      if (take == TAKE_STALE) begin
+        stale_edge = k;
+        cover_hit("stale_commit_ignored");
+      end
+      if (take != TAKE_ARM) return;
       arm(batch, activation, k, internal ? 0 : SPEC_COMMIT_FLIP);
     endfunction
 
