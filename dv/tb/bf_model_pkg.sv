@@ -1291,7 +1291,7 @@ package bf_model_pkg;
     int errors;
     int repeats;
     int holds;
-    int stale_commits;
+    int stale_decisions;
 
     // the coordinator's finished record, and the last batch this card voted YES on
     bit finished;
@@ -1319,7 +1319,7 @@ package bf_model_pkg;
       errors = 0;
       repeats = 0;
       holds = 0;
-      stale_commits = 0;
+      stale_decisions = 0;
       finished = 1'b0;
       finished_batch = '0;
       finished_decision = DECISION_NONE;
@@ -1394,12 +1394,6 @@ package bf_model_pkg;
         return TAKE_REPEAT;
       end
 
-      // a COMMIT older than the last decided batch, which recovery can send to every card for a lagging one
-      if (kind == FRM_COMMIT && last_decision != DECISION_NONE && earlier(batch, last_batch)) begin
-        stale_commits++;
-        return TAKE_STALE;
-      end
-
       if (open && open_batch == batch) begin
         open = 1'b0;
         held = 1'b0;
@@ -1410,6 +1404,12 @@ package bf_model_pkg;
           committed_batch = batch;
         end
         return (kind == FRM_COMMIT) ? TAKE_ARM : TAKE_DISCARD;
+      end
+
+      // a decision for a batch before the last decided one, such as the COMMIT that recovery sends for a lagging card
+      if (last_decision != DECISION_NONE && earlier(batch, last_batch)) begin
+        stale_decisions++;
+        return TAKE_STALE;
       end
 
       // a held ABORT is the last decision at once, also behind an earlier batch that waits to be settled

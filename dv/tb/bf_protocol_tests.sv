@@ -697,12 +697,12 @@ package bf_protocol_test_pkg;
       begin
         int n;
         n = 0;
-        while (agents[leading].model.part.stale_commits == 0 && n < 200000) begin
+        while (agents[leading].model.part.stale_decisions == 0 && n < 200000) begin
           @(negedge clock_if.clk);
           n++;
         end
       end
-      check(agents[leading].model.part.stale_commits > 0, $sformatf("COMMIT of batch 3 did not reach card %0d", leading));
+      check(agents[leading].model.part.stale_decisions > 0, $sformatf("COMMIT of batch 3 did not reach card %0d", leading));
       note($sformatf("card %0d took the COMMIT of batch 3 at edge %0d", leading, agents[leading].stale_edge));
       agents[leading].wait_cycles(32);
       agents[leading].reg_read(REG_PART_STATUS, status);

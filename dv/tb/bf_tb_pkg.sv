@@ -278,7 +278,10 @@ package bf_tb_pkg;
     endfunction
 
     function void abort_delivered(bit [BATCH_W-1:0] batch);
-      if (model.part.decide(FRM_ABORT, batch) != TAKE_DISCARD) return;
+      take_e take;
+      take = model.part.decide(FRM_ABORT, batch);
+      if (take == TAKE_STALE) cover_hit("stale_abort_ignored");
+      if (take != TAKE_DISCARD) return;
       cover_hit("abort_seen");
       discard_open();
     endfunction
