@@ -126,7 +126,7 @@ Weaknesses
 - The guaranteed delete batch of the reduced build is 4 route deletes, not one sorter chunk of 64, because a chunk can need 256 copies at level 5 and the reduced level 5 would then keep half of its 512 nodes in reserve and leave 256 leaves for trees such as those of ``top_update_rate_loaded``, which hold about 2,000 routes after its timed batch. The default size keeps the full guarantee.
 - The bound of four copies a level for each route delete rests on reading the route engine (two boundary paths, one rebalanced sibling for each removed endpoint, joins that allocate nothing). No test searches for a delete that copies more. ``unit_mem`` checks the reserve rule at the bound in the pool alone, and ``top_pool_exhaust`` (seed 1) commits the guaranteed batch of 4 deletes under distinct level-4 nodes of a line card whose level 4 has only its reserve of 16 free. There no batch of 64 deletes was refused, so its fallback to guaranteed batches did not run.
 
-- In the Verilator build of ``unit_sort``, a route copied from the testbench's pool with ``$urandom`` in the index came out as words of several routes, because the index was drawn again for each word of the record. Every unit testbench now draws such an index before the copy. The top-level testbench still picks records this way (``bf_mixed_tests.sv``, ``bf_recovery_tests.sv``, ``bf_sorted_tests.sv`` and ``bf_tests.sv``), so its Verilator rows may send records that the model never made. It was not changed.
+- The testbench's participant model settles a held batch from the finished record only when a PREPARE or STATUS request arrives. A batch written after its record, as in ``top_lagging_recovery``, is settled in the model by the test once PART_STATUS shows the decision.
 - Dropped receive frames are counted only by the simulation checker, not in a register.
 - The route engine's write queues drain from the leaves up, so the root of a changed path reaches its bank a frame or more after its leaf, and a walk that probes right after an operation meets a stale path and repeats its probe more often. With the testbench of ``unit_build_tree`` before this order was added (seed 1), the sorted rate went from 90 to 95 cycles a route and the rate one route at a time from 94 to 95.
 - The leaf-run merge saves work only where a chunk puts several endpoints into one leaf. The 1,024 random routes of ``top_update_rate`` are spread over 16 trees, so a chunk of 64 seldom does, and there the engine's handling of every endpoint event costs about as much as the merge saves.
