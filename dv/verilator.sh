@@ -52,15 +52,29 @@ name="${name}_$(echo "${sources[*]}" | cksum | cut -d' ' -f1)"
 dir="$root/$name"
 mkdir -p "$dir"
 
-# The generated C++ is split into small files and functions and compiled four at a time, so the
-# compiler stays within memory. Testbench tasks marked no_inline_task still read and write module
-# variables, which the timing scheduler handles, so IMPURE is off.
+# The generated C++ is split into small files and functions, so the compiler stays within
+# memory. Testbench tasks marked no_inline_task still read and write module variables, which the
+# timing scheduler handles, so IMPURE is off.
 # Loops of up to 1,024 passes are unrolled, so that the hash matrices and the SECDED position
 # functions fold into constants at build time instead of running in every cycle. With this and
 # -O2, top_ecc takes 46 s of CPU where it took 354 s.
 flags=(--cc --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -Wno-IMPURE
-  --unroll-count 1024 -MAKEFLAGS OPT_FAST=-O2
-  --output-split 20000 --output-split-cfuncs 2000 --build --build-jobs "${VERILATOR_JOBS:-4}")
+  --unroll-count 1024 --output-split 20000 --output-split-cfuncs 2000)
+opt="${VERILATOR_OPT:--O2}"
+jobs="${VERILATOR_JOBS:-4}"
+
+# Verilator exits before the C++ compile starts, because it stays resident with several GB for a
+# card library, which would otherwise sit beside every compile job.
+verilate() {
+  local log="$1"
+  shift
+  /usr/bin/time -v verilator "$@" >> "$log" 2>&1
+}
+compile() {
+  local obj="$1" prefix="$2" target="$3" log="$4"
+  echo "make -C $obj -f $prefix.mk -j $jobs OPT_FAST=$opt $target" >> "$log"
+  /usr/bin/time -v make -C "$obj" -f "$prefix.mk" -j "$jobs" OPT_FAST="$opt" "$target" >> "$log" 2>&1
+}
 testbench_defines=()
 block_defines=()
 for d in "${defines[@]}"; do
@@ -88,8 +102,9 @@ build_block() {
   fi
   echo "verilator ${flags[*]} ${block_defines[*]} --lib-create $module --top-module $module ${design[*]} $block" \
     > "$block_dir/build.log"
-  if /usr/bin/time -v verilator "${flags[@]}" "${block_defines[@]}" --lib-create "$module" --top-module "$module" \
-       -Mdir "$block_dir/obj" "${design[@]}" "$block" ${VERILATOR_FLAGS:-} >> "$block_dir/build.log" 2>&1 \
+  if verilate "$block_dir/build.log" "${flags[@]}" "${block_defines[@]}" --lib-create "$module" --top-module "$module" \
+       -Mdir "$block_dir/obj" "${design[@]}" "$block" ${VERILATOR_FLAGS:-} \
+     && compile "$block_dir/obj" "V$module" "lib$module.a" "$block_dir/build.log" \
      && [ -e "$block_dir/obj/lib$module.a" ]; then
     touch "$block_dir/built"
   else
@@ -108,8 +123,9 @@ build() {
     testbench+=("$block_dir/obj/$module.sv" "$(realpath "$block_dir/obj/lib$module.a")")
   fi
   echo "verilator ${flags[*]} ${testbench_defines[*]} --exe --main --top-module $top ${testbench[*]}" > "$dir/build.log"
-  /usr/bin/time -v verilator "${flags[@]}" "${testbench_defines[@]}" --exe --main --top-module "$top" -Mdir "$dir/obj" \
-    "${testbench[@]}" ${VERILATOR_FLAGS:-} >> "$dir/build.log" 2>&1
+  verilate "$dir/build.log" "${flags[@]}" "${testbench_defines[@]}" --exe --main --top-module "$top" -Mdir "$dir/obj" \
+    "${testbench[@]}" ${VERILATOR_FLAGS:-} \
+    && compile "$dir/obj" "V$top" default "$dir/build.log"
 }
 
 lock="$root/build.lock"

@@ -16,7 +16,7 @@ for a in "$@"; do
 done
 
 export VERILATOR_JOBS="$jobs"
-export VERILATOR_FLAGS="${VERILATOR_FLAGS:-} -MAKEFLAGS OPT_FAST=$opt"
+export VERILATOR_OPT="$opt"
 
 # MEMSLOT is a command that waits until GB of the machine's memory can be had, then runs the rest
 if [ -n "${MEMSLOT:-}" ]; then
