@@ -16,13 +16,14 @@ grep -v '^\s*#' "$list" | grep -v '^\s*$' | \
 
 # Row order: the first top-level row of the default build, whose card library takes longest, then
 # the unit rows beside it, then the first row of the minimal build and the other top-level rows,
-# longest first. Each row gets the memory of the build it will most likely make, or of its run.
-# A card library takes 15 GB, because Verilator keeps its own 4.7 GB while two compile jobs of
-# up to 5.1 GB each run.
+# longest first. Each row gets the memory of the build it will most likely make, or of its run if
+# that is larger. The run takes the peak of the row's simulator run in dv/tests.figures with a
+# tenth on top, because the testbench's own queues and model hold most of it. A card library takes
+# 6 GB, because Verilator exits before its C++ is compiled in one job.
 grep -v '^\s*#' "$list" | grep -v '^\s*$' | awk -v data="$out/data" -v left="$out/left_out.txt" \
-  -v unit_opt="${UNIT_OPT:--O1}" '
+  -v unit_opt="${UNIT_OPT:--O1}" -v top_opt="${TOP_OPT:--O2}" '
   FILENAME == left { skip[$1] = 1; next }
-  FILENAME != "-" { if ($2 ~ /^[0-9]+$/) seconds[$1] = $3; next }
+  FILENAME != "-" { if ($2 ~ /^[0-9]+$/) { peak[$1] = $2; seconds[$1] = $3 }; next }
   $1 in skip { next }
   {
     sub(/dv\/tb\/tb\.f/, "dv/tb/bf_tb_card.sv,dv/tb/verilator.f")
@@ -47,21 +48,23 @@ grep -v '^\s*#' "$list" | grep -v '^\s*$' | awk -v data="$out/data" -v left="$ou
     if (first_minimal) print_row(first_minimal)
     for (i = 1; i <= r; i++) print_row(rest[i])
   }
-  function print_row(k,    gb, opt, jobs, library) {
-    opt = "-O2"; jobs = 1
+  function print_row(k,    gb, opt, library, run) {
+    opt = top_opt
     library = minimal[k] ? "minimal" : "default"
     if (!top[k]) {
       opt = unit_opt
-      gb = (build[k] in built) ? 1 : (name[k] ~ /acl|mem|build|host|cuckoo/ ? 4 : 2)
+      gb = (build[k] in built) ? 1 : (name[k] ~ /acl|mem|build|host|cuckoo/ ? 3 : 2)
     } else if (!(library in libraries)) {
-      gb = 15; jobs = 2; libraries[library] = 1
+      gb = 6; libraries[library] = 1
     } else if (!(build[k] in built)) {
       gb = 3.5
     } else {
       gb = one_card[k] ? 1.5 : 3
     }
+    run = int(peak[name[k]] * 1.1 / 1024 + 0.999)
+    if (run > gb) gb = run
     built[build[k]] = 1
-    print row[k] " +coverage_gb=" gb " +coverage_opt=" opt " +coverage_jobs=" jobs
+    print row[k] " +coverage_gb=" gb " +coverage_opt=" opt " +coverage_jobs=1"
   }' "$out/left_out.txt" "$figures" - > "$out/rows.list"
 
 # peak of the resident memory of every process of the run, sampled every five seconds
@@ -86,17 +89,19 @@ sample &
 sampler=$!
 
 # Every build is made once, by the first row that needs it, and each card library once for its
-# build. The rows go through dv/coverage/sim.sh, which takes the memory through MEMSLOT.
+# build. The rows go through dv/coverage/sim.sh, which takes each row's memory through MEMSLOT.
+# Without MEMSLOT the runner fits the rows into TEST_MEMORY (MB) by the same figures, so that the
+# whole run can sit in one reservation. Descending times keep the runner to the order above.
+awk '{ gb = $0; sub(/.*\+coverage_gb=/, "", gb); sub(/ .*/, "", gb)
+       print $1, int(gb * 1024 * 10 / 11), 100000 - NR }' "$out/rows.list" > "$out/rows.figures"
 export VERILATOR_OUT="$out/verilator"
 export VERILATOR_LOCK=build
 export VERILATOR_FLAGS="${VERILATOR_FLAGS:-} --coverage-line $(pwd)/dv/coverage/exclude.vlt"
 export JOBS="${JOBS:-2}"
-# every row keeps the place in the memory queue that the run took when it started
-export MEMSLOT_T0="${MEMSLOT_T0:-$start}"
-export TEST_MEMORY="${TEST_MEMORY:-1000000}"
+[ -n "${MEMSLOT:-}" ] && export TEST_MEMORY="${TEST_MEMORY:-1000000}"
 export TEST_TIMEOUT="${TEST_TIMEOUT:-5400}"
 mkdir -p "$VERILATOR_OUT"
-SIM=dv/coverage/sim.sh dv/run_tests.sh "$out/rows.list" "$out/test"
+FIGURES="$out/rows.figures" SIM=dv/coverage/sim.sh dv/run_tests.sh "$out/rows.list" "$out/test"
 tests=$?
 kill "$sampler" 2>/dev/null
 
