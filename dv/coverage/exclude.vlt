@@ -5,6 +5,9 @@
 // the testbench, its card wrapper and the model are not part of the block
 coverage_off -file "*dv/*"
 
+// the std package of Verilator, which the semaphores and processes of the testbench bring in
+coverage_off -file "*verilated_std.sv"
+
 // bound checker modules hold assertions and their bookkeeping, which are verification code
 coverage_off -file "*rtl/*_chk.sv"
 

@@ -79,8 +79,10 @@ def main():
     args = parser.parse_args()
 
     ranges = read_exclusions(args.exclude)
+    whole_files = read_excluded_files(args.exclude)
     points = {where: count for where, count in read_points(args.merged).items()
-              if not excluded(ranges, where[0], where[1])}
+              if not excluded(ranges, where[0], where[1])
+              and not any(fnmatch.fnmatch(where[0], pattern) for pattern in whole_files)}
     if not points:
         print(f"coverage: no line or branch point in {args.merged}")
         return 1
@@ -94,7 +96,6 @@ def main():
     # target. Verilator puts no line point on continuous assignments or package functions, so a
     # source without an always block has none of its own.
     unreached = []
-    whole_files = read_excluded_files(args.exclude)
     for listing in args.sources:
         for source in read_sources(listing):
             if any(fnmatch.fnmatch(source, pattern) for pattern in whole_files):
