@@ -1950,6 +1950,270 @@ module tb_build_tree;
     check_free_counts(free_before, "shrink");
   endtask
 
+  // split events of the directed cases below
+  int count_split_below;
+  int count_split_refused;
+  int count_tri_copy_refused;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.u_split.link_push && (u_dut.u_split.split_level_q != '0)) count_split_below++;
+      if ((u_dut.u_split.state_q == u_dut.u_split.I_SPLIT_ANSWER) && u_dut.u_split.half_alloc_valid
+          && !u_dut.u_split.half_alloc_ok)
+        count_split_refused++;
+      if ((u_dut.u_split.state_q == u_dut.u_split.I_TRI_COPY) && u_dut.u_split.level_alloc_valid
+          && !u_dut.u_split.level_alloc_ok)
+        count_tri_copy_refused++;
+    end
+  end
+
+  // a full leaf of IPv4 keys from 10.0.0.0 in steps of 1M, or from 12.0.0.0 in steps of 16M
+  function automatic node_t full_leaf(input bit right);
+    node_t n;
+    n = '0;
+    n.header.leaf = 1'b1;
+    n.header.count = COUNT_W'(KEYS4);
+    for (int i = 0; i < KEYS4; i++)
+      n = set_node_key(n, i, 1'b0, {33'h0, right ? 32'h0c00_0000 + 32'(i) * 32'h0100_0000
+                                                 : 32'h0a00_0000 + 32'(i) * 32'h0010_0000});
+    return n;
+  endfunction
+
+  function automatic int preload_word(input node_t n);
+    int a;
+    a = high_water[LEVELS-1];
+    high_water[LEVELS-1]++;
+    used[LEVELS-1][a] = 1'b1;
+    used_count[LEVELS-1]++;
+    preloaded[LEVELS-1].push_back(a);
+    bank[LEVELS-1][a] = n;
+    return a;
+  endfunction
+
+  task automatic place_root(input int vrf, input node_t root);
+    bank[0][root_address(active_epoch, vrf, 1'b0)] = root;
+    bank[0][root_address(!active_epoch, vrf, 1'b0)] = root;
+  endtask
+
+  // Splits that the grown trees of the other cases do not reach: a root leaf refused its new
+  // leaf, a leaf under a parent with no key, which has no sibling to shift into and so splits in
+  // two below the root, and two full leaves whose three-way split is refused the copy of the
+  // sibling once the first new node has taken the last free leaf.
+  task automatic test_split_directed();
+    /*verilator no_inline_task*/
+    node_t root;
+    int free_before[LEVELS];
+    int seen;
+    prefix_t grown;
+
+    // root leaf, refused and then granted its split
+    clear_world();
+    place_root(4, full_leaf(1'b0));
+    snapshot_active();
+    grown = v4(4, 32'h0a08_0000, 16, 2100);
+    limit[LEVELS-1] = used_count[LEVELS-1];
+    for (int l = 0; l < LEVELS; l++) free_before[l] = limit[l] - used_count[l];
+    seen = count_split_refused;
+    begin_batch();
+    add_route(grown, FAIL_POOL, 1'b0);
+    end_batch(1'b0, "root split refused");
+    check_free_counts(free_before, "root split refused");
+    check_all(4, 1'b0, 64, "root split refused");
+    if (count_split_refused == seen) begin
+      errors++;
+      $error("root split refused: the split was not refused its new leaf");
+    end
+    limit[LEVELS-1] = level_nodes(LEVELS - 1);
+    begin_batch();
+    add_route(grown, FAIL_NONE, 1'b1);
+    end_batch(1'b1, "root split");
+    check_all(4, 1'b0, 128, "root split");
+    if (int'(read_node(0, root_address(active_epoch, 4, 1'b0)).header.height) != 1) begin
+      errors++;
+      $error("root split: the root leaf did not split into a tree of height 1");
+    end
+
+    // leaf under a root with no key
+    clear_world();
+    root = '0;
+    root.header.height = 3'd1;
+    root.child[0] = PTR_W'(preload_word(full_leaf(1'b0)));
+    place_root(5, root);
+    snapshot_active();
+    check_tree(active_epoch, 5, 1'b0, 1'b0, "split below an empty root");
+    seen = count_split_below;
+    begin_batch();
+    add_route(v4(5, 32'h0a08_0000, 16, 2101), FAIL_NONE, 1'b1);
+    add_route(v4(5, 32'h0a0c_0000, 14, 2102), FAIL_NONE, 1'b1);
+    end_batch(1'b1, "split below an empty root");
+    check_all(5, 1'b0, 128, "split below an empty root");
+    root = read_node(0, root_address(active_epoch, 5, 1'b0));
+    if (count_split_below == seen || root.header.height != 1 || root.header.count != 1) begin
+      errors++;
+      $error("split below an empty root: %0d splits below the root, root height %0d count %0d",
+             count_split_below - seen, root.header.height, root.header.count);
+    end
+
+    // three-way split refused the sibling copy
+    clear_world();
+    root = '0;
+    root.header.height = 3'd1;
+    root.header.count = 4'd1;
+    root = set_node_key(root, 0, 1'b0, {33'h0, 32'h0b00_0000});
+    root.child[0] = PTR_W'(preload_word(full_leaf(1'b0)));
+    root.child[1] = PTR_W'(preload_word(full_leaf(1'b1)));
+    place_root(6, root);
+    root = '0;
+    root.header.height = 3'd1;
+    root.child[0] = PTR_W'(preload_leaf('{32'h0c00_0000, 32'h0d00_0000}));
+    place_root(7, root);
+    snapshot_active();
+    check_tree(active_epoch, 6, 1'b0, 1'b0, "three-way split refused");
+
+    // The first copy takes one leaf above the reserve, the second and the first new node of the
+    // split take the reserve on the credit of their replaced nodes, and the sibling copy then
+    // finds the level empty.
+    limit[LEVELS-1] = used_count[LEVELS-1] + RESERVE + 1;
+    for (int l = 0; l < LEVELS; l++) free_before[l] = limit[l] - used_count[l];
+    seen = count_tri_copy_refused;
+    begin_batch();
+    add_route(v4(7, 32'h0c80_0000, 9, 2103), FAIL_NONE, 1'b0);
+    add_route(v4(6, 32'h0a08_0000, 16, 2104), FAIL_POOL, 1'b0);
+    end_batch(1'b0, "three-way split refused");
+    check_free_counts(free_before, "three-way split refused");
+    check_all(6, 1'b0, 64, "three-way split refused");
+    check_all(7, 1'b0, 64, "three-way split refused");
+    if (count_tri_copy_refused == seen) begin
+      errors++;
+      $error("three-way split refused: the copy of the sibling was not refused");
+    end
+    limit[LEVELS-1] = level_nodes(LEVELS - 1);
+    begin_batch();
+    add_route(v4(6, 32'h0a08_0000, 16, 2104), FAIL_NONE, 1'b1);
+    end_batch(1'b1, "three-way split");
+    check_all(6, 1'b0, 128, "three-way split");
+  endtask
+
+  // The fresh record of the leaf level on its own, with lookups two cycles after a set, which take
+  // the port while the set waits to write its word. No case of the engine above was seen to do
+  // this. Every lookup is checked against a model, and every bit once the sets have drained.
+  logic port_lookup;
+  logic [PTR_W-1:0] port_lookup_index;
+  logic port_fresh;
+  logic port_set;
+  logic [PTR_W-1:0] port_set_index;
+  logic port_clear;
+  logic [PTR_W-1:0] port_clear_index;
+  initial begin
+    port_lookup = 1'b0;
+    port_lookup_index = '0;
+    port_set = 1'b0;
+    port_set_index = '0;
+    port_clear = 1'b0;
+    port_clear_index = '0;
+  end
+
+  bf_build_tree_fresh #(
+    .LEVEL(LEVELS - 1)
+  ) u_fresh_port (
+    .clk(clk),
+    .rst_n(rst_n),
+    .batch_begin(1'b0),
+    .lookup(port_lookup),
+    .lookup_index(port_lookup_index),
+    .fresh(port_fresh),
+    .set(port_set),
+    .set_index(port_set_index),
+    .clear(port_clear),
+    .clear_index(port_clear_index)
+  );
+
+  localparam int PORT_NODES = level_nodes(LEVELS - 1);
+
+  task automatic test_fresh_port(input int cycles);
+    /*verilator no_inline_task*/
+    bit model [PORT_NODES];
+    bit pending [int];
+    bit expect_bit [$];
+    int expect_index [$];
+    bit asked [$];
+    int deferred;
+    int lookups;
+    int since_set;
+
+    // the RAM is not reset, so every word is cleared first
+    @(negedge clk);
+    for (int w = 0; w < (PORT_NODES + 31) / 32; w++) begin
+      port_clear = 1'b1;
+      port_clear_index = PTR_W'(w * 32);
+      @(negedge clk);
+    end
+    port_clear = 1'b0;
+    for (int i = 0; i < PORT_NODES; i++) model[i] = 1'b0;
+
+    deferred = 0;
+    lookups = 0;
+    since_set = 99;
+    for (int t = 0; t < cycles + 64 + PORT_NODES; t++) begin
+      bit look;
+      int index;
+      if (asked.size() == 2) begin
+        bit was_asked;
+        bit want;
+        int at;
+        was_asked = asked.pop_front();
+        want = expect_bit.pop_front();
+        at = expect_index.pop_front();
+        if (was_asked) begin
+          checks++;
+          if (port_fresh !== want) begin
+            errors++;
+            $error("fresh port: node %0d reads %b, expected %b", at, port_fresh, want);
+          end
+        end
+      end
+      if ((u_fresh_port.state_q == u_fresh_port.S_IDLE) && u_fresh_port.queue_empty) pending.delete();
+      if (u_fresh_port.state_q == u_fresh_port.S_WRITE) deferred++;
+
+      // random sets and lookups, then every node once
+      port_set = 1'b0;
+      look = 1'b0;
+      index = 0;
+      if (t < cycles) begin
+        if (($urandom % 6 == 0) && (u_fresh_port.queue_count < 6)) begin
+          int node;
+          node = int'($urandom % PORT_NODES);
+          port_set = 1'b1;
+          port_set_index = PTR_W'(node);
+          model[node] = 1'b1;
+          pending[node] = 1'b1;
+          since_set = 0;
+        end else begin
+          since_set++;
+        end
+        index = int'($urandom % PORT_NODES);
+        look = ((since_set == 2) || ($urandom % 3 == 0)) && !pending.exists(index);
+      end else if (t >= cycles + 64) begin
+        index = t - cycles - 64;
+        look = 1'b1;
+      end
+      port_lookup = look;
+      port_lookup_index = PTR_W'(index);
+      if (look) lookups++;
+      asked.push_back(look);
+      expect_bit.push_back(model[index]);
+      expect_index.push_back(index);
+      @(negedge clk);
+    end
+    port_lookup = 1'b0;
+    port_set = 1'b0;
+    repeat (2) @(negedge clk);
+    if (deferred == 0) begin
+      errors++;
+      $error("fresh port: no set waited to write its word in %0d lookups", lookups);
+    end
+    $display("fresh port: %0d lookups, %0d cycles of a set waiting to write its word", lookups, deferred);
+  endtask
+
   // sorted runs of endpoints merged into their leaves
   task automatic test_leaf_run();
     /*verilator no_inline_task*/
@@ -2701,6 +2965,10 @@ module tb_build_tree;
     $display("lower done, %0d errors", errors);
     test_shrink();
     $display("shrink done, %0d errors, cycle %0d", errors, cycle);
+    test_split_directed();
+    $display("directed splits done, %0d errors", errors);
+    test_fresh_port(4000);
+    $display("fresh port done, %0d errors", errors);
     if (!REDUCED) begin
       test_height();
       $display("height done, %0d errors", errors);
