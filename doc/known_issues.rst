@@ -18,14 +18,14 @@ No test of ``make test`` is known to fail.
 Cover bins not hit
 ------------------
 
-``dv/coverage/bins.py`` has not been run over a full run of ``dv/tests.list``. The rows that hold more than 1 GB have not been run with the covergroups, so the only run is of the 47 rows under 1 GB (the two route engine rows among them) and ``top_log_overflow``, in which 74 of the 106 bins were hit. The bins below were not hit there, and the reason is given where it is known. Each of the others is sampled by a row that has not run, as named.
+``dv/coverage/bins.py`` has not been run over a complete run of ``dv/tests.list``. Its only run is over the logs of a CI run (``make ci``) on the shared machine that was stopped after 96 of its 124 rows, so ``make coverage`` would fail on it for the missing logs alone. Of the 81 rows that sample the covergroups, 59 left a complete log, in which 94 of the 106 bins were hit. Fourteen had not started (``top_duplicate_commit`` and its minimal row, ``top_nested_routes``, ``top_equal_neighbours``, ``top_steady_churn``, ``top_leaf_join_minimal``, ``top_card_reset_minimal``, ``top_nack_pool``, ``top_partial_commit``, ``top_recovery_cut_unmask``, ``top_lagging_abort``, ``top_host_churn_minimal``, ``top_mixed_churn`` and ``top_mixed_churn_lossy``). Eight had not reached their report, six because the run was stopped and two (``top_pool_exhaust`` and ``top_lossy_commit``) because they ended at the runner's wall-clock limit of 1,800 s on the loaded machine. The bins below were not hit in those 59 logs, and the reason is given where it is known.
 
 - bin ``reason.2_height``: no test fails a batch for height. At the reduced size pool level 1 holds 8 nodes, fewer than the children of a full root at height 5 (16 IPv4, 11 IPv6), so a batch runs out of level-1 nodes (reason 1) before a tree can pass height 5, and no test loads a tree that deep at the full size.
 - bin ``engine.separator.level_1``: ``unit_build_tree`` removed separators at levels 0, 2, 3 and 4 only. A level-1 removal needs a deeper tree than its cases build.
-- bins ``reason.1_pool``, ``reason.4_count`` and ``reason.6_uncorrectable``: sampled by ``top_nack_pool``, ``top_pool_reserve`` and ``top_mixed_churn``, which did not run.
-- bins ``irq.4``, ``irq.5``, ``irq.7``, ``irq.8``, ``irq.9`` and ``irq.10``: sampled by the commit tests (``top_late_commit``, ``top_failed_batch``, ``top_card_reset``, ``top_silent_card``, ``top_recovery_cut_link`` and ``top_lagging_reset``), which did not run.
-- bin ``corner.commit_after_activation``: sampled by ``top_duplicate_commit`` and its minimal and no-coordinator rows, which did not run.
-- bins ``shape.*``: sampled from the tree census, which only the update-path tests take (``top_leaf_join``, ``top_long_churn``, ``top_sorted_*`` and the others of their classes), none of which ran. Whether the reduced pool lets a tree reach levels 1 to 3 in those tests is not known.
+- bins ``reason.4_count`` and ``reason.6_uncorrectable``: sampled by ``top_nack_pool`` and ``top_mixed_churn``, which had not run.
+- bins ``shape.split.level_1``, ``shape.split.level_2``, ``shape.join.level_1``, ``shape.join.level_2``, ``shape.root_raised.level_4``, ``shape.root_raised.level_5``, ``shape.root_lowered.level_4`` and ``shape.root_lowered.level_5``: the tree census saw splits, joins and root changes at level 3 at most (``top_pool_reserve`` and ``top_sorted_height``). Whether the rows that had not run (``top_nested_routes``, ``top_steady_churn``, ``top_mixed_churn`` and the others above) grow a tree that deep at the reduced size is not known.
+
+The commit bins (``irq.4`` to ``irq.10``) and ``corner.commit_after_activation`` were hit in this run, the latter only by ``top_duplicate_commit_no_coord``.
 
 Deliberate test bugs that survive
 ---------------------------------
@@ -71,21 +71,13 @@ Targets not met
 - bf_mem misses hold by 213.2 ps at WC and 130.2 ps at BC after one attempt (``make pnr UNIT=bf_mem``), on a 460 um die with 45 RAM macros and 193,473 cells. It meets setup (+72.9 ps at WC, +297.2 ps at BC), with every net routed, no router violation and the routed netlist proved equal. The worst path runs from the input ``build_mem_write`` through one buffer into ``write_code_q``, whose clock arrives 514 ps after the clock pin while the port clock, which follows the tree, takes 258 ps, so the register at the far leaf sees the port data change 256 ps early. Recovery and removal from ``rst_n`` also miss (removal −55.2 ps at WC). A second attempt was not run in the time.
 - bf_build, bf_acl and the whole block have not been laid out. The run of bf_build was stopped in global placement for lack of time, after synthesis (158,008 cells, 4 macros, estimate +43.4 ps) and the floorplan of its 680 um die with pins on M4 to M7, which placed its 42,870 ports. bf_acl has a 950 um floorplan for its 256 macros in ``pnr/units/bf_acl.mk`` that no run has tried.
 
-- ``make coverage`` has not completed a run, so the coverage target (90 % of lines and of branches in every unit and in the whole RTL) is not shown to be met. Every build and row of the run now waits for its own memory figure (``make coverage MEMSLOT=CMD``). The last run on the shared machine was stopped after 41 minutes with no top-level row run. The card library of the default build waited 25 minutes for the 10 GB it then asked for, and after 16 minutes of building it held 14.1 GB (Verilator 4.7 GB, two compile jobs of 5.1 and 4.3 GB), so the run was stopped to keep the machine within its memory, and the figures are now 15 GB for a card library and 4 GB for the larger unit builds (``unit_build`` held 3.4 GB against 2 GB). The run's own peak was 16.9 GB. Of the unit rows, the 13 from ``unit_secded`` to ``unit_frame_min`` passed, with 22 to 132 s for each build and run at -O1.
-- The unit figures below come from the unit rows run by ``dv/coverage/run.sh`` on a list of those rows alone, two at a time with the address space of each held to 1.6 GB so that they needed no memory slot, with unit builds at -O0 and ``unit_build_tree`` at -O0 on its own. ``unit_build``, ``unit_build_min``, ``unit_mem``, ``unit_mem_min``, ``unit_host``, ``unit_acl``, ``unit_acl_capacity`` and ``unit_cuckoo`` stopped at that limit while they compiled and left no data. The 20 rows that did gave 96.8 % of line points (604 of 624) and 96.6 % of branch points (1,099 of 1,138) over the 30 files they reach. Two files are below target, and no case was added for them:
-
-  ============================ ============== ================ =========================================================
-  file                         lines          branches         points never hit
-  ============================ ============== ================ =========================================================
-  bf_build_tree_split.sv       95.5 % (64/67) 86.9 % (73/84)   11 branches, among them a root split at height 5, a split whose allocation fails, a full write queue after a split and a two-into-three split whose allocation fails
-  bf_build_tree_fresh.sv       90.0 % (9/10)  88.5 % (23/26)   the write state, entered when a probe lookup or a clear takes the RAM port in the cycle after a set's read
-  ============================ ============== ================ =========================================================
-
-  A root split at height 5 cannot be built at the reduced size, where levels 1 and 2 hold 8 nodes, and the top-level tests that fill the pool or the height have not run under coverage. The ACL stage, the builder apart from the route engine, the host tables, bf_mem and its pool, bf_row_scrub, bf_rst_sync and bf_top have no figure.
-- ``unit_sort`` and ``unit_sort_min`` pass under Verilator since their testbench drives the sorter from one clocked process and draws its pool index before the copy. ``tb_cuckoo.sv`` now passes Verilator's front end with loops unrolled, but its C++ compile has only been tried at the 1.6 GB limit above, where it stopped, so ``unit_cuckoo`` has not yet run under Verilator.
-- A row that fails leaves no coverage data, because the Verilator build stops at its first error. While ``top_pool_exhaust``, ``top_recovery_cut_unmask``, ``top_lagging_abort`` and ``top_lagging_reset`` fail, ``make coverage`` fails for want of their data even when every figure meets the target.
-- ``make coverage`` cannot join ``.ci/run`` within 30 minutes. Each card library takes about 15 minutes with two compile jobs and 10 GB, the 28 unit builds about a minute each at -O1, and the top-level rows alone about 8,200 s of run time in the simulator (59 of the 71 rows that have a figure), which their Verilator runs matched where measured. On eight cores the builds and rows alone take over half an hour, before the rest of CI. It would take the top-level Verilator rows of ``make test`` built with coverage on, so that one card library per build serves both, far fewer top-level rows under coverage (one-card rows and CI lengths chosen for coverage), and a CI machine with more memory than two libraries and the rows beside them.
-- Verilator keeps its own memory (4.7 GB for a card library) while it runs the C++ compile of ``--build``. Running the compile as a separate step after Verilator exits would halve a library build's peak, but ``dv/verilator.sh`` has not been changed.
+- ``make coverage`` has not completed a run, so the coverage target (90 % of lines and of branches in every unit and in the whole RTL) is not shown to be met. A whole run was queued on the shared machine as one reservation of 12 GB (``TEST_MEMORY=12288 CMD 12 make coverage``) and did not start in the time available. No card library has been completed under coverage, so the top-level rows and bf_top, the ACL stage, the host tables, bf_mem, bf_row_scrub and bf_rst_sync have no figure.
+- Every Verilator build now runs Verilator and then its C++ compile as a separate step, so Verilator no longer stays resident beside the compile jobs, and ``make coverage`` compiles with one job. The default card library under coverage was built alone in a 6 GB memory slot. Verilator took 6 min 35 s and peaked at 4.78 GB. Its 564 C++ files then compiled in one job at -O2, 128 of them in the first 10 minutes, with no compile job above 0.35 GB in those files (sampled every 8 s), so the library would take about 45 minutes. That build was stopped for lack of time, so the peak of its largest files (up to 3.4 MB of C++) is not known, and the 6 GB that ``dv/coverage/run.sh`` gives a card library rests on Verilator's measured 4.78 GB and the 5.1 GB compile job of the earlier run. The larger unit builds are given 3 GB, against 0.71 GB for Verilator and over 0.97 GB for the compile of ``unit_build`` at -O1 (below).
+- The unit figures below come from the unit rows of ``dv/tests.list`` run by ``dv/coverage/run.sh`` alone, one at a time with the address space held to 1 GB so that they needed no memory slot, with unit builds at -O1. The 20 rows that left data gave 97.5 % of the line points (654 of 671) and 97.6 % of the branch points (1,189 of 1,218) over the 33 files they reach, and each of those files meets 90 %. ``unit_build``, ``unit_build_min``, ``unit_mem``, ``unit_mem_min``, ``unit_acl`` and ``unit_acl_capacity`` passed that limit in their compile (``unit_build`` after 0.97 GB) and left no data, ``unit_cuckoo`` was still compiling at the limit when the time ran out, and ``unit_replay`` and ``unit_scrub_passes`` had not run.
+- ``unit_host_full`` fails under Verilator with coverage, where the simulator passes it. Its check at ``tb_host.sv`` line 202 found a /128 route answered with next hop 0x92c6 where 0xd434 was expected, on cycle 5804. The cause was not looked for, and the row has not been run under Verilator without coverage.
+- The route engine's unit test alone (``unit_build_tree`` under ``dv/coverage/run.sh`` at -O0) now reaches 98.5 % of the line points (66 of 67) and 92.9 % of the branch points (78 of 84) of bf_build_tree_split, and every point of bf_build_tree_fresh. Its new cases split a root leaf whose new leaf is refused and then granted, split a leaf in two below a root with no key (a parent with no sibling to shift into), and refuse a three-way split the copy of its sibling after the first new node took the last free leaf. The points of the split still never hit are the refused root split at height 5, which the reduced size cannot build because levels 1 and 2 hold 8 nodes, and the five waits for a full write queue when a split or a three-way split links its nodes, which no case brings about. The write state of bf_build_tree_fresh, where a set waits because a probe lookup took the port in its modify cycle, is reached only by a case that drives a second instance of the record on its own. No case of the engine was seen to enter it.
+- A row that fails makes ``make coverage`` fail, and a row that stops before its report leaves no coverage data, so its coverage is unknown.
+- ``make coverage`` cannot join ``.ci/run`` within 30 minutes. The top-level rows alone take about 8,600 s of run time in the simulator (72 rows with a figure), which their Verilator runs matched where measured, and the card libraries and the unit builds come on top. It would take the top-level Verilator rows of ``make test`` built with coverage on, so that one card library per build serves both, far fewer top-level rows under coverage, and a CI machine with the memory of two libraries and the rows beside them.
 
 Weaknesses
 ----------
