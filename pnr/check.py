@@ -38,6 +38,9 @@ slack = {}
 for line in read_lines(reports / "6_unit_checks.rpt"):
     if match := re.fullmatch(r"slack (\w+) (setup|hold) (-?[0-9.]+)", line):
         slack[(match.group(1), match.group(2))] = float(match.group(3))
+    elif match := re.fullmatch(r"reset (\w+) (recovery|removal) (-?[0-9.]+|none)", line):
+        if match.group(3) != "none":
+            slack[(match.group(1), match.group(2))] = float(match.group(3))
     elif match := re.fullmatch(r"(open_nets|instances) (\d+)", line):
         figures[match.group(1)] = int(match.group(2))
     else:
@@ -49,6 +52,9 @@ for corner in ("WC", "BC"):
             problems.append(f"no {corner} {check} slack")
         elif value < 0:
             problems.append(f"{corner} {check} slack {value:+.1f} ps")
+for (corner, check), value in slack.items():
+    if check in ("recovery", "removal") and value < 0:
+        problems.append(f"{corner} {check} slack {value:+.1f} ps")
 for key in ("open_nets", "instances"):
     if key not in figures:
         problems.append(f"unit report has no {key}")
@@ -71,7 +77,8 @@ text = netlist.read_text() if netlist.is_file() else ""
 macros = len(re.findall(r"^\s*fakeram\w+\s", text, re.M))
 cells = len(re.findall(r"^\s*\w+_ASAP7_75t_R\s", text, re.M))
 timing = " ".join(f"{corner} {check} {slack[(corner, check)]:+.1f}"
-                  for corner in ("WC", "BC") for check in ("setup", "hold") if (corner, check) in slack)
+                  for corner in ("WC", "BC") for check in ("setup", "hold", "recovery", "removal")
+                  if (corner, check) in slack)
 peak = max(int(status.get(key, "0")) for key in ("layout_peak_kb", "synth_peak_kb")) / 1e6
 verdict = "fail" if problems else "pass"
 print(f"{unit}: {verdict}, {cells} cells, {macros} macros, {drc} violations, slack {timing} ps, "

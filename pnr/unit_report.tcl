@@ -16,6 +16,22 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# recovery and removal at the asynchronous pins, which the worst slack above may hide
+set async_pins [all_registers -async_pins]
+foreach corner $::env(CORNERS) {
+  foreach {check min_max} {recovery max removal min} {
+    if {[llength $async_pins] == 0} {
+      puts $report "reset $corner $check none"
+      continue
+    }
+    set paths [find_timing_paths -to $async_pins -path_delay $min_max -corner $corner]
+    if {[llength $paths] == 0} {
+      error "no $check paths at $corner to the asynchronous pins"
+    }
+    puts $report [format "reset %s %s %.1f" $corner $check [get_property [lindex $paths 0] slack]]
+  }
+}
+
 set open_nets 0
 foreach net [[ord::get_db_block] getNets] {
   if {[$net getSigType] in {POWER GROUND} || [$net isSpecial]} {
