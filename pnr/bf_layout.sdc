@@ -4,7 +4,8 @@ set period 1739
 create_clock -name clk -period $period [get_ports clk]
 
 # Port budgets are measured from the clock at the neighbouring registers, which share the clock
-# tree, so they go on a virtual clock of the same period.
+# tree, so they go on a virtual clock of the same period. Units with pnr/cts_repair.tcl move them
+# onto register clock pins after the tree is built.
 create_clock -name clk_io -period $period
 
 # port budgets
