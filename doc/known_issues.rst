@@ -65,11 +65,12 @@ Targets not met
 - The route engine meets 1.739 ns on the synthesis estimate by 76.0 ps as a whole (``make synth UNIT=bf_build_tree``), at 596,631 cells and 112,005 registers. Its netlist slack with ideal clocks and unbuffered nets is −339.4 ps, from the side flag ``right_q`` of the sibling shift through the join's merge into ``merged_node_q`` of bf_build_tree_join. Its units alone meet the estimate as follows, with the worst netlist slack in brackets: the sibling shift with its datapath by 8.1 ps (−146.0 ps, from ``underflow_q`` into the rotated receiver ``receiver_q``, ``make synth UNIT=bf_build_tree_shift``), the joins and root lowering by 1.6 ps (−188.2 ps, from the port ``shift_units_right`` into ``merged_node_q``, ``make synth UNIT=bf_build_tree_join``), the separator removal by 14.1 ps (−43.8 ps, from ``cpl_q`` into ``lifted_q``, ``make synth UNIT=bf_build_tree_sep``), the write queues by 2.0 ps (−179.2 ps, from a queue's head pointer into the address compares of a probe return, ``make synth UNIT=bf_build_tree_wq``), one write queue level by 7.7 ps (+62.7 ps, ``make synth UNIT=bf_build_tree_wq_level``), the path cache and walk by 5.6 ps (−164.3 ps, from the walk's upper bound ``walk_hi_q`` into the span difference ``diff_q``, ``make synth UNIT=bf_build_tree_path``), the slot pass by 27.3 ps (+46.3 ps, ``make synth UNIT=bf_build_tree_slot``), the splits by 3.2 ps (−461.9 ps, from the port ``shift_units_right`` into the merged keys ``all_key_q`` of the three-way split, ``make synth UNIT=bf_build_tree_split``), the three-way split datapath by 2.8 ps (−306.9 ps, from the merged key count ``total_q`` to the output ``second``, ``make synth UNIT=bf_build_tree_tri``), the join datapath by 2.9 ps (+94.3 ps, ``make synth UNIT=bf_build_tree_merge``) and the record of the nodes allocated in the open batch by 84.2 ps (+151.1 ps, ``make synth UNIT=bf_build_tree_fresh``). The last is synthesized alone at its default parameter, which is level 1, while the engine holds one for each of levels 1 to 5.
 - The whole block meets 1.739 ns on the synthesis estimate at the full size by 17.8 ps (``make synth UNIT=bf_top SIZE=full``), with 1,606,958 cells, 210,768 registers and 3,239 RAM macros as black boxes. The run peaked at 4.7 GB and took 477 s on two threads. The earlier runs that ran out of memory were made while the route engine held a register bit for every pool node, a record that is now a bit RAM per pool level. Its four latest paths by the estimate run in the route engine's split, from the span lengths ``tri_cpl_q`` of the three formed nodes into the results ``tri_lift_q`` lifted to their parent (+17.8 to +22.9 ps), and the next one runs in bf_csr, from ``ar_held_q`` to the port ``s_axil_arready`` (+139.3 ps). Its netlist slack with ideal clocks and unbuffered nets is −10,587.9 ps, from ``access_q`` of bf_nh into the write data of every macro of the next-hop RAM, and at least 100,000 endpoints fail, which is the limit of the report. Within those endpoints the worst netlist slack of each unit is −10,587.9 ps in bf_nh, −5,747.7 ps in bf_mem (at the address of a pool level's RAM of returned nodes), −1,587.4 ps in the host tables, −1,246.1 ps in bf_csr, −718.2 ps in the ACL stage, −494.6 ps in the route engine, −458.0 ps in the rest of bf_build (the builder's host installer), −312.5 ps in the replay and −307.3 ps in bf_tpc. Its list of register arrays over 4,096 bits (``flop_arrays.txt``) no longer holds the replay's ``root_seen_q`` or the ACL replay's ``row_touched_q``, which are now RAMs. The full-size units that were synthesized alone are listed in the README, and none of them was synthesized again.
 - The full-size synthesis of the whole block (``make synth UNIT=bf_top SIZE=full``) listed two arrays of over 4,096 register bits read by an index outside the route engine's write queues and path cache: the replay's record of the roots already logged (``root_seen_q`` of bf_build_replay, 8,192 bits) and the ACL replay's map of touched rows (``row_touched_q`` of bf_build_acl_rows, 5,120 bits). Both are now RAMs behind the RAM wrapper, and neither ``make synth UNIT=bf_build SIZE=full`` nor the whole block's full-size run (``make synth UNIT=bf_top SIZE=full``) lists them any more. The split's three working nodes ``tri_node_q`` of bf_build_tree_split (5,289 bits) are also read by a two-bit index, but they are written together in one cycle and are not a RAM candidate. The other arrays over 4,096 bits are the path cache (``c_node_q``, 10,578 bits, and its probe returns ``ret_word_q`` and ``raw_word_q``, 7,980 bits each), the six write queues (5,320 bits each), the sorter's keys (5,120 bits, moved between neighbouring cells), and bf_mem's held write codes (8,997 bits) and node words to bf_tree (8,064 bits), which are kept per level and read at fixed places. The scrubber takes one of those node words by a one-hot select of its bank.
-- ``make pnr`` passes bf_key, bf_nh, bf_csr, bf_csr_frame, bf_sort, bf_tpc and bf_mem at the reduced size, and fails bf_host and bf_tree.
+- ``make pnr`` passes bf_key, bf_nh, bf_csr, bf_csr_frame, bf_sort, bf_tpc and bf_mem at the reduced size, and fails bf_host, bf_tree and bf_build.
 - bf_host misses hold at BC by 5.6 ps (``make pnr UNIT=bf_host``), on the path from the table B row register ``u_table_b.row_c6`` to the port ``host_build_b_return``, which has only a buffer between the register and the port. It meets setup at WC (+141.0 ps), hold at WC (+9.7 ps) and setup at BC, with every net routed, no router violation and the routed netlist proved equal. Its first layout, before the port clock followed the clock tree, missed hold by 388.4 ps at WC and 228.9 ps at BC at the inputs of its RAM macros.
 - bf_tree misses hold by 136.8 ps at both corners (``make pnr UNIT=bf_tree``), on paths that pass straight through the unit from the node words ``mem_tree_word`` to the probe returns ``tree_build_probe_return``. Both ends are ports, so the unit alone sees a wire between a 20 ps input and a 0 ps output, while in the block the path starts at a RAM macro's read data and ends at a register of the builder. It meets setup (+68.0 ps at WC, +291.6 ps at BC), with every net routed, no router violation and the routed netlist (92,716 cells) proved equal. Its first layout stopped at pin placement, because its 16,578 ports did not fit the perimeter of a die sized by its cells, and it now has a fixed 420 um die.
 - bf_mem passes on its second attempt (``make pnr UNIT=bf_mem``), with 177,551 cells and 45 RAM macros on its 460 um die. Setup slack is +145.2 ps at WC and +439.2 ps at BC, hold slack +14.9 ps at WC and +6.7 ps at BC, and recovery and removal from ``rst_n`` are met at both corners (removal +51.9 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The first attempt missed hold by 213.2 ps at WC and 130.2 ps at BC, on the builder's write words into ``write_code_q``, because the port clock had one latency for both corners, the soonest register arrival at BC and the latest at WC. At WC a port's data was thus launched by the BC tree (308.7 ps in this run) and captured by the WC tree (535.5 to 560.2 ps, 24.7 ps of skew), and the flow's hold repair stopped once its buffers reached a fifth of the instances. From the clock tree on, bf_mem and bf_build now time their ports from the clock pins of the soonest and latest registers at each corner (``pnr/cts_repair.tcl``) and repair hold without that limit, which took 23,427 hold buffers in bf_mem. The other units were laid out under the single latency, which makes their input hold checks at WC, their output hold checks at BC and their paths from port to port pessimistic by the gap between the two trees. The misses of bf_host at an output at BC and of bf_tree from port to port, equal at both corners, fit that pattern, but neither unit has been laid out again under the new port timing.
-- bf_build, bf_acl and the whole block have not been laid out. The run of bf_build was stopped in global placement for lack of time, after synthesis (158,008 cells, 4 macros, estimate +43.4 ps) and the floorplan of its 680 um die with pins on M4 to M7, which placed its 42,870 ports. bf_acl has a 950 um floorplan for its 256 macros in ``pnr/units/bf_acl.mk`` that no run has tried.
+- bf_build misses setup by 260.2 ps at WC on its first complete layout (``make pnr UNIT=bf_build``), on its 680 um die with pins on M4 to M7, 4 RAM macros and 234,394 cells. Hold is met (+8.0 ps at WC, +9.5 ps at BC), and so are setup at BC (+363.4 ps) and recovery and removal at both corners (recovery +2.3 ps at WC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The worst path runs from the parser's ``u_parse.head_q`` into the hash keys ``hash_key_q`` of the ACL row installer (``g_acl.u_acl.u_rows.u_installer``), and about 450 ps of it go to a chain of nine buffers and inverters on one net. After the repair that follows global routing, 836 endpoints still missed. Synthesis had estimated +4.1 ps on 161,428 cells. The path needs an RTL change, such as a register stage or a copy of the source register beside the installer that synthesis keeps, and none has been made. The layout used the same port timing and hold repair as bf_mem.
+- bf_acl and the whole block have not been laid out. bf_acl has a 950 um floorplan for its 256 macros in ``pnr/units/bf_acl.mk`` that no run has tried.
 
 - ``make coverage`` has not completed a run, so the coverage target (90 % of lines and of branches in every unit and in the whole RTL) is not shown to be met. A whole run was queued on the shared machine as one reservation of 12 GB (``TEST_MEMORY=12288 CMD 12 make coverage``) and did not start in the time available. No card library has been completed under coverage, so the top-level rows and bf_top, the ACL stage, the host tables, bf_mem, bf_row_scrub and bf_rst_sync have no figure.
 - Every Verilator build now runs Verilator and then its C++ compile as a separate step, so Verilator no longer stays resident beside the compile jobs, and ``make coverage`` compiles with one job. The default card library under coverage was built alone in a 6 GB memory slot. Verilator took 6 min 35 s and peaked at 4.78 GB. Its 564 C++ files then compiled in one job at -O2, 128 of them in the first 10 minutes, with no compile job above 0.35 GB in those files (sampled every 8 s), so the library would take about 45 minutes. That build was stopped for lack of time, so the peak of its largest files (up to 3.4 MB of C++) is not known, and the 6 GB that ``dv/coverage/run.sh`` gives a card library rests on Verilator's measured 4.78 GB and the 5.1 GB compile job of the earlier run. The larger unit builds are given 3 GB, against 0.71 GB for Verilator and over 0.97 GB for the compile of ``unit_build`` at -O1 (below).
