@@ -66,6 +66,7 @@ Targets not met
 - The whole block meets 1.739 ns on the synthesis estimate at the full size by 17.8 ps (``make synth UNIT=bf_top SIZE=full``), with 1,606,958 cells, 210,768 registers and 3,239 RAM macros as black boxes. The run peaked at 4.7 GB and took 477 s on two threads. The earlier runs that ran out of memory were made while the route engine held a register bit for every pool node, a record that is now a bit RAM per pool level. Its four latest paths by the estimate run in the route engine's split, from the span lengths ``tri_cpl_q`` of the three formed nodes into the results ``tri_lift_q`` lifted to their parent (+17.8 to +22.9 ps), and the next one runs in bf_csr, from ``ar_held_q`` to the port ``s_axil_arready`` (+139.3 ps). Its netlist slack with ideal clocks and unbuffered nets is −10,587.9 ps, from ``access_q`` of bf_nh into the write data of every macro of the next-hop RAM, and at least 100,000 endpoints fail, which is the limit of the report. Within those endpoints the worst netlist slack of each unit is −10,587.9 ps in bf_nh, −5,747.7 ps in bf_mem (at the address of a pool level's RAM of returned nodes), −1,587.4 ps in the host tables, −1,246.1 ps in bf_csr, −718.2 ps in the ACL stage, −494.6 ps in the route engine, −458.0 ps in the rest of bf_build (the builder's host installer), −312.5 ps in the replay and −307.3 ps in bf_tpc. Its list of register arrays over 4,096 bits (``flop_arrays.txt``) no longer holds the replay's ``root_seen_q`` or the ACL replay's ``row_touched_q``, which are now RAMs. The full-size units that were synthesized alone are listed in the README, and none of them was synthesized again.
 - The full-size synthesis of the whole block (``make synth UNIT=bf_top SIZE=full``) listed two arrays of over 4,096 register bits read by an index outside the route engine's write queues and path cache: the replay's record of the roots already logged (``root_seen_q`` of bf_build_replay, 8,192 bits) and the ACL replay's map of touched rows (``row_touched_q`` of bf_build_acl_rows, 5,120 bits). Both are now RAMs behind the RAM wrapper, and neither ``make synth UNIT=bf_build SIZE=full`` nor the whole block's full-size run (``make synth UNIT=bf_top SIZE=full``) lists them any more. The split's three working nodes ``tri_node_q`` of bf_build_tree_split (5,289 bits) are also read by a two-bit index, but they are written together in one cycle and are not a RAM candidate. The other arrays over 4,096 bits are the path cache (``c_node_q``, 10,578 bits, and its probe returns ``ret_word_q`` and ``raw_word_q``, 7,980 bits each), the six write queues (5,320 bits each), the sorter's keys (5,120 bits, moved between neighbouring cells), and bf_mem's held write codes (8,997 bits) and node words to bf_tree (8,064 bits), which are kept per level and read at fixed places. The scrubber takes one of those node words by a one-hot select of its bank.
 - ``make pnr`` passes bf_key, bf_nh, bf_csr, bf_csr_frame, bf_sort, bf_tpc and bf_mem at the reduced size, and fails bf_host, bf_tree and bf_build.
+- The units other than bf_mem and bf_build were laid out with one port-clock latency for both corners, which makes their input hold at WC, output hold at BC and port-to-port paths pessimistic by the gap between the two corners' clock trees. The misses of bf_host at BC and of bf_tree at both corners fit that pattern, and neither unit was laid out again under the per-corner port timing of ``pnr/cts_repair.tcl``. That timing takes a port against the unit's own soonest and latest registers, not the neighbouring unit's, and takes the common-path credit between the reference register and the capturing register (1 ps in a test design).
 - bf_host misses hold at BC by 5.6 ps (``make pnr UNIT=bf_host``), on the path from the table B row register ``u_table_b.row_c6`` to the port ``host_build_b_return``, which has only a buffer between the register and the port. It meets setup at WC (+141.0 ps), hold at WC (+9.7 ps) and setup at BC, with every net routed, no router violation and the routed netlist proved equal. Its first layout, before the port clock followed the clock tree, missed hold by 388.4 ps at WC and 228.9 ps at BC at the inputs of its RAM macros.
 - bf_tree misses hold by 136.8 ps at both corners (``make pnr UNIT=bf_tree``), on paths that pass straight through the unit from the node words ``mem_tree_word`` to the probe returns ``tree_build_probe_return``. Both ends are ports, so the unit alone sees a wire between a 20 ps input and a 0 ps output, while in the block the path starts at a RAM macro's read data and ends at a register of the builder. It meets setup (+68.0 ps at WC, +291.6 ps at BC), with every net routed, no router violation and the routed netlist (92,716 cells) proved equal. Its first layout stopped at pin placement, because its 16,578 ports did not fit the perimeter of a die sized by its cells, and it now has a fixed 420 um die.
 - bf_mem passes on its second attempt (``make pnr UNIT=bf_mem``), with 177,551 cells and 45 RAM macros on its 460 um die. Setup slack is +145.2 ps at WC and +439.2 ps at BC, hold slack +14.9 ps at WC and +6.7 ps at BC, and recovery and removal from ``rst_n`` are met at both corners (removal +51.9 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The first attempt missed hold by 213.2 ps at WC and 130.2 ps at BC, on the builder's write words into ``write_code_q``, because the port clock had one latency for both corners, the soonest register arrival at BC and the latest at WC. At WC a port's data was thus launched by the BC tree (308.7 ps in this run) and captured by the WC tree (535.5 to 560.2 ps, 24.7 ps of skew), and the flow's hold repair stopped once its buffers reached a fifth of the instances. From the clock tree on, bf_mem and bf_build now time their ports from the clock pins of the soonest and latest registers at each corner (``pnr/cts_repair.tcl``) and repair hold without that limit, which took 23,427 hold buffers in bf_mem. The other units were laid out under the single latency, which makes their input hold checks at WC, their output hold checks at BC and their paths from port to port pessimistic by the gap between the two trees. The misses of bf_host at an output at BC and of bf_tree from port to port, equal at both corners, fit that pattern, but neither unit has been laid out again under the new port timing.
