@@ -30,9 +30,9 @@ The commit bins (``irq.4`` to ``irq.10``) and ``corner.commit_after_activation``
 Deliberate test bugs that survive
 ---------------------------------
 
-Four survivors are neither killed nor proved equivalent (59, 70, 71 and 76), where the requirements allow at most two to be waived.
+Three survivors are neither killed nor proved equivalent (59, 70 and 76), where the requirements allow at most two to be waived.
 
-Three of them (59, 70 and 76) change only what the specification leaves free, so no test on stated behaviour can kill them, and the limit of two is missed even if mutant 71 is proved equivalent.
+All three change only what the specification leaves free (the installer's victim order and the route engine's cycles a route), so no test on stated behaviour can kill them, and the limit of two is missed by one.
 
 Rows 104 to 108 bring back rows 6, 20, 25, 29 and 66, which had left the table, with the same fault on the line that now does the same job. All five are killed by the tests in their rows (``mutants/run.sh`` on a table of those five rows). Rows 6, 20 and 29 (the FIFO's output buffer reset, its flush of the half register and the clear of the half register) and row 25 (the uncorrectable flag of a node read in bf_mem) left the table in commit b3cc07e, after commit cdcc849 registered the FIFO's push and moved the memory's error flags one stage later. The lines of rows 6 and 29 had only moved, to places whose text also stands on other lines of the file, so the apply step took them as gone. Row 66 (the index of the right node's keys in the leaf merge) left in commit c64302f, after commit 45ec852 put a bound in front of the index on the same line, and row 97 was drawn on that file in its place. The fault of row 66 is now applied to the third minus of that line (operator ``minus_to_plus@3``), because the first one belongs to the new bound. The text of rows 7, 31, 36, 74 and 77 was rewritten to follow their changed lines with the same fault, and row 49 was given ``unit_host_full`` in place of ``unit_host``. Every other change to the table moved a row to its new line or its renamed file.
 
@@ -44,7 +44,7 @@ Rows 104 to 108 bring back rows 6, 20, 25, 29 and 66, which had left the table, 
 - mutant ``58``: proved equivalent with the equivalence commands of Yosys (``mutants/equiv/58.ys``) at small parameters, because the walk flags that the installer loads one cycle early are only read in S_WALK_DECIDE, and the row they come from cannot change in the cycle that leaves S_WALK_READ. eqy cannot prove it, since each of its partitions takes the row registers as free inputs. The proof shows that the two copies never diverge after three equal cycles and that the first three cycles out of reset are equal.
 - mutant ``59``: the installer's victim slot no longer advances after a placement decision, only after a walk step, so the random walk picks other victims. Every check of ``unit_cuckoo`` still passes, and the fill case still reaches 80 % with no bound failure. The specification leaves the victim order free, since software sees only whether a route was placed within the search bound (failure reason 7), so no check can fail on it. A fixed order would give software nothing and was not added to the specification.
 - mutant ``70``: the route engine no longer leaves out an op's own inserts before the first delete of a batch, and runs them. The trees, results and engine events of ``unit_build_tree`` are unchanged, and the rate case takes 108 instead of 94 cycles a route, still within the 146 cycles a route of the requirement's update rate. This rests on reading the RTL and the test's results. As for mutant 76, only time changes.
-- mutant ``71``: the route engine's run-pass flag comes out of reset set. Until batch_begin clears it, the flag gives the path, slot, separator and split units ``run_key_q`` instead of ``op_q.low`` as their key. Read in the RTL, those units ignore the key while idle, but no proof was completed. A bounded check of the whole engine with batch_begin held low found a difference at ``probe`` 8 cycles after reset, so a proof also needs bf_build to be shown to raise batch_begin before its first op.
+- mutant ``71``: proved equivalent in four parts (``mutants/equiv/71.sby`` and ``mutants/equiv/71_key.ys``). The run-pass flag that comes out of reset set only changes the key given to the path, slot, separator and split until the first batch begin. The ``guarantee`` task proves of bf_build that no op reaches the route engine before then, the ``quiet`` task proves that the clean engine stays idle with every unit idle until then, ``71_key.ys`` proves that those four units ignore their key while idle, and the ``equivalence`` task proves the two engines equal in a miter with every unit cut to shared outputs. Without the first assumption the same miter finds a difference at ``event_pending_q``. ``71_key.ys`` ties reset inactive, which rests on reading the RTL: no reset value of the four units depends on the key.
 - mutant ``72``: proved equivalent in two parts with SymbiYosys. ``mutants/equiv/72.sby`` proves the clean and the changed join equal under the assumption that the five span sources from the sibling shift hold from J_SPAN through J_TRIM, and ``mutants/equiv/72_hold.sby`` proves that hold as an assertion of the clean bf_build_tree. The registers of the join proof that equiv_simple leaves start at zero, as in the proof of mutant 58.
 - mutant ``75``: proved equivalent with abc's cec (``mutants/equiv/75.ys``). The extra pass of the sibling shift's loop over the receiver's keys writes only key place WIDE_KEYS, past the end of the array, and the source place it computes is assigned again before it is read. The check compares the rotation block of both copies with every register that feeds it as a cut point matched by name, so it holds in every state.
 - mutant ``76``: the sibling shift's first probe of a left sibling takes the separator plus one, which leads into the node itself. The returned address differs from the expected child, so the shift marks the sibling stale and probes again with the right key. Only time changes (96 instead of 94 cycles a route in the rate case of ``unit_build_tree``). The specification bounds the update rate only for a whole batch, by the requirement's 1,024 random routes in 150,000 cycles (``BATCH_CYCLES``), which this meets. The time of one route is not seen at the ports and depends on the tree it meets, and a tighter batch bound could only be taken from the design's own figure, so neither was added.
