@@ -36,11 +36,12 @@ test:
 	VERILATOR_LOCK=build VERILATOR_OUT=$(BUILD)/verilator \
 	  dv/run_tests.sh dv/tests.list,dv/verilator.list=$${VERILATOR_SIM:-dv/verilator.sh} $(BUILD)/test
 
-# every row of both lists at its full length, outside CI; rows with a +ci_ plusarg run shorter in make test
+# every row of the lists at its full length, outside CI, with the rows of dv/regress.list; rows with a
+# +ci_ plusarg run shorter in make test
 regress:
 	@rm -f $(BUILD)/verilator/*/built $(BUILD)/verilator/*/failed; \
 	TEST_LENGTH=full VERILATOR_LOCK=build VERILATOR_OUT=$(BUILD)/verilator \
-	  dv/run_tests.sh dv/tests.list,dv/verilator.list=$${VERILATOR_SIM:-dv/verilator.sh} $(BUILD)/regress
+	  dv/run_tests.sh dv/tests.list,dv/regress.list,dv/verilator.list=$${VERILATOR_SIM:-dv/verilator.sh} $(BUILD)/regress
 
 # line and branch coverage of the RTL under Verilator, every unit and top-level row of the test
 # list in the default and the minimal build, exclusions in dv/coverage/exclude.vlt; MEMSLOT names

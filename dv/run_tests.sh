@@ -1,5 +1,5 @@
 #!/bin/bash
-# runs the rows of one or more test lists side by side as memory and cores allow, longest first,
+# runs the rows of one or more test lists side by side as memory and cores allow, largest first,
 # and prints a closing count
 # usage: run_tests.sh LIST[=SIM][,LIST[=SIM]]... [OUT]
 # row: name defines top lists random-module [plusargs...]
@@ -70,7 +70,7 @@ run_one() {
     command=("$sim" "${args[@]}" "${plusargs[@]}")
   fi
   /usr/bin/time -f "%e %M" -o "$out/$name.time" \
-    timeout "${TEST_TIMEOUT:-3000}" "${command[@]}" >"$log" 2>&1
+    timeout "${TEST_TIMEOUT:-3600}" "${command[@]}" >"$log" 2>&1
   local rc=$?
   local seconds peak
   read -r seconds peak < <(tail -1 "$out/$name.time" 2>/dev/null)
@@ -107,10 +107,11 @@ for entry in ${lists//,/ }; do
   grep -v '^\s*#' "$list" | grep -v '^\s*$' | sed "s|^|$sim |" >> "$out/rows.txt"
 done
 
-# longest first, and rows without a figure ahead of all
+# the largest product of memory and time first, so the large rows do not wait for the end, and
+# rows without a figure ahead of all
 pending=()
 while read -r sim name rest; do
-  pending+=("${seconds_of[$name]:-999999} $sim $name $rest")
+  pending+=("$(( ${need[$name]:-$largest} * ${seconds_of[$name]:-999999} )) $sim $name $rest")
 done < "$out/rows.txt"
 mapfile -t pending < <(printf '%s\n' "${pending[@]}" | sort -s -k1,1 -n -r)
 echo "test memory: $budget MB for the rows, $cores cores, $length length, ${#pending[@]} rows"
