@@ -85,7 +85,7 @@ Weaknesses
 ----------
 
 - CI may still miss the requirements' aim of half an hour. ``make ci`` now runs lint, elab, formal and the deliberate test bugs as rows of ``dv/ci.list`` beside the simulator and Verilator rows, under one memory budget and longest row first, but a whole ``.ci/run`` of this scheme has not been timed, because the shared machine's memory ledger did not give it 20 GB in the time available. The figures of the rows of ``dv/ci.list`` and ``dv/verilator.list`` in ``dv/tests.figures`` are estimates from earlier phase times, with 5,000 MB for every Verilator row because the build's compiler is not counted in a row's own peak. The last timed CI run took 4,542 s with the phases one after another.
-- The covergroups and the stimulus classes have not been built in a top-level row under Verilator. Verilator 5.052 built ``dv/tb/bf_tb_cover.sv`` and ``dv/tb/bf_tb_stim.sv`` each with a small driver module, where four random batches of 40 changes took 12 s of wall time, and ran ``tb_self``, which passes in 38 s, most of it in the solver behind ``randomize()``. The host-route item was drawn there only in a copy of its constraints.
+- The covergroups and the stimulus classes are built under Verilator 5.052 only in the rows of ``dv/verilator.list``, whose eight top-level rows passed in one run of ``make ci`` with them in. No other top-level row has run under Verilator with them.
 - The corner bins of the kick bound and of the leaf-boundary delete are sampled in the code of ``host_kick_bound``, ``acl_kick_bound``, ``leaf_join`` and the route engine's unit test, not by a general watch of the ports, so another test that meets those cases does not count.
 - A change item of a random batch draws its new routes with the plain length profile, also from the host-route stimulus, whose own profile applies only to single routes. No test draws random batches from the host-route stimulus today.
 - Units are laid out alone, with budgets at their ports. A data port leaves 30 % of the cycle to the logic beyond it, and a port that the block joins straight to a register of another unit leaves 10 %. A path that crosses two units with logic at both ends can therefore take up to 70 % of the cycle in each, and only a layout of the whole block can show that it meets the clock. The registered ports are listed by hand in ``pnr/bf_layout.sdc``, for bf_key, bf_tree, bf_host, bf_nh, bf_tpc, bf_mem, bf_build and bf_acl, and every other port has the 30 % budget. For bf_tpc, bf_mem, bf_build and bf_acl the list holds only the inputs whose driver in the other unit was read in the RTL and found to be a register (the CSR fields, the key unit's tokens and match vectors, the builder's batch number, reason and retirement pulses, the frame unit's received frame and the epoch). The other ports of those units were not traced, so some of them may be registered in the block and are timed more tightly than they need to be.
