@@ -18,14 +18,11 @@ No test of ``make test`` is known to fail.
 Cover bins not hit
 ------------------
 
-``dv/coverage/bins.py`` has not been run over a complete run of ``dv/tests.list``. Its only run is over the logs of a CI run (``make ci``) on the shared machine that was stopped after 96 of its 124 rows, so ``make coverage`` would fail on it for the missing logs alone. Of the 81 rows that sample the covergroups, 59 left a complete log, in which 94 of the 106 bins were hit. Fourteen had not started (``top_duplicate_commit`` and its minimal row, ``top_nested_routes``, ``top_equal_neighbours``, ``top_steady_churn``, ``top_leaf_join_minimal``, ``top_card_reset_minimal``, ``top_nack_pool``, ``top_partial_commit``, ``top_recovery_cut_unmask``, ``top_lagging_abort``, ``top_host_churn_minimal``, ``top_mixed_churn`` and ``top_mixed_churn_lossy``). Eight had not reached their report, six because the run was stopped and two (``top_pool_exhaust`` and ``top_lossy_commit``) because they ended at the runner's wall-clock limit of 1,800 s on the loaded machine. The bins below were not hit in those 59 logs, and the reason is given where it is known.
+``dv/coverage/bins.py`` has not been run over a complete run of ``dv/tests.list``. Its latest run is over the logs of the last run of ``make ci`` (see the README), which was stopped after 113 of its 125 rows, so ``make coverage`` would fail on it for the missing logs alone. In its 68 logs of rows that sample the covergroups, 96 of the 106 bins were hit. The rows without a log there (``top_duplicate_commit``, ``top_equal_neighbours``, ``top_adjacent_batch``, ``top_nack_pool``, ``top_recovery_cut_unmask``, ``top_acl_churn`` and ``top_sorted_vrf_refill``) were not part of it. The bins below were not hit, and the reason is given where it is known.
 
 - bin ``reason.2_height``: no test fails a batch for height. At the reduced size pool level 1 holds 8 nodes, fewer than the children of a full root at height 5 (16 IPv4, 11 IPv6), so a batch runs out of level-1 nodes (reason 1) before a tree can pass height 5, and no test loads a tree that deep at the full size.
 - bin ``engine.separator.level_1``: ``unit_build_tree`` removed separators at levels 0, 2, 3 and 4 only. A level-1 removal needs a deeper tree than its cases build.
-- bins ``reason.4_count`` and ``reason.6_uncorrectable``: sampled by ``top_nack_pool`` and ``top_mixed_churn``, which had not run.
-- bins ``shape.split.level_1``, ``shape.split.level_2``, ``shape.join.level_1``, ``shape.join.level_2``, ``shape.root_raised.level_4``, ``shape.root_raised.level_5``, ``shape.root_lowered.level_4`` and ``shape.root_lowered.level_5``: the tree census saw splits, joins and root changes at level 3 at most (``top_pool_reserve`` and ``top_sorted_height``). Whether the rows that had not run (``top_nested_routes``, ``top_steady_churn``, ``top_mixed_churn`` and the others above) grow a tree that deep at the reduced size is not known.
-
-The commit bins (``irq.4`` to ``irq.10``) and ``corner.commit_after_activation`` were hit in this run, the latter only by ``top_duplicate_commit_no_coord``.
+- bins ``shape.split.level_1``, ``shape.split.level_2``, ``shape.join.level_1``, ``shape.join.level_2``, ``shape.root_raised.level_4``, ``shape.root_raised.level_5``, ``shape.root_lowered.level_4`` and ``shape.root_lowered.level_5``: the tree census saw splits, joins and root changes at level 3 at most (``top_pool_reserve`` and ``top_sorted_height``). ``top_nested_routes``, ``top_steady_churn`` and ``top_mixed_churn`` did not grow a tree that deep either, and no test is known to at the reduced size.
 
 Deliberate test bugs that survive
 ---------------------------------
