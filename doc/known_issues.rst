@@ -22,7 +22,7 @@ Cover bins not hit
 
 - bin ``reason.2_height``: no test fails a batch for height. At the reduced size pool level 1 holds 8 nodes, fewer than the children of a full root at height 5 (16 IPv4, 11 IPv6), so a batch runs out of level-1 nodes (reason 1) before a tree can pass height 5, and no test loads a tree that deep at the full size.
 - bin ``engine.separator.level_1``: ``unit_build_tree`` removed separators at levels 0, 2, 3 and 4 only. A level-1 removal needs a deeper tree than its cases build.
-- bins ``shape.split.level_1``, ``shape.split.level_2``, ``shape.join.level_1``, ``shape.join.level_2``, ``shape.root_raised.level_4``, ``shape.root_raised.level_5``, ``shape.root_lowered.level_4`` and ``shape.root_lowered.level_5``: the tree census saw splits, joins and root changes at level 3 at most (``top_pool_reserve`` and ``top_sorted_height``). ``top_nested_routes``, ``top_steady_churn`` and ``top_mixed_churn`` did not grow a tree that deep either, and no test is known to at the reduced size.
+- bins ``shape.split.level_1``, ``shape.split.level_2``, ``shape.join.level_1``, ``shape.join.level_2``, ``shape.root_raised.level_4``, ``shape.root_raised.level_5``, ``shape.root_lowered.level_4`` and ``shape.root_lowered.level_5``: the tree census saw splits, joins and root changes at level 3 at most (``top_pool_reserve`` and ``top_sorted_height``). ``top_nested_routes`` and ``top_mixed_churn`` did not grow a tree that deep either, and whether any row at the reduced size does is not known.
 
 Deliberate test bugs that survive
 ---------------------------------
