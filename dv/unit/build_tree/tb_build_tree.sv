@@ -2797,6 +2797,10 @@ module tb_build_tree;
     int rounds;
     int percent;
     if (REDUCED) $fatal(1, "the capacity test runs at the full table size only");
+    if (name == "tall" || name == "tall_height") begin
+      test_tall(name == "tall_height");
+      return;
+    end
     case (name)
       "vrfs": begin
         routes4 = 262144;
@@ -2839,6 +2843,277 @@ module tb_build_tree;
       capacity_census($sformatf("%s round %0d at the rating", name, round), 65536);
     end
     $display("MEASURE capacity %s: %0d cycles", name, cycle);
+  endtask
+
+  // tall tree: one IPv6 tree grown in key order to height 5, then past it or deleted down again
+  localparam logic [63:0] TALL_BASE = 64'h2001_0db8_0000_0000;
+  localparam int TALL_VRF = 1;
+  localparam int TALL_ROUTE_LIMIT = 400000;
+
+  int tall_height;
+  int tall_nodes [LEVELS];
+  logic [KEY_W-1:0] tall_level1_keys [$];
+  prefix_t tall_covers [$];
+  int tall_next;
+
+  // node count per level and height of the active tree, sampled into the shape bins
+  task automatic tall_walk(input string where);
+    /*verilator no_inline_task*/
+    int stack_level[$];
+    int stack_addr[$];
+    node_t root;
+    root = read_node(0, root_address(active_epoch, TALL_VRF, 1'b1));
+    tall_height = int'(root.header.height);
+    for (int l = 0; l < LEVELS; l++) tall_nodes[l] = 0;
+    tall_nodes[0] = 1;
+    tall_level1_keys.delete();
+    if (tall_height != 0) begin
+      for (int i = 0; i <= int'(root.header.count); i++) begin
+        stack_level.push_back(LEVELS - tall_height);
+        stack_addr.push_back(int'(root.child[i]));
+      end
+    end
+    while (stack_level.size() > 0) begin
+      int level;
+      int addr;
+      node_t n;
+      level = stack_level.pop_back();
+      addr = stack_addr.pop_back();
+      if (level >= LEVELS) begin
+        errors++;
+        $error("%s: tall tree deeper than level 5", where);
+        continue;
+      end
+      n = read_node(level, addr);
+      tall_nodes[level]++;
+      if (level == 1) for (int i = 0; i < int'(n.header.count); i++) tall_level1_keys.push_back(node_key(n, i, 1'b1));
+      if (level < LEVELS - 1) begin
+        for (int i = 0; i <= int'(n.header.count); i++) begin
+          stack_level.push_back(level + 1);
+          stack_addr.push_back(int'(n.child[i]));
+        end
+      end
+    end
+    coverage().sample_tree(0, TALL_VRF, 1'b1, tall_height, tall_nodes);
+  endtask
+
+  function automatic prefix_t tall_cover(input int block, input int length);
+    return make_prefix(TALL_VRF, 1'b1, TALL_BASE + (64'(block) << (64 - length)), length, NH_W'($urandom()));
+  endfunction
+
+  // Route i is a /57 to /64 at the start of its own 256 keys, so every route adds two endpoints at the
+  // right end of the tree. The /32 over the run and the /48 and /44 over every finished block share
+  // their endpoints with the routes and hold span results high in the tree.
+  task automatic tall_batch(output prefix_t routes[$]);
+    /*verilator no_inline_task*/
+    routes.delete();
+    while (routes.size() < capacity_batch) begin
+      routes.push_back(make_prefix(TALL_VRF, 1'b1, TALL_BASE + 64'(tall_next) * 64'd256, 57 + $urandom() % 8,
+                                   NH_W'($urandom())));
+      if (tall_next == 0) tall_covers.push_back(tall_cover(0, 32));
+      if (tall_next > 0 && tall_next % 256 == 0) tall_covers.push_back(tall_cover(tall_next / 256 - 1, 48));
+      if (tall_next > 0 && tall_next % 4096 == 0) tall_covers.push_back(tall_cover(tall_next / 4096 - 1, 44));
+      if (tall_next == 0 || tall_next % 256 == 0) routes.push_back(tall_covers[tall_covers.size() - 1]);
+      if (tall_next > 0 && tall_next % 4096 == 0) routes.push_back(tall_covers[tall_covers.size() - 2]);
+      tall_next++;
+    end
+  endtask
+
+  // One batch of adds that may fail only for height, and only on a full root of height 5. Every later
+  // op of the batch must be refused for the same reason, and the abort must leave the tree and every
+  // pool count as they were.
+  task automatic tall_adds(input prefix_t routes[$], input string where, output bit refused);
+    /*verilator no_inline_task*/
+    fail_reason_e fail;
+    fail_reason_e first;
+    int failed_at;
+    int free_before[LEVELS];
+    int nodes_before[LEVELS];
+    int height_before;
+    node_t root;
+    refused = 1'b0;
+    for (int l = 0; l < LEVELS; l++) begin
+      free_before[l] = limit[l] - used_count[l];
+      nodes_before[l] = tall_nodes[l];
+    end
+    height_before = tall_height;
+    root = read_node(0, root_address(active_epoch, TALL_VRF, 1'b1));
+    begin_batch();
+    foreach (routes[i]) model_add(routes[i]);
+    failed_at = -1;
+    first = FAIL_NONE;
+    foreach (routes[i]) begin
+      capacity_op(routes[i], 1'b0, '0, fail);
+      if (failed_at < 0 && fail != FAIL_NONE) begin
+        failed_at = i;
+        first = fail;
+        $display("MEASURE tall %s: add %0d of %0d (%h/%0d) failed with %s, %0d routes held", where, i + 1,
+                 routes.size(), routes[i].low, routes[i].length, fail.name(), capacity_routes.size());
+        if (fail != FAIL_HEIGHT) begin
+          errors++;
+          $error("%s: add %0d of %0d (%h/%0d) failed with %s", where, i + 1, routes.size(), routes[i].low,
+                 routes[i].length, fail.name());
+        end else if (int'(root.header.height) != MAX_HEIGHT || int'(root.header.count) != KEYS6) begin
+          errors++;
+          $error("%s: failed for height on a root of height %0d with %0d keys", where, root.header.height,
+                 root.header.count);
+        end
+      end else if (failed_at >= 0 && fail != first) begin
+        errors++;
+        $error("%s: add %0d after the failure answered %s, not %s", where, i + 1, fail.name(), first.name());
+      end
+    end
+    if (failed_at < 0) begin
+      end_batch(1'b1, where);
+      foreach (routes[i]) capacity_routes.push_back(routes[i]);
+      tall_walk(where);
+      return;
+    end
+
+    refused = 1'b1;
+    if (first == FAIL_HEIGHT) coverage().sample_reason(int'(FAIL_HEIGHT));
+    foreach (routes[i]) model_remove(routes[i]);
+    end_batch(1'b0, where);
+    check_free_counts(free_before, where);
+    tall_walk(where);
+    if (tall_height != height_before) begin
+      errors++;
+      $error("%s: height %0d after the abort, %0d before", where, tall_height, height_before);
+    end
+    for (int l = 1; l < LEVELS; l++) begin
+      if (tall_nodes[l] != nodes_before[l]) begin
+        errors++;
+        $error("%s: level %0d holds %0d nodes of the tree after the abort, %0d before", where, l, tall_nodes[l],
+               nodes_before[l]);
+      end
+    end
+  endtask
+
+  task automatic test_tall(input bit past_height);
+    /*verilator no_inline_task*/
+    int free_start[LEVELS];
+    int reached_at[MAX_HEIGHT+1];
+    bit lowered_from[MAX_HEIGHT+1];
+    bit refused;
+    prefix_t routes[$];
+    prefix_t contents[$];
+    prefix_t first[$];
+    int separators_before;
+    int batches;
+    string name;
+    name = past_height ? "tall_height" : "tall";
+    if (!$value$plusargs("capacity_batch=%d", capacity_batch)) capacity_batch = 1024;
+    clear_world();
+    capacity_stop = 1'b0;
+    watchdog_at = cycle + 64'd1000000;
+    tall_next = 0;
+    tall_covers.delete();
+    for (int l = 0; l < LEVELS; l++) free_start[l] = limit[l] - used_count[l];
+    for (int h = 0; h <= MAX_HEIGHT; h++) begin
+      reached_at[h] = -1;
+      lowered_from[h] = 1'b0;
+    end
+    tall_walk("start");
+    reached_at[0] = 0;
+    batches = 0;
+
+    // grow in key order
+    refused = 1'b0;
+    while (!capacity_stop && !refused && (past_height || tall_height < MAX_HEIGHT)) begin
+      int height_before;
+      height_before = tall_height;
+      if (tall_next >= TALL_ROUTE_LIMIT) begin
+        errors++;
+        $error("%s: %0d routes added without a failure for height", name, capacity_routes.size());
+        break;
+      end
+      tall_batch(routes);
+      tall_adds(routes, $sformatf("%s grow", name), refused);
+      if (tall_height > height_before) begin
+        reached_at[tall_height] = capacity_routes.size();
+        $display("MEASURE tall %s: height %0d at %0d routes (levels 1 to 5: %0d %0d %0d %0d %0d)", name, tall_height,
+                 capacity_routes.size(), tall_nodes[1], tall_nodes[2], tall_nodes[3], tall_nodes[4], tall_nodes[5]);
+      end
+      // past height 5 every route is checked at each change of height and every 16 batches only,
+      // because a check of the whole table after each batch would take most of the run
+      batches++;
+      if (!past_height || tall_height != height_before || batches % 16 == 0)
+        capacity_census($sformatf("%s grow", name), 1024);
+    end
+    if (!refused && tall_height != MAX_HEIGHT) begin
+      errors++;
+      $error("%s: the tree stopped at height %0d", name, tall_height);
+    end
+    if (past_height) begin
+      if (!refused) begin
+        errors++;
+        $error("%s: no batch failed for height", name);
+      end
+      capacity_census($sformatf("%s after the failed batch", name), 65536);
+      return;
+    end
+
+    // endpoints that are keys of level-1 nodes go first, so a separator is removed at that level
+    foreach (capacity_routes[i]) begin
+      bit separator;
+      separator = 1'b0;
+      foreach (tall_level1_keys[k])
+        if (capacity_routes[i].low == tall_level1_keys[k] || capacity_routes[i].high == tall_level1_keys[k])
+          separator = 1'b1;
+      if (int'(capacity_routes[i].length) < 57) continue;
+      if (separator) first.push_back(capacity_routes[i]);
+      else contents.push_back(capacity_routes[i]);
+    end
+    separators_before = coverage().separator_hits[1];
+    capacity_deletes(first, $sformatf("%s level-1 separators", name));
+    tall_walk("level-1 separators");
+    capacity_routes = contents;
+    foreach (tall_covers[i]) capacity_routes.push_back(tall_covers[i]);
+    capacity_census($sformatf("%s level-1 separators", name), 16384);
+    if (coverage().separator_hits[1] == separators_before) begin
+      errors++;
+      $error("%s: deleting %0d routes at level-1 keys removed no separator at level 1", name, first.size());
+    end
+
+    // then the rest in random order, in batches that shrink with the tree, the covers last
+    contents.shuffle();
+    while (!capacity_stop && (contents.size() > 0 || tall_covers.size() > 0)) begin
+      int height_before;
+      int size;
+      height_before = tall_height;
+      routes.delete();
+      if (contents.size() > 0) begin
+        size = contents.size() / 4;
+        if (size < 64) size = 64;
+        if (size > capacity_batch) size = capacity_batch;
+        while (routes.size() < size && contents.size() > 0) routes.push_back(contents.pop_back());
+      end else begin
+        routes = tall_covers;
+        tall_covers.delete();
+      end
+      capacity_routes = contents;
+      foreach (tall_covers[i]) capacity_routes.push_back(tall_covers[i]);
+      capacity_deletes(routes, $sformatf("%s shrink", name));
+      tall_walk("shrink");
+      if (tall_height < height_before) begin
+        lowered_from[height_before] = 1'b1;
+        $display("MEASURE tall %s: height %0d lowered to %0d at %0d routes (levels 1 to 5: %0d %0d %0d %0d %0d)", name,
+                 height_before, tall_height, capacity_routes.size(), tall_nodes[1], tall_nodes[2], tall_nodes[3],
+                 tall_nodes[4], tall_nodes[5]);
+      end
+      capacity_census($sformatf("%s shrink", name), 1024);
+    end
+
+    if (tall_height != 0 || tall_nodes[5] != 0) begin
+      errors++;
+      $error("%s: the empty tree has height %0d and %0d leaves", name, tall_height, tall_nodes[5]);
+    end
+    check_free_counts(free_start, $sformatf("%s emptied", name));
+    $display("MEASURE tall %s: heights reached at %0d %0d %0d %0d %0d routes, root lowered from 5 %0d, from 4 %0d",
+             name, reached_at[1], reached_at[2], reached_at[3], reached_at[4], reached_at[5], lowered_from[5],
+             lowered_from[4]);
+    $display("MEASURE tall %s: %0d level-1 separators removed, %0d cycles", name,
+             coverage().separator_hits[1] - separators_before, cycle);
   endtask
 
   string capacity_name;
