@@ -17,7 +17,7 @@ set registered_share 0.10
 
 set registered_inputs {
   bf_key {build_key_overlap_index*}
-  bf_tree {key_tree_token_c1*}
+  bf_tree {key_tree_token_c1* mem_tree_word* mem_tree_uncorrectable*}
   bf_host {key_host_token_c1* key_host_req_c1*}
   bf_nh {tree_nh_result_c25* host_nh_result_c25* acl_nh_result_c25*}
   bf_tpc {csr_tpc_* build_tpc_batch* build_tpc_reason* frame_tpc_rx*}
@@ -27,6 +27,16 @@ set registered_inputs {
 }
 set registered_outputs {
   bf_key {key_build_overlap_src* key_build_overlap_dst*}
+}
+
+# The word and uncorrectable fields of bf_tree's probe returns are wires from the node words,
+# which bf_mem drives from its read registers, to the builder and the route engine. The builder
+# times that port as a far input, from 30% of the cycle and from 20 ps after the clock, and
+# bf_tree has no register on the way to take up the difference. Its probe returns are therefore
+# given those two figures as their own output delays, which leaves 20% of the cycle to the wire
+# across bf_tree after the 10% of bf_mem's register.
+set relayed_outputs {
+  bf_tree {tree_build_probe_return*}
 }
 
 proc unit_ports {table} {
@@ -65,6 +75,11 @@ set outputs [unit_ports $registered_outputs]
 if {[llength $outputs] > 0} {
   set_output_delay -clock clk_io -max [expr {$registered_share * $period}] $outputs
   set_output_delay -clock clk_io -min 0 $outputs
+}
+set outputs [unit_ports $relayed_outputs]
+if {[llength $outputs] > 0} {
+  set_output_delay -clock clk_io -max [expr {(1 - $far_share) * $period}] $outputs
+  set_output_delay -clock clk_io -min -20 $outputs
 }
 
 # Recovery and removal are left out until the reset nets are buffered after placement, so the
