@@ -3117,6 +3117,7 @@ module tb_build_tree;
   endtask
 
   string capacity_name;
+  int reserve_worlds;
 
   // the same with the routes sorted in chunks of 64, as the sorter hands them over
   task automatic test_rate_sorted(input int routes);
@@ -3151,6 +3152,394 @@ module tb_build_tree;
     end_batch(1'b1, "sorted rate");
     report_fill(10, 1'b0, "sorted rate");
     check_all(10, 1'b0, 1024, "sorted rate");
+  endtask
+
+  // pool requests of the open batch, counted per level at the pool interface
+  bit search_on;
+  int search_allocs [LEVELS];
+  int search_replaced [LEVELS];
+  int search_uncredited [LEVELS];
+  always @(posedge clk) begin
+    if (rst_n && search_on) begin
+      for (int l = 1; l < LEVELS; l++) begin
+        // a replaced node counts only from the cycle after it was logged, as the pool's credit does
+        if (alloc[l]) begin
+          search_allocs[l]++;
+          if (search_allocs[l] > search_replaced[l]) search_uncredited[l]++;
+        end
+        if (replace[l]) search_replaced[l]++;
+      end
+    end
+  end
+
+  // reserve search: random trees cut down by batches of route deletes
+  typedef struct {
+    int vrf;
+    bit family;
+    logic [63:0] base;
+    int window;
+  } search_tree_t;
+
+  search_tree_t search_trees [$];
+  int search_worst_allocs [LEVELS];
+  int search_worst_deletes [LEVELS];
+  int search_total_allocs [LEVELS];
+  int search_batches_of_size [5];
+  int search_batches_at_height [LEVELS];
+  int search_deletes;
+  int search_refills;
+  int search_failed_grows;
+  int search_world;
+  int search_batch;
+
+  function automatic int search_max_length(input bit family);
+    if (fam6(family)) return 64;
+    return HOST_EN ? 31 : 32;
+  endfunction
+
+  function automatic int search_height(input int vrf, input bit family);
+    node_t root;
+    root = read_node(0, root_address(!active_epoch, vrf, family));
+    return int'(root.header.height);
+  endfunction
+
+  function automatic int search_count(input int vrf, input bit family);
+    int n;
+    n = 0;
+    foreach (table_q[i]) if (int'(table_q[i].vrf) == vrf && table_q[i].family == family) n++;
+    return n;
+  endfunction
+
+  function automatic string search_text(input prefix_t p);
+    return $sformatf("vrf %0d family %0d %h/%0d", p.vrf, p.family, p.low, p.length);
+  endfunction
+
+  // a new route of the tree: free, adjacent to a route, inside one (sharing either endpoint or neither), or around one
+  function automatic prefix_t search_route(input search_tree_t t, input prefix_t taken[$]);
+    prefix_t p;
+    prefix_t held[$];
+    int w;
+    int most;
+    w = width_of(t.family);
+    most = search_max_length(t.family);
+    foreach (table_q[i]) if (int'(table_q[i].vrf) == t.vrf && table_q[i].family == t.family) held.push_back(table_q[i]);
+    for (int attempt = 0; attempt < 16; attempt++) begin
+      int kind;
+      int length;
+      logic [63:0] addr;
+      logic [63:0] span;
+      prefix_t q;
+      bit clash;
+      kind = (held.size() == 0) ? 0 : $urandom() % 8;
+      if (kind > 2) q = held[$urandom() % held.size()];
+      case (kind)
+        3: begin
+          length = int'(q.length);
+          addr = 64'(q.high);
+          if (q.high[w]) continue;
+        end
+        4: begin
+          if (int'(q.length) >= most) continue;
+          length = int'(q.length) + 1 + $urandom() % (most - int'(q.length));
+          addr = 64'(q.low);
+        end
+        5: begin
+          if (int'(q.length) >= most) continue;
+          length = int'(q.length) + 1 + $urandom() % (most - int'(q.length));
+          addr = 64'(q.high - (KEY_W'(1) << (w - length)));
+        end
+        6: begin
+          if (int'(q.length) >= most) continue;
+          length = int'(q.length) + 1 + $urandom() % (most - int'(q.length));
+          span = 64'(q.high - q.low);
+          addr = 64'(q.low) + ({$urandom(), $urandom()} & (span - 1));
+        end
+        7: begin
+          if (q.length == 0) continue;
+          length = int'(q.length) - 1 - $urandom() % 4;
+          if (length < 0) length = 0;
+          addr = 64'(q.low);
+        end
+        default: begin
+          length = t.window + $urandom() % (most - t.window + 1);
+          span = (t.window == 0) ? '1 : ((64'd1 << (w - t.window)) - 1);
+          addr = (t.base & ~span) | ({$urandom(), $urandom()} & span);
+        end
+      endcase
+      p = make_prefix(t.vrf, t.family, addr, length, NH_W'($urandom()));
+      clash = find_prefix(p) >= 0;
+      foreach (taken[j]) if (taken[j].low == p.low && taken[j].length == p.length) clash = 1'b1;
+      if (!clash) return p;
+    end
+    p = '0;
+    return p;
+  endfunction
+
+  // committed add batches until the tree reaches the height, plus a few more for a fuller tree
+  task automatic search_grow(input search_tree_t t, input int height, input int extra);
+    /*verilator no_inline_task*/
+    int failed;
+    int chunks;
+    chunks = 0;
+    while (chunks < 64) begin
+      prefix_t routes[$];
+      int size;
+      size = (search_height(t.vrf, t.family) + 1 < height) ? 64 : 8 + $urandom() % 57;
+      for (int i = 0; i < size; i++) begin
+        prefix_t p;
+        p = search_route(t, routes);
+        if (p.result.valid) routes.push_back(p);
+      end
+      begin_batch();
+      apply_sorted(routes, failed);
+      end_batch(1'b1, "reserve search grow");
+      chunks++;
+      if (failed != 0) begin
+        search_failed_grows++;
+        break;
+      end
+      if (search_height(t.vrf, t.family) >= height) begin
+        if (extra == 0 || search_height(t.vrf, t.family) >= 3) break;
+        extra--;
+      end
+    end
+  endtask
+
+  // level of the internal node that holds the key on its path, or -1 when only a leaf or nothing holds it
+  function automatic int search_separator_level(input int vrf, input bit family, input logic [KEY_W-1:0] k);
+    node_t n;
+    int level;
+    int height;
+    n = read_node(0, root_address(!active_epoch, vrf, family));
+    height = int'(n.header.height);
+    if (height == 0) return -1;
+    level = 0;
+    while (level < LEVELS - 1) begin
+      int idx;
+      for (int i = 0; i < int'(n.header.count); i++) if (node_key(n, i, family) == k) return level;
+      idx = child_index(n, k, family);
+      level = (level == 0) ? LEVELS - height : level + 1;
+      n = read_node(level, int'(n.child[idx]));
+    end
+    return -1;
+  endfunction
+
+  function automatic int search_leaf(input int vrf, input bit family, input logic [KEY_W-1:0] k);
+    node_t n;
+    int level;
+    int addr;
+    int height;
+    n = read_node(0, root_address(!active_epoch, vrf, family));
+    height = int'(n.header.height);
+    if (height == 0) return -1;
+    level = 0;
+    addr = -1;
+    while (level < LEVELS - 1) begin
+      level = (level == 0) ? LEVELS - height : level + 1;
+      addr = int'(n.child[child_index(n, k, family)]);
+      n = read_node(level, addr);
+    end
+    return addr;
+  endfunction
+
+  // Routes whose end is a separator above the leaves, or whose two ends lie in different leaves, make a delete
+  // walk more paths than one, so they are sought out from a sample of the tree.
+  function automatic int search_score(input prefix_t p);
+    int score;
+    int vrf;
+    vrf = int'(p.vrf);
+    score = 0;
+    if (search_separator_level(vrf, p.family, p.high) >= 0) score += 4;
+    if (search_separator_level(vrf, p.family, p.low) >= 0) score += 2;
+    if (search_leaf(vrf, p.family, p.low) != search_leaf(vrf, p.family, p.high - 1)) score += 1;
+    return score;
+  endfunction
+
+  // routes to delete together: anywhere, a run in key order of one tree, a nesting chain, spread over one tree,
+  // or the best of a sample by their ends
+  function automatic void search_pick(input int size, output prefix_t picks[$]);
+    prefix_t pool[$];
+    search_tree_t t;
+    int kind;
+    kind = $urandom() % 6;
+    t = search_trees[$urandom() % search_trees.size()];
+    foreach (table_q[i]) begin
+      if (kind == 0 || (int'(table_q[i].vrf) == t.vrf && table_q[i].family == t.family)) pool.push_back(table_q[i]);
+    end
+    if (pool.size() == 0) pool = table_q;
+    case (kind)
+      1: begin
+        int start;
+        pool.sort(x) with ({x.low, x.high});
+        start = $urandom() % pool.size();
+        for (int i = start; i < pool.size() && picks.size() < size; i++) picks.push_back(pool[i]);
+      end
+      2: begin
+        prefix_t seed;
+        seed = pool[$urandom() % pool.size()];
+        picks.push_back(seed);
+        pool.shuffle();
+        foreach (pool[i]) begin
+          if (picks.size() >= size) break;
+          if (pool[i] != seed && (contains(pool[i], seed) || contains(seed, pool[i]))) picks.push_back(pool[i]);
+        end
+      end
+      4, 5: begin
+        prefix_t sample[$];
+        int scores[$];
+        pool.shuffle();
+        for (int i = 0; i < pool.size() && i < 48; i++) sample.push_back(pool[i]);
+        foreach (sample[i]) scores.push_back(search_score(sample[i]));
+        for (int best = 7; best >= 0 && picks.size() < size; best--) begin
+          foreach (sample[i]) if (scores[i] == best && picks.size() < size) picks.push_back(sample[i]);
+        end
+      end
+      default: begin
+        pool.shuffle();
+        for (int i = 0; i < pool.size() && picks.size() < size; i++) picks.push_back(pool[i]);
+      end
+    endcase
+  endfunction
+
+  // one batch of deletes, judged against four copies a level for each route delete
+  task automatic search_delete_batch(input prefix_t picks[$], input bit single);
+    /*verilator no_inline_task*/
+    int used_at_begin [LEVELS];
+    int failed;
+    int tallest;
+    string batch_text;
+    tallest = 0;
+    batch_text = "";
+    foreach (picks[i]) begin
+      int h;
+      h = search_height(int'(picks[i].vrf), picks[i].family);
+      if (h > tallest) tallest = h;
+      batch_text = {batch_text, (i == 0) ? "" : ", ", search_text(picks[i]),
+                    $sformatf(" (tree of %0d routes, height %0d)", search_count(int'(picks[i].vrf), picks[i].family), h)};
+    end
+    begin_batch();
+    for (int l = 0; l < LEVELS; l++) begin
+      used_at_begin[l] = used_count[l];
+      search_allocs[l] = 0;
+      search_replaced[l] = 0;
+      search_uncredited[l] = 0;
+    end
+    search_on = 1'b1;
+    if (single) begin
+      delete_route(picks[0], FAIL_NONE, 1'b0);
+    end else begin
+      bit removes[$];
+      foreach (picks[i]) removes.push_back(1'b1);
+      apply_mixed(picks, removes, failed);
+      if (failed != 0) begin
+        errors++;
+        $error("reserve search world %0d batch %0d: %0d of %0d deletes failed: %s", search_world, search_batch, failed,
+               picks.size(), batch_text);
+      end
+    end
+    while (!engine_idle) @(posedge clk);
+    search_on = 1'b0;
+
+    for (int l = 1; l < LEVELS; l++) begin
+      if (search_allocs[l] > 4 * picks.size() || search_allocs[l] > used_at_begin[l] || search_uncredited[l] != 0) begin
+        errors++;
+        $error({"reserve search world %0d batch %0d level %0d: %0d allocations (%0d before their replaced node) ",
+                "and %0d replaced for %0d route deletes with %0d nodes in use: %s"}, search_world, search_batch, l,
+               search_allocs[l], search_uncredited[l], search_replaced[l], picks.size(), used_at_begin[l], batch_text);
+      end
+      if (search_worst_deletes[l] == 0 || search_allocs[l] * search_worst_deletes[l] > search_worst_allocs[l] * picks.size()) begin
+        search_worst_allocs[l] = search_allocs[l];
+        search_worst_deletes[l] = picks.size();
+      end
+      search_total_allocs[l] += search_allocs[l];
+    end
+    search_batches_of_size[picks.size()]++;
+    search_batches_at_height[tallest]++;
+    search_deletes += picks.size();
+    search_batch++;
+
+    end_batch(1'b1, "reserve search");
+    foreach (picks[i]) begin
+      check_around(picks[i], "reserve search");
+      check_tree(!active_epoch, int'(picks[i].vrf), picks[i].family, 1'b1, "reserve search");
+    end
+  endtask
+
+  // trees of both families and heights 1 to 3, deleted down to nothing with a few refills on the way
+  task automatic test_reserve_search(input int worlds);
+    /*verilator no_inline_task*/
+    for (int l = 0; l < LEVELS; l++) begin
+      search_worst_allocs[l] = 0;
+      search_worst_deletes[l] = 0;
+      search_total_allocs[l] = 0;
+      search_batches_at_height[l] = 0;
+    end
+    foreach (search_batches_of_size[i]) search_batches_of_size[i] = 0;
+    search_deletes = 0;
+    search_refills = 0;
+    search_failed_grows = 0;
+    search_batch = 0;
+    for (search_world = 0; search_world < worlds; search_world++) begin
+      int trees;
+      int refills;
+      clear_world();
+      search_trees.delete();
+      trees = 1 + $urandom() % 2;
+      for (int i = 0; i < trees; i++) begin
+        search_tree_t t;
+        int height;
+        t.vrf = (search_world + 3 * i) % (1 << VRF_IDX_W);
+        t.family = IPV6_EN ? ((search_world + i) % 2 == 1) : 1'b0;
+        t.base = {$urandom(), $urandom()};
+        t.window = fam6(t.family) ? 8 + $urandom() % 40 : 4 + $urandom() % 16;
+        if ($urandom() % 8 == 0) t.window = 0;
+        search_trees.push_back(t);
+        height = 1 + (search_world / 2 + i) % 3;
+        search_grow(t, height, $urandom() % 3);
+        $display("reserve search world %0d: vrf %0d family %0d, %0d routes, height %0d", search_world, t.vrf, t.family,
+                 search_count(t.vrf, t.family), search_height(t.vrf, t.family));
+      end
+      foreach (search_trees[i]) check_all(search_trees[i].vrf, search_trees[i].family, 64, "reserve search grown");
+
+      refills = 0;
+      while (table_q.size() > 0) begin
+        prefix_t picks[$];
+        bit single;
+        int size;
+        if (refills < 3 && $urandom() % 64 == 0) begin
+          search_tree_t t;
+          t = search_trees[$urandom() % search_trees.size()];
+          search_grow(t, 0, 0);
+          refills++;
+          search_refills++;
+          continue;
+        end
+        single = $urandom() % 3 == 0;
+        size = single ? 1 : 1 + $urandom() % GUARANTEED_DELETES;
+        search_pick(size, picks);
+        search_delete_batch(picks, single);
+        if (errors > 50) break;
+      end
+      foreach (search_trees[i]) check_all(search_trees[i].vrf, search_trees[i].family, 64, "reserve search emptied");
+      if (errors > 50) break;
+    end
+
+    $display("reserve search: %0d worlds, %0d delete batches (%0d, %0d, %0d and %0d of 1 to 4 deletes), %0d deletes, %0d refills",
+             search_world, search_batch, search_batches_of_size[1], search_batches_of_size[2], search_batches_of_size[3],
+             search_batches_of_size[4], search_deletes, search_refills);
+    $display("reserve search: delete batches by tallest tree touched: %0d at height 0, %0d at 1, %0d at 2, %0d at 3, %0d at 4",
+             search_batches_at_height[0], search_batches_at_height[1], search_batches_at_height[2],
+             search_batches_at_height[3], search_batches_at_height[4]);
+    $display("reserve search: engine events over the run: %0d rebalances, %0d joins, %0d separators removed above leaves, %0d roots lowered",
+             count_rebalance, count_join, count_separator, count_lower);
+    if (search_failed_grows != 0) $display("reserve search: %0d add batches refused while growing", search_failed_grows);
+    for (int l = 1; l < LEVELS; l++) begin
+      $display("MEASURE reserve search level %0d: worst %0d allocations for %0d deletes (%0d.%02d a delete), %0d in all",
+               l, search_worst_allocs[l], search_worst_deletes[l],
+               (search_worst_deletes[l] == 0) ? 0 : search_worst_allocs[l] / search_worst_deletes[l],
+               (search_worst_deletes[l] == 0) ? 0 : (100 * search_worst_allocs[l] / search_worst_deletes[l]) % 100,
+               search_total_allocs[l]);
+    end
   endtask
 
   initial begin
@@ -3194,6 +3583,15 @@ module tb_build_tree;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
+
+    if ($value$plusargs("reserve_worlds=%d", reserve_worlds)) begin
+      test_reserve_search(reserve_worlds);
+      $display("%0d keys checked, %0d errors", checks, errors);
+      coverage().report();
+      if (errors == 0) $display("RESULT: PASS tb_build_tree reserve search");
+      else $display("RESULT: FAIL tb_build_tree reserve search");
+      $finish;
+    end
 
     if ($value$plusargs("capacity=%s", capacity_name)) begin
       test_capacity(capacity_name);
