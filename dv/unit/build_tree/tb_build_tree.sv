@@ -3162,7 +3162,7 @@ module tb_build_tree;
   always @(posedge clk) begin
     if (rst_n && search_on) begin
       for (int l = 1; l < LEVELS; l++) begin
-        // a replaced node counts only from the cycle after it was logged, as the pool's credit does
+        // a replaced node counts from the cycle after its log, because the copy must be asked for after it
         if (alloc[l]) begin
           search_allocs[l]++;
           if (search_allocs[l] > search_replaced[l]) search_uncredited[l]++;
@@ -3184,10 +3184,12 @@ module tb_build_tree;
   int search_worst_allocs [LEVELS];
   int search_worst_deletes [LEVELS];
   int search_total_allocs [LEVELS];
+  int search_at_bound [LEVELS];
   int search_batches_of_size [5];
   int search_batches_at_height [LEVELS];
   int search_deletes;
   int search_refills;
+  int search_thinned;
   int search_failed_grows;
   int search_world;
   int search_batch;
@@ -3214,7 +3216,7 @@ module tb_build_tree;
     return $sformatf("vrf %0d family %0d %h/%0d", p.vrf, p.family, p.low, p.length);
   endfunction
 
-  // a new route of the tree: free, adjacent to a route, inside one (sharing either endpoint or neither), or around one
+  // new route: free, adjacent to a held one, inside it or around it
   function automatic prefix_t search_route(input search_tree_t t, input prefix_t taken[$]);
     prefix_t p;
     prefix_t held[$];
@@ -3275,13 +3277,13 @@ module tb_build_tree;
     return p;
   endfunction
 
-  // committed add batches until the tree reaches the height, plus a few more for a fuller tree
+  // grow a tree to a height
   task automatic search_grow(input search_tree_t t, input int height, input int extra);
     /*verilator no_inline_task*/
     int failed;
     int chunks;
     chunks = 0;
-    while (chunks < 64) begin
+    while (chunks < (fam6(t.family) ? 48 : 96)) begin
       prefix_t routes[$];
       int size;
       size = (search_height(t.vrf, t.family) + 1 < height) ? 64 : 8 + $urandom() % 57;
@@ -3290,6 +3292,7 @@ module tb_build_tree;
         p = search_route(t, routes);
         if (p.result.valid) routes.push_back(p);
       end
+      watchdog_at = cycle + 64'd1000000;
       begin_batch();
       apply_sorted(routes, failed);
       end_batch(1'b1, "reserve search grow");
@@ -3342,21 +3345,32 @@ module tb_build_tree;
     return addr;
   endfunction
 
-  // Routes whose end is a separator above the leaves, or whose two ends lie in different leaves, make a delete
-  // walk more paths than one, so they are sought out from a sample of the tree.
-  function automatic int search_score(input prefix_t p);
+  // A delete walks two paths when its ends lie in different leaves, and an end that no other route shares is removed,
+  // which in a leaf at half fill or less takes a join or a rebalance. Such routes are sought out from a sample.
+  function automatic int search_score(input prefix_t p, const ref int ends[endpoint_key_t]);
+    logic [KEY_W-1:0] keys[2];
+    int leaves[2];
     int score;
     int vrf;
+    int half;
     vrf = int'(p.vrf);
+    half = ((fam6(p.family) ? KEYS6 : KEYS4) + 1) / 2;
+    keys[0] = p.low;
+    keys[1] = p.high;
     score = 0;
-    if (search_separator_level(vrf, p.family, p.high) >= 0) score += 4;
-    if (search_separator_level(vrf, p.family, p.low) >= 0) score += 2;
-    if (search_leaf(vrf, p.family, p.low) != search_leaf(vrf, p.family, p.high - 1)) score += 1;
+    foreach (keys[e]) begin
+      leaves[e] = search_leaf(vrf, p.family, keys[e]);
+      if (ends[{p.vrf, p.family, keys[e]}] == 1) begin
+        score += 2;
+        if (leaves[e] >= 0 && int'(read_node(LEVELS - 1, leaves[e]).header.count) <= half) score += 2;
+      end
+    end
+    if (leaves[0] != leaves[1]) score += 3;
+    if (search_separator_level(vrf, p.family, p.high) >= 0) score += 1;
     return score;
   endfunction
 
-  // routes to delete together: anywhere, a run in key order of one tree, a nesting chain, spread over one tree,
-  // or the best of a sample by their ends
+  // routes of one delete batch
   function automatic void search_pick(input int size, output prefix_t picks[$]);
     prefix_t pool[$];
     search_tree_t t;
@@ -3387,10 +3401,15 @@ module tb_build_tree;
       4, 5: begin
         prefix_t sample[$];
         int scores[$];
+        int ends [endpoint_key_t];
+        foreach (table_q[i]) begin
+          ends[{table_q[i].vrf, table_q[i].family, table_q[i].low}]++;
+          ends[{table_q[i].vrf, table_q[i].family, table_q[i].high}]++;
+        end
         pool.shuffle();
         for (int i = 0; i < pool.size() && i < 48; i++) sample.push_back(pool[i]);
-        foreach (sample[i]) scores.push_back(search_score(sample[i]));
-        for (int best = 7; best >= 0 && picks.size() < size; best--) begin
+        foreach (sample[i]) scores.push_back(search_score(sample[i], ends));
+        for (int best = 12; best >= 0 && picks.size() < size; best--) begin
           foreach (sample[i]) if (scores[i] == best && picks.size() < size) picks.push_back(sample[i]);
         end
       end
@@ -3401,7 +3420,7 @@ module tb_build_tree;
     endcase
   endfunction
 
-  // one batch of deletes, judged against four copies a level for each route delete
+  // one delete batch against the copy bound
   task automatic search_delete_batch(input prefix_t picks[$], input bit single);
     /*verilator no_inline_task*/
     int used_at_begin [LEVELS];
@@ -3417,6 +3436,7 @@ module tb_build_tree;
       batch_text = {batch_text, (i == 0) ? "" : ", ", search_text(picks[i]),
                     $sformatf(" (tree of %0d routes, height %0d)", search_count(int'(picks[i].vrf), picks[i].family), h)};
     end
+    watchdog_at = cycle + 64'd1000000;
     begin_batch();
     for (int l = 0; l < LEVELS; l++) begin
       used_at_begin[l] = used_count[l];
@@ -3443,15 +3463,17 @@ module tb_build_tree;
     for (int l = 1; l < LEVELS; l++) begin
       if (search_allocs[l] > 4 * picks.size() || search_allocs[l] > used_at_begin[l] || search_uncredited[l] != 0) begin
         errors++;
-        $error({"reserve search world %0d batch %0d level %0d: %0d allocations (%0d before their replaced node) ",
-                "and %0d replaced for %0d route deletes with %0d nodes in use: %s"}, search_world, search_batch, l,
-               search_allocs[l], search_uncredited[l], search_replaced[l], picks.size(), used_at_begin[l], batch_text);
+        $error("%s%s", $sformatf("reserve search world %0d batch %0d level %0d: %0d allocations (%0d before their ",
+                                 search_world, search_batch, l, search_allocs[l], search_uncredited[l]),
+               $sformatf("replaced node) and %0d replaced for %0d route deletes with %0d nodes in use: %s",
+                         search_replaced[l], picks.size(), used_at_begin[l], batch_text));
       end
       if (search_worst_deletes[l] == 0 || search_allocs[l] * search_worst_deletes[l] > search_worst_allocs[l] * picks.size()) begin
         search_worst_allocs[l] = search_allocs[l];
         search_worst_deletes[l] = picks.size();
       end
       search_total_allocs[l] += search_allocs[l];
+      if (search_allocs[l] == 4 * picks.size()) search_at_bound[l]++;
     end
     search_batches_of_size[picks.size()]++;
     search_batches_at_height[tallest]++;
@@ -3465,23 +3487,46 @@ module tb_build_tree;
     end
   endtask
 
-  // trees of both families and heights 1 to 3, deleted down to nothing with a few refills on the way
+  task automatic search_thin(input int size);
+    /*verilator no_inline_task*/
+    prefix_t picks[$];
+    bit removes[$];
+    int failed;
+    picks = table_q;
+    picks.shuffle();
+    while (picks.size() > size) void'(picks.pop_back());
+    foreach (picks[i]) removes.push_back(1'b1);
+    watchdog_at = cycle + 64'd1000000;
+    begin_batch();
+    apply_mixed(picks, removes, failed);
+    if (failed != 0) begin
+      errors++;
+      $error("reserve search world %0d: %0d of %0d deletes of a thinning batch failed", search_world, failed, size);
+    end
+    end_batch(1'b1, "reserve search thinning");
+    search_thinned++;
+  endtask
+
+  // reserve search
   task automatic test_reserve_search(input int worlds);
     /*verilator no_inline_task*/
     for (int l = 0; l < LEVELS; l++) begin
       search_worst_allocs[l] = 0;
       search_worst_deletes[l] = 0;
       search_total_allocs[l] = 0;
+      search_at_bound[l] = 0;
       search_batches_at_height[l] = 0;
     end
     foreach (search_batches_of_size[i]) search_batches_of_size[i] = 0;
     search_deletes = 0;
     search_refills = 0;
+    search_thinned = 0;
     search_failed_grows = 0;
     search_batch = 0;
     for (search_world = 0; search_world < worlds; search_world++) begin
       int trees;
       int refills;
+      int grown;
       clear_world();
       search_trees.delete();
       trees = 1 + $urandom() % 2;
@@ -3502,6 +3547,7 @@ module tb_build_tree;
       foreach (search_trees[i]) check_all(search_trees[i].vrf, search_trees[i].family, 64, "reserve search grown");
 
       refills = 0;
+      grown = table_q.size();
       while (table_q.size() > 0) begin
         prefix_t picks[$];
         bit single;
@@ -3512,6 +3558,12 @@ module tb_build_tree;
           search_grow(t, 0, 0);
           refills++;
           search_refills++;
+          continue;
+        end
+        // Large trees are thinned by unjudged batches of 24 deletes down to 60 percent of their routes, so that the
+        // judged batches meet leaves at half fill while the tree is still tall.
+        if (table_q.size() > 400 && 10 * table_q.size() > 6 * grown && $urandom() % 2 == 0) begin
+          search_thin(24);
           continue;
         end
         single = $urandom() % 3 == 0;
@@ -3527,18 +3579,20 @@ module tb_build_tree;
     $display("reserve search: %0d worlds, %0d delete batches (%0d, %0d, %0d and %0d of 1 to 4 deletes), %0d deletes, %0d refills",
              search_world, search_batch, search_batches_of_size[1], search_batches_of_size[2], search_batches_of_size[3],
              search_batches_of_size[4], search_deletes, search_refills);
+    $display("reserve search: %0d thinning batches of 24 deletes", search_thinned);
     $display("reserve search: delete batches by tallest tree touched: %0d at height 0, %0d at 1, %0d at 2, %0d at 3, %0d at 4",
              search_batches_at_height[0], search_batches_at_height[1], search_batches_at_height[2],
              search_batches_at_height[3], search_batches_at_height[4]);
     $display("reserve search: engine events over the run: %0d rebalances, %0d joins, %0d separators removed above leaves, %0d roots lowered",
              count_rebalance, count_join, count_separator, count_lower);
+    $display("reserve search: %0d cycles", cycle);
     if (search_failed_grows != 0) $display("reserve search: %0d add batches refused while growing", search_failed_grows);
     for (int l = 1; l < LEVELS; l++) begin
-      $display("MEASURE reserve search level %0d: worst %0d allocations for %0d deletes (%0d.%02d a delete), %0d in all",
-               l, search_worst_allocs[l], search_worst_deletes[l],
+      $display("MEASURE reserve search level %0d: worst %0d allocations for %0d deletes (%0d.%02d a delete), %s", l,
+               search_worst_allocs[l], search_worst_deletes[l],
                (search_worst_deletes[l] == 0) ? 0 : search_worst_allocs[l] / search_worst_deletes[l],
                (search_worst_deletes[l] == 0) ? 0 : (100 * search_worst_allocs[l] / search_worst_deletes[l]) % 100,
-               search_total_allocs[l]);
+               $sformatf("%0d batches at 4 a delete, %0d allocations in all", search_at_bound[l], search_total_allocs[l]));
     end
   endtask
 
