@@ -64,8 +64,7 @@ Targets not met
 - The full-size synthesis of the whole block (``make synth UNIT=bf_top SIZE=full``) listed two arrays of over 4,096 register bits read by an index outside the route engine's write queues and path cache: the replay's record of the roots already logged (``root_seen_q`` of bf_build_replay, 8,192 bits) and the ACL replay's map of touched rows (``row_touched_q`` of bf_build_acl_rows, 5,120 bits). Both are now RAMs behind the RAM wrapper, and neither ``make synth UNIT=bf_build SIZE=full`` nor the whole block's full-size run (``make synth UNIT=bf_top SIZE=full``) lists them any more. The split's three working nodes ``tri_node_q`` of bf_build_tree_split (5,289 bits) are also read by a two-bit index, but they are written together in one cycle and are not a RAM candidate. The other arrays over 4,096 bits are the path cache (``c_node_q``, 10,578 bits, and its probe returns ``ret_word_q`` and ``raw_word_q``, 7,980 bits each), the six write queues (5,320 bits each), the sorter's keys (5,120 bits, moved between neighbouring cells), and bf_mem's held write codes (8,997 bits) and node words to bf_tree (8,064 bits), which are kept per level and read at fixed places. The scrubber takes one of those node words by a one-hot select of its bank.
 - ``make pnr`` passes bf_key, bf_nh, bf_csr, bf_csr_frame, bf_sort, bf_tpc and bf_mem at the reduced size, and fails bf_host, bf_tree and bf_build.
 - The units other than bf_mem and bf_build were laid out with one port-clock latency for both corners, which makes their input hold at WC, output hold at BC and port-to-port paths pessimistic by the gap between the two corners' clock trees. The misses of bf_host at BC and of bf_tree at both corners fit that pattern, and neither unit was laid out again under the per-corner port timing of ``pnr/cts_repair.tcl``. That timing takes a port against the unit's own soonest and latest registers, not the neighbouring unit's, and takes the common-path credit between the reference register and the capturing register (1 ps in a test design).
-- bf_host misses hold at BC by 5.6 ps (``make pnr UNIT=bf_host``), on the path from the table B row register ``u_table_b.row_c6`` to the port ``host_build_b_return``, which has only a buffer between the register and the port. It meets setup at WC (+141.0 ps), hold at WC (+9.7 ps) and setup at BC, with every net routed, no router violation and the routed netlist proved equal. Its first layout, before the port clock followed the clock tree, missed hold by 388.4 ps at WC and 228.9 ps at BC at the inputs of its RAM macros.
-- bf_tree misses hold by 136.8 ps at both corners (``make pnr UNIT=bf_tree``), on paths that pass straight through the unit from the node words ``mem_tree_word`` to the probe returns ``tree_build_probe_return``. Both ends are ports, so the unit alone sees a wire between a 20 ps input and a 0 ps output, while in the block the path starts at a RAM macro's read data and ends at a register of the builder. It meets setup (+68.0 ps at WC, +291.6 ps at BC), with every net routed, no router violation and the routed netlist (92,716 cells) proved equal. Its first layout stopped at pin placement, because its 16,578 ports did not fit the perimeter of a die sized by its cells, and it now has a fixed 420 um die.
+- The feed-through from bf_mem's word registers through bf_tree to the builder's probe returns is timed in bf_tree against the spread of bf_tree's own clock tree (``make pnr UNIT=bf_tree``), not against the tree that joins bf_mem and the builder in the block, which no layout has built. Its 10 % input budget rests on reading bf_mem's RTL, where the words leave from the read registers, while bf_mem's own layout times that output with 30 % of the cycle beyond it.
 - bf_mem passes on its second attempt (``make pnr UNIT=bf_mem``), with 177,551 cells and 45 RAM macros on its 460 um die. Setup slack is +145.2 ps at WC and +439.2 ps at BC, hold slack +14.9 ps at WC and +6.7 ps at BC, and recovery and removal from ``rst_n`` are met at both corners (removal +51.9 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The first attempt missed hold by 213.2 ps at WC and 130.2 ps at BC, on the builder's write words into ``write_code_q``, because the port clock had one latency for both corners, the soonest register arrival at BC and the latest at WC. At WC a port's data was thus launched by the BC tree (308.7 ps in this run) and captured by the WC tree (535.5 to 560.2 ps, 24.7 ps of skew), and the flow's hold repair stopped once its buffers reached a fifth of the instances. From the clock tree on, bf_mem and bf_build now time their ports from the clock pins of the soonest and latest registers at each corner (``pnr/cts_repair.tcl``) and repair hold without that limit, which took 23,427 hold buffers in bf_mem. The other units were laid out under the single latency, which makes their input hold checks at WC, their output hold checks at BC and their paths from port to port pessimistic by the gap between the two trees. The misses of bf_host at an output at BC and of bf_tree from port to port, equal at both corners, fit that pattern, but neither unit has been laid out again under the new port timing.
 - bf_build misses setup by 260.2 ps at WC on its first complete layout (``make pnr UNIT=bf_build``), on its 680 um die with pins on M4 to M7, 4 RAM macros and 234,394 cells. Hold is met (+8.0 ps at WC, +9.5 ps at BC), and so are setup at BC (+363.4 ps) and recovery and removal at both corners (recovery +2.3 ps at WC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The worst path runs from the parser's ``u_parse.head_q`` into the hash keys ``hash_key_q`` of the ACL row installer (``g_acl.u_acl.u_rows.u_installer``), and about 450 ps of it go to a chain of nine buffers and inverters on one net. After the repair that follows global routing, 836 endpoints still missed. Synthesis had estimated +4.1 ps on 161,428 cells. The path needs an RTL change, such as a register stage or a copy of the source register beside the installer that synthesis keeps, and none has been made. The layout used the same port timing and hold repair as bf_mem.
 - bf_acl and the whole block have not been laid out. bf_acl has a 950 um floorplan for its 256 macros in ``pnr/units/bf_acl.mk`` that no run has tried.
@@ -85,7 +84,7 @@ Weaknesses
 - The covergroups and the stimulus classes are built under Verilator 5.052 only in the rows of ``dv/verilator.list``, whose eight top-level rows passed in one run of ``make ci`` with them in. No other top-level row has run under Verilator with them.
 - The corner bins of the kick bound and of the leaf-boundary delete are sampled in the code of ``host_kick_bound``, ``acl_kick_bound``, ``leaf_join`` and the route engine's unit test, not by a general watch of the ports, so another test that meets those cases does not count.
 - A change item of a random batch draws its new routes with the plain length profile, also from the host-route stimulus, whose own profile applies only to single routes. No test draws random batches from the host-route stimulus today.
-- Units are laid out alone, with budgets at their ports. A data port leaves 30 % of the cycle to the logic beyond it, and a port that the block joins straight to a register of another unit leaves 10 %. A path that crosses two units with logic at both ends can therefore take up to 70 % of the cycle in each, and only a layout of the whole block can show that it meets the clock. The registered ports are listed by hand in ``pnr/bf_layout.sdc``, for bf_key, bf_tree, bf_host, bf_nh, bf_tpc, bf_mem, bf_build and bf_acl, and every other port has the 30 % budget. For bf_tpc, bf_mem, bf_build and bf_acl the list holds only the inputs whose driver in the other unit was read in the RTL and found to be a register (the CSR fields, the key unit's tokens and match vectors, the builder's batch number, reason and retirement pulses, the frame unit's received frame and the epoch). The other ports of those units were not traced, so some of them may be registered in the block and are timed more tightly than they need to be.
+- Units are laid out alone, with budgets at their ports. A data port leaves 30 % of the cycle to the logic beyond it, and a port that the block joins straight to a register of another unit leaves 10 %. A path that crosses two units with logic at both ends can therefore take up to 70 % of the cycle in each, and only a layout of the whole block can show that it meets the clock. The registered ports are listed by hand in ``pnr/bf_layout.sdc``, for bf_key, bf_tree, bf_host, bf_nh, bf_tpc, bf_mem, bf_build and bf_acl, and every other port has the 30 % budget. For bf_tpc, bf_mem, bf_build and bf_acl the list holds only the inputs whose driver in the other unit was read in the RTL and found to be a register (the CSR fields, the key unit's tokens and match vectors, the builder's batch number, reason and retirement pulses, the frame unit's received frame and the epoch), and for bf_tree the node words and uncorrectable flags from bf_mem. The other ports of those units were not traced, so some of them may be registered in the block and are timed more tightly than they need to be.
 - The layout of bf_key times the range-overlap check from ``tpc_key_epoch`` as a data input with 30 % of the cycle beyond it. In the block that input is ``epoch_q ^ flip`` of the commit participant, so the path from the flip logic through the overlap compares into the builder's row register is only checked in part.
 - The ACL stage is large: 517,602 cells at the reduced size (``make synth UNIT=bf_acl``), about half of them in the 832 granule decoders of its 32 banks, which every lookup reads.
 - A sync in the ACL replay that meets a double-bit error leaves that row's shadow halves as they were, and the replay goes on. Only the error counters show it.
@@ -115,7 +114,7 @@ Weaknesses
 - The card agent takes the supervisor's own COMMIT from its first COMMIT frame or from PART_STATUS, not from the internal path, so it checks the supervisor's flip only against the activation time and fails a test whose lead leaves less than 16 cycles between the two. The k + 10 cycle of a commit armed from the finished record is checked only where the card holds the batch when the frame arrives, and a held batch is taken as prepared.
 - The fabric model's link cut lets a frame that is already entering the card finish, and loses every other frame in flight on the link.
 - The guaranteed delete batch of the reduced build is 4 route deletes, not one sorter chunk of 64, because a chunk can need 256 copies at level 5 and the reduced level 5 would then keep half of its 512 nodes in reserve and leave 256 leaves for trees such as those of ``top_update_rate_loaded``, which hold about 2,000 routes after its timed batch. The default size keeps the full guarantee.
-- The bound of four copies a level for each route delete rests on reading the route engine (two boundary paths, one rebalanced sibling for each removed endpoint, joins that allocate nothing). No test searches for a delete that copies more. ``unit_mem`` checks the reserve rule at the bound in the pool alone, and ``top_pool_exhaust`` (seed 1) commits the guaranteed batch of 4 deletes under distinct level-4 nodes of a line card whose level 4 has only its reserve of 16 free. There no batch of 64 deletes was refused, so its fallback to guaranteed batches did not run.
+- The bound of four copies a level for each route delete rests on reading the route engine (two boundary paths, one rebalanced sibling for each removed endpoint, joins that allocate nothing) and on a random search. ``unit_build_tree_reserve`` (seed 1, 24 trees or pairs of trees) builds trees of both families and heights 1 to 3 at the reduced size and cuts them down with 8,295 batches of 1 to 4 route deletes. No batch allocated more than four nodes a level for each delete or more than the level had in use, and none asked for a node before a replaced node of its level was logged. The worst was 3 a delete at level 5 on seed 1, and 4 in one single-delete batch each on seeds 2 and 3. Levels 1 and 2 are not reached at the reduced size, level 3 holds at most two nodes of these trees, the full size was not searched, and the batches of 24 deletes that thin large trees first are not held to the bound. ``unit_mem`` checks the reserve rule at the bound in the pool alone, and ``top_pool_exhaust`` (seed 1) commits the guaranteed batch of 4 deletes under distinct level-4 nodes of a line card whose level 4 has only its reserve of 16 free. There no batch of 64 deletes was refused, so its fallback to guaranteed batches did not run.
 
 - The testbench's participant model settles a held batch from the finished record only when a PREPARE or STATUS request arrives. A batch written after its record, as in ``top_lagging_recovery``, is settled in the model by the test once PART_STATUS shows the decision.
 - Dropped receive frames are counted only by the simulation checker, not in a register.
