@@ -415,9 +415,39 @@ module tb_host;
     return half;
   endfunction
 
+  // whether a home row already holds the key in an entry in use
+  function automatic bit held(input bit table_b, input logic [HOST_B_KEY_W-1:0] key, input int buckets [2]);
+    int entry_w;
+    int key_w;
+    entry_w = table_b ? ENTRY_B_W : ENTRY_A_W;
+    key_w = table_b ? HOST_B_KEY_W : HOST_A_KEY_W;
+    for (int w = 0; w < 2; w++) begin
+      logic [HOST_B_ROW_W-1:0] row;
+      row = table_b ? rows_b[w][buckets[w]] : HOST_B_ROW_W'(rows_a[w][buckets[w]]);
+      for (int e = 0; e < HOST_ENTRIES; e++) begin
+        logic [ENTRY_B_W-1:0] entry;
+        entry = ENTRY_B_W'(row >> (e * entry_w));
+        if ((entry & ((ENTRY_B_W'(1) << key_w) - 1)) == ENTRY_B_W'(key) &&
+            (half_of(entry, key_w, 0).valid || half_of(entry, key_w, 1).valid)) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // place an entry in a free slot of one of its home rows
   task automatic place(input bit table_b, input logic [HOST_B_KEY_W-1:0] key, input int buckets [2]);
     int w;
+
+    // A key that a home row already holds is refused. The installer never keeps two copies with
+    // different halves, and with two copies the answer would hang on table A's first-hit rule.
+    if (held(table_b, key, buckets)) begin
+      $error("table %0d key %h placed twice", table_b, key);
+      errors++;
+      return;
+    end
+
     w = $urandom_range(1);
     for (int attempt = 0; attempt < 2; attempt++) begin
       if (attempt == 1) w = 1 - w;
@@ -600,6 +630,13 @@ module tb_host;
     end
   endtask
 
+  function automatic bit pooled(input probe_key_t k);
+    foreach (pool[i]) begin
+      if (key_a(pool[i].vrf, pool[i].family, pool[i].addr) == key_a(k.vrf, k.family, k.addr)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic logic [ADDR_W-1:0] random_address();
     return {$urandom, $urandom, $urandom, $urandom};
   endfunction
@@ -610,6 +647,7 @@ module tb_host;
     int pick;
     logic [ADDR_W-1:0] groups [$];
     logic [VRF_IDX_W-1:0] group_vrf [$];
+    logic [HOST_B_KEY_W-1:0] long_keys [$];
 
     key_host_token_c1 = '0;
     key_host_req_c1 = '0;
@@ -661,9 +699,11 @@ module tb_host;
       k.addr = random_address();
       if (!k.family) k.addr[127:32] = '0;
       if (n % 10 == 9) begin
-        pick = $urandom_range(pool.size() - 1);
-        k = pool[pick];
-        k.vrf = k.vrf + 1'b1;
+        do begin
+          pick = $urandom_range(pool.size() - 1);
+          k = pool[pick];
+          k.vrf = k.vrf + 1'b1;
+        end while (pooled(k));
       end
       hash_of(k);
       pool.push_back(k);
@@ -686,16 +726,24 @@ module tb_host;
       int g;
       int length;
       logic [ADDR_W-1:0] addr;
-      g = $urandom_range(groups.size() - 1);
-      length = $urandom_range(127, 65);
-      addr = groups[g];
-      addr[63:0] = addr[63:0] ^ (64'($urandom_range(3)) << (128 - length));
-      addr = addr & prefix_mask(length);
+      logic [HOST_B_KEY_W-1:0] key;
+      bit taken;
+      do begin
+        g = $urandom_range(groups.size() - 1);
+        length = $urandom_range(127, 65);
+        addr = groups[g];
+        addr[63:0] = addr[63:0] ^ (64'($urandom_range(3)) << (128 - length));
+        addr = addr & prefix_mask(length);
+        key = {group_vrf[g], addr, PLEN_W'(length)};
+        taken = 1'b0;
+        foreach (long_keys[i]) if (long_keys[i] == key) taken = 1'b1;
+      end while (taken);
+      long_keys.push_back(key);
       k.vrf = group_vrf[g];
       k.family = 1'b1;
       k.addr = addr;
       hash_of(k);
-      place(1'b1, {k.vrf, addr, PLEN_W'(length)}, k.bucket_b);
+      place(1'b1, key, k.bucket_b);
       for (int j = 0; j < 3; j++) begin
         k.addr = addr | (random_address() & ~prefix_mask(length));
         if (j == 2) k.addr = groups[g] | (random_address() & ~prefix_mask(64));
