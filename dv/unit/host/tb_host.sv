@@ -780,9 +780,18 @@ module tb_host;
       bit table_b;
       int way;
       int bucket;
-      table_b = 1'($urandom);
       way = $urandom_range(1);
-      bucket = table_b ? $urandom_range(HOST_B_BUCKETS - 1) : $urandom_range(HOST_A_BUCKETS - 1);
+
+      // Three errors in four go to a home row of a probe key. At the full size a random row is
+      // seldom read by a lookup, and some seeds then saw no uncorrectable result at all.
+      if ($urandom_range(3) != 0) begin
+        k = pool[$urandom_range(pool.size() - 1)];
+        table_b = k.family && 1'($urandom);
+        bucket = table_b ? k.bucket_b[way] : k.bucket_a[way];
+      end else begin
+        table_b = 1'($urandom);
+        bucket = table_b ? $urandom_range(HOST_B_BUCKETS - 1) : $urandom_range(HOST_A_BUCKETS - 1);
+      end
       if ((table_b ? bad_b[way][bucket] : bad_a[way][bucket]) != 0) continue;
       inject(table_b, way, bucket, $urandom_range(2, 1));
       repeat (300) @(negedge clk);
