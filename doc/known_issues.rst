@@ -69,10 +69,10 @@ Targets not met
 - bf_build misses setup by 260.2 ps at WC on its first complete layout (``make pnr UNIT=bf_build``), on its 680 um die with pins on M4 to M7, 4 RAM macros and 234,394 cells. Hold is met (+8.0 ps at WC, +9.5 ps at BC), and so are setup at BC (+363.4 ps) and recovery and removal at both corners (recovery +2.3 ps at WC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The worst path runs from the parser's ``u_parse.head_q`` into the hash keys ``hash_key_q`` of the ACL row installer (``g_acl.u_acl.u_rows.u_installer``), and about 450 ps of it go to a chain of nine buffers and inverters on one net. After the repair that follows global routing, 836 endpoints still missed. Synthesis had estimated +4.1 ps on 161,428 cells. The path needs an RTL change, such as a register stage or a copy of the source register beside the installer that synthesis keeps, and none has been made. The layout used the same port timing and hold repair as bf_mem.
 - bf_acl and the whole block have not been laid out. bf_acl has a 950 um floorplan for its 256 macros in ``pnr/units/bf_acl.mk`` that no run has tried.
 
-- ``make coverage`` has not completed a run, so the coverage target (90 % of lines and of branches in every unit and in the whole RTL) is not shown to be met. A whole run was queued on the shared machine as one reservation of 12 GB (``TEST_MEMORY=12288 CMD 12 make coverage``) and did not start in the time available. No card library has been completed under coverage, so the top-level rows and bf_top, the ACL stage, the host tables, bf_mem, bf_row_scrub and bf_rst_sync have no figure.
+- ``make coverage`` has not completed a run, so the coverage target (90 % of lines and of branches in every unit and in the whole RTL) is not shown to be met. A whole run was queued on the shared machine as one reservation of 12 GB (``TEST_MEMORY=12288 CMD 12 make coverage``) and did not start in the time available. No card library has been completed under coverage, so the top-level rows and bf_top, the ACL stage, bf_mem and bf_rst_sync have no figure. From ``unit_host`` and ``unit_host_full`` alone under ``dv/coverage/run.sh``, bf_host, bf_host_table, bf_host_hash and bf_host_errors reach 100 % of lines and branches, and bf_row_scrub 100 % of lines and 94.4 % of branches (17 of 18).
 - Every Verilator build now runs Verilator and then its C++ compile as a separate step, so Verilator no longer stays resident beside the compile jobs, and ``make coverage`` compiles with one job. The default card library under coverage was built alone in a 6 GB memory slot. Verilator took 6 min 35 s and peaked at 4.78 GB. Its 564 C++ files then compiled in one job at -O2, 128 of them in the first 10 minutes, with no compile job above 0.35 GB in those files (sampled every 8 s), so the library would take about 45 minutes. That build was stopped for lack of time, so the peak of its largest files (up to 3.4 MB of C++) is not known, and the 6 GB that ``dv/coverage/run.sh`` gives a card library rests on Verilator's measured 4.78 GB and the 5.1 GB compile job of the earlier run. The larger unit builds are given 3 GB, against 0.71 GB for Verilator and over 0.97 GB for the compile of ``unit_build`` at -O1 (below).
 - The unit figures below come from the unit rows of ``dv/tests.list`` run by ``dv/coverage/run.sh`` alone, one at a time with the address space held to 1 GB so that they needed no memory slot, with unit builds at -O1. The 20 rows that left data gave 97.5 % of the line points (654 of 671) and 97.6 % of the branch points (1,189 of 1,218) over the 33 files they reach, and each of those files meets 90 %. ``unit_build``, ``unit_build_min``, ``unit_mem``, ``unit_mem_min``, ``unit_acl`` and ``unit_acl_capacity`` passed that limit in their compile (``unit_build`` after 0.97 GB) and left no data, ``unit_cuckoo`` was still compiling at the limit when the time ran out, and ``unit_replay`` and ``unit_scrub_passes`` had not run.
-- ``unit_host_full`` fails under Verilator with coverage, where the simulator passes it. Its check at ``tb_host.sv`` line 202 found a /128 route answered with next hop 0x92c6 where 0xd434 was expected, on cycle 5804. The cause was not looked for, and the row has not been run under Verilator without coverage.
+- The host unit testbench places a route only where one of its two home rows has a free entry, and otherwise leaves it out without a message. The reference follows the rows as written, so no check is wrong, but a seed may place fewer routes than it drew.
 - The route engine's unit test alone (``unit_build_tree`` under ``dv/coverage/run.sh`` at -O0) now reaches 98.5 % of the line points (66 of 67) and 92.9 % of the branch points (78 of 84) of bf_build_tree_split, and every point of bf_build_tree_fresh. Its new cases split a root leaf whose new leaf is refused and then granted, split a leaf in two below a root with no key (a parent with no sibling to shift into), and refuse a three-way split the copy of its sibling after the first new node took the last free leaf. The points of the split still never hit are the refused root split at height 5, which the reduced size cannot build because levels 1 and 2 hold 8 nodes, and the five waits for a full write queue when a split or a three-way split links its nodes, which no case brings about. The write state of bf_build_tree_fresh, where a set waits because a probe lookup took the port in its modify cycle, is reached only by a case that drives a second instance of the record on its own. No case of the engine was seen to enter it.
 - A row that fails makes ``make coverage`` fail, and a row that stops before its report leaves no coverage data, so its coverage is unknown.
 - ``make coverage`` cannot join ``.ci/run`` within 30 minutes. The top-level rows alone take about 8,600 s of run time in the simulator (72 rows with a figure), which their Verilator runs matched where measured, and the card libraries and the unit builds come on top. It would take the top-level Verilator rows of ``make test`` built with coverage on, so that one card library per build serves both, far fewer top-level rows under coverage, and a CI machine with the memory of two libraries and the rows beside them.
