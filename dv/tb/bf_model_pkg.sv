@@ -1303,6 +1303,13 @@ package bf_model_pkg;
     bit out_of_sync;
     bit [BATCH_W-1:0] lost_batch;
 
+    // a COMMIT refused while the card did not hold its batch, and the time a settled batch is armed for
+    bit refused;
+    bit [BATCH_W-1:0] refused_batch;
+    longint unsigned refused_time;
+    int refusals;
+    longint unsigned settle_time;
+
     function new();
       reset();
     endfunction
@@ -1328,6 +1335,11 @@ package bf_model_pkg;
       yes_batch = '0;
       out_of_sync = 1'b0;
       lost_batch = '0;
+      refused = 1'b0;
+      refused_batch = '0;
+      refused_time = 0;
+      refusals = 0;
+      settle_time = 0;
     endfunction
 
     // 16-bit serial order of batch numbers
@@ -1349,9 +1361,21 @@ package bf_model_pkg;
       finished_time = activation;
     endfunction
 
-    // the held batch against the finished record, taken as prepared because the tests settle only prepared batches
+    // the held batch against a refused COMMIT and the finished record, taken as prepared because the tests settle only
+    // prepared batches
     function take_e settle();
-      if (!open || !finished || earlier(finished_batch, open_batch)) return TAKE_REPEAT;
+      if (!open) return TAKE_REPEAT;
+      if (refused && refused_batch == open_batch) begin
+        refused = 1'b0;
+        open = 1'b0;
+        last_batch = open_batch;
+        last_decision = DECISION_COMMIT;
+        committed = 1'b1;
+        committed_batch = open_batch;
+        settle_time = refused_time;
+        return TAKE_ARM;
+      end
+      if (!finished || earlier(finished_batch, open_batch)) return TAKE_REPEAT;
       if (open_batch == finished_batch) begin
         open = 1'b0;
         last_batch = open_batch;
@@ -1359,6 +1383,7 @@ package bf_model_pkg;
         if (finished_decision == DECISION_ABORT) return TAKE_DISCARD;
         committed = 1'b1;
         committed_batch = open_batch;
+        settle_time = finished_time;
         return TAKE_ARM;
       end
       open = 1'b0;
@@ -1386,7 +1411,7 @@ package bf_model_pkg;
       return 1'b0;
     endfunction
 
-    function take_e decide(frame_kind_e kind, bit [BATCH_W-1:0] batch);
+    function take_e decide(frame_kind_e kind, bit [BATCH_W-1:0] batch, longint unsigned activation = 0);
       decision_e decision;
       decision = (kind == FRM_COMMIT) ? DECISION_COMMIT : DECISION_ABORT;
       if (last_decision == decision && last_batch == batch) begin
@@ -1421,6 +1446,15 @@ package bf_model_pkg;
         last_batch = batch;
         holds++;
         return TAKE_HOLD;
+      end
+
+      // a refused COMMIT for a batch the card has not decided yet is kept until a reset, in case the batch is written
+      if (kind == FRM_COMMIT &&
+          !((last_decision != DECISION_NONE || out_of_sync) && (batch == last_batch || earlier(batch, last_batch)))) begin
+        refused = 1'b1;
+        refused_batch = batch;
+        refused_time = activation;
+        refusals++;
       end
       errors++;
       return TAKE_ERROR;

@@ -225,7 +225,8 @@ package bf_tb_pkg;
     // testbench learned of the decision, which must then leave the activation exact
     function void commit_delivered(bit [BATCH_W-1:0] batch, longint unsigned activation, longint k, bit internal = 1'b0);
       take_e take;
-      take = model.part.decide(FRM_COMMIT, batch);
+      take = model.part.decide(FRM_COMMIT, batch, activation);
+      if (take == TAKE_ERROR && model.part.refused && model.part.refused_batch == batch) cover_hit("refused_commit_kept");
       if (take == TAKE_STALE) begin
         stale_edge = k;
         cover_hit("stale_commit_ignored");
@@ -251,12 +252,14 @@ package bf_tb_pkg;
         $display("EPOCH card %0d COMMIT %0d taken at edge %0d, tick at edge %0d, flip due at %0d", id, batch, k, tick, flip_due);
     endfunction
 
-    // a held batch settled from the coordinator's finished record
+    // a held batch settled from a refused COMMIT or the coordinator's finished record
     function void settle_finished(longint k);
+      bit by_refusal;
+      by_refusal = model.part.refused && model.part.open && model.part.refused_batch == model.part.open_batch;
       case (model.part.settle())
         TAKE_ARM: begin
-          arm(model.part.last_batch, model.part.finished_time, k, SPEC_FINISHED_FLIP);
-          cover_hit("finished_record_commit");
+          arm(model.part.last_batch, model.part.settle_time, k, SPEC_FINISHED_FLIP);
+          cover_hit(by_refusal ? "refused_commit_armed" : "finished_record_commit");
         end
         TAKE_DISCARD: begin
           discard_open();
