@@ -38,6 +38,7 @@ package bf_protocol_test_pkg;
         "lagging_abort": test_lagging_abort();
         "lagging_reset": test_lagging_reset();
         "lagging_recovery": test_lagging_recovery();
+        "refused_commit": test_refused_commit();
         "pool_reserve": test_pool_reserve();
         default: super.run_more();
       endcase
@@ -465,6 +466,149 @@ package bf_protocol_test_pkg;
       for (int c = 1; c < card_count; c++) check_reachable(c);
       traffic_off(all_cards);
       check(cover_count("finished_record_out_of_sync") > 0, "model: no batch discarded out of sync");
+    endtask
+
+    // card 1 votes YES on batch 3 and is reset before any COMMIT of 3 reaches it, so it refuses the COMMIT that follows its
+    // reset, and software then writes it batch 3 again in breach of the reload rule
+    task test_refused_commit();
+      int victim;
+      int pair;
+      int log_start;
+      int flips_before[CARDS];
+      longint saved_lead;
+      longint unsigned activation;
+      bit found;
+      bit [31:0] outcome[CARDS];
+      bit [31:0] status;
+      bit [31:0] low;
+      bit [31:0] high;
+      bf_batch delta;
+      bf_batch reload;
+      bf_batch next;
+      if (!COORD_EN) begin
+        check(1'b0, "refused_commit needs the coordinator build");
+        return;
+      end
+      victim = 1;
+      pair = (1 << SUPERVISOR) | (1 << victim);
+      min_results = 20000;
+      chassis_start();
+      for (int c = 0; c < card_count; c++) flips_before[c] = agents[c].flips;
+
+      // batch 3 on the pair, every COMMIT to card 1 lost
+      // The lead must cover the reset, the retransmission and the rebuild of batch 3, so that the rebuilt batch is
+      // armed before its time and its flip cycle is known exactly.
+      saved_lead = lead;
+      if (!$value$plusargs("refused_lead=%d", lead)) lead = 200000;
+      delta = stim.random_batch(agents[victim].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd3);
+      deliver_batch(pair, delta, BATCH_PREPARED);
+      reload = reload_batch(agents[SUPERVISOR].model.shadow(), 16'd3);
+      fabric.cut_kind = FRM_COMMIT;
+      fabric.cut_mask = 1 << victim;
+      start_commit(pair, 16'd3, 400000);
+      begin
+        int n;
+        n = 0;
+        while (!agents[SUPERVISOR].pending && n < 400000) begin
+          @(negedge clock_if.clk);
+          n++;
+        end
+      end
+      check(agents[SUPERVISOR].pending && fabric.commit_seen && fabric.commit_batch == 16'd3,
+            "the supervisor did not arm batch 3");
+      check(fabric.votes_yes[victim] > 0, $sformatf("card %0d did not vote YES on batch 3", victim));
+      activation = fabric.commit_time;
+
+      // card 1 loses batch 3 and its vote with the reset
+      reset_card(victim);
+      check_empty(victim);
+      fabric.closed[victim] = 1'b0;
+      fabric.cut_kind = -1;
+      fabric.cut_mask = 0;
+      begin
+        int n;
+        n = 0;
+        while (agents[victim].model.part.refusals == 0 && n < 200000) begin
+          @(negedge clock_if.clk);
+          n++;
+        end
+      end
+      check(agents[victim].model.part.refused && agents[victim].model.part.refused_batch == 16'd3 &&
+            agents[victim].model.part.refused_time == activation,
+            $sformatf("model: card %0d kept no refused COMMIT of batch 3 at %0d", victim, activation));
+      wait_coordinator_idle();
+      agents[SUPERVISOR].reg_read(REG_COORD_STATUS, status);
+      check(status[5:4] == DECISION_COMMIT && status[31:16] == 16'd3,
+            $sformatf("COORD_STATUS %h, expected batch 3 committed", status));
+      agents[SUPERVISOR].reg_expect(REG_COORD_VOTES, {16'h0, 16'(pair)}, 32'hFFFF_FFFF, "COORD_VOTES of batch 3");
+      agents[victim].reg_read(REG_PART_STATUS, status);
+      check(status[1:0] == DECISION_NONE && status[31:16] == 16'd0 && !status[2] && !status[6] && !status[7],
+            $sformatf("card %0d: PART_STATUS %h after the refused COMMIT, expected no decision and nothing armed", victim,
+                      status));
+      check_protocol(1 << victim, "after the refused COMMIT of batch 3");
+      check(agents[victim].flips == flips_before[victim], $sformatf("card %0d flipped on the refused COMMIT", victim));
+      note($sformatf("card %0d refused the COMMIT of batch 3 for %0d", victim, activation));
+
+      // batch 3 written again, armed by the refused COMMIT once it is prepared
+      agents[victim].send_batch(reload);
+      agents[victim].wait_batch_state(BATCH_PREPARED, 800000, status);
+      check(status[2:0] == BATCH_PREPARED && status[31:16] == 16'd3,
+            $sformatf("card %0d: BATCH_STATUS %h, expected batch 3 prepared", victim, status));
+      agents[victim].settle_finished(agents[victim].now);
+      check(agents[victim].pending && !agents[victim].late_expected,
+            $sformatf("model: card %0d armed batch 3 %s", victim, agents[victim].pending ?
+                      "after its activation time, the lead is too short for the rebuild" : "not at all"));
+      agents[victim].reg_read(REG_PART_STATUS, status);
+      agents[victim].reg_read(REG_PART_TIME_LO, low);
+      agents[victim].reg_read(REG_PART_TIME_HI, high);
+      check(status[2] && status[1:0] == DECISION_COMMIT && status[31:16] == 16'd3 && !status[7],
+            $sformatf("card %0d: PART_STATUS %h, expected batch 3 committed and armed", victim, status));
+      check({high, low} == activation, $sformatf("card %0d: PART_TIME %0d, the refused COMMIT carried %0d", victim,
+                                                 {high, low}, activation));
+      cover_hit("refused_commit_rewritten");
+
+      // both cards flip in the activation cycle
+      wait_flips(pair, flips_before, 1, int'(lead_cycles(lead)) + 20000, "batch 3");
+      check(agents[victim].flip_edge == agents[SUPERVISOR].flip_edge,
+            $sformatf("card %0d activated batch 3 at edge %0d, the supervisor at %0d", victim, agents[victim].flip_edge,
+                      agents[SUPERVISOR].flip_edge));
+      settle(pair, 400000);
+      expect_irq(victim, IRQ_COMMIT, 1'b1, "after batch 3");
+      expect_irq(victim, IRQ_LATE, 1'b0, "after batch 3");
+      expect_irq(victim, IRQ_OUT_OF_SYNC, 1'b0, "after batch 3");
+      check_protocol(pair, "after batch 3");
+      check_epochs(pair);
+      same_tables(victim, SUPERVISOR);
+      for (int c = 0; c < card_count; c++)
+        if (!pair[c])
+          check(agents[c].flips == flips_before[c], $sformatf("card %0d outside the mask flipped", c));
+      clear_irqs(pair);
+      lead = saved_lead;
+
+      // the next vote reports batch 3 committed at the refused COMMIT's time
+      next = stim.random_batch(agents[SUPERVISOR].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd4);
+      log_start = fabric.log.size();
+      commit_round(pair, next, lead, 1'b1);
+      found = 1'b0;
+      for (int i = log_start; i < fabric.log.size(); i++) begin
+        frame_t f;
+        f = fabric.log[i].body();
+        if (fabric.log[i].source == victim && f.header.kind == FRM_VOTE && f.info.batch == 16'd4 && !found) begin
+          found = 1'b1;
+          check(f.info.vote == VOTE_YES && f.info.last_batch == 16'd3 && f.info.last_decision == DECISION_COMMIT &&
+                f.time_ns == activation,
+                $sformatf("card %0d voted %0d on batch 4 with last %0d/%0d at %0d, expected YES after batch 3 committed at %0d",
+                          victim, f.info.vote, f.info.last_batch, f.info.last_decision, f.time_ns, activation));
+        end
+      end
+      check(found, $sformatf("card %0d sent no VOTE on batch 4", victim));
+      check(agents[victim].flip_edge == agents[SUPERVISOR].flip_edge,
+            $sformatf("card %0d activated batch 4 at edge %0d, the supervisor at %0d", victim, agents[victim].flip_edge,
+                      agents[SUPERVISOR].flip_edge));
+      check_protocol(pair, "after batch 4");
+      for (int c = 0; c < card_count; c++) check_reachable(c);
+      traffic_off(all_cards);
+      check(cover_count("refused_commit_armed") > 0, "model: no batch armed by a refused COMMIT");
     endtask
 
     // first STATUS or VOTE that a card sent to the supervisor's current incarnation, from a place in the fabric log on
