@@ -499,7 +499,7 @@ package bf_protocol_test_pkg;
       // The lead must cover the reset, the retransmission and the rebuild of batch 3, so that the rebuilt batch is
       // armed before its time and its flip cycle is known exactly.
       saved_lead = lead;
-      if (!$value$plusargs("refused_lead=%d", lead)) lead = 200000;
+      if (!$value$plusargs("refused_lead=%d", lead)) lead = 60000;
       delta = stim.random_batch(agents[victim].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd3);
       deliver_batch(pair, delta, BATCH_PREPARED);
       reload = reload_batch(agents[SUPERVISOR].model.shadow(), 16'd3);
@@ -566,6 +566,8 @@ package bf_protocol_test_pkg;
       check({high, low} == activation, $sformatf("card %0d: PART_TIME %0d, the refused COMMIT carried %0d", victim,
                                                  {high, low}, activation));
       cover_hit("refused_commit_rewritten");
+      note($sformatf("card %0d armed batch 3 at edge %0d, %0d edges before its flip", victim, agents[victim].now,
+                     agents[victim].flip_due - agents[victim].now));
 
       // both cards flip in the activation cycle
       wait_flips(pair, flips_before, 1, int'(lead_cycles(lead)) + 20000, "batch 3");
