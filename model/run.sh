@@ -84,6 +84,8 @@ no_finished='s/^  FINISHED_RECORD: true;/  FINISHED_RECORD: false;/'
 no_refused_commit='s/^  REFUSED_COMMIT: true;/  REFUSED_COMMIT: false;/'
 rewrite='s/^  REWRITE_AFTER_RESET: false;/  REWRITE_AFTER_RESET: true;/'
 no_stale_commit='s/^  STALE_COMMIT: true;/  STALE_COMMIT: false;/'
+held_stale_abort='s/^  STALE_ABORT: true;/  STALE_ABORT: false;/'
+stale_abort_probe='s/^        assert co.resets > 0 "stale ABORT without a coordinator reset";/        error "stale ABORT delivered";/'
 
 # coordinator resets, participant resets, losses, duplicates, failed builds, any frame lost, any frame duplicated,
 # participants held down
@@ -113,6 +115,8 @@ check messages_lag_live "$messages" pass "$lag_live" "$ack_wait" "$one_lag"
 check messages_lag_live_no_finished_record "$messages" fail "$lag_live" "$ack_wait" "$one_lag" "$no_finished"
 check messages_lag_reset "$messages" pass "$lag_reset" "$ack_wait" "$one_lag" "$lag_focus"
 check messages_lag_reset_no_stale_commit "$messages" fail "$lag_reset" "$ack_wait" "$one_lag" "$lag_focus" "$no_stale_commit"
+check messages_lag_reset_stale_abort_reached "$messages" fail "$lag_reset" "$ack_wait" "$one_lag" "$lag_focus" "$stale_abort_probe"
+check messages_lag_reset_held_stale_abort "$messages" pass "$lag_reset" "$ack_wait" "$one_lag" "$lag_focus" "$held_stale_abort"
 check messages_lag_reset_no_finished_record "$messages" fail "$lag_reset" "$ack_wait" "$one_lag" "$lag_focus" "$no_finished"
 check commit_pipeline "$pipeline" pass
 check commit_pipeline_earliest_retire "$pipeline" pass 's/^  RETIRE_FROM: 2;/  RETIRE_FROM: 0;/'
