@@ -233,7 +233,7 @@ A participant that is reset, or that returns from being held in reset, builds ne
 
 The check that a decision is acknowledged only by a card that delivered it runs in part_reset, down_fail and down_reset. The delivery history of a sender's older incarnations is not kept, because the link drops every frame of an older incarnation before delivery.
 
-Nine variants of the message model must fail. ``loss_reset`` without the split status (the last decision reported only while no batch is open) must reach the chassis split of the review's case R2. The shortest trace found: COMMIT 1 reaches card 1 but not card 2, the coordinator resets, card 1 activates 1, prepares 2 and reports only 2, card 2 reports its YES vote on 1, and recovery sends ABORT 1 while card 1 has activated it. ``loss_reset`` with the earlier recovery timeout must reach the review's case C1. Its trace: COMMIT 1 is on its way to card 1 when the coordinator resets, recovery times out before any card has reported, the coordinator starts batch 1 again and aborts it by the vote timeout, and card 1 then activates the COMMIT. On the model as committed the run stops first at another assertion, an ABORT for a batch that a card can still build, and that trace was not read. ``part_reset`` without the peer incarnation check must reach the review's case R6, a decision acknowledged by a card that never delivered it. ``part_reset`` with the reload rule broken passes, and fails once the refused COMMIT is forgotten as well. Its trace: card 2 votes YES on batch 1 and is reset, rebuilds batch 1 and refuses the COMMIT of 1 that reaches it while it builds. The coordinator finishes 1, card 2 misses PREPARE 2, and the ABORT of 2 by the vote timeout reaches card 2 while it holds 1 without a YES vote of its new incarnation, so it aborts 1, which card 1 has activated. ``down_reset`` with the reload rule broken reaches the same split with no COMMIT to refuse. Card 2 votes YES on 1 and is held in reset while COMMIT 1 is sent, 1 finishes by the acknowledgement wait and 2 aborts, card 2 returns and rebuilds 1, the coordinator is reset, and the ABORT of 2 that recovery sends makes card 2 abort 1. ``down_fail`` with a lagging card sent new frames like any other must fail, because a new frame replaces the card's decision on the link. The run stops at the first violation it meets, a late decision acknowledged but never delivered or an ABORT for a batch the card does not hold. ``lag_live`` and ``lag_reset`` without the finished record (no record in PREPARE and STATUS_REQ, and nothing sent to a card that leaves the lag) must end in a state with a card that holds a batch whose decision is finished, the review's case C2. The trace of lag_live: batch 1 aborts by the vote timeout, the acknowledgement wait ends with both cards lagging, batch 2 counts both as NACK votes and aborts at once, and both cards then take ABORT 1, build batch 2 and hold it for ever. ``lag_reset`` with the earlier participant rule, under which a COMMIT for a batch earlier than the card's last decided batch is refused like any COMMIT for a batch the card does not hold, must fail on the model's assertion that such a COMMIT reaches only a card that was reset. Its trace: batch 1 commits on card 1 while card 2 misses the COMMIT and lags, batch 2 aborts, and card 1 learns batch 2's abort from the finished record. The coordinator is then reset. Recovery finds card 2 holding batch 1 with a YES vote and card 1 reporting batch 1 committed, so it sends COMMIT 1 to both cards. Card 1 has meanwhile settled batch 2 from the record, so the COMMIT is older than its last decided batch. No card activates a wrong epoch in it, and the fourth row of the decision table takes the COMMIT as a duplicate.
+Ten variants of the message model must fail. ``loss_reset`` without the split status (the last decision reported only while no batch is open) must reach the chassis split of the review's case R2. The shortest trace found: COMMIT 1 reaches card 1 but not card 2, the coordinator resets, card 1 activates 1, prepares 2 and reports only 2, card 2 reports its YES vote on 1, and recovery sends ABORT 1 while card 1 has activated it. ``loss_reset`` with the earlier recovery timeout must reach the review's case C1. Its trace: COMMIT 1 is on its way to card 1 when the coordinator resets, recovery times out before any card has reported, the coordinator starts batch 1 again and aborts it by the vote timeout, and card 1 then activates the COMMIT. On the model as committed the run stops first at another assertion, an ABORT for a batch that a card can still build, and that trace was not read. ``part_reset`` without the peer incarnation check must reach the review's case R6, a decision acknowledged by a card that never delivered it. ``part_reset`` with the reload rule broken passes, and fails once the refused COMMIT is forgotten as well. Its trace: card 2 votes YES on batch 1 and is reset, rebuilds batch 1 and refuses the COMMIT of 1 that reaches it while it builds. The coordinator finishes 1, card 2 misses PREPARE 2, and the ABORT of 2 by the vote timeout reaches card 2 while it holds 1 without a YES vote of its new incarnation, so it aborts 1, which card 1 has activated. ``down_reset`` with the reload rule broken reaches the same split with no COMMIT to refuse. Card 2 votes YES on 1 and is held in reset while COMMIT 1 is sent, 1 finishes by the acknowledgement wait and 2 aborts, card 2 returns and rebuilds 1, the coordinator is reset, and the ABORT of 2 that recovery sends makes card 2 abort 1. ``down_fail`` with a lagging card sent new frames like any other must fail, because a new frame replaces the card's decision on the link. The run stops at the first violation it meets, a late decision acknowledged but never delivered or an ABORT for a batch the card does not hold. ``lag_live`` and ``lag_reset`` without the finished record (no record in PREPARE and STATUS_REQ, and nothing sent to a card that leaves the lag) must end in a state with a card that holds a batch whose decision is finished, the review's case C2. The trace of lag_live: batch 1 aborts by the vote timeout, the acknowledgement wait ends with both cards lagging, batch 2 counts both as NACK votes and aborts at once, and both cards then take ABORT 1, build batch 2 and hold it for ever. ``lag_reset`` with the earlier participant rule, under which a COMMIT for a batch earlier than the card's last decided batch is refused like any COMMIT for a batch the card does not hold, must fail on the model's assertion that such a COMMIT reaches only a card that was reset. Its trace: batch 1 commits on card 1 while card 2 misses the COMMIT and lags, batch 2 aborts, and card 1 learns batch 2's abort from the finished record. The coordinator is then reset. Recovery finds card 2 holding batch 1 with a YES vote and card 1 reporting batch 1 committed, so it sends COMMIT 1 to both cards. Card 1 has meanwhile settled batch 2 from the record, so the COMMIT is older than its last decided batch. No card activates a wrong epoch in it, and the fourth row of the decision table takes the COMMIT as a duplicate. The probe of ``lag_reset`` that makes a stale ABORT an error shows that the run delivers one: batch 1 aborts by the vote timeout, both cards lag, batch 2 aborts at once, card 1 takes ABORT 1, builds batch 2 and settles it from a STATUS_REQ that records 2 aborted, the coordinator is reset, and recovery's ABORT 1 reaches card 1. With that ABORT held instead of ignored, ``lag_reset`` finds no error, because its one coordinator reset leaves no later recovery to which the card could report the older batch.
 
 Every check of ``make model`` in the table below was run once on the model as committed, on this machine shared with other jobs, with four threads each (25 minutes in all, 1.8 GB at the peak). The times depend on the load. A variant that must fail stops at its first violation, and ``make model`` prints no state count for it, so those rows give none.
 
@@ -262,6 +262,8 @@ lag_live without the finished record           a card holds a finished batch (st
 lag_reset                                      no error                                   22,685,936   154
 lag_reset without the stale-COMMIT rule        COMMIT for a batch the card does not hold  –            –
 lag_reset without the finished record          a card holds a finished batch (stuck)      –            –
+lag_reset, stale ABORT held                    no error                                   22,870,834   290
+lag_reset, stale ABORT an error (probe)        stale ABORT delivered                      –            –
 commit_pipeline                                no error                                   5,127        1
 commit_pipeline, retirement from cycle 0       no error                                   4,311        0
 commit_pipeline without the drain              lookup reads a freed node                  –            –

@@ -105,9 +105,9 @@ Weaknesses
 - A card that voted YES on a batch, missed its decision and then learns from the finished record that the coordinator has moved past it discards the batch out of sync (interrupt 10), also when the batch was aborted, because the record names only the last finished batch. Software must then reload the card.
 - A card left out of every later mask keeps a batch that it built while it lagged until it is next in a mask or is reset, because only a frame that reaches it settles the batch.
 - The rule that a held batch earlier than the finished record is finished needs software to start batches in rising serial order, to write a batch only to the cards of its mask, and to reload a reset card under a batch number that the coordinator had not started before the card left reset. Nothing in the RTL checks any of them. The message model's down_reset run with the last rule broken ends with a card that aborts a batch another card activated.
-- The testbench's participant model does not keep a refused COMMIT. No top-level test writes a card the batch whose COMMIT it refused, so the two never disagree there, and the rule is checked by ``unit_tpc`` alone.
+- The testbench's participant model arms a batch named by a refused COMMIT only when the test settles it, and takes that batch as prepared. A refused COMMIT whose rewritten batch fails is therefore checked by ``unit_tpc`` alone. ``top_refused_commit`` arms the rewritten batch well before its time, so the cycle of an arming after the time is not checked at the top level.
 - bf_tpc meets 1.739 ns on the synthesis estimate at the reduced size by 23.2 ps (``make synth UNIT=bf_tpc``, 21,241 cells), with its worst path from ``csr_tpc_link_timeout`` into the link's ``tx_frame``. Its netlist slack with ideal clocks and unbuffered nets is −178.5 ps at 27 failing endpoints, in the coordinator's ``timer_q`` increment, and no endpoint of the participant fails.
-- That a stale ABORT must be ignored rests on reasoning, because lag_reset with a held stale ABORT was not run.
+- That a stale ABORT must be ignored rests on reasoning about a second recovery. ``lag_reset`` delivers stale ABORTs (its probe run), and with the ABORT held it finds no error (22,870,834 states, 290 s on two threads, ``make model``), because its one coordinator reset leaves no later recovery to which the card could report the older batch. The lag_reset runs take close to the five-minute limit on two threads of a loaded machine.
 - ``make pnr UNIT=bf_tpc`` synthesized the unit under the layout's port budgets, where the estimate met 1.739 ns by 11.3 ps and the netlist slack with ideal clocks was −197.0 ps, and the routed unit meets setup by 198.3 ps at WC.
 - An ABORT lost on every link followed by a coordinator reset lets the same batch number commit later. Cards never disagree, but software must not take an ABORT as final before COORD_STATUS shows the decision finished and COORD_UNACKED is clear.
 - The message model checks for stuck states instead of liveness and runs two participants and two batches. Only its down_reset configuration combines a coordinator reset with a participant reset, and only with the cuts listed in the Commit protocol document. Its recovery timeout asks again only a card with nothing in flight, which is the only card that a second request can wake, and its lag runs lose no frame, because the acknowledgement wait alone makes a live card lag.
