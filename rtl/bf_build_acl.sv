@@ -98,8 +98,17 @@ module bf_build_acl
   end
 
   // rule ops, one at a time through the installer
+  // A rule is copied and checked here a cycle before it goes to the installer, because the
+  // installer's accept enables several hundred key flops and must not wait on the parser's head.
+  logic rule_load_q;
+  logic rule_bad_q;
+  logic rule_delete_q;
+  logic [ACL_TUPLE_W-1:0] rule_tuple_index_q;
+  acl_key_t rule_key_q;
+  logic [ACL_PRIORITY_W+$bits(acl_action_t)-1:0] rule_data_q;
   logic rule_issue_q;
   logic rule_wait_q;
+  logic rule_load;
   logic op_ready;
   logic op_done;
   fail_reason_e op_reason;
@@ -107,13 +116,16 @@ module bf_build_acl
   logic [ACL_TUPLES-1:0][ACL_ENTRY_COUNT_W-1:0] entries;
   logic rule_start;
 
-  assign rule_start = record_valid && is_rule && !rule_issue_q && !rule_wait_q && !rule_bad;
+  assign rule_load = record_valid && is_rule && !rule_load_q && !rule_issue_q && !rule_wait_q;
+  assign rule_start = rule_load_q && !rule_bad_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rule_load_q <= 1'b0;
       rule_issue_q <= 1'b0;
       rule_wait_q <= 1'b0;
     end else begin
+      rule_load_q <= rule_load;
       rule_issue_q <= (rule_start || rule_issue_q) && !op_ready;
       if ((rule_start || rule_issue_q) && op_ready) begin
         rule_wait_q <= 1'b1;
@@ -123,16 +135,28 @@ module bf_build_acl
     end
   end
 
+  // the copy follows the record until the rule is issued, so its enable does not wait on the
+  // head's decode
+  always_ff @(posedge clk) begin
+    if (!rule_issue_q && !rule_wait_q) begin
+      rule_bad_q <= rule_bad;
+      rule_delete_q <= record_head.kind == REC_ACL_DEL;
+      rule_tuple_index_q <= tuple_index;
+      rule_key_q <= rule_key;
+      rule_data_q <= {rule_priority, rule_action};
+    end
+  end
+
   bf_build_acl_rows u_rows (
       .clk(clk),
       .rst_n(rst_n),
       .shadow_epoch(shadow_epoch),
       .op_valid(rule_start || rule_issue_q),
       .op_ready(op_ready),
-      .op_delete(record_head.kind == REC_ACL_DEL),
-      .op_tuple(tuple_index),
-      .op_key(rule_key),
-      .op_data({rule_priority, rule_action}),
+      .op_delete(rule_delete_q),
+      .op_tuple(rule_tuple_index_q),
+      .op_key(rule_key_q),
+      .op_data(rule_data_q),
       .op_done(op_done),
       .op_reason(op_reason),
       .replay_start(replay_start),
@@ -168,9 +192,9 @@ module bf_build_acl
     end
   end
 
-  assign record_done = (record_valid && (!is_rule || rule_bad)) || (rule_wait_q && op_done);
+  assign record_done = (record_valid && !is_rule) || (rule_load_q && rule_bad_q) || (rule_wait_q && op_done);
   assign record_malformed = record_valid && !rule_issue_q && !rule_wait_q &&
-      ((is_tuple && tuple_bad) || (is_default && default_bad) || (is_rule && rule_bad));
+      ((is_tuple && tuple_bad) || (is_default && default_bad) || (rule_load_q && rule_bad_q));
 
   // shadow writes
   always_comb begin
@@ -261,7 +285,7 @@ module bf_build_acl
   assign build_key_overlap_index = index_q;
 
   // failures: overlapping ranges after the batch end, or a rule op the installer could not make
-  assign busy = check_q || row_valid_q || done_q || rule_issue_q || rule_wait_q;
+  assign busy = check_q || row_valid_q || done_q || rule_load_q || rule_issue_q || rule_wait_q;
   assign fail = (done_q && overlap_q) || (rule_wait_q && op_done && op_reason != FAIL_NONE);
   assign fail_reason = (done_q && overlap_q) ? FAIL_MALFORMED : op_reason;
 
