@@ -35,16 +35,40 @@ module bf_build_host import bf_pkg::*; (
   localparam logic [HOST_B_KEY_W-1:0] B_GROUP_MASK = {{VRF_IDX_W{1'b1}}, {ADDR_HIGH_W{1'b1}},
                                                       {(ADDR_HIGH_W + PLEN_W){1'b0}}};
 
+  // route copy
+  // The route is copied here before it goes to an installer, because the installers' accepts
+  // enable several hundred key flops and must not wait on the parser's head. The parser is
+  // released when an installer takes the copy.
+  logic held_q;
+  host_op_t held_op_q;
+  logic held_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= 1'b0;
+    end else if (!held_q) begin
+      held_q <= op_valid;
+    end else if (held_ready) begin
+      held_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!held_q) begin
+      held_op_q <= op;
+    end
+  end
+
   // keys and payload
   logic [HOST_A_KEY_W-1:0] key_a;
   logic [HOST_B_KEY_W-1:0] key_b;
   logic [HOST_DATA_W-1:0] data;
   logic [1:0] kind;
 
-  assign key_a = {op.vrf, op.family, op.addr};
-  assign key_b = {op.vrf, op.addr, op.length};
-  assign data = {op.ecmp, op.index};
-  assign kind = op.remove ? OP_DELETE : OP_SET;
+  assign key_a = {held_op_q.vrf, held_op_q.family, held_op_q.addr};
+  assign key_b = {held_op_q.vrf, held_op_q.addr, held_op_q.length};
+  assign data = {held_op_q.ecmp, held_op_q.index};
+  assign kind = held_op_q.remove ? OP_DELETE : OP_SET;
 
   // table A
   logic a_valid;
@@ -66,7 +90,7 @@ module bf_build_host import bf_pkg::*; (
   logic a_sync_way;
   logic [HOST_A_BUCKET_W-1:0] a_sync_bucket;
 
-  assign a_valid = a_replay_busy ? a_sync_valid : op_valid && !op.table_b;
+  assign a_valid = a_replay_busy ? a_sync_valid : held_q && !held_op_q.table_b;
   assign a_kind = a_replay_busy ? OP_SYNC : kind;
   assign a_way = a_sync_way;
   assign a_bucket = a_sync_bucket;
@@ -149,7 +173,7 @@ module bf_build_host import bf_pkg::*; (
   logic b_sync_way;
   logic [HOST_B_BUCKET_W-1:0] b_sync_bucket;
 
-  assign b_valid = b_replay_busy ? b_sync_valid : op_valid && op.table_b;
+  assign b_valid = b_replay_busy ? b_sync_valid : held_q && held_op_q.table_b;
   assign b_kind = b_replay_busy ? OP_SYNC : kind;
   assign b_way = b_sync_way;
   assign b_bucket = b_sync_bucket;
@@ -215,7 +239,8 @@ module bf_build_host import bf_pkg::*; (
   );
 
   // the parser waits for the installer of its table
-  assign op_ready = !a_replay_busy && !b_replay_busy && (op.table_b ? b_ready : a_ready);
+  assign held_ready = !a_replay_busy && !b_replay_busy && (held_op_q.table_b ? b_ready : a_ready);
+  assign op_ready = held_q && held_ready;
 
   // failures, table A first when both end in one cycle
   always_comb begin
@@ -245,7 +270,7 @@ module bf_build_host import bf_pkg::*; (
     end
   end
 
-  assign idle = a_idle && b_idle && !(op_valid && op_ready);
+  assign idle = a_idle && b_idle && !held_q;
   assign log_overflow = a_overflow || b_overflow;
   assign replay_busy = a_replay_busy || b_replay_busy;
 
