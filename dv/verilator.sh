@@ -3,7 +3,8 @@
 # Rows with the same top, defines and files share one build in $VERILATOR_OUT. The Makefile
 # clears the stamps before a run, so a build is made once a run, and a build that failed fails
 # every row that needs it without a second attempt. Builds wait for each other on one lock, or
-# with VERILATOR_LOCK=build each on its own, apart from the card libraries, which take turns.
+# with VERILATOR_LOCK=build each on its own, apart from the card libraries, which take turns, or
+# with VERILATOR_LOCK=slot each on its own, the card libraries too.
 set -u
 top=""
 seed=1
@@ -93,9 +94,14 @@ build_block() {
   [ -e "$block_dir/built" ] && return 0
   [ -e "$block_dir/failed" ] && return 1
   mkdir -p "$block_dir"
-  # a card library holds about 4 GB while it is verilated, so libraries are built one at a time
-  if [ "${VERILATOR_LOCK:-}" = build ]; then
-    exec 8> "$root/block.lock"
+  # A card library holds about 4.8 GB while it is verilated, so libraries are built one at a time,
+  # unless every row holds its own memory slot (VERILATOR_LOCK=slot).
+  if [ "${VERILATOR_LOCK:-}" = build ] || [ "${VERILATOR_LOCK:-}" = slot ]; then
+    if [ "$VERILATOR_LOCK" = slot ]; then
+      exec 8> "$block_dir.lock"
+    else
+      exec 8> "$root/block.lock"
+    fi
     flock 8
     [ -e "$block_dir/built" ] && return 0
     [ -e "$block_dir/failed" ] && return 1
@@ -129,7 +135,7 @@ build() {
 }
 
 lock="$root/build.lock"
-[ "${VERILATOR_LOCK:-}" = build ] && lock="$dir.lock"
+[ "${VERILATOR_LOCK:-}" = build ] || [ "${VERILATOR_LOCK:-}" = slot ] && lock="$dir.lock"
 
 # a row whose build is already made does not wait behind another build
 [ -e "$dir/built" ] || (

@@ -14,14 +14,14 @@ mkdir -p "$out/data"
 grep -v '^\s*#' "$list" | grep -v '^\s*$' | \
   awk '$1 == "top_selftest" || $2 ~ /BF_NO_/ { print $1 }' > "$out/left_out.txt"
 
-# Row order: the first top-level row of the default build, whose card library takes longest, then
-# the unit rows beside it, then the first row of the minimal build and the other top-level rows,
-# longest first. Each row gets the memory of the build it will most likely make, or of its run if
-# that is larger. The run takes the peak of the row's simulator run in dv/tests.figures with a
-# tenth on top, because the testbench's own queues and model hold most of it. A card library takes
-# 6 GB, because Verilator exits before its C++ is compiled in one job.
+# Row order: the first top-level row of the default and of the minimal build, which build the two
+# card libraries side by side, then the unit rows, then the other top-level rows, longest first.
+# Each row gets the memory of the build it will most likely make, or of its run if that is larger.
+# The run takes the peak of the row's simulator run in dv/tests.figures with a tenth on top,
+# because the testbench's own queues and model hold most of it. A card library row takes 7 GB and
+# LIBRARY_JOBS compile jobs, because Verilator (4.8 GB) exits before its C++ is compiled.
 grep -v '^\s*#' "$list" | grep -v '^\s*$' | awk -v data="$out/data" -v left="$out/left_out.txt" \
-  -v unit_opt="${UNIT_OPT:--O1}" -v top_opt="${TOP_OPT:--O2}" '
+  -v unit_opt="${UNIT_OPT:--O1}" -v top_opt="${TOP_OPT:--O2}" -v library_jobs="${LIBRARY_JOBS:-2}" '
   FILENAME == left { skip[$1] = 1; next }
   FILENAME != "-" { if ($2 ~ /^[0-9]+$/) { peak[$1] = $2; seconds[$1] = $3 }; next }
   $1 in skip { next }
@@ -44,18 +44,19 @@ grep -v '^\s*#' "$list" | grep -v '^\s*$' | awk -v data="$out/data" -v left="$ou
         t = rest[j]; rest[j] = rest[j - 1]; rest[j - 1] = t
       }
     if (first_default) print_row(first_default)
-    for (i = 1; i <= n; i++) print_row(order[i])
     if (first_minimal) print_row(first_minimal)
+    for (i = 1; i <= n; i++) print_row(order[i])
     for (i = 1; i <= r; i++) print_row(rest[i])
   }
-  function print_row(k,    gb, opt, library, run) {
+  function print_row(k,    gb, opt, jobs, library, run) {
     opt = top_opt
+    jobs = 1
     library = minimal[k] ? "minimal" : "default"
     if (!top[k]) {
       opt = unit_opt
       gb = (build[k] in built) ? 1 : (name[k] ~ /acl|mem|build|host|cuckoo/ ? 3 : 2)
     } else if (!(library in libraries)) {
-      gb = 6; libraries[library] = 1
+      gb = 7; jobs = library_jobs; libraries[library] = 1
     } else if (!(build[k] in built)) {
       gb = 3.5
     } else {
@@ -64,7 +65,7 @@ grep -v '^\s*#' "$list" | grep -v '^\s*$' | awk -v data="$out/data" -v left="$ou
     run = int(peak[name[k]] * 1.1 / 1024 + 0.999)
     if (run > gb) gb = run
     built[build[k]] = 1
-    print row[k] " +coverage_gb=" gb " +coverage_opt=" opt " +coverage_jobs=1"
+    print row[k] " +coverage_gb=" gb " +coverage_opt=" opt " +coverage_jobs=" jobs
   }' "$out/left_out.txt" "$figures" - > "$out/rows.list"
 
 # peak of the resident memory of every process of the run, sampled every five seconds
@@ -91,11 +92,15 @@ sampler=$!
 # Every build is made once, by the first row that needs it, and each card library once for its
 # build. The rows go through dv/coverage/sim.sh, which takes each row's memory through MEMSLOT.
 # Without MEMSLOT the runner fits the rows into TEST_MEMORY (MB) by the same figures, so that the
-# whole run can sit in one reservation. Descending times keep the runner to the order above.
+# whole run can sit in one reservation, and the card libraries are built one at a time.
+# The runner starts the rows by the product of memory and time, largest first, so each row is
+# given a time that makes that product fall in the order above whatever its memory.
 awk '{ gb = $0; sub(/.*\+coverage_gb=/, "", gb); sub(/ .*/, "", gb)
-       print $1, int(gb * 1024 * 10 / 11), 100000 - NR }' "$out/rows.list" > "$out/rows.figures"
+       peak = int(gb * 1024 * 10 / 11); need = peak + int(peak / 10)
+       print $1, peak, int((100000 - NR) * 100000 / need) + 1 }' "$out/rows.list" > "$out/rows.figures"
 export VERILATOR_OUT="$out/verilator"
 export VERILATOR_LOCK=build
+[ -n "${MEMSLOT:-}" ] && export VERILATOR_LOCK=slot
 export VERILATOR_FLAGS="${VERILATOR_FLAGS:-} --coverage-line $(pwd)/dv/coverage/exclude.vlt"
 export JOBS="${JOBS:-2}"
 [ -n "${MEMSLOT:-}" ] && export TEST_MEMORY="${TEST_MEMORY:-1000000}"
