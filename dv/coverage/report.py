@@ -61,6 +61,18 @@ def read_sources(path, seen=None):
     return seen
 
 
+# Units of the block as the architecture lists them. A file belongs to the longest unit name that
+# its module name starts with, and the files of no unit are the shared pieces.
+UNITS = ["bf_key", "bf_tree", "bf_mem", "bf_acl", "bf_host", "bf_nh", "bf_build", "bf_sort", "bf_build_acl",
+         "bf_build_tree", "bf_tpc", "bf_csr", "bf_csr_frame", "bf_top"]
+
+
+def unit_of(source):
+    module = source.rsplit("/", 1)[-1].removesuffix(".sv")
+    found = [unit for unit in UNITS if module == unit or module.startswith(unit + "_")]
+    return max(found, key=len) if found else "shared"
+
+
 def excluded(ranges, source, number):
     return any(fnmatch.fnmatch(source, pattern) and first <= number <= last for pattern, first, last in ranges)
 
@@ -129,6 +141,19 @@ def main():
     print(f"{'unit':34} {'lines':>15} {'':>7} {'branches':>15} {'':>7}  target {args.target:.0f} %")
     for source, lines, line, branches, branch, verdict in rows:
         print(f"{source:34} {lines[0]:>7}/{lines[1]:<7} {line:6.1f}% {branches[0]:>7}/{branches[1]:<7} {branch:6.1f}%  {verdict}")
+
+    # the same points summed per unit
+    units = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
+    for source, figures in totals.items():
+        for kind in whole:
+            units[unit_of(source)][kind][0] += figures[kind][0]
+            units[unit_of(source)][kind][1] += figures[kind][1]
+    print()
+    for unit in sorted(units):
+        lines, branches = units[unit]["line"], units[unit]["branch"]
+        line, branch = percent(*lines), percent(*branches)
+        verdict = "met" if line >= args.target and branch >= args.target else "MISSED"
+        print(f"{unit:34} {lines[0]:>7}/{lines[1]:<7} {line:6.1f}% {branches[0]:>7}/{branches[1]:<7} {branch:6.1f}%  {verdict}")
 
     for source in unreached:
         print(f"{source:34} {'no figure':>41}  MISSED")
