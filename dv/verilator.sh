@@ -90,6 +90,15 @@ if [ -n "$block" ]; then
   block_dir="$root/${module}$(printf '_%s' "${block_defines[@]#+define+}")_$(echo "${design[*]} $block" | cksum | cut -d' ' -f1)"
 fi
 
+# The library's final call deletes its model, and with it the coverage counters that the
+# testbench's main writes out only after the final blocks, which then reads freed memory and
+# crashes. Under coverage the model is kept to the end of the process.
+keep_counters() {
+  [[ " ${VERILATOR_FLAGS:-} " == *" --coverage"* ]] || return 0
+  grep -q '^ *delete handlep__V;$' "$1" || { echo "verilator.sh: no model delete in $1" >&2; return 1; }
+  sed -i '/^ *delete handlep__V;$/d' "$1"
+}
+
 build_block() {
   [ -e "$block_dir/built" ] && return 0
   [ -e "$block_dir/failed" ] && return 1
@@ -110,6 +119,7 @@ build_block() {
     > "$block_dir/build.log"
   if verilate "$block_dir/build.log" "${flags[@]}" "${block_defines[@]}" --lib-create "$module" --top-module "$module" \
        -Mdir "$block_dir/obj" "${design[@]}" "$block" ${VERILATOR_FLAGS:-} \
+     && keep_counters "$block_dir/obj/$module.cpp" \
      && compile "$block_dir/obj" "V$module" "lib$module.a" "$block_dir/build.log" \
      && [ -e "$block_dir/obj/lib$module.a" ]; then
     touch "$block_dir/built"
