@@ -5,6 +5,9 @@
 // the testbench, its card wrapper and the model are not part of the block
 coverage_off -file "*dv/*"
 
+// the wrapper that Verilator writes for the card library, which belongs to the testbench
+coverage_off -file "*/obj/bf_tb_card.sv"
+
 // the std package of Verilator, which the semaphores and processes of the testbench bring in
 coverage_off -file "*verilated_std.sv"
 
