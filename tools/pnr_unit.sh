@@ -1,5 +1,5 @@
 #!/bin/bash
-# tools/pnr_unit.sh UNIT OUT [DEFINE..]
+# tools/pnr_unit.sh UNIT OUT [DEFINE or PARAMETER=VALUE..]
 set -u
 
 # read whole before running, so that an edit of this file cannot reach a run in progress
@@ -7,7 +7,14 @@ main() {
   unit=$1
   out=$(realpath -m "$2")
   shift 2
-  defines=("$@")
+  defines=()
+  parameters=()
+  for word in "$@"; do
+    case $word in
+      ?*=*) parameters+=("$word") ;;
+      *) defines+=("$word") ;;
+    esac
+  done
   root=$(pwd)
   lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
   macro_libs=$(ls "$lib_dir"/fakeram7_*.lib)
@@ -25,7 +32,7 @@ main() {
   start=$(date +%s)
   if ! DESIGN_NAME=$unit BF_SYNTH_SDC=pnr/bf_layout.sdc BF_SYNTH_STAGES=$out/eq/in/stages \
     /usr/bin/time -v -o "$out/synth_time.txt" \
-    gatesyn tools/synth.tcl "$unit" rtl/bf_default.f "$out/synth" "${defines[@]}" > "$out/synth.log" 2>&1; then
+    gatesyn tools/synth.tcl "$unit" rtl/bf_default.f "$out/synth" "${defines[@]}" "${parameters[@]}" > "$out/synth.log" 2>&1; then
     echo "synthesis failed" > "$out/status.txt"
     tail -20 "$out/synth.log"
     exit 1
@@ -46,6 +53,9 @@ main() {
       POST_FLOORPLAN_TCL="$root/tools/align_clocks.tcl" \
     -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" > "$out/layout.log" 2>&1
   echo "layout_exit $?" > "$out/status.txt"
+  if [ ${#parameters[@]} -gt 0 ]; then
+    echo "parameters $(IFS=,; echo "${parameters[*]}")" >> "$out/status.txt"
+  fi
   layout_end=$(date +%s)
   echo "layout_seconds $((layout_end - start))" >> "$out/status.txt"
   grep -h "Maximum resident set size" "$out/layout_time.txt" | sed 's/.*: /layout_peak_kb /' >> "$out/status.txt"
@@ -59,6 +69,7 @@ main() {
   # The checker refuses inputs in its working folder and paths through links, so it runs in the
   # real folder with every input one folder below.
   gatesyn ref --top "$unit" $(printf -- '--lib %s ' $macro_libs) $(printf -- '-D %s ' "${defines[@]}") \
+    $([ ${#parameters[@]} -gt 0 ] && printf -- '-G %s ' "${parameters[@]}") \
     -f rtl/bf_default.f -o "$out/eq/in/ref.v" --findings "$out/eq/in/findings.txt" > "$out/eq/ref.log" 2>&1 \
     || { echo "equivalence not_run" >> "$out/status.txt"; tail -20 "$out/eq/ref.log"; exit 1; }
   cd "$out/eq"

@@ -1,6 +1,14 @@
-# gatesyn tools/synth.tcl TOP LIST OUT [DEFINE..]
+# gatesyn tools/synth.tcl TOP LIST OUT [DEFINE or PARAMETER=VALUE..]
 lassign $argv top list out
-set defines [lrange $argv 3 end]
+set defines {}
+set parameters {}
+foreach word [lrange $argv 3 end] {
+  if {[string first = $word] > 0} {
+    lappend parameters $word
+  } else {
+    lappend defines $word
+  }
+}
 file mkdir $out
 
 # file list
@@ -45,6 +53,9 @@ read_liberty [lsort [glob $lib_dir/fakeram7_*.lib]]
 set options [list -top $top -library_dir rtl]
 foreach name [lsort -unique $defines] {
   lappend options -define $name
+}
+foreach setting $parameters {
+  lappend options -parameter $setting
 }
 read_rtl {*}$options {*}$files
 set_design_rules -same_polarity
@@ -98,6 +109,9 @@ regexp -line {^Startpoint (\S+),} [slurp $out/paths.txt] -> netlist_start
 set handle [open $out/summary.txt w]
 puts $handle "top                 $top"
 puts $handle "defines             [lsort -unique $defines]"
+if {[llength $parameters] > 0} {
+  puts $handle "parameters          $parameters"
+}
 puts $handle "period              [get_property [get_clocks clk] period] ps"
 puts $handle "estimate slack      [format %.1f $estimate_slack] ps"
 puts $handle "estimate path       $estimate_path"
