@@ -1,7 +1,11 @@
 module bf_acl
   import bf_pkg::*;
   import bf_acl_pkg::*;
-(
+#(
+    // Fewer tuples are only for a layout of the stage alone, because the builder, the registers
+    // and the tests address all of ACL_TUPLES. Writes to an absent tuple are dropped.
+    parameter int TUPLES = ACL_TUPLES
+) (
     input  logic                                            clk,
     input  logic                                            rst_n,
     // the stage reads the token's valid, slot and epoch, and the request's key fields
@@ -12,7 +16,7 @@ module bf_acl
     input  logic           [ACL_RANGES-1:0]                 key_acl_src_match_c2,
     input  logic           [ACL_RANGES-1:0]                 key_acl_dst_match_c2,
     input  acl_reg_write_t                                  build_acl_reg_write,
-    output acl_tuple_t     [1:0][ACL_TUPLES-1:0]            acl_build_tuples,
+    output acl_tuple_t     [1:0][TUPLES-1:0]                acl_build_tuples,
     input  acl_access_t    [ACL_WAYS-1:0]                   build_acl_access,
     output logic           [ACL_WAYS-1:0]                   acl_build_access_done,
     output acl_return_t    [ACL_WAYS-1:0]                   acl_build_return,
@@ -28,13 +32,14 @@ module bf_acl
 
   localparam logic [3:0] TABLE_ACL = 4'd10;
   localparam int ERROR_ADDR_W = $bits(acl_csr_corrected.addr);
-  localparam int BANKS = ACL_TUPLES * ACL_WAYS;
+  localparam int BANKS = TUPLES * ACL_WAYS;
+  localparam int TUPLE_INDEX_W = $clog2(TUPLES);
   localparam int ERROR_BUCKET_W = 8;
 
   typedef logic [ACL_LABEL_W:0] label_t;
 
   // descriptors and default actions, one copy per epoch
-  acl_tuple_t [1:0][ACL_TUPLES-1:0] tuple_q;
+  acl_tuple_t [1:0][TUPLES-1:0] tuple_q;
   acl_action_t [1:0] default_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -45,8 +50,9 @@ module bf_acl
       tuple_q[build_acl_reg_write.epoch] <= tuple_q[!build_acl_reg_write.epoch];
       default_q[build_acl_reg_write.epoch] <= default_q[!build_acl_reg_write.epoch];
     end else begin
-      if (build_acl_reg_write.tuple_valid) begin
-        tuple_q[build_acl_reg_write.epoch][build_acl_reg_write.tuple] <= build_acl_reg_write.descriptor;
+      if (build_acl_reg_write.tuple_valid && int'(build_acl_reg_write.tuple) < TUPLES) begin
+        tuple_q[build_acl_reg_write.epoch][TUPLE_INDEX_W'(build_acl_reg_write.tuple)] <=
+            build_acl_reg_write.descriptor;
       end
       if (build_acl_reg_write.default_valid) begin
         default_q[build_acl_reg_write.epoch] <= build_acl_reg_write.default_action;
@@ -105,13 +111,13 @@ module bf_acl
   end
 
   // cycle 2: port labels and masked keys per tuple
-  label_t [ACL_TUPLES-1:0] src_label_c2;
-  label_t [ACL_TUPLES-1:0] dst_label_c2;
-  logic [ACL_TUPLES-1:0] possible_c2;
-  logic [ACL_TUPLES-1:0][HASH_IN_W-1:0] hash_in_c2;
+  label_t [TUPLES-1:0] src_label_c2;
+  label_t [TUPLES-1:0] dst_label_c2;
+  logic [TUPLES-1:0] possible_c2;
+  logic [TUPLES-1:0][HASH_IN_W-1:0] hash_in_c2;
 
   always_comb begin
-    for (int t = 0; t < ACL_TUPLES; t++) begin
+    for (int t = 0; t < TUPLES; t++) begin
       acl_tuple_t tuple;
       tuple = tuple_q[epoch_c2][t];
       src_label_c2[t] = port_label(key_acl_src_match_c2, tuple.src_ranges);
@@ -127,11 +133,11 @@ module bf_acl
   // cycles 3 to 6: the request and labels ride along
   acl_key_t raw_q[3:6];
   logic [6:3] epoch_q;
-  logic [ACL_TUPLES-1:0] possible_q[3:6];
-  logic [ACL_TUPLES-1:0][2*ACL_LABEL_W-1:0] labels_q[3:6];
-  logic [ACL_TUPLES-1:0][HASH_IN_W-1:0] hash_in_c3;
-  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0][ACL_HASH_W-1:0] hash_c4;
-  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0][ACL_BUCKET_W-1:0] bucket_c5;
+  logic [TUPLES-1:0] possible_q[3:6];
+  logic [TUPLES-1:0][2*ACL_LABEL_W-1:0] labels_q[3:6];
+  logic [TUPLES-1:0][HASH_IN_W-1:0] hash_in_c3;
+  logic [TUPLES-1:0][ACL_WAYS-1:0][ACL_HASH_W-1:0] hash_c4;
+  logic [TUPLES-1:0][ACL_WAYS-1:0][ACL_BUCKET_W-1:0] bucket_c5;
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
@@ -139,7 +145,7 @@ module bf_acl
       epoch_q[3] <= epoch_c2;
       possible_q[3] <= possible_c2;
       hash_in_c3 <= hash_in_c2;
-      for (int t = 0; t < ACL_TUPLES; t++) begin
+      for (int t = 0; t < TUPLES; t++) begin
         labels_q[3][t] <= {dst_label_c2[t][ACL_LABEL_W-1:0], src_label_c2[t][ACL_LABEL_W-1:0]};
       end
     end
@@ -154,13 +160,13 @@ module bf_acl
 
     // cycle 3: hashes, cycle 4: bucket indices
     if (valid_q[3]) begin
-      for (int t = 0; t < ACL_TUPLES; t++) begin
+      for (int t = 0; t < TUPLES; t++) begin
         hash_c4[t][0] <= crc(hash_in_c3[t], 1'b0);
         hash_c4[t][1] <= crc(hash_in_c3[t], 1'b1);
       end
     end
     if (valid_q[4]) begin
-      for (int t = 0; t < ACL_TUPLES; t++) begin
+      for (int t = 0; t < TUPLES; t++) begin
         for (int w = 0; w < ACL_WAYS; w++) begin
           bucket_c5[t][w] <= bucket_index(hash_c4[t][w]);
         end
@@ -177,13 +183,13 @@ module bf_acl
   logic [ACL_WAYS-1:0] access_take_c5;
   logic [ACL_WAYS-1:0][ACL_ROW_CODE_W-1:0] access_code;
   logic [ACL_WAYS-1:0][ACL_ROW_CODE_W-1:0] write_code_q;
-  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0] slot_enable_q;
-  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0] slot_write_q;
-  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0][ACL_BUCKET_W-1:0] slot_addr_q;
-  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0] ram_enable;
-  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0] ram_write;
-  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0][ACL_BUCKET_W-1:0] ram_addr;
-  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0][ACL_ROW_CODE_W-1:0] ram_wdata;
+  logic [TUPLES-1:0][ACL_WAYS-1:0] slot_enable_q;
+  logic [TUPLES-1:0][ACL_WAYS-1:0] slot_write_q;
+  logic [TUPLES-1:0][ACL_WAYS-1:0][ACL_BUCKET_W-1:0] slot_addr_q;
+  logic [TUPLES-1:0][ACL_WAYS-1:0] ram_enable;
+  logic [TUPLES-1:0][ACL_WAYS-1:0] ram_write;
+  logic [TUPLES-1:0][ACL_WAYS-1:0][ACL_BUCKET_W-1:0] ram_addr;
+  logic [TUPLES-1:0][ACL_WAYS-1:0][ACL_ROW_CODE_W-1:0] ram_wdata;
 
   assign access_c4 = slot_q[4] && init_done_q;
 
@@ -217,9 +223,9 @@ module bf_acl
   logic scrub_read_c6;
   logic scrub_encode_q;
   logic [$clog2(BANKS)-1:0] scrub_bank_q;
-  acl_row_t [ACL_TUPLES-1:0][ACL_WAYS-1:0] row_c6;
-  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0] row_corrected_c6;
-  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0] row_uncorrectable_c6;
+  acl_row_t [TUPLES-1:0][ACL_WAYS-1:0] row_c6;
+  logic [TUPLES-1:0][ACL_WAYS-1:0] row_corrected_c6;
+  logic [TUPLES-1:0][ACL_WAYS-1:0] row_uncorrectable_c6;
   acl_row_t [BANKS-1:0] bank_row_c6;
   logic [BANKS-1:0] bank_corrected_c6;
   logic [BANKS-1:0] bank_uncorrectable_c6;
@@ -228,7 +234,7 @@ module bf_acl
   logic [ACL_ROW_CODE_W-1:0] scrub_code_q;
 
   always_comb begin
-    for (int t = 0; t < ACL_TUPLES; t++) begin
+    for (int t = 0; t < TUPLES; t++) begin
       for (int w = 0; w < ACL_WAYS; w++) begin
         scrub_busy[t*ACL_WAYS+w] = access_take_c4[w];
         scrub_build_write[t*ACL_WAYS+w] = access_take_c4[w] && build_acl_access[w].write &&
@@ -283,7 +289,7 @@ module bf_acl
       scrub_read_c6 <= scrub_read_c5;
       scrub_encode_q <= scrub_read_c6;
       acl_passes_begin <= scrub_pass_begin_c4;
-      for (int t = 0; t < ACL_TUPLES; t++) begin
+      for (int t = 0; t < TUPLES; t++) begin
         for (int w = 0; w < ACL_WAYS; w++) begin
           logic build_here;
           logic scrub_here;
@@ -301,7 +307,7 @@ module bf_acl
     if (!rst_n) begin
       slot_addr_q <= '0;
     end else begin
-      for (int t = 0; t < ACL_TUPLES; t++) begin
+      for (int t = 0; t < TUPLES; t++) begin
         for (int w = 0; w < ACL_WAYS; w++) begin
           if (sweep_next) begin
             slot_addr_q[t][w] <= clear_index_q + 1'b1;
@@ -360,7 +366,7 @@ module bf_acl
 
   // cycle 5: bank ports, the reset sweep or the slot, else lookups
   always_comb begin
-    for (int t = 0; t < ACL_TUPLES; t++) begin
+    for (int t = 0; t < TUPLES; t++) begin
       for (int w = 0; w < ACL_WAYS; w++) begin
         ram_enable[t][w] = slot_enable_q[t][w] || (valid_q[5] && possible_q[5][t]);
         ram_write[t][w] = slot_write_q[t][w];
@@ -371,11 +377,11 @@ module bf_acl
   end
 
   // cycle 6: masked keys again for the compare, from the same descriptors
-  acl_key_t [ACL_TUPLES-1:0] key_c6;
-  logic [ACL_TUPLES-1:0] lookup_c6;
+  acl_key_t [TUPLES-1:0] key_c6;
+  logic [TUPLES-1:0] lookup_c6;
 
   always_comb begin
-    for (int t = 0; t < ACL_TUPLES; t++) begin
+    for (int t = 0; t < TUPLES; t++) begin
       key_c6[t] = masked_key(raw_q[6], tuple_q[epoch_q[6]][t], labels_q[6][t][ACL_LABEL_W-1:0],
                              labels_q[6][t][2*ACL_LABEL_W-1:ACL_LABEL_W]);
       lookup_c6[t] = valid_q[6] && possible_q[6][t];
@@ -383,13 +389,13 @@ module bf_acl
   end
 
   // tuple tables
-  logic [ACL_TUPLES-1:0] hit_c7;
-  acl_half_t [ACL_TUPLES-1:0] half_c7;
-  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0][ACL_BUCKET_W-1:0] addr_c7;
-  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0] corrected_c7;
-  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0] uncorrectable_c7;
+  logic [TUPLES-1:0] hit_c7;
+  acl_half_t [TUPLES-1:0] half_c7;
+  logic [TUPLES-1:0][ACL_WAYS-1:0][ACL_BUCKET_W-1:0] addr_c7;
+  logic [TUPLES-1:0][ACL_WAYS-1:0] corrected_c7;
+  logic [TUPLES-1:0][ACL_WAYS-1:0] uncorrectable_c7;
 
-  for (genvar t = 0; t < ACL_TUPLES; t++) begin : g_tuple
+  for (genvar t = 0; t < TUPLES; t++) begin : g_tuple
     bf_acl_tuple u_tuple (
         .clk(clk),
         .rst_n(rst_n),
@@ -446,8 +452,8 @@ module bf_acl
   always_ff @(posedge clk) begin
     for (int w = 0; w < ACL_WAYS; w++) begin
       if (return_valid_c6[w]) begin
-        return_row_q[w] <= row_c6[build_acl_access[w].tuple][w];
-        return_uncorrectable_q[w] <= row_uncorrectable_c6[build_acl_access[w].tuple][w];
+        return_row_q[w] <= row_c6[TUPLE_INDEX_W'(build_acl_access[w].tuple)][w];
+        return_uncorrectable_q[w] <= row_uncorrectable_c6[TUPLE_INDEX_W'(build_acl_access[w].tuple)][w];
       end
     end
   end
@@ -463,7 +469,7 @@ module bf_acl
 
   // cycle 7: every row read with an error counts once, and the report names the lowest tuple
   // and way
-  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0] row_corrected_c7;
+  logic [TUPLES-1:0][ACL_WAYS-1:0] row_corrected_c7;
   mem_error_t corrected_d;
   mem_error_t uncorrectable_d;
   logic [ACL_EVENTS_W-1:0] corrected_count_d;
@@ -477,7 +483,7 @@ module bf_acl
     uncorrectable_d = '0;
     corrected_count_d = '0;
     uncorrectable_count_d = '0;
-    for (int t = ACL_TUPLES - 1; t >= 0; t--) begin
+    for (int t = TUPLES - 1; t >= 0; t--) begin
       for (int w = ACL_WAYS - 1; w >= 0; w--) begin
         if (row_corrected_c7[t][w]) begin
           corrected_d = {1'b1, TABLE_ACL, ERROR_ADDR_W'({4'(t), 1'(w), ERROR_BUCKET_W'(addr_c7[t][w])})};
@@ -516,7 +522,9 @@ module bf_acl
 
   assign lookup_uncorrectable_c7 = |uncorrectable_c7;
 
-  bf_acl_reduce u_reduce (
+  bf_acl_reduce #(
+      .TUPLES(TUPLES)
+  ) u_reduce (
       .clk(clk),
       .rst_n(rst_n),
       .valid_c7(valid_q[7]),

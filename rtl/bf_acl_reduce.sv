@@ -1,18 +1,26 @@
 module bf_acl_reduce
   import bf_pkg::*;
-(
+#(
+    // groups of four tuples, and a power of two of them
+    parameter int TUPLES = ACL_TUPLES
+) (
     input  logic                             clk,
     input  logic                             rst_n,
     input  logic                             valid_c7,
     input  logic                             epoch_c7,
     input  logic                             uncorrectable_c7,
-    input  logic        [ACL_TUPLES-1:0]     hit_c7,
-    input  acl_half_t   [ACL_TUPLES-1:0]     half_c7,
+    input  logic        [TUPLES-1:0]         hit_c7,
+    input  acl_half_t   [TUPLES-1:0]         half_c7,
     input  acl_action_t [1:0]                default_action,
     output acl_result_t                      acl_nh_result_c25
 );
 
   localparam int DELAY = 25 - 9;
+  localparam int GROUPS = TUPLES / 4;
+
+  if (TUPLES % 4 != 0 || (GROUPS & (GROUPS - 1)) != 0) begin : g_tuples_check
+    $error("bf_acl_reduce needs a power of two groups of four tuples, not %0d tuples", TUPLES);
+  end
 
   typedef struct packed {
     logic hit;
@@ -28,25 +36,25 @@ module bf_acl_reduce
     return left;
   endfunction
 
-  // cycle 7: sixteen tuples down to four
-  candidate_t [ACL_TUPLES-1:0] tuple_c7;
-  candidate_t [3:0] group_c7;
-  candidate_t [3:0] group_c8;
+  // cycle 7: each group of four tuples down to one
+  candidate_t [TUPLES-1:0] tuple_c7;
+  candidate_t [GROUPS-1:0] group_c7;
+  candidate_t [GROUPS-1:0] group_c8;
   logic valid_c8;
   logic epoch_c8;
   logic uncorrectable_c8;
 
   always_comb begin
-    candidate_t [7:0] pair;
-    for (int t = 0; t < ACL_TUPLES; t++) begin
+    candidate_t [TUPLES/2-1:0] pair;
+    for (int t = 0; t < TUPLES; t++) begin
       tuple_c7[t].hit = hit_c7[t];
       tuple_c7[t].rule_priority = half_c7[t].rule_priority;
       tuple_c7[t].action = half_c7[t].action;
     end
-    for (int p = 0; p < 8; p++) begin
+    for (int p = 0; p < TUPLES / 2; p++) begin
       pair[p] = better(tuple_c7[2*p], tuple_c7[2*p+1]);
     end
-    for (int g = 0; g < 4; g++) begin
+    for (int g = 0; g < GROUPS; g++) begin
       group_c7[g] = better(pair[2*g], pair[2*g+1]);
     end
   end
@@ -67,14 +75,22 @@ module bf_acl_reduce
     end
   end
 
-  // cycle 8: four down to one, then the default action or the error result
+  // cycle 8: the groups down to one in a tree, node i over nodes 2i and 2i+1, then the default
+  // action or the error result
+  candidate_t [2*GROUPS-1:1] node_c8;
   /* verilator lint_off UNUSEDSIGNAL */
   candidate_t best_c8;
   /* verilator lint_on UNUSEDSIGNAL */
   acl_result_t result_c8;
 
   always_comb begin
-    best_c8 = better(better(group_c8[0], group_c8[1]), better(group_c8[2], group_c8[3]));
+    for (int g = 0; g < GROUPS; g++) begin
+      node_c8[GROUPS+g] = group_c8[g];
+    end
+    for (int i = GROUPS - 1; i >= 1; i--) begin
+      node_c8[i] = better(node_c8[2*i], node_c8[2*i+1]);
+    end
+    best_c8 = node_c8[1];
     result_c8 = '0;
     if (uncorrectable_c8) begin
       result_c8.uncorrectable = 1'b1;
