@@ -121,12 +121,16 @@ capacity:
 # in pnr/
 PNR_UNITS ?= bf_key bf_nh bf_tree bf_csr bf_csr_frame bf_host bf_sort bf_tpc bf_mem bf_build bf_acl
 
+# The ACL stage is laid out with 4 of its 16 tuples, because the whole stage at the reduced size
+# (517,602 cells, 256 RAM macros) is more than this machine can place and route in a few hours.
+PNR_PARAMETERS_bf_acl ?= TUPLES=4
+
 pnr:
 	@passed=0; failed=0; \
-	for unit in $(or $(UNIT),$(PNR_UNITS)); do \
-	  $(call pnr_unit,$$unit,$(BUILD)/pnr/$$unit,BF_REDUCED) > $(BUILD)/pnr_$$unit.txt 2>&1; \
-	  if python3 pnr/check.py $$unit $(BUILD)/pnr/$$unit; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
-	done; \
+	$(foreach unit,$(or $(UNIT),$(PNR_UNITS)), \
+	  $(if $(PNR_PARAMETERS_$(unit)),echo "$(unit) with $(PNR_PARAMETERS_$(unit))";) \
+	  $(call pnr_unit,$(unit),$(BUILD)/pnr/$(unit),BF_REDUCED $(PNR_PARAMETERS_$(unit))) > $(BUILD)/pnr_$(unit).txt 2>&1; \
+	  if python3 pnr/check.py $(unit) $(BUILD)/pnr/$(unit); then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi;) \
 	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
 # protocol models, outside CI
