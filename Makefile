@@ -121,8 +121,9 @@ capacity:
 # in pnr/
 PNR_UNITS ?= bf_key bf_nh bf_tree bf_csr bf_csr_frame bf_host bf_sort bf_tpc bf_mem bf_build bf_acl
 
-# The ACL stage is laid out with 4 of its 16 tuples, because the whole stage at the reduced size
-# (517,602 cells, 256 RAM macros) is more than this machine can place and route in a few hours.
+# The ACL stage is laid out with 4 of its 16 tuples. The whole stage at the reduced size (517,602
+# cells, 256 RAM macros) has not been laid out, and 8 tuples still missed setup by 676 ps after
+# global routing, which alone took 35 minutes.
 PNR_PARAMETERS_bf_acl ?= TUPLES=4
 
 pnr:
