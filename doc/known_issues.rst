@@ -67,7 +67,7 @@ Targets not met
 - The feed-through from bf_mem's word registers through bf_tree to the builder's probe returns is timed in bf_tree against the spread of bf_tree's own clock tree (``make pnr UNIT=bf_tree``), not against the tree that joins bf_mem and the builder in the block, which no layout has built. Its 10 % input budget rests on reading bf_mem's RTL, where the words leave from the read registers, while bf_mem's own layout times that output with 30 % of the cycle beyond it.
 - bf_mem passes on its second attempt (``make pnr UNIT=bf_mem``), with 177,551 cells and 45 RAM macros on its 460 um die. Setup slack is +145.2 ps at WC and +439.2 ps at BC, hold slack +14.9 ps at WC and +6.7 ps at BC, and recovery and removal from ``rst_n`` are met at both corners (removal +51.9 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The first attempt missed hold by 213.2 ps at WC and 130.2 ps at BC, on the builder's write words into ``write_code_q``, because the port clock had one latency for both corners, the soonest register arrival at BC and the latest at WC. At WC a port's data was thus launched by the BC tree (308.7 ps in this run) and captured by the WC tree (535.5 to 560.2 ps, 24.7 ps of skew), and the flow's hold repair stopped once its buffers reached a fifth of the instances. From the clock tree on, bf_mem and bf_build now time their ports from the clock pins of the soonest and latest registers at each corner (``pnr/cts_repair.tcl``) and repair hold without that limit, which took 23,427 hold buffers in bf_mem. The other units were laid out under the single latency, which makes their input hold checks at WC, their output hold checks at BC and their paths from port to port pessimistic by the gap between the two trees. The misses of bf_host at an output at BC and of bf_tree from port to port, equal at both corners, fit that pattern, but neither unit has been laid out again under the new port timing.
 - bf_build misses setup by 260.2 ps at WC on its first complete layout (``make pnr UNIT=bf_build``), on its 680 um die with pins on M4 to M7, 4 RAM macros and 234,394 cells. Hold is met (+8.0 ps at WC, +9.5 ps at BC), and so are setup at BC (+363.4 ps) and recovery and removal at both corners (recovery +2.3 ps at WC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The worst path runs from the parser's ``u_parse.head_q`` into the hash keys ``hash_key_q`` of the ACL row installer (``g_acl.u_acl.u_rows.u_installer``), and about 450 ps of it go to a chain of nine buffers and inverters on one net. After the repair that follows global routing, 836 endpoints still missed. Synthesis had estimated +4.1 ps on 161,428 cells. The path needs an RTL change, such as a register stage or a copy of the source register beside the installer that synthesis keeps, and none has been made. The layout used the same port timing and hold repair as bf_mem.
-- bf_acl and the whole block have not been laid out. bf_acl has a 950 um floorplan for its 256 macros in ``pnr/units/bf_acl.mk`` that no run has tried.
+- The whole block has not been laid out, and bf_acl only with 4 of its 16 tuples (``make pnr UNIT=bf_acl``, ``TUPLES=4``). That layout passes on a 480 um die with 64 RAM macros and 234,245 cells, so the logic that grows with the tuple count is timed at a quarter of its size: the write code registers, which drive the write data of every tuple's macros, the bank choice of the scrubber and of the builder's read return, the error count over every bank, and the second cycle of the reduction (one group instead of four). A layout with 8 tuples on a 680 um die (128 macros, 277,035 cells after synthesis) missed setup by 676.1 ps at WC after the repair that follows global routing, on 1,615 endpoints at the tuples' ``half_c7`` registers. Its register clock pins spread from 572.8 to 851.5 ps at WC, and global routing left 42,557 tracks of overflow after the macro placer had warned that about 1,289 wires too many pass between the macros. That run was stopped before detailed routing after 76 minutes (5.8 GB). The full stage will need another floorplan before a layout of it is worth trying.
 
 - ``make coverage`` has not completed a run, so the coverage target (90 % of lines and of branches in every unit and in the whole RTL) is not shown to be met. A whole run was queued on the shared machine as one reservation of 12 GB (``TEST_MEMORY=12288 CMD 12 make coverage``) and did not start in the time available. No card library has been completed under coverage, so the top-level rows and bf_top, the ACL stage, bf_mem and bf_rst_sync have no figure. From ``unit_host`` and ``unit_host_full`` alone under ``dv/coverage/run.sh``, bf_host, bf_host_table, bf_host_hash and bf_host_errors reach 100 % of lines and branches, and bf_row_scrub 100 % of lines and 94.4 % of branches (17 of 18).
 - Every Verilator build now runs Verilator and then its C++ compile as a separate step, so Verilator no longer stays resident beside the compile jobs, and ``make coverage`` compiles with one job. The default card library under coverage was built alone in a 6 GB memory slot. Verilator took 6 min 35 s and peaked at 4.78 GB. Its 564 C++ files then compiled in one job at -O2, 128 of them in the first 10 minutes, with no compile job above 0.35 GB in those files (sampled every 8 s), so the library would take about 45 minutes. That build was stopped for lack of time, so the peak of its largest files (up to 3.4 MB of C++) is not known, and the 6 GB that ``dv/coverage/run.sh`` gives a card library rests on Verilator's measured 4.78 GB and the 5.1 GB compile job of the earlier run. The larger unit builds are given 3 GB, against 0.71 GB for Verilator and over 0.97 GB for the compile of ``unit_build`` at -O1 (below).
