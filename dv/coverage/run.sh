@@ -17,9 +17,11 @@ grep -v '^\s*#' "$list" | grep -v '^\s*$' | \
 # Row order: the first top-level row of the default and of the minimal build, which build the two
 # card libraries side by side, then the unit rows, then the other top-level rows, longest first.
 # Each row gets the memory of the build it will most likely make, or of its run if that is larger.
-# The run takes the peak of the row's simulator run in dv/tests.figures with a tenth on top,
-# because the testbench's own queues and model hold most of it. A card library row takes 7 GB and
-# LIBRARY_JOBS compile jobs, because Verilator (4.8 GB) exits before its C++ is compiled.
+# A unit run takes the peak of the row's simulator run in dv/tests.figures with a tenth on top.
+# A top-level run takes half of that, because under Verilator with coverage top_partial_commit
+# peaked at 486 MB and top_first_cycle_after_reset_minimal at 403 MB, against 2,729 MB and
+# 1,422 MB in the simulator. A card library row takes 7 GB and LIBRARY_JOBS compile jobs, because
+# Verilator (4.8 GB) exits before its C++ is compiled.
 grep -v '^\s*#' "$list" | grep -v '^\s*$' | awk -v data="$out/data" -v left="$out/left_out.txt" \
   -v unit_opt="${UNIT_OPT:--O1}" -v top_opt="${TOP_OPT:--O2}" -v library_jobs="${LIBRARY_JOBS:-2}" '
   FILENAME == left { skip[$1] = 1; next }
@@ -62,7 +64,7 @@ grep -v '^\s*#' "$list" | grep -v '^\s*$' | awk -v data="$out/data" -v left="$ou
     } else {
       gb = one_card[k] ? 1.5 : 3
     }
-    run = int(peak[name[k]] * 1.1 / 1024 + 0.999)
+    run = int(peak[name[k]] * (top[k] ? 0.55 : 1.1) / 1024 + 0.999)
     if (run > gb) gb = run
     built[build[k]] = 1
     print row[k] " +coverage_gb=" gb " +coverage_opt=" opt " +coverage_jobs=" jobs
