@@ -69,9 +69,8 @@ Targets not met
 - bf_build misses setup by 260.2 ps at WC on its first complete layout (``make pnr UNIT=bf_build``), on its 680 um die with pins on M4 to M7, 4 RAM macros and 234,394 cells. Hold is met (+8.0 ps at WC, +9.5 ps at BC), and so are setup at BC (+363.4 ps) and recovery and removal at both corners (recovery +2.3 ps at WC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The worst path runs from the parser's ``u_parse.head_q`` into the hash keys ``hash_key_q`` of the ACL row installer (``g_acl.u_acl.u_rows.u_installer``), and about 450 ps of it go to a chain of nine buffers and inverters on one net. After the repair that follows global routing, 836 endpoints still missed. Synthesis had estimated +4.1 ps on 161,428 cells. The path needs an RTL change, such as a register stage or a copy of the source register beside the installer that synthesis keeps, and none has been made. The layout used the same port timing and hold repair as bf_mem.
 - The whole block has not been laid out, and bf_acl only with 4 of its 16 tuples (``make pnr UNIT=bf_acl``, ``TUPLES=4``). That layout passes on a 480 um die with 64 RAM macros and 234,245 cells, so the logic that grows with the tuple count is timed at a quarter of its size: the write code registers, which drive the write data of every tuple's macros, the bank choice of the scrubber and of the builder's read return, the error count over every bank, and the second cycle of the reduction (one group instead of four). A layout with 8 tuples on a 680 um die (128 macros, 277,035 cells after synthesis) missed setup by 676.1 ps at WC after the repair that follows global routing, on 1,615 endpoints at the tuples' ``half_c7`` registers. Its register clock pins spread from 572.8 to 851.5 ps at WC, and global routing left 42,557 tracks of overflow after the macro placer had warned that about 1,289 wires too many pass between the macros. That run was stopped before detailed routing after 76 minutes (5.8 GB). The full stage will need another floorplan before a layout of it is worth trying.
 
-- ``make coverage`` has not completed a run, so the coverage target (90 % of lines and of branches in every unit and in the whole RTL) is not shown to be met. A whole run was queued on the shared machine as one reservation of 12 GB (``TEST_MEMORY=12288 CMD 12 make coverage``) and did not start in the time available. No card library has been completed under coverage, so the top-level rows and bf_top, the ACL stage, bf_mem and bf_rst_sync have no figure. From ``unit_host`` and ``unit_host_full`` alone under ``dv/coverage/run.sh``, bf_host, bf_host_table, bf_host_hash and bf_host_errors reach 100 % of lines and branches, and bf_row_scrub 100 % of lines and 94.4 % of branches (17 of 18).
-- Every Verilator build now runs Verilator and then its C++ compile as a separate step, so Verilator no longer stays resident beside the compile jobs, and ``make coverage`` compiles with one job. The default card library under coverage was built alone in a 6 GB memory slot. Verilator took 6 min 35 s and peaked at 4.78 GB. Its 564 C++ files then compiled in one job at -O2, 128 of them in the first 10 minutes, with no compile job above 0.35 GB in those files (sampled every 8 s), so the library would take about 45 minutes. That build was stopped for lack of time, so the peak of its largest files (up to 3.4 MB of C++) is not known, and the 6 GB that ``dv/coverage/run.sh`` gives a card library rests on Verilator's measured 4.78 GB and the 5.1 GB compile job of the earlier run. The larger unit builds are given 3 GB, against 0.71 GB for Verilator and over 0.97 GB for the compile of ``unit_build`` at -O1 (below).
-- The unit figures below come from the unit rows of ``dv/tests.list`` run by ``dv/coverage/run.sh`` alone, one at a time with the address space held to 1 GB so that they needed no memory slot, with unit builds at -O1. The 20 rows that left data gave 97.5 % of the line points (654 of 671) and 97.6 % of the branch points (1,189 of 1,218) over the 33 files they reach, and each of those files meets 90 %. ``unit_build``, ``unit_build_min``, ``unit_mem``, ``unit_mem_min``, ``unit_acl`` and ``unit_acl_capacity`` passed that limit in their compile (``unit_build`` after 0.97 GB) and left no data, ``unit_cuckoo`` was still compiling at the limit when the time ran out, and ``unit_replay`` and ``unit_scrub_passes`` had not run.
+- ``make coverage`` has not completed a run, so the coverage target (90 % of lines and of branches in every unit and in the whole RTL) is not shown to be met. Its last run, on both builds beside other work on the shared machine, was stopped after 2 h 57 min with 45 of its 96 rows giving data: every unit row but five, and 20 top-level rows, 11 of the 45 in the minimal build. Over those rows the whole RTL reached 97.4 % of the line points (992 of 1,019) and 97.2 % of the branch points (1,766 of 1,816). Every unit met 90 %, and every file but bf_build_host_log (87.5 % of lines, 63.6 % of branches), whose lost-entry branch on a host-log overflow, its sweep over every row and the wait for an empty log that still counts entries no row reached. That run started from a tree without the fix to the host unit testbench's stimulus, so ``unit_host_full`` failed in it as before the fix. ``unit_acl_capacity`` was stopped after 59 minutes unfinished (34 s in the simulator), ``top_long_churn`` at its time limit, ``unit_build_min`` was not reached, and 46 top-level rows did not run. Its cover bins are not counted here, because 46 of the rows that sample them have no log.
+- Every Verilator build runs Verilator and then its C++ compile as a separate step, so Verilator does not stay resident beside the compile jobs. Under coverage the default card library took 7 min 25 s of Verilator at 4.78 GB and 17.5 minutes of compile in two jobs, none above 0.45 GB, and the minimal library 2 minutes at 1.90 GB and 6.3 minutes at 0.44 GB. The top-level rows under coverage peaked at 138 MB with one card and 486 MB with five. The unit testbenches are verilated with loop unrolling off under coverage, because the inlined tasks of ``tb_build`` unrolled into one function of 486,000 lines that the compiler could not build within 5 GB even at -O0. The first 20 unit rows of that run were built before that change.
 - The host unit testbench places a route only where one of its two home rows has a free entry, and otherwise leaves it out without a message. The reference follows the rows as written, so no check is wrong, but a seed may place fewer routes than it drew.
 - The route engine's unit test alone (``unit_build_tree`` under ``dv/coverage/run.sh`` at -O0) now reaches 98.5 % of the line points (66 of 67) and 92.9 % of the branch points (78 of 84) of bf_build_tree_split, and every point of bf_build_tree_fresh. Its new cases split a root leaf whose new leaf is refused and then granted, split a leaf in two below a root with no key (a parent with no sibling to shift into), and refuse a three-way split the copy of its sibling after the first new node took the last free leaf. The points of the split still never hit are the refused root split at height 5, which the reduced size cannot build because levels 1 and 2 hold 8 nodes, and the five waits for a full write queue when a split or a three-way split links its nodes, which no case brings about. The write state of bf_build_tree_fresh, where a set waits because a probe lookup took the port in its modify cycle, is reached only by a case that drives a second instance of the record on its own. No case of the engine was seen to enter it.
 - A row that fails makes ``make coverage`` fail, and a row that stops before its report leaves no coverage data, so its coverage is unknown.
