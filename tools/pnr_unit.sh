@@ -90,7 +90,10 @@ main() {
     echo "mode: replace"
     echo "golden_x: free"
     echo "coarse_cells: true"
-    echo "clock: ['clk']"
+    # a datapath without a clock input has no clock to name, which the checker would refuse
+    if grep -qE '^\s*input\s+clk;' in/ref.v; then
+      echo "clock: ['clk']"
+    fi
     echo "hints: ['in/stages']"
     echo "report_json: report.json"
     echo "log_file: eq.log"
