@@ -119,7 +119,11 @@ capacity:
 
 # layout outside CI, unit by unit at the reduced size (make pnr, or make pnr UNIT=bf_key), settings
 # in pnr/
-PNR_UNITS ?= bf_key bf_nh bf_tree bf_csr bf_csr_frame bf_host bf_sort bf_tpc bf_mem bf_build bf_acl
+# The route engine is too large to lay out whole beside the other work, so its parts are units of
+# their own and the glue in bf_build_tree.sv is not laid out.
+ENGINE_PARTS = fresh merge wq_level slot sep join tri
+PNR_UNITS ?= bf_key bf_nh bf_tree bf_csr bf_csr_frame bf_host bf_sort bf_tpc bf_mem bf_build bf_acl \
+  $(addprefix bf_build_tree_,$(ENGINE_PARTS))
 
 # The ACL stage is laid out with 4 of its 16 tuples. The whole stage at the reduced size (517,602
 # cells, 256 RAM macros) has not been laid out, and 8 tuples still missed setup by 676 ps after
