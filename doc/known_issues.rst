@@ -67,6 +67,10 @@ Targets not met
 - The feed-through from bf_mem's word registers through bf_tree to the builder's probe returns is timed in bf_tree against the spread of bf_tree's own clock tree (``make pnr UNIT=bf_tree``), not against the tree that joins bf_mem and the builder in the block, which no layout has built. Its 10 % input budget rests on reading bf_mem's RTL, where the words leave from the read registers, while bf_mem's own layout times that output with 30 % of the cycle beyond it.
 - bf_mem passes on its second attempt (``make pnr UNIT=bf_mem``), with 177,551 cells and 45 RAM macros on its 460 um die. Setup slack is +145.2 ps at WC and +439.2 ps at BC, hold slack +14.9 ps at WC and +6.7 ps at BC, and recovery and removal from ``rst_n`` are met at both corners (removal +51.9 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The first attempt missed hold by 213.2 ps at WC and 130.2 ps at BC, on the builder's write words into ``write_code_q``, because the port clock had one latency for both corners, the soonest register arrival at BC and the latest at WC. At WC a port's data was thus launched by the BC tree (308.7 ps in this run) and captured by the WC tree (535.5 to 560.2 ps, 24.7 ps of skew), and the flow's hold repair stopped once its buffers reached a fifth of the instances. From the clock tree on, bf_mem and bf_build now time their ports from the clock pins of the soonest and latest registers at each corner (``pnr/cts_repair.tcl``) and repair hold without that limit, which took 23,427 hold buffers in bf_mem. The other units were laid out under the single latency, which makes their input hold checks at WC, their output hold checks at BC and their paths from port to port pessimistic by the gap between the two trees. The misses of bf_host at an output at BC and of bf_tree from port to port, equal at both corners, fit that pattern, but neither unit has been laid out again under the new port timing.
 - bf_build misses after its second layout (``make pnr UNIT=bf_build``), on its 680 um die with pins on M4 to M7, 4 RAM macros and 265,866 cells: setup by 59.9 ps at WC, from the input ``acl_build_tuples`` into the ACL rule check ``g_acl.u_acl.rule_bad_q``, and recovery by 138.9 ps at WC, on ``rst_n`` into ``u_replay.set_head_q``, where about 1,700 ps go to a chain of about 40 buffers. Hold is met (+10.8 ps at WC, +8.1 ps at BC), and so are setup at BC (+396.3 ps) and removal at both corners. Every net is routed, the router reports no violation and the routed netlist is proved equal. The first layout had missed setup by 260.2 ps from the parser's ``head_q`` into the ACL installer's hash keys, which the copy of an ACL rule and of a host route beside their installers removed. A third layout passed (setup +120.8 ps at WC and +417.7 ps at BC, hold +1.2 ps at WC and +11.2 ps at BC, recovery and removal met, 219,897 cells) with two more changes to the RTL: every ACL record is copied before it is decoded and a rule is checked a cycle after it reads its tuple's descriptor, and each installer op keeps the shadow epoch it was accepted in. Those two changes passed the unit tests of bf_build, the ACL stage and the installer and 15 top-level rows of ACL rules and host routes, but not the whole of ``make ci``, and are not in the design yet.
+- The route engine is laid out only part by part, after one attempt each (``make pnr UNIT=bf_build_tree_<part>``), and the glue in bf_build_tree.sv (the op sequencer, the leaf-run merge, the op queue and the multiplexers onto the path cache and the write queues) is not laid out. bf_build_tree_fresh is laid out at its default level 1 only, and bf_build_tree_wq has a floorplan but no run. The outputs of a part that feed another part's register keep the 30 % budget, because the inputs of the receiving parts were not traced.
+- bf_build_tree_path misses setup by 209.3 ps and recovery by 113.0 ps at WC on a 660 um die with 252,005 cells. The setup miss runs from ``seq_path_key[1]``, an input with 30 % of the cycle beyond it, through the walk's key compare into ``deepest_q[0]`` (1,386 ps of logic and wire), and the recovery miss from ``rst_n`` into ``raw_valid_q[4]`` through a chain of 51 buffers across the die. Every net is routed and the routed netlist is proved equal.
+- bf_build_tree_split misses setup by 80.7 ps at WC (380 um die, 177,372 cells), from the port ``wq_units_full[5]`` to the port ``split_wq_push[513]``, a path with 40 % of the cycle that in the engine closes a loop from the write queues through the split and the push multiplexer back to the write queues. Every net is routed and the routed netlist is proved equal.
+- bf_build_tree_shift misses setup by about 1.6 to 1.9 ns. Its 32,969 ports set a 570 um die at 5 % utilization. At placement (ideal clocks, WC) the path from ``amount_q[2]`` to ``receiver_q[1728]`` misses by 1,585 ps, about 1,450 ps of it in the shift amount's buffer tree across the die, and the output ``shift_path_probe_key[42]`` from ``parent_q`` by 1,770 ps. The run was stopped in repair at −1,942 ps with 14,145 failing endpoints, so it has no routed result and no equivalence check. The shift amount needs copies per group of receiver bits, kept apart in synthesis, before a layout of it is worth repeating.
 - The whole block has not been laid out, and bf_acl only with 4 of its 16 tuples (``make pnr UNIT=bf_acl``, ``TUPLES=4``). That layout passes on a 480 um die with 64 RAM macros and 234,245 cells, so the logic that grows with the tuple count is timed at a quarter of its size: the write code registers, which drive the write data of every tuple's macros, the bank choice of the scrubber and of the builder's read return, the error count over every bank, and the second cycle of the reduction (one group instead of four). A layout with 8 tuples on a 680 um die (128 macros, 277,035 cells after synthesis) missed setup by 676.1 ps at WC after the repair that follows global routing, on 1,615 endpoints at the tuples' ``half_c7`` registers. Its register clock pins spread from 572.8 to 851.5 ps at WC, and global routing left 42,557 tracks of overflow after the macro placer had warned that about 1,289 wires too many pass between the macros. That run was stopped before detailed routing after 76 minutes (5.8 GB). The full stage will need another floorplan before a layout of it is worth trying.
 
 - ``make coverage`` has not completed a run, so the coverage target (90 % of lines and of branches in every unit and in the whole RTL) is not shown to be met. Its last run, on both builds beside other work on the shared machine, was stopped after 2 h 57 min with 45 of its 96 rows giving data: every unit row but five, and 20 top-level rows, 11 of the 45 in the minimal build. Over those rows the whole RTL reached 97.4 % of the line points (992 of 1,019) and 97.2 % of the branch points (1,766 of 1,816). Every unit met 90 %, and every file but bf_build_host_log (87.5 % of lines, 63.6 % of branches), whose lost-entry branch on a host-log overflow, its sweep over every row and the wait for an empty log that still counts entries no row reached. That run started from a tree without the fix to the host unit testbench's stimulus, so ``unit_host_full`` failed in it as before the fix. ``unit_acl_capacity`` was stopped after 59 minutes unfinished (34 s in the simulator), ``top_long_churn`` at its time limit, ``unit_build_min`` was not reached, and 46 top-level rows did not run. Its cover bins are not counted here, because 46 of the rows that sample them have no log.
