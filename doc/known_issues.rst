@@ -83,7 +83,7 @@ Targets not met
 Weaknesses
 ----------
 
-- ``.ci/run`` misses the requirements' aim of half an hour. The last whole run on this machine (8 cores, 23 GiB), on the scheme before the seven largest top-level rows moved to ``make regress``, passed 113 of its 125 rows in 99 minutes with no failure and was then stopped, with at most 16.7 GB of the machine's memory in use, part of it by a proof that ran beside it for 17 minutes. Its rows took 1.3 to 3 times the time of their figures, because each simulation takes a second core while its code builder runs and the runner counts one. Its heavy rows ran two at a time at the end, because the runner took the rows longest first and filled freed memory with small rows. The landed scheme takes the rows with the largest product of memory and time first and leaves the seven rows of ``dv/regress.list`` to ``make regress``. A replay of the runner's rule over ``dv/tests.figures`` gives 66 minutes at the figures' times and 99 minutes at one and a half times them, against 98 minutes and more for the earlier scheme, and the landed scheme has not been timed as a whole. Its rows that the stopped run had not reached were run alone afterwards, as the README says.
+- ``.ci/run`` misses the requirements' aim of half an hour. The CI run of the previous landing took 77.6 minutes. On this machine, with 12.5 GB given to the rows beside layout and coverage runs, the last run passed 113 of its 122 rows in 113 minutes with no failure and was stopped for time, and its nine remaining rows were run on their own (see the README). The rows take 1.3 to 3 times the time of their figures when the machine is shared, because each simulation takes a second core while its code builder runs and the runner counts one. The runner takes the rows with the largest product of memory and time first, so with a small memory budget the five-card rows with the largest figures are left to run one at a time at the end. The seven rows of ``dv/regress.list`` run only in ``make regress``.
 - The covergroups and the stimulus classes are built under Verilator 5.052 only in the rows of ``dv/verilator.list``, whose eight top-level rows passed in one run of ``make ci`` with them in. No other top-level row has run under Verilator with them.
 - The corner bins of the kick bound and of the leaf-boundary delete are sampled in the code of ``host_kick_bound``, ``acl_kick_bound``, ``leaf_join`` and the route engine's unit test, not by a general watch of the ports, so another test that meets those cases does not count.
 - A change item of a random batch draws its new routes with the plain length profile, also from the host-route stimulus, whose own profile applies only to single routes. No test draws random batches from the host-route stimulus today.
