@@ -899,6 +899,23 @@ module tb_build;
     mark_bad();
   endfunction
 
+  // kinds 5 to 9 are well formed at their table length when the build has the ACL stage, so another
+  // count is drawn there
+  function automatic int wrong_words(input logic [3:0] kind);
+    int table_words;
+    int words;
+    case (kind)
+      REC_ACL_ADD: table_words = 12;
+      REC_ACL_DEL: table_words = 11;
+      REC_RANGE_SET, REC_DEFAULT_SET: table_words = 2;
+      REC_TUPLE_SET: table_words = 4;
+      default: table_words = 0;
+    endcase
+    do words = 1 + $urandom % 4;
+    while (ACL_EN && words == table_words);
+    return words;
+  endfunction
+
   function automatic void stage_bad_route(input bit family, input int length, input logic [127:0] address,
                                           input logic [31:0] route_word);
     mark_bad();
@@ -1182,7 +1199,7 @@ module tb_build;
       2: plan = plan_default("empty", FAIL_NONE, 1'b0);
       3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13: begin
         stage_mixed(1 + $urandom % 3);
-        stage_raw(4'(kinds[id-3]), 1 + $urandom % 4, 22'($urandom));
+        stage_raw(4'(kinds[id-3]), wrong_words(4'(kinds[id-3])), 22'($urandom));
         stage_mixed(2);
         plan.name = $sformatf("kind %0d", kinds[id-3]);
       end
