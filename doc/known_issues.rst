@@ -76,6 +76,7 @@ Targets not met
 - ``make coverage`` has not completed a run, so the coverage target (90 % of lines and of branches in every unit and in the whole RTL) is not shown to be met. Its last run, on both builds beside other work on the shared machine, was stopped after 2 h 57 min with 45 of its 96 rows giving data: every unit row but five, and 20 top-level rows, 11 of the 45 in the minimal build. Over those rows the whole RTL reached 97.4 % of the line points (992 of 1,019) and 97.2 % of the branch points (1,766 of 1,816). Every unit met 90 %, and every file but bf_build_host_log (87.5 % of lines, 63.6 % of branches), whose lost-entry branch on a host-log overflow, its sweep over every row and the wait for an empty log that still counts entries no row reached. That run started from a tree without the fix to the host unit testbench's stimulus, so ``unit_host_full`` failed in it as before the fix. ``unit_acl_capacity`` was stopped after 59 minutes unfinished (34 s in the simulator), ``top_long_churn`` at its time limit, ``unit_build_min`` was not reached, and 46 top-level rows did not run. Its cover bins are not counted here, because 46 of the rows that sample them have no log.
 - Every Verilator build runs Verilator and then its C++ compile as a separate step, so Verilator does not stay resident beside the compile jobs. Under coverage the default card library took 7 min 25 s of Verilator at 4.78 GB and 17.5 minutes of compile in two jobs, none above 0.45 GB, and the minimal library 2 minutes at 1.90 GB and 6.3 minutes at 0.44 GB. The top-level rows under coverage peaked at 138 MB with one card and 486 MB with five. The unit testbenches are verilated with loop unrolling off under coverage, because the inlined tasks of ``tb_build`` unrolled into one function of 486,000 lines that the compiler could not build within 5 GB even at -O0. The first 20 unit rows of that run were built before that change.
 - The host unit testbench places a route only where one of its two home rows has a free entry, and otherwise leaves it out without a message. The reference follows the rows as written, so no check is wrong, but a seed may place fewer routes than it drew.
+- The build unit testbench (``unit_build``) ties the builder's ACL inputs to 0 and counts any range write as an error, so it never sends a well-formed ACL record. Its rows for kinds 5 to 9 check only that such records with a wrong word count are rejected and skipped. How the builder applies ACL range, tuple, default and rule records, and the check at batch end for overlapping ranges, are exercised only by the top-level tests. Before its word counts were drawn apart from the record table, it failed at seed 2, where a default set of 2 words with action 0 is well formed.
 - The route engine's unit test alone (``unit_build_tree`` under ``dv/coverage/run.sh`` at -O0) now reaches 98.5 % of the line points (66 of 67) and 92.9 % of the branch points (78 of 84) of bf_build_tree_split, and every point of bf_build_tree_fresh. Its new cases split a root leaf whose new leaf is refused and then granted, split a leaf in two below a root with no key (a parent with no sibling to shift into), and refuse a three-way split the copy of its sibling after the first new node took the last free leaf. The points of the split still never hit are the refused root split at height 5, which the reduced size cannot build because levels 1 and 2 hold 8 nodes, and the five waits for a full write queue when a split or a three-way split links its nodes, which no case brings about. The write state of bf_build_tree_fresh, where a set waits because a probe lookup took the port in its modify cycle, is reached only by a case that drives a second instance of the record on its own. No case of the engine was seen to enter it.
 - A row that fails makes ``make coverage`` fail, and a row that stops before its report leaves no coverage data, so its coverage is unknown.
 - ``make coverage`` cannot join ``.ci/run`` within 30 minutes. The top-level rows alone take about 8,600 s of run time in the simulator (72 rows with a figure), which their Verilator runs matched where measured, and the card libraries and the unit builds come on top. It would take the top-level Verilator rows of ``make test`` built with coverage on, so that one card library per build serves both, far fewer top-level rows under coverage, and a CI machine with the memory of two libraries and the rows beside them.
