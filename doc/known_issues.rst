@@ -13,7 +13,7 @@ Not built
 Failing tests
 -------------
 
-No test of ``make test`` is known to fail.
+No test of ``make test`` is known to fail on seed 1, the seed that ``make test`` runs. ``unit_acl`` fails in the simulator on seeds 2, 4 and 6 of the six tried (``tb_acl.sv`` line 158, at cycle 48,839 on seed 2: the range check failed where the model expects it to pass), and under Verilator on seed 1, on commits before and after this landing's changes to the builder. Whether the stimulus or the design is wrong is not known yet. ``unit_build`` passes seeds 1 to 6.
 
 Cover bins not hit
 ------------------
