@@ -530,8 +530,36 @@ module tb_acl;
     if (!expect_malformed) defaults[!tpc_key_epoch] = a;
   endtask
 
-  task automatic range_check(input logic expect_fail);
+  // batch-end rule on the model: one shadow descriptor enables two ranges of a port that share a port
+  function automatic logic shadow_overlap();
+    logic epoch;
+    epoch = !tpc_key_epoch;
+    for (int t = 0; t < ACL_TUPLES; t++) begin
+      for (int port_dst = 0; port_dst < 2; port_dst++) begin
+        logic [ACL_RANGES-1:0] enable;
+        enable = port_dst ? tuples[epoch][t].dst_ranges : tuples[epoch][t].src_ranges;
+        for (int i = 0; i < ACL_RANGES; i++) begin
+          for (int j = i + 1; j < ACL_RANGES; j++) begin
+            range_s a;
+            range_s b;
+            if (!enable[i] || !enable[j]) continue;
+            a = ranges[epoch][port_dst][i];
+            b = ranges[epoch][port_dst][j];
+            if (a.low <= a.high && b.low <= b.high && a.low <= b.high && b.low <= a.high) return 1'b1;
+          end
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // the case states the outcome it is written for, and the model gives the expected one
+  task automatic range_check(input logic intended);
     logic failed;
+    logic expect_fail;
+    expect_fail = shadow_overlap();
+    check(expect_fail == intended, $sformatf("range check case written for failure %0d, shadow ranges give %0d",
+                                             intended, expect_fail));
     @(negedge clk);
     check_start = 1'b1;
     @(negedge clk);
@@ -1634,6 +1662,15 @@ module tb_acl;
     tb_owns_rows = 1'b0;
     rules_requests.delete();
     check_registers(1'b1);
+
+    // enable source range 1 alone in tuple 6 again, because the epoch left by the lookups decides
+    // whether the last activation kept its overlapping ranges 0 and 1, and this batch must pass
+    begin
+      acl_tuple_t d;
+      d = tuples[!tpc_key_epoch][6];
+      d.src_ranges = 32'h0000_0002;
+      set_tuple(6, d, 1'b0);
+    end
     rule_batch(240, 0, 1'b1);
     range_check(1'b0);
     activate();
