@@ -13,7 +13,7 @@ Not built
 Failing tests
 -------------
 
-No test of ``make test`` is known to fail on seed 1, the seed that ``make test`` runs. ``unit_acl`` fails in the simulator on seeds 2, 4 and 6 of the six tried (``tb_acl.sv`` line 158, at cycle 48,839 on seed 2: the range check failed where the model expects it to pass), and under Verilator on seed 1, on commits before and after this landing's changes to the builder. Whether the stimulus or the design is wrong is not known yet. ``unit_build`` passes seeds 1 to 6.
+No test of ``make test`` is known to fail. ``make test`` runs seed 1, and ``unit_build``, ``unit_acl``, ``unit_host`` and ``unit_host_full`` also pass seeds 1 to 6 in the simulator after their testbenches were fixed. Before that, ``unit_acl`` expected a range check at batch end to pass on a fixed basis, while the epoch that its lookups leave, and so the copy that the next activation keeps, depends on the seed, and on seeds 2, 4 and 6 (and seed 1 under Verilator) tuple 6 kept two overlapping source ranges that the design rightly refused. Its range checks now take their expectation from the model. Other rows have not been run on other seeds.
 
 Cover bins not hit
 ------------------
