@@ -18,11 +18,7 @@ No test of ``make test`` is known to fail. ``make test`` runs seed 1, and ``unit
 Cover bins not hit
 ------------------
 
-``dv/coverage/bins.py`` has not been run over a complete run of ``dv/tests.list``. Its latest run is over the logs of the last run of ``make ci`` (see the README), which was stopped after 113 of its 125 rows, so ``make coverage`` would fail on it for the missing logs alone. In its 68 logs of rows that sample the covergroups, 96 of the 106 bins were hit. The rows without a log there (``top_duplicate_commit``, ``top_equal_neighbours``, ``top_adjacent_batch``, ``top_nack_pool``, ``top_recovery_cut_unmask``, ``top_acl_churn`` and ``top_sorted_vrf_refill``) were not part of it. The bins below were not hit, and the reason is given where it is known.
-
-- bin ``reason.2_height``: no test fails a batch for height. At the reduced size pool level 1 holds 8 nodes, fewer than the children of a full root at height 5 (16 IPv4, 11 IPv6), so a batch runs out of level-1 nodes (reason 1) before a tree can pass height 5, and no test loads a tree that deep at the full size.
-- bin ``engine.separator.level_1``: ``unit_build_tree`` removed separators at levels 0, 2, 3 and 4 only. A level-1 removal needs a deeper tree than its cases build.
-- bins ``shape.split.level_1``, ``shape.split.level_2``, ``shape.join.level_1``, ``shape.join.level_2``, ``shape.root_raised.level_4``, ``shape.root_raised.level_5``, ``shape.root_lowered.level_4`` and ``shape.root_lowered.level_5``: the tree census saw splits, joins and root changes at level 3 at most (``top_pool_reserve`` and ``top_sorted_height``). ``top_nested_routes`` and ``top_mixed_churn`` did not grow a tree that deep either, and whether any row at the reduced size does is not known.
+Every bin is hit. ``dv/coverage/bins.py`` over the logs of the last run of ``.ci/run`` on this machine and of the rows it had not reached (see the README) counted all 106 bins hit in 75 logs of rows that sample the covergroups. ``reason.2_height``, ``engine.separator.level_1`` and the shape bins of splits and joins at levels 1 and 2 and of root changes at heights 4 and 5 are hit only by the full-size rows ``unit_build_tree_tall`` and ``unit_build_tree_tall_height``. The logs of ``top_duplicate_commit``, ``top_equal_neighbours``, ``top_adjacent_batch`` and ``top_acl_churn`` were not complete when it was run, so that count is not the one of a complete run, and the corner bins of the kick bound and of the leaf-boundary delete are sampled in the code of the tests named in the test plan.
 
 Deliberate test bugs that survive
 ---------------------------------
