@@ -133,6 +133,7 @@ module bf_build_cuckoo #(
   endfunction
 
   state_e state_q;
+  logic epoch_q;
   logic sync_q;
   logic delete_q;
   logic [KEY_W-1:0] key_q;
@@ -233,7 +234,7 @@ module bf_build_cuckoo #(
   always_comb begin
     new_entry = '0;
     new_entry[KEY_W-1:0] = key_q;
-    new_entry = with_half(new_entry, shadow_epoch, {1'b1, data_q});
+    new_entry = with_half(new_entry, epoch_q, {1'b1, data_q});
   end
 
   // move from path position move_q - 1 into move_q, or the new key into position 0
@@ -256,8 +257,8 @@ module bf_build_cuckoo #(
     synced_row = row_q[walk_way_q];
     synced_freed = '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      synced_row[e*ENTRY_W+:ENTRY_W] = with_half(entry_of(row_q[walk_way_q], e), shadow_epoch,
-                                                 half_of(row_q[walk_way_q], e, !shadow_epoch));
+      synced_row[e*ENTRY_W+:ENTRY_W] = with_half(entry_of(row_q[walk_way_q], e), epoch_q,
+                                                 half_of(row_q[walk_way_q], e, !epoch_q));
       if (in_use(row_q[walk_way_q], e) && !in_use(synced_row, e)) begin
         synced_freed = synced_freed + 3'd1;
       end
@@ -354,7 +355,7 @@ module bf_build_cuckoo #(
           turn_slot_q <= turn_slot_q + 1'b1;
           if (match_q != '0) begin
             // a delete that leaves both halves invalid frees the entry now, since no replay will
-            freed_q <= 3'(delete_q && !half_of(row_q[match_way], int'(match_slot), !shadow_epoch)[HALF_W-1]);
+            freed_q <= 3'(delete_q && !half_of(row_q[match_way], int'(match_slot), !epoch_q)[HALF_W-1]);
             request_q[match_way] <= 1'b1;
             write_q[match_way] <= 1'b1;
             wait_done_q[match_way] <= 1'b1;
@@ -485,8 +486,11 @@ module bf_build_cuckoo #(
   end
 
   // data path
+  // The op keeps the shadow epoch it was accepted in, because the epoch input reaches every row
+  // bit and must not be timed from the port. The epoch never flips while an op is open.
   always_ff @(posedge clk) begin
     if (accept) begin
+      epoch_q <= shadow_epoch;
       key_q <= op_key;
       data_q <= op_data;
       hash_key_q <= op_key;
@@ -514,8 +518,8 @@ module bf_build_cuckoo #(
     if (state_q == S_DECIDE) begin
       if (match_q != '0) begin
         row_q[match_way][int'(match_slot)*ENTRY_W+:ENTRY_W] <= with_half(
-            entry_of(row_q[match_way], int'(match_slot)), shadow_epoch,
-            {!delete_q, delete_q ? half_of(row_q[match_way], int'(match_slot), shadow_epoch)
+            entry_of(row_q[match_way], int'(match_slot)), epoch_q,
+            {!delete_q, delete_q ? half_of(row_q[match_way], int'(match_slot), epoch_q)
                                        [DATA_W-1:0] : data_q});
       end else if (free_q != '0) begin
         row_q[free_way][int'(free_slot)*ENTRY_W+:ENTRY_W] <= new_entry;

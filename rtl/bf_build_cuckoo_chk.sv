@@ -11,6 +11,7 @@ module bf_build_cuckoo_chk #(
   input logic op_ready,
   input logic done,
   input logic idle,
+  input logic shadow_epoch,
   input logic touch_valid,
   input logic [1:0] access_valid,
   input logic [1:0] access_write,
@@ -28,6 +29,7 @@ module bf_build_cuckoo_chk #(
   a_ready_idle: assert property (op_ready |-> idle);
   a_done_pulse: assert property (done |=> !done);
   a_done_busy: assert property (done |-> !idle);
+  a_epoch_held: assert property (!idle |-> $stable(shadow_epoch));
 
   // bank requests are held until taken
   for (genvar w = 0; w < 2; w++) begin : g_way
@@ -57,6 +59,7 @@ bind bf_build_cuckoo bf_build_cuckoo_chk #(
   .op_ready(op_ready),
   .done(done),
   .idle(idle),
+  .shadow_epoch(shadow_epoch),
   .touch_valid(touch_valid),
   .access_valid(access_valid),
   .access_write(access_write),
