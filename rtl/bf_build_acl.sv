@@ -45,6 +45,29 @@ module bf_build_acl
     input  acl_return_t [ACL_WAYS-1:0] acl_build_return
 );
 
+  // record copy
+  // The record is copied here before it is decoded, because the parser's head and body registers
+  // also feed the sorter and the host installers across the unit. The parser holds the record
+  // until it is done, so the copy is taken in every cycle.
+  logic copy_valid_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  record_head_t head_q;
+  logic [BODY_W-1:0] body_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_valid_q <= 1'b0;
+    end else begin
+      copy_valid_q <= record_valid && !record_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    head_q <= record_head;
+    body_q <= record_body;
+  end
+
   // record fields
   logic [ACL_TUPLE_W-1:0] tuple_index;
   acl_tuple_t descriptor;
@@ -59,53 +82,50 @@ module bf_build_acl
   acl_key_t rule_key;
   logic [ACL_PRIORITY_W-1:0] rule_priority;
   acl_action_t rule_action;
-  acl_tuple_t rule_tuple;
 
-  assign tuple_index = record_head.body[ACL_TUPLE_W-1:0];
-  assign is_range = record_head.kind == REC_RANGE_SET;
-  assign is_tuple = record_head.kind == REC_TUPLE_SET;
-  assign is_default = record_head.kind == REC_DEFAULT_SET;
-  assign is_rule = record_head.kind == REC_ACL_ADD || record_head.kind == REC_ACL_DEL;
+  assign tuple_index = head_q.body[ACL_TUPLE_W-1:0];
+  assign is_range = head_q.kind == REC_RANGE_SET;
+  assign is_tuple = head_q.kind == REC_TUPLE_SET;
+  assign is_default = head_q.kind == REC_DEFAULT_SET;
+  assign is_rule = head_q.kind == REC_ACL_ADD || head_q.kind == REC_ACL_DEL;
 
   always_comb begin
     descriptor = '0;
-    descriptor.family = record_body[0];
-    descriptor.vrf_exact = record_body[1];
-    descriptor.protocol_exact = record_body[2];
-    descriptor.src_port_mode = acl_port_mode_e'(record_body[5:4]);
-    descriptor.dst_port_mode = acl_port_mode_e'(record_body[7:6]);
-    descriptor.src_length = record_body[15:8];
-    descriptor.dst_length = record_body[23:16];
-    descriptor.src_ranges = record_body[63:32];
-    descriptor.dst_ranges = record_body[95:64];
+    descriptor.family = body_q[0];
+    descriptor.vrf_exact = body_q[1];
+    descriptor.protocol_exact = body_q[2];
+    descriptor.src_port_mode = acl_port_mode_e'(body_q[5:4]);
+    descriptor.dst_port_mode = acl_port_mode_e'(body_q[7:6]);
+    descriptor.src_length = body_q[15:8];
+    descriptor.dst_length = body_q[23:16];
+    descriptor.src_ranges = body_q[63:32];
+    descriptor.dst_ranges = body_q[95:64];
 
-    default_action.action = acl_action_e'(record_head.body[5:4]);
-    default_action.redirect_ecmp = record_head.body[6];
-    default_action.redirect_index = record_body[NH_W-1:0];
-    default_action.count = record_body[16+:ACL_COUNT_W];
+    default_action.action = acl_action_e'(head_q.body[5:4]);
+    default_action.redirect_ecmp = head_q.body[6];
+    default_action.redirect_index = body_q[NH_W-1:0];
+    default_action.count = body_q[16+:ACL_COUNT_W];
 
-    rule_key.src_port = record_body[15:0];
-    rule_key.dst_port = record_body[31:16];
-    rule_key.vrf = record_body[32+:VRF_W];
-    rule_key.protocol = record_body[48+:PROTO_W];
-    rule_key.src_addr = record_body[64+:ADDR_W];
-    rule_key.dst_addr = record_body[192+:ADDR_W];
-    rule_priority = record_head.body[7+:ACL_PRIORITY_W];
-    rule_action.action = acl_action_e'(record_head.body[5:4]);
-    rule_action.redirect_ecmp = record_head.body[6];
-    rule_action.redirect_index = record_body[320+:NH_W];
-    rule_action.count = record_body[336+:ACL_COUNT_W];
+    rule_key.src_port = body_q[15:0];
+    rule_key.dst_port = body_q[31:16];
+    rule_key.vrf = body_q[32+:VRF_W];
+    rule_key.protocol = body_q[48+:PROTO_W];
+    rule_key.src_addr = body_q[64+:ADDR_W];
+    rule_key.dst_addr = body_q[192+:ADDR_W];
+    rule_priority = head_q.body[7+:ACL_PRIORITY_W];
+    rule_action.action = acl_action_e'(head_q.body[5:4]);
+    rule_action.redirect_ecmp = head_q.body[6];
+    rule_action.redirect_index = body_q[320+:NH_W];
+    rule_action.count = body_q[336+:ACL_COUNT_W];
   end
 
   // rule ops, one at a time through the installer
-  // A rule is copied and checked here a cycle before it goes to the installer, because the
-  // installer's accept enables several hundred key flops and must not wait on the parser's head.
+  // A rule takes its tuple's descriptor in one cycle and is checked in the next, before it goes
+  // to the installer, because the installer's accept enables several hundred key flops.
   logic rule_load_q;
+  logic rule_check_q;
   logic rule_bad_q;
-  logic rule_delete_q;
-  logic [ACL_TUPLE_W-1:0] rule_tuple_index_q;
-  acl_key_t rule_key_q;
-  logic [ACL_PRIORITY_W+$bits(acl_action_t)-1:0] rule_data_q;
+  acl_tuple_t rule_tuple_q;
   logic rule_issue_q;
   logic rule_wait_q;
   logic rule_load;
@@ -116,16 +136,18 @@ module bf_build_acl
   logic [ACL_TUPLES-1:0][ACL_ENTRY_COUNT_W-1:0] entries;
   logic rule_start;
 
-  assign rule_load = record_valid && is_rule && !rule_load_q && !rule_issue_q && !rule_wait_q;
-  assign rule_start = rule_load_q && !rule_bad_q;
+  assign rule_load = copy_valid_q && is_rule && !rule_load_q && !rule_check_q && !rule_issue_q && !rule_wait_q;
+  assign rule_start = rule_check_q && !rule_bad_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rule_load_q <= 1'b0;
+      rule_check_q <= 1'b0;
       rule_issue_q <= 1'b0;
       rule_wait_q <= 1'b0;
     end else begin
       rule_load_q <= rule_load;
+      rule_check_q <= rule_load_q;
       rule_issue_q <= (rule_start || rule_issue_q) && !op_ready;
       if ((rule_start || rule_issue_q) && op_ready) begin
         rule_wait_q <= 1'b1;
@@ -135,15 +157,13 @@ module bf_build_acl
     end
   end
 
-  // the copy follows the record until the rule is issued, so its enable does not wait on the
-  // head's decode
+  // a rule key is given as the tuple's shadow descriptor leaves it
   always_ff @(posedge clk) begin
-    if (!rule_issue_q && !rule_wait_q) begin
+    if (rule_load) begin
+      rule_tuple_q <= acl_build_tuples[shadow_epoch][tuple_index];
+    end
+    if (rule_load_q) begin
       rule_bad_q <= rule_bad;
-      rule_delete_q <= record_head.kind == REC_ACL_DEL;
-      rule_tuple_index_q <= tuple_index;
-      rule_key_q <= rule_key;
-      rule_data_q <= {rule_priority, rule_action};
     end
   end
 
@@ -153,10 +173,10 @@ module bf_build_acl
       .shadow_epoch(shadow_epoch),
       .op_valid(rule_start || rule_issue_q),
       .op_ready(op_ready),
-      .op_delete(rule_delete_q),
-      .op_tuple(rule_tuple_index_q),
-      .op_key(rule_key_q),
-      .op_data(rule_data_q),
+      .op_delete(head_q.kind == REC_ACL_DEL),
+      .op_tuple(tuple_index),
+      .op_key(rule_key),
+      .op_data({rule_priority, rule_action}),
       .op_done(op_done),
       .op_reason(op_reason),
       .replay_start(replay_start),
@@ -183,36 +203,34 @@ module bf_build_acl
     end
     default_bad = default_action.action == acl_action_e'(2'd3);
 
-    // a rule key is given as the tuple's shadow descriptor leaves it
-    rule_tuple = acl_build_tuples[shadow_epoch][tuple_index];
-    rule_bad = masked_key(rule_key, rule_tuple, rule_key.src_port[ACL_LABEL_W-1:0],
+    rule_bad = masked_key(rule_key, rule_tuple_q, rule_key.src_port[ACL_LABEL_W-1:0],
                           rule_key.dst_port[ACL_LABEL_W-1:0]) != rule_key;
-    if (record_head.kind == REC_ACL_ADD && rule_action.action == acl_action_e'(2'd3)) begin
+    if (head_q.kind == REC_ACL_ADD && rule_action.action == acl_action_e'(2'd3)) begin
       rule_bad = 1'b1;
     end
   end
 
-  assign record_done = (record_valid && !is_rule) || (rule_load_q && rule_bad_q) || (rule_wait_q && op_done);
-  assign record_malformed = record_valid && !rule_issue_q && !rule_wait_q &&
-      ((is_tuple && tuple_bad) || (is_default && default_bad) || (rule_load_q && rule_bad_q));
+  assign record_done = (copy_valid_q && !is_rule) || (rule_check_q && rule_bad_q) || (rule_wait_q && op_done);
+  assign record_malformed = copy_valid_q && !rule_issue_q && !rule_wait_q &&
+      ((is_tuple && tuple_bad) || (is_default && default_bad) || (rule_check_q && rule_bad_q));
 
   // shadow writes
   always_comb begin
     build_key_range_write = '0;
-    build_key_range_write.valid = record_valid && is_range;
+    build_key_range_write.valid = copy_valid_q && is_range;
     build_key_range_write.epoch = shadow_epoch;
-    build_key_range_write.dst = record_head.body[5];
-    build_key_range_write.index = record_head.body[4:0];
-    build_key_range_write.low = record_body[15:0];
-    build_key_range_write.high = record_body[31:16];
+    build_key_range_write.dst = head_q.body[5];
+    build_key_range_write.index = head_q.body[4:0];
+    build_key_range_write.low = body_q[15:0];
+    build_key_range_write.high = body_q[31:16];
     if (replay_start) begin
       build_key_range_write.valid = 1'b0;
       build_key_range_write.copy = 1'b1;
     end
 
     build_acl_reg_write = '0;
-    build_acl_reg_write.tuple_valid = record_valid && is_tuple && !tuple_bad;
-    build_acl_reg_write.default_valid = record_valid && is_default && !default_bad;
+    build_acl_reg_write.tuple_valid = copy_valid_q && is_tuple && !tuple_bad;
+    build_acl_reg_write.default_valid = copy_valid_q && is_default && !default_bad;
     build_acl_reg_write.copy = replay_start;
     build_acl_reg_write.epoch = shadow_epoch;
     build_acl_reg_write.tuple = tuple_index;
@@ -285,7 +303,7 @@ module bf_build_acl
   assign build_key_overlap_index = index_q;
 
   // failures: overlapping ranges after the batch end, or a rule op the installer could not make
-  assign busy = check_q || row_valid_q || done_q || rule_load_q || rule_issue_q || rule_wait_q;
+  assign busy = check_q || row_valid_q || done_q || rule_load_q || rule_check_q || rule_issue_q || rule_wait_q;
   assign fail = (done_q && overlap_q) || (rule_wait_q && op_done && op_reason != FAIL_NONE);
   assign fail_reason = (done_q && overlap_q) ? FAIL_MALFORMED : op_reason;
 
