@@ -274,7 +274,7 @@ Cycle       Work
 
 An entry holds the masked key (308 bits) and one half per epoch of 48 bits: valid, 14-bit priority, action, 14-bit count index and the redirect target. Four entries make 1,616 data bits, stored as 26 granules of 72,64 SECDED, 1,872 bits a row. The descriptors and the default action are registers with a copy per epoch, and the 32 + 32 port ranges stay in bf_key, which also gives the builder the overlaps of one shadow range with the others of its port for the batch-end check.
 
-The builder's bank port takes at most one access per way in each slot cycle, aimed at one tuple, and returns the corrected row two cycles later. The write code, the scrubber's choice of row and every bank's enable, write and address for the slot are registered a cycle before the banks, so an access is taken only when it was already offered in the cycle before the slot reaches them. bf_build_acl runs the project's cuckoo installer (bf_build_cuckoo) for ACL adds and deletes, one rule at a time, with its own copy of the hash two cycles behind the installer's key. It marks the rows the installer wrote in the batch in a RAM word per bank, with a bit per bucket row, and keeps a valid flop per bank. A word whose flop is clear reads as zero, so the RAM needs no reset sweep and a bank is cleared by clearing its flop. A touch reads its bank's word and writes it back with the row's bit set in the next cycle. Touches come from slot accesses, at most one a frame, so a touch always ends before the next one. At replay the banks are scanned in order. An unmarked bank takes one cycle, and a marked bank has its word read into a register in two cycles before its buckets are walked in order. Each marked row is synced once, copying the active halves to the shadow halves in two frames a row. The word read adds two cycles for every marked bank, at most 64 cycles a replay. The entry count of a tuple follows every row write: the entries in use in the written row less those in the same row as the installer last read it.
+The builder's bank port takes at most one access per way in each slot cycle, aimed at one tuple, and returns the corrected row two cycles later. The write code, the scrubber's choice of row and every bank's enable, write and address for the slot are registered a cycle before the banks, so an access is taken only when it was already offered in the cycle before the slot reaches them. bf_build_acl takes a copy of every ACL record from the parser before it decodes it, because the parser's head and body registers also drive the sorter and the host installers. A rule then reads its tuple's shadow descriptor in one cycle and is checked against it in the next, before it reaches the installer, whose accept enables several hundred key registers. It runs the project's cuckoo installer (bf_build_cuckoo) for ACL adds and deletes, one rule at a time, with its own copy of the hash two cycles behind the installer's key. Each installer, for the ACL rows and the two host tables, keeps the shadow epoch of an op from its accept, because the epoch reaches every bit of the rows it writes, and the epoch never flips while an op is open (the bound checker asserts it). It marks the rows the installer wrote in the batch in a RAM word per bank, with a bit per bucket row, and keeps a valid flop per bank. A word whose flop is clear reads as zero, so the RAM needs no reset sweep and a bank is cleared by clearing its flop. A touch reads its bank's word and writes it back with the row's bit set in the next cycle. Touches come from slot accesses, at most one a frame, so a touch always ends before the next one. At replay the banks are scanned in order. An unmarked bank takes one cycle, and a marked bank has its word read into a register in two cycles before its buckets are walked in order. Each marked row is synced once, copying the active halves to the shadow halves in two frames a row. The word read adds two cycles for every marked bank, at most 64 cycles a replay. The entry count of a tuple follows every row write: the entries in use in the written row less those in the same row as the installer last read it.
 
 Epochs and recovery
 -------------------

@@ -58,11 +58,10 @@ Targets not met
 - The route engine meets 1.739 ns on the synthesis estimate by 76.0 ps as a whole (``make synth UNIT=bf_build_tree``), at 596,631 cells and 112,005 registers. Its netlist slack with ideal clocks and unbuffered nets is −339.4 ps, from the side flag ``right_q`` of the sibling shift through the join's merge into ``merged_node_q`` of bf_build_tree_join. Its units alone meet the estimate as follows, with the worst netlist slack in brackets: the sibling shift with its datapath by 8.1 ps (−146.0 ps, from ``underflow_q`` into the rotated receiver ``receiver_q``, ``make synth UNIT=bf_build_tree_shift``), the joins and root lowering by 1.6 ps (−188.2 ps, from the port ``shift_units_right`` into ``merged_node_q``, ``make synth UNIT=bf_build_tree_join``), the separator removal by 14.1 ps (−43.8 ps, from ``cpl_q`` into ``lifted_q``, ``make synth UNIT=bf_build_tree_sep``), the write queues by 2.0 ps (−179.2 ps, from a queue's head pointer into the address compares of a probe return, ``make synth UNIT=bf_build_tree_wq``), one write queue level by 7.7 ps (+62.7 ps, ``make synth UNIT=bf_build_tree_wq_level``), the path cache and walk by 5.6 ps (−164.3 ps, from the walk's upper bound ``walk_hi_q`` into the span difference ``diff_q``, ``make synth UNIT=bf_build_tree_path``), the slot pass by 27.3 ps (+46.3 ps, ``make synth UNIT=bf_build_tree_slot``), the splits by 3.2 ps (−461.9 ps, from the port ``shift_units_right`` into the merged keys ``all_key_q`` of the three-way split, ``make synth UNIT=bf_build_tree_split``), the three-way split datapath by 2.8 ps (−306.9 ps, from the merged key count ``total_q`` to the output ``second``, ``make synth UNIT=bf_build_tree_tri``), the join datapath by 2.9 ps (+94.3 ps, ``make synth UNIT=bf_build_tree_merge``) and the record of the nodes allocated in the open batch by 84.2 ps (+151.1 ps, ``make synth UNIT=bf_build_tree_fresh``). The last is synthesized alone at its default parameter, which is level 1, while the engine holds one for each of levels 1 to 5.
 - The whole block meets 1.739 ns on the synthesis estimate at the full size by 17.8 ps (``make synth UNIT=bf_top SIZE=full``), with 1,606,958 cells, 210,768 registers and 3,239 RAM macros as black boxes. The run peaked at 4.7 GB and took 477 s on two threads. The earlier runs that ran out of memory were made while the route engine held a register bit for every pool node, a record that is now a bit RAM per pool level. Its four latest paths by the estimate run in the route engine's split, from the span lengths ``tri_cpl_q`` of the three formed nodes into the results ``tri_lift_q`` lifted to their parent (+17.8 to +22.9 ps), and the next one runs in bf_csr, from ``ar_held_q`` to the port ``s_axil_arready`` (+139.3 ps). Its netlist slack with ideal clocks and unbuffered nets is −10,587.9 ps, from ``access_q`` of bf_nh into the write data of every macro of the next-hop RAM, and at least 100,000 endpoints fail, which is the limit of the report. Within those endpoints the worst netlist slack of each unit is −10,587.9 ps in bf_nh, −5,747.7 ps in bf_mem (at the address of a pool level's RAM of returned nodes), −1,587.4 ps in the host tables, −1,246.1 ps in bf_csr, −718.2 ps in the ACL stage, −494.6 ps in the route engine, −458.0 ps in the rest of bf_build (the builder's host installer), −312.5 ps in the replay and −307.3 ps in bf_tpc. Its list of register arrays over 4,096 bits (``flop_arrays.txt``) no longer holds the replay's ``root_seen_q`` or the ACL replay's ``row_touched_q``, which are now RAMs. The full-size units that were synthesized alone are listed in the README, and none of them was synthesized again.
 - The full-size synthesis of the whole block (``make synth UNIT=bf_top SIZE=full``) listed two arrays of over 4,096 register bits read by an index outside the route engine's write queues and path cache: the replay's record of the roots already logged (``root_seen_q`` of bf_build_replay, 8,192 bits) and the ACL replay's map of touched rows (``row_touched_q`` of bf_build_acl_rows, 5,120 bits). Both are now RAMs behind the RAM wrapper, and neither ``make synth UNIT=bf_build SIZE=full`` nor the whole block's full-size run (``make synth UNIT=bf_top SIZE=full``) lists them any more. The split's three working nodes ``tri_node_q`` of bf_build_tree_split (5,289 bits) are also read by a two-bit index, but they are written together in one cycle and are not a RAM candidate. The other arrays over 4,096 bits are the path cache (``c_node_q``, 10,578 bits, and its probe returns ``ret_word_q`` and ``raw_word_q``, 7,980 bits each), the six write queues (5,320 bits each), the sorter's keys (5,120 bits, moved between neighbouring cells), and bf_mem's held write codes (8,997 bits) and node words to bf_tree (8,064 bits), which are kept per level and read at fixed places. The scrubber takes one of those node words by a one-hot select of its bank.
-- ``make pnr`` passes bf_key, bf_nh, bf_csr, bf_csr_frame, bf_sort, bf_tpc and bf_mem at the reduced size, and fails bf_host, bf_tree and bf_build.
 - The units other than bf_mem and bf_build were laid out with one port-clock latency for both corners, which makes their input hold at WC, output hold at BC and port-to-port paths pessimistic by the gap between the two corners' clock trees. The misses of bf_host at BC and of bf_tree at both corners fit that pattern, and neither unit was laid out again under the per-corner port timing of ``pnr/cts_repair.tcl``. That timing takes a port against the unit's own soonest and latest registers, not the neighbouring unit's, and takes the common-path credit between the reference register and the capturing register (1 ps in a test design).
 - The feed-through from bf_mem's word registers through bf_tree to the builder's probe returns is timed in bf_tree against the spread of bf_tree's own clock tree (``make pnr UNIT=bf_tree``), not against the tree that joins bf_mem and the builder in the block, which no layout has built. Its 10 % input budget rests on reading bf_mem's RTL, where the words leave from the read registers, while bf_mem's own layout times that output with 30 % of the cycle beyond it.
 - bf_mem passes on its second attempt (``make pnr UNIT=bf_mem``), with 177,551 cells and 45 RAM macros on its 460 um die. Setup slack is +145.2 ps at WC and +439.2 ps at BC, hold slack +14.9 ps at WC and +6.7 ps at BC, and recovery and removal from ``rst_n`` are met at both corners (removal +51.9 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The first attempt missed hold by 213.2 ps at WC and 130.2 ps at BC, on the builder's write words into ``write_code_q``, because the port clock had one latency for both corners, the soonest register arrival at BC and the latest at WC. At WC a port's data was thus launched by the BC tree (308.7 ps in this run) and captured by the WC tree (535.5 to 560.2 ps, 24.7 ps of skew), and the flow's hold repair stopped once its buffers reached a fifth of the instances. From the clock tree on, bf_mem and bf_build now time their ports from the clock pins of the soonest and latest registers at each corner (``pnr/cts_repair.tcl``) and repair hold without that limit, which took 23,427 hold buffers in bf_mem. The other units were laid out under the single latency, which makes their input hold checks at WC, their output hold checks at BC and their paths from port to port pessimistic by the gap between the two trees. The misses of bf_host at an output at BC and of bf_tree from port to port, equal at both corners, fit that pattern, but neither unit has been laid out again under the new port timing.
-- bf_build misses after its second layout (``make pnr UNIT=bf_build``), on its 680 um die with pins on M4 to M7, 4 RAM macros and 265,866 cells: setup by 59.9 ps at WC, from the input ``acl_build_tuples`` into the ACL rule check ``g_acl.u_acl.rule_bad_q``, and recovery by 138.9 ps at WC, on ``rst_n`` into ``u_replay.set_head_q``, where about 1,700 ps go to a chain of about 40 buffers. Hold is met (+10.8 ps at WC, +8.1 ps at BC), and so are setup at BC (+396.3 ps) and removal at both corners. Every net is routed, the router reports no violation and the routed netlist is proved equal. The first layout had missed setup by 260.2 ps from the parser's ``head_q`` into the ACL installer's hash keys, which the copy of an ACL rule and of a host route beside their installers removed. A third layout passed (setup +120.8 ps at WC and +417.7 ps at BC, hold +1.2 ps at WC and +11.2 ps at BC, recovery and removal met, 219,897 cells) with two more changes to the RTL: every ACL record is copied before it is decoded and a rule is checked a cycle after it reads its tuple's descriptor, and each installer op keeps the shadow epoch it was accepted in. Those two changes passed the unit tests of bf_build, the ACL stage and the installer and 15 top-level rows of ACL rules and host routes, but not the whole of ``make ci``, and are not in the design yet.
+- bf_build passes on its third layout (``make pnr UNIT=bf_build``), on its 680 um die with pins on M4 to M7, 4 RAM macros and 219,897 cells: setup +120.8 ps at WC and +417.7 ps at BC, hold +1.2 ps at WC and +11.2 ps at BC, recovery and removal met at both corners. Every net is routed, the router reports no violation and the routed netlist is proved equal. The first layout missed setup by 260.2 ps from the parser's ``head_q`` into the ACL installer's hash keys, which the copy of an ACL rule and of a host route beside their installers removed. The second missed setup by 59.9 ps at WC from the input ``acl_build_tuples`` into the ACL rule check ``rule_bad_q``, and recovery by 138.9 ps at WC on ``rst_n`` into ``u_replay.set_head_q`` through a chain of about 40 buffers. The third layout was made with every ACL record copied before it is decoded, a rule checked a cycle after it reads its tuple's descriptor, and each installer op keeping the shadow epoch it was accepted in, which is the RTL of the design now. Its hold margin at WC (+1.2 ps) is small.
 - The route engine is laid out only part by part, after one attempt each (``make pnr UNIT=bf_build_tree_<part>``), and the glue in bf_build_tree.sv (the op sequencer, the leaf-run merge, the op queue and the multiplexers onto the path cache and the write queues) is not laid out. bf_build_tree_fresh is laid out at its default level 1 only, and bf_build_tree_wq has a floorplan but no run. The outputs of a part that feed another part's register keep the 30 % budget, because the inputs of the receiving parts were not traced.
 - bf_build_tree_path misses setup by 209.3 ps and recovery by 113.0 ps at WC on a 660 um die with 252,005 cells. The setup miss runs from ``seq_path_key[1]``, an input with 30 % of the cycle beyond it, through the walk's key compare into ``deepest_q[0]`` (1,386 ps of logic and wire), and the recovery miss from ``rst_n`` into ``raw_valid_q[4]`` through a chain of 51 buffers across the die. Every net is routed and the routed netlist is proved equal.
 - bf_build_tree_split misses setup by 80.7 ps at WC (380 um die, 177,372 cells), from the port ``wq_units_full[5]`` to the port ``split_wq_push[513]``, a path with 40 % of the cycle that in the engine closes a loop from the write queues through the split and the push multiplexer back to the write queues. Every net is routed and the routed netlist is proved equal.
