@@ -6,6 +6,7 @@ module tb_build;
   localparam int ROOT_N = 1 << (VRF_IDX_W + 1);
   localparam int WATCHDOG = 600000;
   localparam int LOG_DEPTH = REDUCED ? 512 : 2048;
+  localparam int HOST_LOG_DEPTH = REDUCED ? 256 : 2048;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -151,10 +152,10 @@ module tb_build;
 
   int errors = 0;
 
-  task automatic fail_check(input string what);
+  function automatic void fail_check(input string what);
     errors++;
     $error("%0d: %s", cycle, what);
-  endtask
+  endfunction
 
   function automatic node_t random_node();
     logic [NODE_DATA_W-1:0] bits;
@@ -372,6 +373,51 @@ module tb_build;
     end
   end
 
+  // host rows written by the batch and synced by the replay, by table, way and bucket
+  bit host_written_a[2][HOST_A_BUCKETS];
+  bit host_written_b[2][HOST_B_BUCKETS];
+  bit host_synced_a[2][HOST_A_BUCKETS];
+  bit host_synced_b[2][HOST_B_BUCKETS];
+  int host_writes_a = 0;
+  int host_writes_b = 0;
+  bit host_replay_window = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (build_mem_batch_begin) begin
+        host_replay_window = 1'b0;
+        host_writes_a = 0;
+        host_writes_b = 0;
+        for (int w = 0; w < 2; w++) begin
+          for (int b = 0; b < HOST_A_BUCKETS; b++) host_written_a[w][b] = 1'b0;
+          for (int b = 0; b < HOST_A_BUCKETS; b++) host_synced_a[w][b] = 1'b0;
+          for (int b = 0; b < HOST_B_BUCKETS; b++) host_written_b[w][b] = 1'b0;
+          for (int b = 0; b < HOST_B_BUCKETS; b++) host_synced_b[w][b] = 1'b0;
+        end
+      end
+      if (build_mem_retire) host_replay_window = 1'b1;
+
+      for (int w = 0; w < 2; w++) begin
+        if (host_done_a_q[w] && build_host_a_access.write[w]) begin
+          if (host_replay_window) begin
+            host_synced_a[w][build_host_a_access.bucket[w]] = 1'b1;
+          end else begin
+            host_written_a[w][build_host_a_access.bucket[w]] = 1'b1;
+            host_writes_a++;
+          end
+        end
+        if (host_done_b_q[w] && build_host_b_access.write[w]) begin
+          if (host_replay_window) begin
+            host_synced_b[w][build_host_b_access.bucket[w]] = 1'b1;
+          end else begin
+            host_written_b[w][build_host_b_access.bucket[w]] = 1'b1;
+            host_writes_b++;
+          end
+        end
+      end
+    end
+  end
+
   // host model: {valid, ecmp, index} of every key by {table, key}
   typedef struct {
     bit table_b;
@@ -425,6 +471,60 @@ module tb_build;
     foreach (want[k]) if (!found.exists(k) || found[k] != want[k]) bad++;
     foreach (found[k]) if (!want.exists(k)) bad++;
     if (bad != 0) fail_check($sformatf("%s: %0d host entries differ in epoch %0d", name, bad, epoch));
+  endtask
+
+  // after a replay every entry of every row holds the same half in both epochs
+  task automatic host_rows_check(input string name);
+    int bad;
+    bad = 0;
+    for (int w = 0; w < 2; w++) begin
+      for (int b = 0; b < HOST_A_BUCKETS; b++) begin
+        for (int e = 0; e < HOST_ENTRIES; e++) begin
+          logic [HOST_ENTRY_A_W-1:0] entry;
+          entry = host_rows_a[w][b][e*HOST_ENTRY_A_W+:HOST_ENTRY_A_W];
+          if (entry[HOST_A_KEY_W+:HOST_HALF_W] !== entry[HOST_A_KEY_W+HOST_HALF_W+:HOST_HALF_W]) bad++;
+        end
+      end
+      for (int b = 0; b < HOST_B_BUCKETS; b++) begin
+        for (int e = 0; e < HOST_ENTRIES; e++) begin
+          logic [HOST_ENTRY_B_W-1:0] entry;
+          entry = host_rows_b[w][b][e*HOST_ENTRY_B_W+:HOST_ENTRY_B_W];
+          if (entry[HOST_B_KEY_W+:HOST_HALF_W] !== entry[HOST_B_KEY_W+HOST_HALF_W+:HOST_HALF_W]) bad++;
+        end
+      end
+    end
+    if (bad != 0) fail_check($sformatf("%s: %0d host entries with different halves after the replay", name, bad));
+  endtask
+
+  // The replay syncs every row the batch wrote, and only those while the table's log held them all.
+  // A log that lost a row turns the replay into a sync of every row of both ways.
+  task automatic host_replay_check(input string name);
+    int missed_a;
+    int missed_b;
+    int extra_a;
+    int extra_b;
+    missed_a = 0;
+    missed_b = 0;
+    extra_a = 0;
+    extra_b = 0;
+    for (int w = 0; w < 2; w++) begin
+      for (int b = 0; b < HOST_A_BUCKETS; b++) begin
+        if ((host_written_a[w][b] || host_writes_a > HOST_LOG_DEPTH) && !host_synced_a[w][b]) missed_a++;
+        if (host_synced_a[w][b] && !host_written_a[w][b] && host_writes_a <= HOST_LOG_DEPTH) extra_a++;
+      end
+      for (int b = 0; b < HOST_B_BUCKETS; b++) begin
+        if ((host_written_b[w][b] || host_writes_b > HOST_LOG_DEPTH) && !host_synced_b[w][b]) missed_b++;
+        if (host_synced_b[w][b] && !host_written_b[w][b] && host_writes_b <= HOST_LOG_DEPTH) extra_b++;
+      end
+    end
+    if (missed_a != 0 || missed_b != 0) begin
+      fail_check($sformatf("%s: replay missed %0d rows of table A (%0d writes) and %0d of table B (%0d writes)",
+                           name, missed_a, host_writes_a, missed_b, host_writes_b));
+    end
+    if (extra_a != 0 || extra_b != 0) begin
+      fail_check($sformatf("%s: replay synced %0d rows of table A and %0d of table B that the batch never wrote",
+                           name, extra_a, extra_b));
+    end
   endtask
 
   function automatic void host_apply(input host_change_t changes[$],
@@ -676,15 +776,30 @@ module tb_build;
     end
   end
 
-  // table A filled around its routes, so every new key meets the search bound
+  // host rows and model kept aside while a case loads rows the builder's counts do not know of
   logic [HOST_A_ROW_W-1:0] host_saved_a[2][HOST_A_BUCKETS];
+  logic [HOST_B_ROW_W-1:0] host_saved_b[2][HOST_B_BUCKETS];
   logic [HOST_DATA_W-1:0] host_saved_active[logic [HOST_KEY_MAX_W:0]];
   logic [15:0] host_saved_count_a;
+  logic [15:0] host_saved_count_b;
 
-  function automatic void host_fill_a();
+  function automatic void host_save();
     host_saved_a = host_rows_a;
+    host_saved_b = host_rows_b;
     host_saved_active = host_active;
     host_saved_count_a = build_csr_host_count_a;
+    host_saved_count_b = build_csr_host_count_b;
+  endfunction
+
+  function automatic void host_restore();
+    host_rows_a = host_saved_a;
+    host_rows_b = host_saved_b;
+    host_active = host_saved_active;
+  endfunction
+
+  // table A filled around its routes, so every new key meets the search bound
+  function automatic void host_fill_a();
+    host_save();
     for (int w = 0; w < 2; w++) begin
       for (int b = 0; b < HOST_A_BUCKETS; b++) begin
         for (int e = 0; e < HOST_ENTRIES; e++) begin
@@ -702,9 +817,114 @@ module tb_build;
     end
   endfunction
 
-  function automatic void host_restore_a();
-    host_rows_a = host_saved_a;
-    host_active = host_saved_active;
+  // one route in every row of both ways of both tables, each in a bucket its key hashes to, so that
+  // an add of the same route rewrites exactly that row in place
+  localparam logic [VRF_W-1:0] HOST_ROW_VRF = 12'd1;
+
+  logic [31:0] row_address_a[2][HOST_A_BUCKETS];
+  logic [127:0] row_address_b[2][HOST_B_BUCKETS];
+
+  function automatic logic [HOST_KEY_MAX_W-1:0] row_key_a(input logic [31:0] address);
+    return HOST_KEY_MAX_W'({HOST_ROW_VRF[VRF_IDX_W-1:0], 1'b0, 128'(address)});
+  endfunction
+
+  function automatic logic [HOST_KEY_MAX_W-1:0] row_key_b(input logic [127:0] address);
+    return HOST_KEY_MAX_W'({HOST_ROW_VRF[VRF_IDX_W-1:0], address, 7'd96});
+  endfunction
+
+  function automatic int free_entry_a(input int w, input int b);
+    for (int e = 0; e < HOST_ENTRIES; e++) begin
+      logic [HOST_ENTRY_A_W-1:0] entry;
+      entry = host_rows_a[w][b][e*HOST_ENTRY_A_W+:HOST_ENTRY_A_W];
+      if (!entry[HOST_A_KEY_W+HOST_HALF_W-1] && !entry[HOST_ENTRY_A_W-1]) return e;
+    end
+    return -1;
+  endfunction
+
+  function automatic int free_entry_b(input int w, input int b);
+    for (int e = 0; e < HOST_ENTRIES; e++) begin
+      logic [HOST_ENTRY_B_W-1:0] entry;
+      entry = host_rows_b[w][b][e*HOST_ENTRY_B_W+:HOST_ENTRY_B_W];
+      if (!entry[HOST_B_KEY_W+HOST_HALF_W-1] && !entry[HOST_ENTRY_B_W-1]) return e;
+    end
+    return -1;
+  endfunction
+
+  function automatic void host_fill_rows();
+    int left;
+    int tries;
+    bit placed_a[2][HOST_A_BUCKETS];
+    bit placed_b[2][HOST_B_BUCKETS];
+    host_save();
+
+    // table A, IPv4 /32 routes
+    left = 2 * HOST_A_BUCKETS;
+    tries = 0;
+    for (int w = 0; w < 2; w++) for (int b = 0; b < HOST_A_BUCKETS; b++) placed_a[w][b] = 1'b0;
+    while (left > 0 && tries < 100000) begin
+      logic [31:0] address;
+      logic [HOST_KEY_MAX_W-1:0] key;
+      address = {16'h0ac8, 16'($urandom)};
+      key = row_key_a(address);
+      tries++;
+      if (host_active.exists({1'b0, key})) continue;
+      for (int w = 0; w < 2; w++) begin
+        int b;
+        int e;
+        logic [HOST_HALF_W-1:0] half;
+        b = host_bucket(key, HOST_A_SEED, w, HOST_A_BUCKETS);
+        if (placed_a[w][b]) continue;
+        e = free_entry_a(w, b);
+        if (e < 0) continue;
+        half = {1'b1, HOST_DATA_W'($urandom)};
+        host_rows_a[w][b][e*HOST_ENTRY_A_W+:HOST_ENTRY_A_W] = {half, half, HOST_A_KEY_W'(key)};
+        host_active[{1'b0, key}] = half[HOST_DATA_W-1:0];
+        row_address_a[w][b] = address;
+        placed_a[w][b] = 1'b1;
+        left--;
+        break;
+      end
+    end
+    if (left != 0) fail_check($sformatf("%0d rows of host table A could not take a route", left));
+
+    // table B, IPv6 /96 routes, each in a /64 of its own
+    left = 2 * HOST_B_BUCKETS;
+    tries = 0;
+    for (int w = 0; w < 2; w++) for (int b = 0; b < HOST_B_BUCKETS; b++) placed_b[w][b] = 1'b0;
+    while (left > 0 && tries < 100000) begin
+      logic [127:0] address;
+      logic [HOST_KEY_MAX_W-1:0] key;
+      address = {16'h2001, 16'h0db9, $urandom, $urandom, 32'h0};
+      key = row_key_b(address);
+      tries++;
+      if (host_active.exists({1'b1, key})) continue;
+      for (int w = 0; w < 2; w++) begin
+        int b;
+        int e;
+        logic [HOST_HALF_W-1:0] half;
+        b = host_bucket(HOST_KEY_MAX_W'(key & {{VRF_IDX_W{1'b1}}, {64{1'b1}}, {(64 + PLEN_W){1'b0}}}), HOST_B_SEED,
+                        w, HOST_B_BUCKETS);
+        if (placed_b[w][b]) continue;
+        e = free_entry_b(w, b);
+        if (e < 0) continue;
+        half = {1'b1, HOST_DATA_W'($urandom)};
+        host_rows_b[w][b][e*HOST_ENTRY_B_W+:HOST_ENTRY_B_W] = {half, half, HOST_B_KEY_W'(key)};
+        host_active[{1'b1, key}] = half[HOST_DATA_W-1:0];
+        row_address_b[w][b] = address;
+        placed_b[w][b] = 1'b1;
+        left--;
+        break;
+      end
+    end
+    if (left != 0) fail_check($sformatf("%0d rows of host table B could not take a route", left));
+  endfunction
+
+  // a number of rows of a table in random order, the listed rows left out
+  function automatic void shuffled_rows(input int buckets, input int skip[$], input int count, ref int rows[$]);
+    rows.delete();
+    for (int r = 0; r < 2 * buckets; r++) if (!(r inside {skip})) rows.push_back(r);
+    rows.shuffle();
+    while (rows.size() > count) void'(rows.pop_back());
   endfunction
 
   // batch staging
@@ -1110,6 +1330,8 @@ module tb_build;
     if (HOST_EN) begin
       host_check($sformatf("%s: host after replay", name), 1'b0, host_active);
       host_check($sformatf("%s: host after replay", name), 1'b1, host_active);
+      host_rows_check(name);
+      host_replay_check(name);
     end
 
     // entries in use once the replay has freed those of deleted and undone keys
@@ -1148,9 +1370,11 @@ module tb_build;
     bit commit;
     follow_e follow;
     int late;
+    int writes_a[2];
+    int writes_b[2];
   } plan_t;
 
-  localparam int PLANS = 42;
+  localparam int PLANS = 45;
 
   int number = 1;
   batch_t main_batch;
@@ -1164,6 +1388,8 @@ module tb_build;
     plan.commit = 1'($urandom);
     plan.follow = (reason == FAIL_NONE) ? FOLLOW_NONE : FOLLOW_RETRY;
     plan.late = 0;
+    plan.writes_a = '{-1, -1};
+    plan.writes_b = '{-1, -1};
     return plan;
   endfunction
 
@@ -1378,6 +1604,94 @@ module tb_build;
           plan = plan_default("random 43", FAIL_NONE, 1'b0);
         end
       end
+      48, 49, 50: begin
+        if (HOST_EN) begin
+          int rows_a[$];
+          int rows_b[$];
+          int aside_a[$];
+          int aside_b[$];
+          int writes_a;
+          int writes_b;
+          int spread_a;
+          int spread_b;
+          host_fill_rows();
+          host_full_case = 1'b1;
+          aside_a.delete();
+          aside_b.delete();
+          if (id == 48) begin
+            // a few rows stay unwritten, where a sweep would show
+            for (int i = 0; i < 3; i++) begin
+              aside_a.push_back($urandom % (2 * HOST_A_BUCKETS));
+              aside_b.push_back($urandom % (2 * HOST_B_BUCKETS));
+            end
+            writes_a = HOST_LOG_DEPTH;
+            writes_b = HOST_LOG_DEPTH;
+            spread_a = 2 * HOST_A_BUCKETS;
+            spread_b = 2 * HOST_B_BUCKETS;
+          end else if (id == 49) begin
+            aside_a.push_back(2 * HOST_A_BUCKETS - 1);
+            writes_a = HOST_LOG_DEPTH;
+            writes_b = 16;
+            spread_a = 4;
+            spread_b = 2 * HOST_B_BUCKETS;
+          end else begin
+            for (int i = 0; i < 4; i++) aside_b.push_back($urandom % (2 * HOST_B_BUCKETS));
+            writes_a = 40;
+            writes_b = HOST_LOG_DEPTH;
+            spread_a = 6;
+            spread_b = 3;
+          end
+
+          // The log-filling updates go to the tables in turn. Where a log overflows they rewrite a
+          // few rows, so that most rows are synced by the sweep alone.
+          shuffled_rows(HOST_A_BUCKETS, aside_a, spread_a, rows_a);
+          shuffled_rows(HOST_B_BUCKETS, aside_b, spread_b, rows_b);
+          for (int i = 0; i < writes_a || i < writes_b; i++) begin
+            if (i < writes_a) begin
+              int r;
+              r = rows_a[i % rows_a.size()];
+              stage_route(1'b0, 1'b0, 32, 128'(row_address_a[r / HOST_A_BUCKETS][r % HOST_A_BUCKETS]), HOST_ROW_VRF,
+                          {1'b1, 15'($urandom), 16'($urandom)});
+            end
+            if (i < writes_b) begin
+              int r;
+              r = rows_b[i % rows_b.size()];
+              stage_route(1'b0, 1'b1, 96, row_address_b[r / HOST_B_BUCKETS][r % HOST_B_BUCKETS], HOST_ROW_VRF,
+                          {1'b1, 15'($urandom), 16'($urandom)});
+            end
+          end
+
+          // Updates past the log follow. The first is lost and fails the batch, and the one behind it
+          // may still be applied before the rest are discarded.
+          if (id == 49) begin
+            stage_route(1'b0, 1'b0, 32, 128'(row_address_a[1][HOST_A_BUCKETS-1]), HOST_ROW_VRF,
+                        {1'b1, 15'($urandom), 16'($urandom)});
+          end
+          if (id == 50) begin
+            foreach (aside_b[i]) begin
+              stage_route(1'b0, 1'b1, 96, row_address_b[aside_b[i] / HOST_B_BUCKETS][aside_b[i] % HOST_B_BUCKETS],
+                          HOST_ROW_VRF, {1'b1, 15'($urandom), 16'($urandom)});
+            end
+          end
+
+          if (id == 48) begin
+            plan = plan_default("host logs exactly full", FAIL_NONE, 1'b0);
+            plan.commit = 1'b1;
+          end else if (id == 49) begin
+            plan = plan_default("host log A over by one", FAIL_LOG, 1'b0);
+          end else begin
+            plan = plan_default("host log B overflow", FAIL_LOG, 1'b0);
+          end
+          plan.follow = FOLLOW_NONE;
+
+          // one row write an update
+          plan.writes_a = '{writes_a + (id == 49), writes_a + (id == 49)};
+          plan.writes_b = '{writes_b + (id == 50), writes_b + aside_b.size()};
+        end else begin
+          stage_mixed(4);
+          plan = plan_default($sformatf("random %0d", id), FAIL_NONE, 1'b0);
+        end
+      end
       default: begin
         stage_mixed(5 + $urandom % 12);
         plan = plan_default($sformatf("random %0d", id), FAIL_NONE, 1'b0);
@@ -1472,12 +1786,21 @@ module tb_build;
       run_batch(plan.name, main_batch, plan.commit, plan.reason, plan.prefix, follow_batch,
                 plan.follow == FOLLOW_WHILE_WAITING);
       return_late = 0;
+      if (plan.writes_a[0] >= 0 && !(host_writes_a inside {[plan.writes_a[0]:plan.writes_a[1]]})) begin
+        fail_check($sformatf("%s: %0d row writes in host table A, want %0d to %0d", plan.name, host_writes_a,
+                             plan.writes_a[0], plan.writes_a[1]));
+      end
+      if (plan.writes_b[0] >= 0 && !(host_writes_b inside {[plan.writes_b[0]:plan.writes_b[1]]})) begin
+        fail_check($sformatf("%s: %0d row writes in host table B, want %0d to %0d", plan.name, host_writes_b,
+                             plan.writes_b[0], plan.writes_b[1]));
+      end
       if (host_full_case) begin
-        if (build_csr_host_count_a != host_saved_count_a) begin
-          fail_check($sformatf("%s: HOST_COUNT_A %0d after the abort, %0d before", plan.name, build_csr_host_count_a,
-                               host_saved_count_a));
+        if (build_csr_host_count_a != host_saved_count_a || build_csr_host_count_b != host_saved_count_b) begin
+          fail_check($sformatf("%s: HOST_COUNT_A %0d and HOST_COUNT_B %0d after the batch, %0d and %0d before",
+                               plan.name, build_csr_host_count_a, build_csr_host_count_b, host_saved_count_a,
+                               host_saved_count_b));
         end
-        host_restore_a();
+        host_restore();
         host_full_case = 1'b0;
       end
       if (plan.late > 0 && late_returns - late_before != 10) begin
