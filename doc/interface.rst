@@ -276,7 +276,7 @@ Records of a batch are taken by the builder from the change queue and applied to
 
 Records that are rejected or discarded are skipped by the word count of their own head word (a count of 0 is taken as 1), and a batch-end head always ends the batch. While a failed batch is being discarded its state is discarding, until its batch end is consumed. The shadow copy is then restored (state replaying), and the state stays failed until the decision for that batch. BATCH_CYCLES counts from the cycle the batch's first record is taken to the first cycle it is prepared.
 
-The touched log holds 2,048 entries (512 in the reduced build). Every root slot, next hop and group that a batch changes takes an entry. A root slot takes one entry per batch however often it changes, and a next hop or group takes a further entry only when four other entries have been logged since its last one. A batch that needs more entries fails with reason 5.
+The touched log holds 2,048 entries (512 in the reduced build). Every root slot, next hop and group that a batch changes takes an entry. A root slot takes one entry per batch however often it changes, and a next hop or group takes a further entry only when four other entries have been logged since its last one. A batch that needs more entries fails with reason 5. Each host table has a log of its own that takes one entry for every row write of the batch, 2,048 entries (256 in the reduced build), and a batch that writes more rows of one host table also fails with reason 5.
 
 The builder takes no record of the next batch until the current batch has been committed or aborted and the shadow copy has been brought back to equal the active copy. The queue holds what software writes meanwhile.
 

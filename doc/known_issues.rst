@@ -73,6 +73,8 @@ Targets not met
 - The host unit testbench places a route only where one of its two home rows has a free entry, and otherwise leaves it out without a message. The reference follows the rows as written, so no check is wrong, but a seed may place fewer routes than it drew.
 - The build unit testbench (``unit_build``) ties the builder's ACL inputs to 0 and counts any range write as an error, so it never sends a well-formed ACL record. Its rows for kinds 5 to 9 check only that such records with a wrong word count are rejected and skipped. How the builder applies ACL range, tuple, default and rule records, and the check at batch end for overlapping ranges, are exercised only by the top-level tests. Before its word counts were drawn apart from the record table, it failed at seed 2, where a default set of 2 words with action 0 is well formed.
 - The route engine's unit test alone (``unit_build_tree`` under ``dv/coverage/run.sh`` at -O0) now reaches 98.5 % of the line points (66 of 67) and 92.9 % of the branch points (78 of 84) of bf_build_tree_split, and every point of bf_build_tree_fresh. Its new cases split a root leaf whose new leaf is refused and then granted, split a leaf in two below a root with no key (a parent with no sibling to shift into), and refuse a three-way split the copy of its sibling after the first new node took the last free leaf. The points of the split still never hit are the refused root split at height 5, which the reduced size cannot build because levels 1 and 2 hold 8 nodes, and the five waits for a full write queue when a split or a three-way split links its nodes, which no case brings about. The write state of bf_build_tree_fresh, where a set waits because a probe lookup took the port in its modify cycle, is reached only by a case that drives a second instance of the record on its own. No case of the engine was seen to enter it.
+- Under coverage, ``unit_build`` alone reaches 7 of 8 lines and 20 of 22 branches of ``bf_build_host_log``. The missed line is the state machine's default, although its two-bit state names all four encodings. One missed branch is the wait in the next-row state for a log that shows empty while it still counts entries, which only the RAM form of ``bf_fifo`` (above 4,096 bits, the default size only) can show, and only a few cycles after a push, while the replay starts only after the batch has drained and been retired. The other is an issued sync that finds the installer not ready, which the installer, idle through the replay, never gives. Neither is reachable from ``bf_build``.
+- After a host log overflow the batch fails, and the writes that the log lost are only the overflowing one and at most the route held behind it, so only those rows differ before the restore. The sweep over the other rows is checked only by the build unit testbench's record of the rows synced at the bank ports.
 - A row that fails makes ``make coverage`` fail, and a row that stops before its report leaves no coverage data, so its coverage is unknown.
 - ``make coverage`` cannot join ``.ci/run`` within 30 minutes. The top-level rows alone take about 8,600 s of run time in the simulator (72 rows with a figure), which their Verilator runs matched where measured, and the card libraries and the unit builds come on top. It would take the top-level Verilator rows of ``make test`` built with coverage on, so that one card library per build serves both, far fewer top-level rows under coverage, and a CI machine with the memory of two libraries and the rows beside them.
 
