@@ -1196,9 +1196,13 @@ module tb_mem;
       start_frames(50, 30, 30, 50);
       for (int round = 0; round < 60; round++) begin
         for (int level = 0; level < LEVELS; level++) begin
+          // Flip only a word that holds no error yet. A second error in a word the scrubber has
+          // not reached can fall in the same granule, and the word is then rightly uncorrectable.
           if ($urandom_range(2) == 0) begin
             target_addr[level] = $urandom_range(scrub_limit(level) - 1);
-            flip_bit(level, target_addr[level]);
+            if (backdoor_read(level, target_addr[level]) === model_encode_node(model[level][target_addr[level]])) begin
+              flip_bit(level, target_addr[level]);
+            end
           end
         end
         repeat (8 * FRAME_CYCLES) @(negedge clk);
