@@ -13,7 +13,7 @@ Not built
 Failing tests
 -------------
 
-No test of ``make test`` is known to fail. ``make test`` runs seed 1, and ``unit_build``, ``unit_acl``, ``unit_host`` and ``unit_host_full`` also pass seeds 1 to 6 in the simulator after their testbenches were fixed. Before that, ``unit_acl`` expected a range check at batch end to pass on a fixed basis, while the epoch that its lookups leave, and so the copy that the next activation keeps, depends on the seed, and on seeds 2, 4 and 6 (and seed 1 under Verilator) tuple 6 kept two overlapping source ranges that the design rightly refused. Its range checks now take their expectation from the model. Other rows have not been run on other seeds.
+No test of ``make test`` is known to fail. ``make test`` runs seed 1, and ``unit_build``, ``unit_acl``, ``unit_host`` and ``unit_host_full`` also pass seeds 1 to 6 in the simulator after their testbenches were fixed. Before that, ``unit_acl`` expected a range check at batch end to pass on a fixed basis, while the epoch that its lookups leave, and so the copy that the next activation keeps, depends on the seed, and on seeds 2, 4 and 6 (and seed 1 under Verilator) tuple 6 kept two overlapping source ranges that the design rightly refused. Its range checks now take their expectation from the model. The other unit rows pass seeds 2 to 6 in the simulator, and the one-card top-level rows with a figure under 1,500 MB pass seeds 2 and 3. The five-card top-level rows have not been run on other seeds. Before its fix, ``unit_mem`` failed at seed 2, where its scrub case flipped a second bit into a word that the scrubber had not yet repaired, in the granule of the first. The word was then rightly uncorrectable, and the case counted its reads as wrong. The case now flips a bit only in a word that holds no error.
 
 Cover bins not hit
 ------------------
