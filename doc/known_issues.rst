@@ -29,6 +29,8 @@ All three change only what the specification leaves free (the installer's victim
 
 Rows 104 to 108 bring back rows 6, 20, 25, 29 and 66, which had left the table, with the same fault on the line that now does the same job. All five are killed by the tests in their rows (``mutants/run.sh`` on a table of those five rows). Rows 6, 20 and 29 (the FIFO's output buffer reset, its flush of the half register and the clear of the half register) and row 25 (the uncorrectable flag of a node read in bf_mem) left the table in commit b3cc07e, after commit cdcc849 registered the FIFO's push and moved the memory's error flags one stage later. The lines of rows 6 and 29 had only moved, to places whose text also stands on other lines of the file, so the apply step took them as gone. Row 66 (the index of the right node's keys in the leaf merge) left in commit c64302f, after commit 45ec852 put a bound in front of the index on the same line, and row 97 was drawn on that file in its place. The fault of row 66 is now applied to the third minus of that line (operator ``minus_to_plus@3``), because the first one belongs to the new bound. The text of rows 7, 31, 36, 74 and 77 was rewritten to follow their changed lines with the same fault, and row 49 was given ``unit_host_full`` in place of ``unit_host``. Every other change to the table moved a row to its new line or its renamed file.
 
+Rows 109 to 115 were written by hand for the ACL record copy and the installers' held epoch, which no drawn row reaches: five in bf_build_acl (the copy's valid, the rule's load, start and the record's done) and two in bf_build_cuckoo (the held epoch in a replayed row and in the freed count of a delete). Each was killed on a copy by the test in its row before it was added.
+
 - mutant ``26``: proved equivalent with SymbiYosys (``mutants/equiv/26.sby``). Its ``guarantee`` task proves of bf_build, with bf_sort, bf_build_replay, bf_build_host and bf_build_acl cut to free outputs, that the discard never falls while the parser is in a record body. Its ``equivalence`` task proves the clean and the changed parser equal in a miter under that assumption, because the drop flag is read only at a record's last word together with the discard. Without the assumption the miter finds a difference at ``batch_closed``.
 - mutant ``27``: proved equivalent by eqy (``mutants/equiv/27.eqy``), because the widened part-select is truncated to the root index width.
 - mutant ``33``: proved equivalent with a miter in SymbiYosys (``mutants/equiv/33.sby``), because the reply held by the reset value reaches the coordinator only in the first cycle after reset, while it is idle and reads no message. The link, the participant and the time register are cut at their outputs, which both copies share, and every coordinator output is proved equal. A miter of the whole unit gave no result.
@@ -89,7 +91,8 @@ Weaknesses
 - The layout of bf_key times the range-overlap check from ``tpc_key_epoch`` as a data input with 30 % of the cycle beyond it. In the block that input is ``epoch_q ^ flip`` of the commit participant, so the path from the flip logic through the overlap compares into the builder's row register is only checked in part.
 - The ACL stage is large: 517,602 cells at the reduced size (``make synth UNIT=bf_acl``), about half of them in the 832 granule decoders of its 32 banks, which every lookup reads.
 - A sync in the ACL replay that meets a double-bit error leaves that row's shadow halves as they were, and the replay goes on. Only the error counters show it.
-- ACL adds and deletes go through the installer one at a time, and the parser waits for each, so a batch of ACL rules takes at least two frames a rule and holds route records behind it.
+- ACL adds and deletes go through the installer one at a time, and the parser waits for each. Adds follow each other every three or four frames in ``top_acl_capacity`` (``make test``), and route records wait behind them.
+- Each op of the host and ACL installers keeps the shadow epoch of its accept cycle. That the epoch never flips while an op is open rests on the builder taking no record before the replay ends, and on the bound checker's ``a_epoch_held`` in simulation. It is not proved.
 
 - An allocation sets its bit in the route engine's new-node RAM a few cycles after the pool answers, through a queue of eight. A probe that returned the node before then would take it as old and copy it once more. That cannot happen, because a node is reached by a probe only through a parent word written to its bank after the allocation, but it rests on that reasoning and on the engine checker, which compares every probe return's answer with its own record of the batch's allocations in every simulation. Retirement clears whole words of that RAM, which the fresh unit's checker guards by asserting that no set is pending or queued when a clear arrives.
 - Every simulation runs at the reduced table size. The full size is linted and read by the synthesis checker, and only the route engine's unit test, the capacity runs of the route engine, the host installer and the next-hop unit (``make capacity``) and the ACL capacity test (``unit_acl_capacity``) have been run at full size. Host table B has no capacity case.
