@@ -67,6 +67,7 @@ module bf_build_tree_shift
     H_IDLE,
     H_START,
     H_SELECT,
+    H_ASK,
     H_PROBE,
     H_CHECK,
     H_DECIDE,
@@ -77,6 +78,7 @@ module bf_build_tree_shift
     H_DIFF,
     H_CPL,
     H_LIFT,
+    H_PARENT,
     H_LINK
   } shift_state_e;
 
@@ -117,24 +119,61 @@ module bf_build_tree_shift
   logic fresh_q;
 
   // the shift
-  wide_node_t donor_q;
-  wide_node_t receiver_q;
+  // The node that stays on the path is the entry, the other one is pushed to the write queue.
+  // A join's donor is the sibling, which takes the place of the overfull node in over_q, and
+  // base_q holds the node that takes the entries.
+  wide_node_t base_q;
+  wide_node_t entry_q;
+  wide_node_t push_q;
   logic [KEY_W-1:0] moved_key_q;
-  logic [SPAN_W-1:0] donor_lo_q;
-  logic [SPAN_W-1:0] donor_hi_q;
-  logic [SPAN_W-1:0] receiver_lo_q;
-  logic [SPAN_W-1:0] receiver_hi_q;
-  span_diff_t donor_diff_q;
-  span_diff_t receiver_diff_q;
-  span_cpl_t donor_cpl_q;
-  span_cpl_t receiver_cpl_q;
-  route_t lift_donor_q;
-  route_t lift_receiver_q;
+  logic [SPAN_W-1:0] entry_lo_q;
+  logic [SPAN_W-1:0] entry_hi_q;
+  logic [SPAN_W-1:0] push_lo_q;
+  logic [SPAN_W-1:0] push_hi_q;
+  span_diff_t entry_diff_q;
+  span_diff_t push_diff_q;
+  route_t lift_entry_q;
+  route_t lift_push_q;
+  wide_node_t link_parent_q;
   logic moved_q;
   logic [SLOT_IDX_W-1:0] path_idx_q;
   logic [LEVELS-1:0] alloc_q;
   logic [LEVELS-1:0] replace_q;
   logic [LEVELS-1:0][PTR_W-1:0] replace_index_q;
+
+  // control copies
+  // Every key place and every slot has its own copy of the level, the join flag and the family,
+  // which holds through the op because it comes from the engine's op register. The rotation's
+  // controls have a copy for every 13 bits of a key place and for every slot's child and result,
+  // so that each copy drives a few dozen bits and is placed beside them. The keep stops synthesis
+  // from joining the copies again. The header fields read the first copy.
+  localparam int PLACES = WIDE_KEYS + WIDE_SLOTS;
+  localparam int KEY_CHUNKS = 5;
+  localparam int CHUNK_W = KEY_W / KEY_CHUNKS;
+  localparam int CHILD_GROUP = WIDE_KEYS * KEY_CHUNKS;
+  localparam int RESULT_GROUP = CHILD_GROUP + WIDE_SLOTS;
+  localparam int ROTATE_GROUPS = RESULT_GROUP + WIDE_SLOTS;
+
+  typedef struct packed {
+    logic [LEVEL_W-1:0] level;
+    logic family;
+    logic under;
+  } place_ctl_t;
+
+  typedef struct packed {
+    logic to_right;
+    logic swap;
+    logic [SLOT_IDX_W-1:0] amount;
+    logic [WIDE_COUNT_W-1:0] over_count;
+    logic [WIDE_COUNT_W-1:0] base_count;
+  } rotate_ctl_t;
+
+  (* keep *) place_ctl_t [PLACES-1:0] place_ctl_q;
+  (* keep *) rotate_ctl_t [ROTATE_GROUPS-1:0] rotate_ctl_q;
+  (* keep *) route_t [WIDE_SLOTS-1:0] donor_span_q;
+  (* keep *) route_t [WIDE_SLOTS-1:0] base_span_q;
+  (* keep *) span_cpl_t [WIDE_SLOTS-1:0] entry_cpl_q;
+  (* keep *) span_cpl_t [WIDE_SLOTS-1:0] push_cpl_q;
 
   logic family;
   logic [HEIGHT_W-1:0] height;
@@ -147,138 +186,268 @@ module bf_build_tree_shift
   // entries of the shifted level and its parent
   logic level_ret_valid;
   logic [PTR_W-1:0] level_ret_addr;
-  node_t level_ret_word;
   logic level_ret_fresh;
   logic level_wq_full;
   logic level_alloc_valid;
   logic level_alloc_ok;
   logic [PTR_W-1:0] level_alloc_index;
-  wide_node_t level_node;
   logic [PTR_W-1:0] level_addr;
   logic [SPAN_W-1:0] level_lo;
   logic [SPAN_W-1:0] level_hi;
-  wide_node_t parent_node;
   logic [SLOT_IDX_W-1:0] parent_idx;
   logic [SPAN_W-1:0] parent_lo;
   logic [SPAN_W-1:0] parent_hi;
   always_comb begin
     level_ret_valid = path_units_ret_valid[level_index(level_q)];
     level_ret_addr = path_units_ret_addr[level_index(level_q)];
-    level_ret_word = path_units_ret_word[level_index(level_q)];
     level_ret_fresh = seq_units_ret_fresh[level_index(level_q)];
     level_wq_full = wq_units_full[level_index(level_q)];
     level_alloc_valid = alloc_valid[level_index(level_q)];
     level_alloc_ok = alloc_ok[level_index(level_q)];
     level_alloc_index = alloc_index[level_index(level_q)];
-    level_node = path_units_node[level_index(level_q)];
     level_addr = path_units_addr[level_index(level_q)];
     level_lo = path_units_lo[level_index(level_q)];
     level_hi = path_units_hi[level_index(level_q)];
-    parent_node = path_units_node[level_index(parent)];
     parent_idx = path_units_idx[level_index(parent)];
     parent_lo = path_units_lo[level_index(parent)];
     parent_hi = path_units_hi[level_index(parent)];
   end
 
-  // an underfull node takes entries from its sibling, so the sibling is the donor
-  wide_node_t shift_donor;
-  wide_node_t shift_receiver;
-  logic [KEY_W-1:0] shift_moved_key;
-  wide_node_t rotate_over;
-  wide_node_t rotate_sibling;
-  logic rotate_to_right;
-  logic [SLOT_IDX_W-1:0] rotate_amount;
-  logic [KEY_W-1:0] rotate_separator;
-  route_t rotate_donor_span;
-  route_t rotate_sibling_span;
-  assign rotate_over = underflow_q ? sib_q : over_q;
-  assign rotate_sibling = underflow_q ? path_node_q : sib_q;
-  assign rotate_to_right = underflow_q ? !right_q : right_q;
-  assign rotate_amount = amount_q;
-  assign rotate_separator = sep_q;
-  assign rotate_donor_span = underflow_q ? sib_span_q : path_span_q;
-  assign rotate_sibling_span = underflow_q ? path_span_q : sib_span_q;
+  // path node, parent and sibling, each place chosen by its own level copy
+  wide_node_t level_node;
+  wide_node_t parent_node;
+  wide_node_t sibling;
+  always_comb begin
+    logic [LEVEL_W-1:0] level;
+    wide_node_t word;
+    level_node = path_units_node[level_index(place_ctl_q[0].level)];
+    parent_node = path_units_node[level_index(parent_level(place_ctl_q[0].level, height))];
+    sibling = '0;
+    for (int i = 0; i < WIDE_KEYS; i++) begin
+      level = place_ctl_q[i].level;
+      level_node.key[i] = path_units_node[level_index(level)].key[i];
+      parent_node.key[i] = path_units_node[level_index(parent_level(level, height))].key[i];
+      word = unpack_node(path_units_ret_word[level_index(level)], place_ctl_q[i].family);
+      sibling.key[i] = word.key[i];
+      if (i == 0) begin
+        sibling.leaf = word.leaf;
+        sibling.height = word.height;
+        sibling.count = word.count;
+      end
+    end
+    for (int i = 0; i < WIDE_SLOTS; i++) begin
+      level = place_ctl_q[WIDE_KEYS+i].level;
+      level_node.child[i] = path_units_node[level_index(level)].child[i];
+      level_node.result[i] = path_units_node[level_index(level)].result[i];
+      parent_node.child[i] = path_units_node[level_index(parent_level(level, height))].child[i];
+      parent_node.result[i] = path_units_node[level_index(parent_level(level, height))].result[i];
+      word = unpack_node(path_units_ret_word[level_index(level)], place_ctl_q[WIDE_KEYS+i].family);
+      sibling.child[i] = word.child[i];
+      sibling.result[i] = word.result[i];
+    end
+  end
+
+  // the donor and the node that takes the entries, swapped for a join
+  wide_node_t donor_source;
+  wide_node_t base_source;
+  always_comb begin
+    donor_source = over_q;
+    base_source = sibling;
+    if (place_ctl_q[0].under) begin
+      donor_source.leaf = sibling.leaf;
+      donor_source.height = sibling.height;
+      donor_source.count = sibling.count;
+      base_source.leaf = path_node_q.leaf;
+      base_source.height = path_node_q.height;
+      base_source.count = path_node_q.count;
+    end
+    for (int i = 0; i < WIDE_KEYS; i++) begin
+      if (place_ctl_q[i].under) begin
+        donor_source.key[i] = sibling.key[i];
+        base_source.key[i] = path_node_q.key[i];
+      end
+    end
+    for (int i = 0; i < WIDE_SLOTS; i++) begin
+      if (place_ctl_q[WIDE_KEYS+i].under) begin
+        donor_source.child[i] = sibling.child[i];
+        donor_source.result[i] = sibling.result[i];
+        base_source.child[i] = path_node_q.child[i];
+        base_source.result[i] = path_node_q.result[i];
+      end
+    end
+  end
 
   // amount entries leave the donor; the separator and amount - 1 donor keys enter the receiver
   // Each source place is taken as an unsigned index and checked against its array, so a place
   // outside the node keeps the value the receiver or donor already holds.
+  wide_node_t shift_donor;
+  wide_node_t shift_receiver;
+  logic [KEY_W-1:0] shift_moved_key;
   always_comb begin
+    logic to_right;
     int n;
     int s;
     int k;
     int unsigned from;
-    n = int'(rotate_over.count);
-    s = int'(rotate_sibling.count);
-    k = int'(rotate_amount);
-    shift_donor = rotate_over;
-    shift_receiver = rotate_sibling;
-    shift_moved_key = '0;
+    shift_donor = over_q;
+    shift_receiver = base_q;
 
-    if (rotate_to_right) begin
-      from = n - k;
-      if (from < WIDE_KEYS) shift_moved_key = rotate_over.key[from];
-      shift_donor.count = WIDE_COUNT_W'(n - k);
-      for (int i = 0; i < WIDE_KEYS; i++) begin
-        if (i < k - 1) begin
-          from = n - k + 1 + i;
-          if (from < WIDE_KEYS) shift_receiver.key[i] = rotate_over.key[from];
-        end else if (i == k - 1) begin
-          shift_receiver.key[i] = rotate_separator;
-        end else begin
-          from = i - k;
-          if (from < WIDE_KEYS) shift_receiver.key[i] = rotate_sibling.key[from];
-        end
-      end
-      for (int i = 0; i < WIDE_SLOTS; i++) begin
-        if (i < k) begin
-          from = n - k + 1 + i;
-          if (from < WIDE_SLOTS) begin
-            shift_receiver.child[i] = rotate_over.child[from];
-            shift_receiver.result[i] = longer(rotate_over.result[from], rotate_donor_span);
+    // header and moved key
+    to_right = rotate_ctl_q[0].to_right;
+    n = int'(rotate_ctl_q[0].over_count);
+    s = int'(rotate_ctl_q[0].base_count);
+    k = int'(rotate_ctl_q[0].amount);
+    from = to_right ? n - k : k - 1;
+    shift_moved_key = (from < WIDE_KEYS) ? over_q.key[from] : '0;
+    shift_donor.count = WIDE_COUNT_W'(n - k);
+    shift_receiver.count = WIDE_COUNT_W'(s + k);
+
+    // keys, a chunk at a time
+    for (int i = 0; i < WIDE_KEYS; i++) begin
+      for (int c = 0; c < KEY_CHUNKS; c++) begin
+        to_right = rotate_ctl_q[i*KEY_CHUNKS+c].to_right;
+        n = int'(rotate_ctl_q[i*KEY_CHUNKS+c].over_count);
+        s = int'(rotate_ctl_q[i*KEY_CHUNKS+c].base_count);
+        k = int'(rotate_ctl_q[i*KEY_CHUNKS+c].amount);
+        if (to_right) begin
+          if (i < k - 1) begin
+            from = n - k + 1 + i;
+            if (from < WIDE_KEYS) shift_receiver.key[i][c*CHUNK_W+:CHUNK_W] = over_q.key[from][c*CHUNK_W+:CHUNK_W];
+          end else if (i == k - 1) begin
+            shift_receiver.key[i][c*CHUNK_W+:CHUNK_W] = sep_q[c*CHUNK_W+:CHUNK_W];
+          end else begin
+            from = i - k;
+            if (from < WIDE_KEYS) shift_receiver.key[i][c*CHUNK_W+:CHUNK_W] = base_q.key[from][c*CHUNK_W+:CHUNK_W];
           end
         end else begin
-          from = i - k;
-          if (from < WIDE_SLOTS) begin
-            shift_receiver.child[i] = rotate_sibling.child[from];
-            shift_receiver.result[i] = longer(rotate_sibling.result[from], rotate_sibling_span);
-          end
-        end
-      end
-    end else begin
-      from = k - 1;
-      if (from < WIDE_KEYS) shift_moved_key = rotate_over.key[from];
-      shift_donor.count = WIDE_COUNT_W'(n - k);
-      for (int i = 0; i < WIDE_KEYS; i++) begin
-        from = i + k;
-        if (from < WIDE_KEYS) shift_donor.key[i] = rotate_over.key[from];
-      end
-      for (int i = 0; i < WIDE_SLOTS; i++) begin
-        from = i + k;
-        if (from < WIDE_SLOTS) begin
-          shift_donor.child[i] = rotate_over.child[from];
-          shift_donor.result[i] = rotate_over.result[from];
-        end
-      end
-      for (int i = 0; i < WIDE_KEYS; i++) begin
-        if (i == s) shift_receiver.key[i] = rotate_separator;
-        else if (i > s && i - s - 1 < k - 1) begin
-          from = i - s - 1;
-          if (from < WIDE_KEYS) shift_receiver.key[i] = rotate_over.key[from];
-        end
-      end
-      for (int i = 0; i < WIDE_SLOTS; i++) begin
-        if (i <= s) shift_receiver.result[i] = longer(rotate_sibling.result[i], rotate_sibling_span);
-        else if (i - s - 1 < k) begin
-          from = i - s - 1;
-          if (from < WIDE_SLOTS) begin
-            shift_receiver.child[i] = rotate_over.child[from];
-            shift_receiver.result[i] = longer(rotate_over.result[from], rotate_donor_span);
+          from = i + k;
+          if (from < WIDE_KEYS) shift_donor.key[i][c*CHUNK_W+:CHUNK_W] = over_q.key[from][c*CHUNK_W+:CHUNK_W];
+          if (i == s) shift_receiver.key[i][c*CHUNK_W+:CHUNK_W] = sep_q[c*CHUNK_W+:CHUNK_W];
+          else if (i > s && i - s - 1 < k - 1) begin
+            from = i - s - 1;
+            if (from < WIDE_KEYS) shift_receiver.key[i][c*CHUNK_W+:CHUNK_W] = over_q.key[from][c*CHUNK_W+:CHUNK_W];
           end
         end
       end
     end
-    shift_receiver.count = WIDE_COUNT_W'(s + k);
+
+    // children
+    for (int i = 0; i < WIDE_SLOTS; i++) begin
+      to_right = rotate_ctl_q[CHILD_GROUP+i].to_right;
+      n = int'(rotate_ctl_q[CHILD_GROUP+i].over_count);
+      s = int'(rotate_ctl_q[CHILD_GROUP+i].base_count);
+      k = int'(rotate_ctl_q[CHILD_GROUP+i].amount);
+      if (to_right) begin
+        from = (i < k) ? n - k + 1 + i : i - k;
+        if (from < WIDE_SLOTS) shift_receiver.child[i] = (i < k) ? over_q.child[from] : base_q.child[from];
+      end else begin
+        from = i + k;
+        if (from < WIDE_SLOTS) shift_donor.child[i] = over_q.child[from];
+        from = i - s - 1;
+        if (i > s && i - s - 1 < k && from < WIDE_SLOTS) shift_receiver.child[i] = over_q.child[from];
+      end
+    end
+
+    // results, each moved one lengthened by the span it leaves
+    for (int i = 0; i < WIDE_SLOTS; i++) begin
+      to_right = rotate_ctl_q[RESULT_GROUP+i].to_right;
+      n = int'(rotate_ctl_q[RESULT_GROUP+i].over_count);
+      s = int'(rotate_ctl_q[RESULT_GROUP+i].base_count);
+      k = int'(rotate_ctl_q[RESULT_GROUP+i].amount);
+      if (to_right) begin
+        if (i < k) begin
+          from = n - k + 1 + i;
+          if (from < WIDE_SLOTS) shift_receiver.result[i] = longer(over_q.result[from], donor_span_q[i]);
+        end else begin
+          from = i - k;
+          if (from < WIDE_SLOTS) shift_receiver.result[i] = longer(base_q.result[from], base_span_q[i]);
+        end
+      end else begin
+        from = i + k;
+        if (from < WIDE_SLOTS) shift_donor.result[i] = over_q.result[from];
+        if (i <= s) shift_receiver.result[i] = longer(base_q.result[i], base_span_q[i]);
+        else if (i - s - 1 < k) begin
+          from = i - s - 1;
+          if (from < WIDE_SLOTS) shift_receiver.result[i] = longer(over_q.result[from], donor_span_q[i]);
+        end
+      end
+    end
   end
+
+  // the receiver stays on the path for a join or when the pass key's entry moved
+  wide_node_t shift_entry;
+  wide_node_t shift_push;
+  always_comb begin
+    logic swap;
+    shift_entry = rotate_ctl_q[0].swap ? shift_receiver : shift_donor;
+    shift_push = rotate_ctl_q[0].swap ? shift_donor : shift_receiver;
+    for (int i = 0; i < WIDE_KEYS; i++) begin
+      for (int c = 0; c < KEY_CHUNKS; c++) begin
+        swap = rotate_ctl_q[i*KEY_CHUNKS+c].swap;
+        shift_entry.key[i][c*CHUNK_W+:CHUNK_W] = swap ? shift_receiver.key[i][c*CHUNK_W+:CHUNK_W]
+                                                      : shift_donor.key[i][c*CHUNK_W+:CHUNK_W];
+        shift_push.key[i][c*CHUNK_W+:CHUNK_W] = swap ? shift_donor.key[i][c*CHUNK_W+:CHUNK_W]
+                                                     : shift_receiver.key[i][c*CHUNK_W+:CHUNK_W];
+      end
+    end
+    for (int i = 0; i < WIDE_SLOTS; i++) begin
+      swap = rotate_ctl_q[CHILD_GROUP+i].swap;
+      shift_entry.child[i] = swap ? shift_receiver.child[i] : shift_donor.child[i];
+      shift_push.child[i] = swap ? shift_donor.child[i] : shift_receiver.child[i];
+      swap = rotate_ctl_q[RESULT_GROUP+i].swap;
+      shift_entry.result[i] = swap ? shift_receiver.result[i] : shift_donor.result[i];
+      shift_push.result[i] = swap ? shift_donor.result[i] : shift_receiver.result[i];
+    end
+  end
+
+  // spans of the donor and the receiver, which meet at the moved key
+  logic [SPAN_W-1:0] donor_lo;
+  logic [SPAN_W-1:0] donor_hi;
+  logic [SPAN_W-1:0] receiver_lo;
+  logic [SPAN_W-1:0] receiver_hi;
+  always_comb begin
+    if (underflow_q && right_q) begin
+      donor_lo = {1'b0, shift_moved_key};
+      donor_hi = sib_hi_q;
+      receiver_lo = path_lo_q;
+      receiver_hi = {1'b0, shift_moved_key};
+    end else if (underflow_q) begin
+      donor_lo = sib_lo_q;
+      donor_hi = {1'b0, shift_moved_key};
+      receiver_lo = {1'b0, shift_moved_key};
+      receiver_hi = path_hi_q;
+    end else if (right_q) begin
+      donor_lo = path_lo_q;
+      donor_hi = {1'b0, shift_moved_key};
+      receiver_lo = {1'b0, shift_moved_key};
+      receiver_hi = sib_hi_q;
+    end else begin
+      donor_lo = {1'b0, shift_moved_key};
+      donor_hi = path_hi_q;
+      receiver_lo = sib_lo_q;
+      receiver_hi = {1'b0, shift_moved_key};
+    end
+  end
+
+  // results covered by the node's whole span leave it, each slot under its own copy of the prefix
+  function automatic wide_node_t lift_slots(input wide_node_t n, input span_cpl_t [WIDE_SLOTS-1:0] c,
+                                            output route_t lifted);
+    wide_node_t r;
+    route_t [31:0] pick;
+    r = n;
+    pick = '0;
+    for (int i = 0; i < WIDE_SLOTS; i++) begin
+      if (i <= n.count && n.result[i].valid && covers_span(n.result[i].length, c[i])) begin
+        pick[i] = n.result[i];
+        r.result[i] = '0;
+      end
+    end
+    for (int step = 1; step < 32; step = step * 2) begin
+      for (int i = 0; i + step < 32; i += 2 * step) pick[i] = longer(pick[i], pick[i+step]);
+    end
+    lifted = pick[0];
+    return r;
+  endfunction
 
   // whether the pass key's entry moved to the sibling, and its slot afterwards
   logic moved;
@@ -289,10 +458,7 @@ module bf_build_tree_shift
     else moved_idx = right_q ? over_idx_q : over_idx_q - amount_q;
   end
 
-  // the sibling's word from the probe
-  wide_node_t sibling;
   logic sibling_stale;
-  assign sibling = unpack_node(level_ret_word, family);
   assign sibling_stale = !level_ret_valid || (level_ret_addr != sib_expect_q);
 
   // a right sibling first, else the left one
@@ -332,6 +498,25 @@ module bf_build_tree_shift
   assign joinable = int'(sibling.count) + int'(path_node_q.count) + 1 <= max_keys(family);
   assign sibling_full = int'(sibling.count) >= max_keys(family);
 
+  // the parent takes the moved key, the sibling's address and both span results
+  wide_node_t link_parent;
+  always_comb begin
+    route_t lift_donor;
+    route_t lift_receiver;
+    lift_donor = rotate_ctl_q[0].swap ? lift_push_q : lift_entry_q;
+    lift_receiver = rotate_ctl_q[0].swap ? lift_entry_q : lift_push_q;
+    link_parent = parent_q;
+    link_parent.key[sep_slot_q] = moved_key_q;
+    link_parent.child[sib_idx_q] = sib_addr_q;
+    if (underflow_q) begin
+      link_parent.result[sib_idx_q] = longer(sib_span_q, lift_donor);
+      link_parent.result[slot_q] = lift_receiver;
+    end else begin
+      link_parent.result[slot_q] = longer(path_span_q, lift_donor);
+      link_parent.result[sib_idx_q] = lift_receiver;
+    end
+  end
+
   // sequencer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -360,7 +545,11 @@ module bf_build_tree_shift
           end
 
           H_SELECT: begin
-            state_q <= (has_right || has_left) ? H_PROBE : H_IDLE;
+            state_q <= (has_right || has_left) ? H_ASK : H_IDLE;
+          end
+
+          H_ASK: begin
+            state_q <= H_PROBE;
           end
 
           H_PROBE: begin
@@ -410,6 +599,10 @@ module bf_build_tree_shift
           end
 
           H_LIFT: begin
+            state_q <= H_PARENT;
+          end
+
+          H_PARENT: begin
             state_q <= H_LINK;
           end
 
@@ -429,6 +622,10 @@ module bf_build_tree_shift
       H_IDLE: begin
         if (split_shift_start) level_q <= split_shift_level;
         if (join_shift_start) level_q <= join_shift_level;
+        for (int g = 0; g < PLACES; g++) begin
+          if (split_shift_start) place_ctl_q[g].level <= split_shift_level;
+          if (join_shift_start) place_ctl_q[g].level <= join_shift_level;
+        end
       end
 
       H_START: begin
@@ -442,6 +639,10 @@ module bf_build_tree_shift
         slot_q <= parent_idx;
         parent_lo_q <= parent_lo;
         parent_hi_q <= parent_hi;
+        for (int g = 0; g < PLACES; g++) begin
+          place_ctl_q[g].family <= family;
+          place_ctl_q[g].under <= underflow_q;
+        end
       end
 
       H_SELECT: begin
@@ -470,12 +671,28 @@ module bf_build_tree_shift
       // half the difference moves, at least one entry
       H_CHECK: begin
         sib_q <= sibling;
+        over_q <= donor_source;
+        base_q <= base_source;
         sib_addr_q <= level_ret_addr;
         stale_q <= sibling_stale;
         joinable_q <= joinable;
         full_q <= sibling_full;
         fresh_q <= level_ret_fresh;
         amount_q <= underflow_q ? (sibling.count - path_node_q.count) >> 1 : (over_q.count - sibling.count) >> 1;
+      end
+
+      H_DECIDE: begin
+        for (int g = 0; g < ROTATE_GROUPS; g++) begin
+          rotate_ctl_q[g].to_right <= underflow_q ? !right_q : right_q;
+          rotate_ctl_q[g].swap <= underflow_q || moved;
+          rotate_ctl_q[g].amount <= amount_q;
+          rotate_ctl_q[g].over_count <= over_q.count;
+          rotate_ctl_q[g].base_count <= base_q.count;
+        end
+        for (int i = 0; i < WIDE_SLOTS; i++) begin
+          donor_span_q[i] <= underflow_q ? sib_span_q : path_span_q;
+          base_span_q[i] <= underflow_q ? path_span_q : sib_span_q;
+        end
       end
 
       H_REPLACE: begin
@@ -487,51 +704,40 @@ module bf_build_tree_shift
       end
 
       H_ROTATE: begin
-        donor_q <= shift_donor;
-        receiver_q <= shift_receiver;
+        entry_q <= shift_entry;
+        push_q <= shift_push;
         moved_key_q <= shift_moved_key;
-        if (underflow_q && right_q) begin
-          donor_lo_q <= {1'b0, shift_moved_key};
-          donor_hi_q <= sib_hi_q;
-          receiver_lo_q <= path_lo_q;
-          receiver_hi_q <= {1'b0, shift_moved_key};
-        end else if (underflow_q) begin
-          donor_lo_q <= sib_lo_q;
-          donor_hi_q <= {1'b0, shift_moved_key};
-          receiver_lo_q <= {1'b0, shift_moved_key};
-          receiver_hi_q <= path_hi_q;
-        end else if (right_q) begin
-          donor_lo_q <= path_lo_q;
-          donor_hi_q <= {1'b0, shift_moved_key};
-          receiver_lo_q <= {1'b0, shift_moved_key};
-          receiver_hi_q <= sib_hi_q;
-        end else begin
-          donor_lo_q <= {1'b0, shift_moved_key};
-          donor_hi_q <= path_hi_q;
-          receiver_lo_q <= sib_lo_q;
-          receiver_hi_q <= {1'b0, shift_moved_key};
-        end
+        entry_lo_q <= rotate_ctl_q[0].swap ? receiver_lo : donor_lo;
+        entry_hi_q <= rotate_ctl_q[0].swap ? receiver_hi : donor_hi;
+        push_lo_q <= rotate_ctl_q[0].swap ? donor_lo : receiver_lo;
+        push_hi_q <= rotate_ctl_q[0].swap ? donor_hi : receiver_hi;
       end
 
       H_DIFF: begin
-        donor_diff_q <= span_diff(donor_lo_q, donor_hi_q, family);
-        receiver_diff_q <= span_diff(receiver_lo_q, receiver_hi_q, family);
+        entry_diff_q <= span_diff(entry_lo_q, entry_hi_q, family);
+        push_diff_q <= span_diff(push_lo_q, push_hi_q, family);
       end
 
       H_CPL: begin
-        donor_cpl_q <= span_length(donor_diff_q);
-        receiver_cpl_q <= span_length(receiver_diff_q);
+        for (int i = 0; i < WIDE_SLOTS; i++) begin
+          entry_cpl_q[i] <= span_length(entry_diff_q);
+          push_cpl_q[i] <= span_length(push_diff_q);
+        end
       end
 
       H_LIFT: begin
-        route_t lifted_donor;
-        route_t lifted_receiver;
-        donor_q <= lift_clear(donor_q, donor_cpl_q, lifted_donor);
-        receiver_q <= lift_clear(receiver_q, receiver_cpl_q, lifted_receiver);
-        lift_donor_q <= lifted_donor;
-        lift_receiver_q <= lifted_receiver;
+        route_t lifted_entry;
+        route_t lifted_push;
+        entry_q <= lift_slots(entry_q, entry_cpl_q, lifted_entry);
+        push_q <= lift_slots(push_q, push_cpl_q, lifted_push);
+        lift_entry_q <= lifted_entry;
+        lift_push_q <= lifted_push;
         moved_q <= moved;
         path_idx_q <= moved_idx;
+      end
+
+      H_PARENT: begin
+        link_parent_q <= link_parent;
       end
 
       default: ;
@@ -539,12 +745,11 @@ module bf_build_tree_shift
   end
 
   // probe requests
-  assign shift_path_probe = (state_q == H_SELECT) && (has_right || has_left);
+  // The key is taken from sib_key_q a cycle after the sibling is chosen, so the output comes
+  // straight from a register.
+  assign shift_path_probe = state_q == H_ASK;
   assign shift_path_drain = (state_q == H_DECIDE) && stale_q && !drained_q;
-  always_comb begin
-    shift_path_probe_key = sib_key_q;
-    if (state_q == H_SELECT) shift_path_probe_key = has_right ? parent_q.key[sep_slot] : parent_q.key[sep_slot] - 1'b1;
-  end
+  assign shift_path_probe_key = sib_key_q;
 
   // outcome
   always_comb begin
@@ -593,61 +798,33 @@ module bf_build_tree_shift
   assign shift_join_parent = parent_q;
   assign shift_join_path_slot = slot_q;
 
-  // the parent takes the moved key and both span results, the path keeps the node that holds the key
+  // link writes
+  // Only the valid bits wait for the write queue. The engine reads the other fields only beside a
+  // valid bit, and the full flag would otherwise reach every bit of the three nodes.
   always_comb begin
-    shift_path_entry = '{default: '0};
-    shift_path_parent = '{default: '0};
-    shift_wq_push = '{default: '0};
-    if (link_go) begin
-      shift_path_parent.valid = 1'b1;
-      shift_path_parent.level = parent;
-      shift_path_parent.node = parent_q;
-      shift_path_parent.node.key[sep_slot_q] = moved_key_q;
-      shift_path_parent.node.child[sib_idx_q] = sib_addr_q;
-      if (underflow_q) begin
-        shift_path_parent.node.result[sib_idx_q] = longer(sib_span_q, lift_donor_q);
-        shift_path_parent.node.result[slot_q] = lift_receiver_q;
-      end else begin
-        shift_path_parent.node.result[slot_q] = longer(path_span_q, lift_donor_q);
-        shift_path_parent.node.result[sib_idx_q] = lift_receiver_q;
-      end
+    shift_path_parent.valid = link_go;
+    shift_path_parent.level = parent;
+    shift_path_parent.idx_en = !underflow_q && moved_q;
+    shift_path_parent.node = link_parent_q;
+    shift_path_parent.idx = sib_idx_q;
 
-      shift_path_entry.valid = 1'b1;
-      shift_path_entry.level = level_q;
-      shift_path_entry.enter = 1'b1;
-      shift_path_entry.span_en = 1'b1;
-      if (underflow_q || moved_q) begin
-        shift_path_entry.node = receiver_q;
-        shift_path_entry.lo = receiver_lo_q;
-        shift_path_entry.hi = receiver_hi_q;
-        shift_path_entry.cpl = receiver_cpl_q;
-      end else begin
-        shift_path_entry.node = donor_q;
-        shift_path_entry.lo = donor_lo_q;
-        shift_path_entry.hi = donor_hi_q;
-        shift_path_entry.cpl = donor_cpl_q;
-      end
-      if (!underflow_q) begin
-        shift_path_entry.idx_en = 1'b1;
-        shift_path_entry.idx = path_idx_q;
-        if (moved_q) begin
-          shift_path_entry.addr_en = 1'b1;
-          shift_path_entry.addr = sib_addr_q;
-          shift_path_parent.idx_en = 1'b1;
-          shift_path_parent.idx = sib_idx_q;
-        end
-      end
+    shift_path_entry.valid = link_go;
+    shift_path_entry.level = level_q;
+    shift_path_entry.enter = 1'b1;
+    shift_path_entry.addr_en = !underflow_q && moved_q;
+    shift_path_entry.span_en = 1'b1;
+    shift_path_entry.idx_en = !underflow_q;
+    shift_path_entry.node = entry_q;
+    shift_path_entry.addr = sib_addr_q;
+    shift_path_entry.lo = entry_lo_q;
+    shift_path_entry.hi = entry_hi_q;
+    shift_path_entry.cpl = entry_cpl_q[0];
+    shift_path_entry.idx = path_idx_q;
 
-      shift_wq_push.valid = 1'b1;
-      shift_wq_push.level = level_q;
-      if (underflow_q) begin
-        shift_wq_push.addr = sib_addr_q;
-        shift_wq_push.node = donor_q;
-      end else begin
-        shift_wq_push.addr = moved_q ? path_addr_q : sib_addr_q;
-        shift_wq_push.node = moved_q ? donor_q : receiver_q;
-      end
-    end
+    shift_wq_push.valid = link_go;
+    shift_wq_push.level = level_q;
+    shift_wq_push.addr = (!underflow_q && moved_q) ? path_addr_q : sib_addr_q;
+    shift_wq_push.node = push_q;
   end
 
 endmodule

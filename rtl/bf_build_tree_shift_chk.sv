@@ -8,7 +8,9 @@ module bf_build_tree_shift_chk
   input logic idle,
   input logic done,
   input logic probe_request,
-  input logic probe_done
+  input logic probe_done,
+  input logic copies_agree,
+  input logic copies_match
 );
 
 `ifndef SYNTHESIS
@@ -27,6 +29,11 @@ module bf_build_tree_shift_chk
   end
   a_probe_once: assert property (@(posedge clk) disable iff (!rst_n) probe_request |-> !open_q);
 
+  // The control copies agree, and hold their sources' values, where the shift reads them. The
+  // random start state of the unit tests parts them until their first load.
+  a_copies_agree: assert property (@(posedge clk) disable iff (!rst_n) copies_agree);
+  a_copies_match: assert property (@(posedge clk) disable iff (!rst_n) copies_match);
+
 `endif
 
 endmodule
@@ -39,5 +46,14 @@ bind bf_build_tree_shift bf_build_tree_shift_chk u_chk (
   .idle(state_q == H_IDLE),
   .done(shift_units_done),
   .probe_request(shift_path_probe || shift_path_drain),
-  .probe_done(path_shift_probe_done)
+  .probe_done(path_shift_probe_done),
+  .copies_agree(((state_q != H_ROTATE) || ((place_ctl_q === {PLACES{place_ctl_q[0]}})
+    && (rotate_ctl_q === {ROTATE_GROUPS{rotate_ctl_q[0]}})
+    && (donor_span_q === {WIDE_SLOTS{donor_span_q[0]}}) && (base_span_q === {WIDE_SLOTS{base_span_q[0]}})))
+    && ((state_q != H_LIFT) || ((entry_cpl_q === {WIDE_SLOTS{entry_cpl_q[0]}})
+    && (push_cpl_q === {WIDE_SLOTS{push_cpl_q[0]}})))),
+  .copies_match(((state_q != H_CHECK) || (place_ctl_q[0].family === seq_shift_family))
+    && ((state_q != H_ROTATE) || ((place_ctl_q[0].level === level_q) && (place_ctl_q[0].under === underflow_q)
+    && (rotate_ctl_q[0].amount === amount_q) && (rotate_ctl_q[0].swap === (underflow_q || moved))
+    && (rotate_ctl_q[0].to_right === (underflow_q ^ right_q)))))
 );
