@@ -144,6 +144,7 @@ module bf_build_tree
   logic [PTR_W-1:0] path_wq_root_addr;
   logic path_wq_family;
   logic [LEVELS-1:0] wq_units_full;
+  logic [LEVELS-1:0] wq_units_near_full;
   logic [LEVELS-1:0] wq_path_empty;
   logic path_seq_root_touched;
   logic shift_path_probe;
@@ -423,7 +424,7 @@ module bf_build_tree
     .split_path_entry(split_path_entry),
     .split_path_parent(split_path_parent),
     .split_wq_push(split_wq_push),
-    .wq_units_full(wq_units_full)
+    .wq_units_near_full(wq_units_near_full)
   );
 
   // sibling probe and shift
@@ -533,6 +534,7 @@ module bf_build_tree
     .path_units_addr(path_units_addr),
     .units_wq_push(units_wq_push),
     .wq_units_full(wq_units_full),
+    .wq_units_near_full(wq_units_near_full),
     .wq_path_empty(wq_path_empty),
     .write(write),
     .write_done(write_done),

@@ -45,7 +45,7 @@ module bf_build_tree_split
   output path_write_t split_path_entry,
   output path_parent_t split_path_parent,
   output node_push_t split_wq_push,
-  input  logic [LEVELS-1:0] wq_units_full
+  input  logic [LEVELS-1:0] wq_units_near_full
 );
 
   typedef enum logic [4:0] {
@@ -96,6 +96,8 @@ module bf_build_tree_split
   span_diff_t right_diff_q;
   span_cpl_t left_cpl_q;
   span_cpl_t right_cpl_q;
+  logic [WIDE_SLOTS-1:0] left_cover_q;
+  logic [WIDE_SLOTS-1:0] right_cover_q;
   route_t lift_left_q;
   route_t lift_right_q;
   logic go_right_q;
@@ -109,6 +111,7 @@ module bf_build_tree_split
   logic [2:0][SPAN_W-1:0] tri_hi_q;
   span_diff_t [2:0] tri_diff_q;
   span_cpl_t [2:0] tri_cpl_q;
+  logic [2:0][WIDE_SLOTS-1:0] tri_cover_q;
   route_t [2:0] tri_lift_q;
   logic [KEY_W-1:0] tri_sep_first_q;
   logic [KEY_W-1:0] tri_sep_second_q;
@@ -126,6 +129,7 @@ module bf_build_tree_split
   logic [LEVEL_W-1:0] leaf_level;
   logic [LEVEL_W-1:0] top_pool_level;
   logic [LEVEL_W-1:0] half_level;
+  logic [LEVEL_W-1:0] half_level_q;
   logic [LEVEL_W-1:0] parent;
 
   assign family = seq_split_family;
@@ -135,8 +139,16 @@ module bf_build_tree_split
   assign half_level = (split_level_q == '0) ? top_pool_level - 1'b1 : split_level_q;
   assign parent = parent_level(split_level_q, height);
 
+  // A push is decided on the queue flags of the cycle before, which the queue raises at one entry
+  // from full. The queue takes at most one push a cycle, so the entry is still free on the push.
+  logic [LEVELS-1:0] near_full_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) near_full_q <= '0;
+    else near_full_q <= wq_units_near_full;
+  end
+
   // entries of the split level, the level that takes the new half and the parent
-  logic level_wq_full;
+  logic level_wq_near_full;
   logic level_alloc_valid;
   logic level_alloc_ok;
   logic [PTR_W-1:0] level_alloc_index;
@@ -144,14 +156,14 @@ module bf_build_tree_split
   logic [SPAN_W-1:0] level_lo;
   logic [SPAN_W-1:0] level_hi;
   logic [PTR_W-1:0] level_addr;
-  logic half_wq_full;
+  logic half_wq_near_full;
   logic half_alloc_valid;
   logic half_alloc_ok;
   logic [PTR_W-1:0] half_alloc_index;
   wide_node_t parent_node;
   logic [SLOT_IDX_W-1:0] parent_idx;
   always_comb begin
-    level_wq_full = wq_units_full[level_index(split_level_q)];
+    level_wq_near_full = near_full_q[level_index(split_level_q)];
     level_alloc_valid = alloc_valid[level_index(split_level_q)];
     level_alloc_ok = alloc_ok[level_index(split_level_q)];
     level_alloc_index = alloc_index[level_index(split_level_q)];
@@ -159,10 +171,10 @@ module bf_build_tree_split
     level_lo = path_units_lo[level_index(split_level_q)];
     level_hi = path_units_hi[level_index(split_level_q)];
     level_addr = path_units_addr[level_index(split_level_q)];
-    half_wq_full = wq_units_full[level_index(half_level)];
-    half_alloc_valid = alloc_valid[level_index(half_level)];
-    half_alloc_ok = alloc_ok[level_index(half_level)];
-    half_alloc_index = alloc_index[level_index(half_level)];
+    half_wq_near_full = near_full_q[level_index(half_level_q)];
+    half_alloc_valid = alloc_valid[level_index(half_level_q)];
+    half_alloc_ok = alloc_ok[level_index(half_level_q)];
+    half_alloc_index = alloc_index[level_index(half_level_q)];
     parent_node = path_units_node[level_index(parent)];
     parent_idx = path_units_idx[level_index(parent)];
   end
@@ -229,8 +241,8 @@ module bf_build_tree_split
   logic link_push;
   logic tri_push;
   logic [1:0] tri_out;
-  assign link_push = (state_q == I_SPLIT_LINK) && !half_wq_full;
-  assign tri_push = ((state_q == I_TRI_LINK) || (state_q == I_TRI_PUSH)) && !level_wq_full;
+  assign link_push = (state_q == I_SPLIT_LINK) && !half_wq_near_full;
+  assign tri_push = ((state_q == I_TRI_LINK) || (state_q == I_TRI_PUSH)) && !level_wq_near_full;
   assign tri_out = (state_q == I_TRI_LINK) ? tri_out_first_q : tri_out_second_q;
 
   // the node of the three that holds the key, and the one pushed to the write queue
@@ -251,6 +263,37 @@ module bf_build_tree_split
     tri_out_node = tri_node_q[(tri_out < 2'd3) ? tri_out : 2'd2];
     tri_out_addr = tri_addr_q[(tri_out < 2'd3) ? tri_out : 2'd2];
   end
+
+  // The slots whose result covers the node's span are found a cycle ahead of the lift, because
+  // the compare and the longest-result tree together missed the cycle in the three-way split.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [WIDE_SLOTS-1:0] cover_mask(input wide_node_t n, input span_cpl_t c);
+    logic [WIDE_SLOTS-1:0] mask;
+    for (int i = 0; i < WIDE_SLOTS; i++) begin
+      mask[i] = (i <= n.count) && n.result[i].valid && covers_span(n.result[i].length, c);
+    end
+    return mask;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic wide_node_t lift_masked(input wide_node_t n, input logic [WIDE_SLOTS-1:0] mask,
+                                             output route_t lifted);
+    wide_node_t r;
+    route_t [31:0] pick;
+    r = n;
+    pick = '0;
+    for (int i = 0; i < WIDE_SLOTS; i++) begin
+      if (mask[i]) begin
+        pick[i] = n.result[i];
+        r.result[i] = '0;
+      end
+    end
+    for (int step = 1; step < 32; step = step * 2) begin
+      for (int i = 0; i + step < 32; i += 2 * step) pick[i] = longer(pick[i], pick[i+step]);
+    end
+    lifted = pick[0];
+    return r;
+  endfunction
 
   logic fits;
   assign fits = int'(over_q.count) <= max_keys(family);
@@ -306,7 +349,7 @@ module bf_build_tree_split
                 state_q <= I_IDLE;
               end else if (split_first_q) begin
                 split_first_q <= 1'b0;
-                alloc_q[half_level] <= 1'b1;
+                alloc_q[half_level_q] <= 1'b1;
               end else begin
                 state_q <= I_SPLIT_FORM;
               end
@@ -330,7 +373,7 @@ module bf_build_tree_split
           end
 
           I_SPLIT_LINK: begin
-            if (!half_wq_full) state_q <= (split_level_q == '0) ? I_IDLE : I_FIT;
+            if (!half_wq_near_full) state_q <= (split_level_q == '0) ? I_IDLE : I_FIT;
           end
 
           I_TRI_START: begin
@@ -406,6 +449,7 @@ module bf_build_tree_split
 
       // the node's bounds, address and parent hold still until the link
       I_SPLIT_GO, I_TRI_START: begin
+        half_level_q <= half_level;
         tri_sib_addr_q <= shift_units_sibling_addr;
         split_lo_q <= level_lo;
         split_hi_q <= level_hi;
@@ -432,8 +476,8 @@ module bf_build_tree_split
         wide_node_t right;
         left = split_left(over_q, family);
         right = split_right(over_q, family);
-        left.leaf = half_level == LEAF_LEVEL;
-        left.height = HEIGHT_W'(LEAF_LEVEL - half_level);
+        left.leaf = half_level_q == LEAF_LEVEL;
+        left.height = HEIGHT_W'(LEAF_LEVEL - half_level_q);
         right.leaf = left.leaf;
         right.height = left.height;
         left_q <= left;
@@ -452,19 +496,21 @@ module bf_build_tree_split
       I_SPLIT_CPL: begin
         left_cpl_q <= span_length(left_diff_q);
         right_cpl_q <= span_length(right_diff_q);
+        left_cover_q <= cover_mask(left_q, span_length(left_diff_q));
+        right_cover_q <= cover_mask(right_q, span_length(right_diff_q));
       end
 
       I_SPLIT_LIFT: begin
         route_t lifted_left;
         route_t lifted_right;
-        left_q <= lift_clear(left_q, left_cpl_q, lifted_left);
-        right_q <= lift_clear(right_q, right_cpl_q, lifted_right);
+        left_q <= lift_masked(left_q, left_cover_q, lifted_left);
+        right_q <= lift_masked(right_q, right_cover_q, lifted_right);
         lift_left_q <= lifted_left;
         lift_right_q <= lifted_right;
       end
 
       I_SPLIT_LINK: begin
-        if (!half_wq_full && (split_level_q != '0)) begin
+        if (!half_wq_near_full && (split_level_q != '0)) begin
           over_q <= link_parent;
           over_idx_q <= parent_idx_q + SLOT_IDX_W'(go_right_q);
           split_level_q <= parent;
@@ -519,13 +565,16 @@ module bf_build_tree_split
       end
 
       I_TRI_CPL: begin
-        for (int i = 0; i < 3; i++) tri_cpl_q[i] <= span_length(tri_diff_q[i]);
+        for (int i = 0; i < 3; i++) begin
+          tri_cpl_q[i] <= span_length(tri_diff_q[i]);
+          tri_cover_q[i] <= cover_mask(tri_node_q[i], span_length(tri_diff_q[i]));
+        end
       end
 
       I_TRI_LIFT: begin
         for (int i = 0; i < 3; i++) begin
           route_t lifted;
-          tri_node_q[i] <= lift_clear(tri_node_q[i], tri_cpl_q[i], lifted);
+          tri_node_q[i] <= lift_masked(tri_node_q[i], tri_cover_q[i], lifted);
           tri_lift_q[i] <= lifted;
         end
       end
@@ -548,7 +597,7 @@ module bf_build_tree_split
   // results
   assign split_seq_done = ((state_q == I_FIT) && fits)
       || ((state_q == I_SHIFT) && shift_units_done && (shift_units_outcome == SIB_SHIFTED))
-      || ((state_q == I_SPLIT_LINK) && !half_wq_full && (split_level_q == '0));
+      || ((state_q == I_SPLIT_LINK) && !half_wq_near_full && (split_level_q == '0));
 
   always_comb begin
     split_seq_fail = 1'b0;
@@ -586,7 +635,7 @@ module bf_build_tree_split
     end
     if (link_push) begin
       split_path_entry.valid = 1'b1;
-      split_path_entry.level = half_level;
+      split_path_entry.level = half_level_q;
       split_path_entry.enter = 1'b1;
       split_path_entry.addr_en = 1'b1;
       split_path_entry.span_en = 1'b1;
@@ -619,7 +668,7 @@ module bf_build_tree_split
         split_path_parent.idx = SLOT_IDX_W'(go_right_q);
       end
       split_wq_push.valid = 1'b1;
-      split_wq_push.level = half_level;
+      split_wq_push.level = half_level_q;
       split_wq_push.addr = go_right_q ? left_addr_q : right_addr_q;
       split_wq_push.node = go_right_q ? left_q : right_q;
     end

@@ -9,6 +9,7 @@ module bf_build_tree_wq_level
   input  logic [PTR_W-1:0] push_addr,
   input  node_t push_word,
   output logic full,
+  output logic near_full,
   output logic empty,
   output node_write_t write,
   input  logic write_done,
@@ -28,6 +29,7 @@ module bf_build_tree_wq_level
   logic [IDX_W:0] count_q;
 
   assign full = count_q == (IDX_W + 1)'(WQ_DEPTH);
+  assign near_full = count_q >= (IDX_W + 1)'(WQ_DEPTH - 1);
   assign empty = count_q == '0;
 
   // a write may start only outside a hold, and once started it stays until the bank takes it
