@@ -6,6 +6,7 @@ module bf_build_tree_wq_chk
   input logic rst_n,
   input logic push,
   input logic full,
+  input logic near_full,
   input logic empty,
   input logic write_done,
   input logic [WQ_DEPTH-1:0] find_select,
@@ -17,6 +18,9 @@ module bf_build_tree_wq_chk
   // a pushed node is never dropped, and only a pending write completes
   a_push_room: assert property (@(posedge clk) disable iff (!rst_n) push |-> !full);
   a_done_pending: assert property (@(posedge clk) disable iff (!rst_n) write_done |-> !empty);
+
+  // the split pushes on the near-full flag of the cycle before, so a clear flag must leave room a cycle on
+  a_near_full_room: assert property (@(posedge clk) disable iff (!rst_n) !near_full |=> !full);
 
   // a word matched to a probe return is read a cycle later, so it must not be replaced in between
   a_select_one: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(find_select));
@@ -33,6 +37,7 @@ bind bf_build_tree_wq_level bf_build_tree_wq_chk u_chk (
   .rst_n(rst_n),
   .push(push),
   .full(full),
+  .near_full(near_full),
   .empty(empty),
   .write_done(write_done),
   .find_select(find_select),
