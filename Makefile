@@ -121,7 +121,7 @@ capacity:
 # in pnr/
 # The route engine is too large to lay out whole beside the other work, so its parts are units of
 # their own and the glue in bf_build_tree.sv is not laid out.
-ENGINE_PARTS = fresh merge wq_level slot sep join tri shift path split
+ENGINE_PARTS = fresh merge wq_level wq slot sep join tri shift path split
 PNR_UNITS ?= bf_key bf_nh bf_tree bf_csr bf_csr_frame bf_host bf_sort bf_tpc bf_mem bf_build bf_acl \
   $(addprefix bf_build_tree_,$(ENGINE_PARTS))
 
