@@ -23,17 +23,20 @@ module bf_build_tree_wq
 );
 
   // a node leaving the path takes its level's queue, otherwise the cached node goes
+  // Both words are packed before the choice, so the late push select only steers packed bits.
   logic [LEVELS-1:0] push;
   logic [LEVELS-1:0][PTR_W-1:0] push_addr;
   node_t push_word [LEVELS];
+  node_t unit_word;
+  assign unit_word = pack_node(units_wq_push.node, seq_wq_family);
   for (genvar j = 0; j < LEVELS; j++) begin : g_push
     logic unit_push;
-    wide_node_t node;
+    node_t path_word;
     assign unit_push = units_wq_push.valid && (int'(units_wq_push.level) == j);
-    assign node = unit_push ? units_wq_push.node : path_units_node[j];
+    assign path_word = pack_node(path_units_node[j], path_wq_family);
     assign push[j] = path_wq_push[j] || unit_push;
     assign push_addr[j] = unit_push ? units_wq_push.addr : ((j == 0) ? path_wq_root_addr : path_units_addr[j]);
-    assign push_word[j] = pack_node(node, unit_push ? seq_wq_family : path_wq_family);
+    assign push_word[j] = unit_push ? unit_word : path_word;
   end
 
   // A level writes only once every deeper level has written. A word in the banks then never points
