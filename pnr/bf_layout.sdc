@@ -38,8 +38,11 @@ set registered_inputs {
     shift_units_separator* shift_units_path_span_result* shift_join_*}
   bf_build_tree_wq {seq_wq_family path_wq_family path_units_*}
 }
+# bf_build_tree joins the write queues' probe match straight to match_q of bf_build_tree_path,
+# which loads it under the probe return's valid.
 set registered_outputs {
   bf_key {key_build_overlap_src* key_build_overlap_dst*}
+  bf_build_tree_wq {wq_path_match*}
 }
 
 # The word and uncorrectable fields of bf_tree's probe returns are wires from the node words,
