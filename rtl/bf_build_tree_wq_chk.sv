@@ -10,6 +10,7 @@ module bf_build_tree_wq_chk
   input logic empty,
   input logic write_done,
   input logic [WQ_DEPTH-1:0] find_select,
+  input logic [WQ_DEPTH-1:0] found,
   input node_t [WQ_DEPTH-1:0] word
 );
 
@@ -24,6 +25,9 @@ module bf_build_tree_wq_chk
 
   // a word matched to a probe return is read a cycle later, so it must not be replaced in between
   a_select_one: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(find_select));
+
+  // the level returns the word of its own copy of the match, which must be the path's select
+  a_select_found: assert property (@(posedge clk) disable iff (!rst_n) find_select != '0 |-> find_select == found);
   for (genvar s = 0; s < WQ_DEPTH; s++) begin : g_slot
     a_select_stable: assert property (@(posedge clk) disable iff (!rst_n) find_select[s] |-> $stable(word[s]));
   end
@@ -41,5 +45,6 @@ bind bf_build_tree_wq_level bf_build_tree_wq_chk u_chk (
   .empty(empty),
   .write_done(write_done),
   .find_select(find_select),
+  .found(found_q),
   .word(word_q)
 );
