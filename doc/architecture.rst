@@ -163,7 +163,7 @@ Changed nodes reach the banks through one write queue a level, and the queues dr
 
 A node allocated in the open batch is written in place, and every other node is copied first. The engine learns which is which from three places. A node on the path cache carries a flag, set when the engine allocates the node or when the node's probe return says it is new. Nodes in the write queues are new by construction, since only such nodes are written. A probe return is looked up in a bit RAM of its pool level (bf_build_tree_fresh), which holds a bit for every node of the level in words of 32 bits behind the RAM wrapper. The lookup is made in the cycle the return arrives, and its answer is registered beside the returned address two cycles later, when the walk and the sibling probes read it. An allocation sets its node's bit by a read and a write of the word, and a probe lookup takes the port first. The pool gives up its log of the batch's allocations at retirement, after a commit and after an abort alike, and each entry clears its whole word. That is exact because every bit still set then belongs to the batch being retired. No counter or tag is kept, so nothing wraps. The RAM is not reset. A node is reached by a probe only after some batch has allocated it, and its bit has been set and cleared since, so a bit read by a probe is never an initial value.
 
-The path cache and the write queues are built from registers, because each is searched as a whole in one cycle. The path cache holds one working node a level, 1,925 bits each (the node in its wide form of 1,763 bits, with its address, bounds, span length and slot), 11,550 bits in all. Each write queue holds four node words with their addresses, 5,444 bits a level and 32,664 bits for the six levels in the default build (4,932 and 29,592 in the minimal build, whose node word has 1,216 bits).
+The path cache and the write queues are built from registers, because each is searched as a whole in one cycle. The path cache holds one working node a level, 1,925 bits each (the node in its wide form of 1,763 bits, with its address, bounds, span length and slot), 11,550 bits in all. Each write queue holds four node words with their addresses and a copy of the head word, 6,788 bits a level and 40,728 bits for the six levels in the default build (6,148 and 36,888 in the minimal build, whose node word has 1,216 bits).
 
 ==================== ==================================================================================
 Unit                 Contents
@@ -184,7 +184,7 @@ The sequencer starts a unit with a pulse and waits for its done pulse. Units cha
 Every unit meets the clock with its ports budgeted as the chip's units are, so a unit drives its outputs from registers or from a few gates behind them. The longer steps are spread over cycles:
 
 * The walk takes three cycles a level (load, key compares, child index) and starts on a level as soon as that level's probe return is in, so the upper levels are walked while the lower ones are still being read.
-* A probe return is compared with the addresses in its level's write queue in the cycle it arrives, and the queued word is taken in the next cycle. No node is queued while a probe is being answered, so the word cannot change in between.
+* A probe return is compared with the addresses in its level's write queue in the cycle it arrives, and the queued word is taken in the next cycle. No node is queued while a probe is being answered, so the word cannot change in between. Each entry marks at its push whether it is the newest for its address, so the compare does not need the head pointer, and the level takes the word by its own copy of the match. A write is offered a cycle after the head word is copied into a register, and a split pushes only when the level's near-full flag was clear in the cycle before.
 * The slot pass is a four-stage pipeline (fetch, bound compares, placement rule, cache write) that takes one level a cycle.
 * The common prefix length of a span takes two cycles: the bits in which its first and last address differ, then the count of equal leading bits.
 * A split, shift or join copies the node, its bounds and its parent into its own registers before it works on them. The three-way split merges the two nodes in key order in one cycle and cuts the three parts in the next.

@@ -23,9 +23,9 @@ Every bin is hit. ``dv/coverage/bins.py`` over the logs of the last run of ``.ci
 Deliberate test bugs that survive
 ---------------------------------
 
-Three survivors are neither killed nor proved equivalent (59, 70 and 76), where the requirements allow at most two to be waived.
+Two survivors are neither killed nor proved equivalent (59 and 70), which the requirements allow to be waived. Both change only what the specification leaves free (the installer's victim order and the route engine's cycles a route), so no test on stated behaviour can kill them.
 
-All three change only what the specification leaves free (the installer's victim order and the route engine's cycles a route), so no test on stated behaviour can kill them, and the limit of two is missed by one.
+Row 76 is now killed by ``unit_build_tree``, since the sibling shift takes its probe key from a register (``sib_key_q``): on the changed line the separator case fails its check that the root is lowered to height 3 (``make mutants``).
 
 Rows 104 to 108 bring back rows 6, 20, 25, 29 and 66, which had left the table, with the same fault on the line that now does the same job. All five are killed by the tests in their rows (``mutants/run.sh`` on a table of those five rows). Rows 6, 20 and 29 (the FIFO's output buffer reset, its flush of the half register and the clear of the half register) and row 25 (the uncorrectable flag of a node read in bf_mem) left the table in commit b3cc07e, after commit cdcc849 registered the FIFO's push and moved the memory's error flags one stage later. The lines of rows 6 and 29 had only moved, to places whose text also stands on other lines of the file, so the apply step took them as gone. Row 66 (the index of the right node's keys in the leaf merge) left in commit c64302f, after commit 45ec852 put a bound in front of the index on the same line, and row 97 was drawn on that file in its place. The fault of row 66 is now applied to the third minus of that line (operator ``minus_to_plus@3``), because the first one belongs to the new bound. The text of rows 7, 31, 36, 74 and 77 was rewritten to follow their changed lines with the same fault, and row 49 was given ``unit_host_full`` in place of ``unit_host``. Every other change to the table moved a row to its new line or its renamed file.
 
@@ -38,11 +38,10 @@ Rows 109 to 115 were written by hand for the ACL record copy and the installers'
 - mutant ``48``: proved equivalent by eqy (``mutants/equiv/48.eqy``), because the host lookup's widened VRF select is truncated to the VRF index width, as in mutant 27.
 - mutant ``58``: proved equivalent with the equivalence commands of Yosys (``mutants/equiv/58.ys``) at small parameters, because the walk flags that the installer loads one cycle early are only read in S_WALK_DECIDE, and the row they come from cannot change in the cycle that leaves S_WALK_READ. eqy cannot prove it, since each of its partitions takes the row registers as free inputs. The proof shows that the two copies never diverge after three equal cycles and that the first three cycles out of reset are equal.
 - mutant ``59``: the installer's victim slot no longer advances after a placement decision, only after a walk step, so the random walk picks other victims. Every check of ``unit_cuckoo`` still passes, and the fill case still reaches 80 % with no bound failure. The specification leaves the victim order free, since software sees only whether a route was placed within the search bound (failure reason 7), so no check can fail on it. A fixed order would give software nothing and was not added to the specification.
-- mutant ``70``: the route engine no longer leaves out an op's own inserts before the first delete of a batch, and runs them. The trees, results and engine events of ``unit_build_tree`` are unchanged, and the rate case takes 108 instead of 94 cycles a route, still within the 146 cycles a route of the requirement's update rate. This rests on reading the RTL and the test's results. As for mutant 76, only time changes.
+- mutant ``70``: the route engine no longer leaves out an op's own inserts before the first delete of a batch, and runs them. The trees, results and engine events of ``unit_build_tree`` are unchanged, and the rate case took 108 instead of 94 cycles a route when this was measured, before the write queues and the sibling shift took their register stages, still within the 146 cycles a route of the requirement's update rate. This rests on reading the RTL and the test's results. Only time changes. The specification bounds the update rate only for a whole batch, by the requirement's 1,024 random routes in 150,000 cycles (``BATCH_CYCLES``), which this meets. The time of one route is not seen at the ports and depends on the tree it meets, and a tighter batch bound could only be taken from the design's own figure, so neither was added.
 - mutant ``71``: proved equivalent in four parts (``mutants/equiv/71.sby`` and ``mutants/equiv/71_key.ys``). The run-pass flag that comes out of reset set only changes the key given to the path, slot, separator and split until the first batch begin. The ``guarantee`` task proves of bf_build that no op reaches the route engine before then, the ``quiet`` task proves that the clean engine stays idle with every unit idle until then, ``71_key.ys`` proves that those four units ignore their key while idle, and the ``equivalence`` task proves the two engines equal in a miter with every unit cut to shared outputs. Without the first assumption the same miter finds a difference at ``event_pending_q``. ``71_key.ys`` ties reset inactive, which rests on reading the RTL: no reset value of the four units depends on the key.
 - mutant ``72``: proved equivalent in two parts with SymbiYosys. ``mutants/equiv/72.sby`` proves the clean and the changed join equal under the assumption that the five span sources from the sibling shift hold from J_SPAN through J_TRIM, and ``mutants/equiv/72_hold.sby`` proves that hold as an assertion of the clean bf_build_tree. The registers of the join proof that equiv_simple leaves start at zero, as in the proof of mutant 58.
 - mutant ``75``: proved equivalent with abc's cec (``mutants/equiv/75.ys``). The extra pass of the sibling shift's loop over the receiver's keys writes only key place WIDE_KEYS, past the end of the array, and the source place it computes is assigned again before it is read. The check compares the rotation block of both copies with every register that feeds it as a cut point matched by name, so it holds in every state.
-- mutant ``76``: the sibling shift's first probe of a left sibling takes the separator plus one, which leads into the node itself. The returned address differs from the expected child, so the shift marks the sibling stale and probes again with the right key. Only time changes (96 instead of 94 cycles a route in the rate case of ``unit_build_tree``). The specification bounds the update rate only for a whole batch, by the requirement's 1,024 random routes in 150,000 cycles (``BATCH_CYCLES``), which this meets. The time of one route is not seen at the ports and depends on the tree it meets, and a tighter batch bound could only be taken from the design's own figure, so neither was added.
 - mutant ``95``: proved equivalent by eqy (``mutants/equiv/95.eqy``) at every data width the design uses, because the extra step of the encoder's position function only counts from position 256 on.
 - mutant ``97``: proved equivalent by eqy (``mutants/equiv/97.eqy``), because the leaf merge's changed bound on the right node's places can only differ at a place that the unsigned index never takes.
 - mutant ``100``: proved equivalent by eqy (``mutants/equiv/100.eqy``), because bf_csr takes the four uncorrectable sources into interrupt 6 itself beside the top's event, so the top's term only repeats them. ``top_ecc`` injects double-bit errors into the next-hop, group, host and ACL tables one at a time and checks interrupt 6 for each, and passes with this row applied.
@@ -57,24 +56,25 @@ Targets not met
 - Two attempts to shorten these nets inside bf_mem were synthesized and not kept. Both registered the SCRUB bit for the node scrubber, settled the slot's choice between builder and scrubber from registers before the read strobe, and took the reported read address from the tree's and the scrubber's addresses instead of the macro address. The second reached −485.1 ps of netlist slack and +13.7 ps on the estimate at the reduced size, with the read-and-correct stage at −37.1 ps. At the full size it missed the estimate by 33.5 ps, on the pool's path from the builder's replace request into the credit count of level 1, and its netlist slack fell to −9,418 ps, where the unchanged design gave +15.5 ps and −4,957.7 ps in the same run (``make synth UNIT=bf_mem`` and ``make synth UNIT=bf_mem SIZE=full``, on the changed and on the unchanged RTL). What is left in both is the tree's read strobe, which arrives with the read cycle and must reach the chip enable, write enable and address of every macro of its bank within that cycle. Registering it in bf_mem would add a cycle to every level. It can start from registers only if the tree computes each level's strobe and address a cycle early, in the level above, with a copy for each group of macros, and synthesis is kept from joining the copies. Neither the RTL nor the synthesis script marks registers to be kept yet.
 - The ACL stage meets 1.739 ns on the synthesis estimate by 10.3 ps (``make synth UNIT=bf_acl``), but its netlist slack with ideal clocks and unbuffered nets is −435.5 ps after two attempts. The choice between builder and scrubber, the write code and the reset sweep are registered a cycle ahead of the banks, so the scrubber enable no longer reaches the write data. The worst paths left are on the lookup side: the read enable of a tuple's banks into their macros and row registers (−435.5 ps), the reduction of the tuple hits (−410 ps), the tuple hashes (−358 ps) and the compare of a read row (−330 ps). Each bit of a way's registered write code drives the write data of its 16 banks, at −72.7 ps on 59,904 macro pins. Copies of that register per group of tuples would remove these, but synthesis joins equal registers unless they are marked to be kept, which neither the RTL nor the synthesis script does yet.
 - The whole block meets 1.739 ns on the synthesis estimate at the reduced size by 48.4 ps (``make synth UNIT=bf_top``), with its worst path in the route engine's leaf-run merge (from ``event_key_q`` to ``merge_le_q`` of bf_build_tree). Its netlist slack with ideal clocks and unbuffered nets is −1,517.6 ps at 76,913 failing endpoints, from the ACL stage's ``init_done_q`` through the read enable of a tuple into the row register of its RAM wrapper.
-- The route engine meets 1.739 ns on the synthesis estimate by 76.0 ps as a whole (``make synth UNIT=bf_build_tree``), at 596,631 cells and 112,005 registers. Its netlist slack with ideal clocks and unbuffered nets is −339.4 ps, from the side flag ``right_q`` of the sibling shift through the join's merge into ``merged_node_q`` of bf_build_tree_join. Its units alone meet the estimate as follows, with the worst netlist slack in brackets: the sibling shift with its datapath by 8.1 ps (−146.0 ps, from ``underflow_q`` into the rotated receiver ``receiver_q``, ``make synth UNIT=bf_build_tree_shift``), the joins and root lowering by 1.6 ps (−188.2 ps, from the port ``shift_units_right`` into ``merged_node_q``, ``make synth UNIT=bf_build_tree_join``), the separator removal by 14.1 ps (−43.8 ps, from ``cpl_q`` into ``lifted_q``, ``make synth UNIT=bf_build_tree_sep``), the write queues by 2.0 ps (−179.2 ps, from a queue's head pointer into the address compares of a probe return, ``make synth UNIT=bf_build_tree_wq``), one write queue level by 7.7 ps (+62.7 ps, ``make synth UNIT=bf_build_tree_wq_level``), the path cache and walk by 5.6 ps (−164.3 ps, from the walk's upper bound ``walk_hi_q`` into the span difference ``diff_q``, ``make synth UNIT=bf_build_tree_path``), the slot pass by 27.3 ps (+46.3 ps, ``make synth UNIT=bf_build_tree_slot``), the splits by 3.2 ps (−461.9 ps, from the port ``shift_units_right`` into the merged keys ``all_key_q`` of the three-way split, ``make synth UNIT=bf_build_tree_split``), the three-way split datapath by 2.8 ps (−306.9 ps, from the merged key count ``total_q`` to the output ``second``, ``make synth UNIT=bf_build_tree_tri``), the join datapath by 2.9 ps (+94.3 ps, ``make synth UNIT=bf_build_tree_merge``) and the record of the nodes allocated in the open batch by 84.2 ps (+151.1 ps, ``make synth UNIT=bf_build_tree_fresh``). The last is synthesized alone at its default parameter, which is level 1, while the engine holds one for each of levels 1 to 5.
+- The route engine meets 1.739 ns on the synthesis estimate by 76.0 ps as a whole (``make synth UNIT=bf_build_tree``), at 596,631 cells and 112,005 registers. Its netlist slack with ideal clocks and unbuffered nets is −339.4 ps, from the side flag ``right_q`` of the sibling shift through the join's merge into ``merged_node_q`` of bf_build_tree_join. Its units alone meet the estimate as follows, with the worst netlist slack in brackets: the sibling shift with its datapath by 2.4 ps (−145.7 ps, from the rotation control copy ``rotate_ctl_q`` into ``push_q``, ``make synth UNIT=bf_build_tree_shift``), the joins and root lowering by 1.6 ps (−188.2 ps, from the port ``shift_units_right`` into ``merged_node_q``, ``make synth UNIT=bf_build_tree_join``), the separator removal by 14.1 ps (−43.8 ps, from ``cpl_q`` into ``lifted_q``, ``make synth UNIT=bf_build_tree_sep``), the write queues by 2.0 ps (−179.2 ps, from a queue's head pointer into the address compares of a probe return, ``make synth UNIT=bf_build_tree_wq``, before the queues took their register stages, and by 18.5 ps under the layout's budgets since, ``make pnr UNIT=bf_build_tree_wq``), one write queue level by 7.7 ps (+62.7 ps, ``make synth UNIT=bf_build_tree_wq_level``), the path cache and walk by 5.6 ps (−164.3 ps, from the walk's upper bound ``walk_hi_q`` into the span difference ``diff_q``, ``make synth UNIT=bf_build_tree_path``), the slot pass by 27.3 ps (+46.3 ps, ``make synth UNIT=bf_build_tree_slot``), the splits by 3.2 ps (−461.9 ps, from the port ``shift_units_right`` into the merged keys ``all_key_q`` of the three-way split, ``make synth UNIT=bf_build_tree_split``), the three-way split datapath by 2.8 ps (−306.9 ps, from the merged key count ``total_q`` to the output ``second``, ``make synth UNIT=bf_build_tree_tri``), the join datapath by 2.9 ps (+94.3 ps, ``make synth UNIT=bf_build_tree_merge``) and the record of the nodes allocated in the open batch by 84.2 ps (+151.1 ps, ``make synth UNIT=bf_build_tree_fresh``). The last is synthesized alone at its default parameter, which is level 1, while the engine holds one for each of levels 1 to 5. The whole engine, the split and the three-way split datapath have not been synthesized alone since the write queues, the split and the sibling shift took register stages.
 - The whole block meets 1.739 ns on the synthesis estimate at the full size by 17.8 ps (``make synth UNIT=bf_top SIZE=full``), with 1,606,958 cells, 210,768 registers and 3,239 RAM macros as black boxes. The run peaked at 4.7 GB and took 477 s on two threads. The earlier runs that ran out of memory were made while the route engine held a register bit for every pool node, a record that is now a bit RAM per pool level. Its four latest paths by the estimate run in the route engine's split, from the span lengths ``tri_cpl_q`` of the three formed nodes into the results ``tri_lift_q`` lifted to their parent (+17.8 to +22.9 ps), and the next one runs in bf_csr, from ``ar_held_q`` to the port ``s_axil_arready`` (+139.3 ps). Its netlist slack with ideal clocks and unbuffered nets is −10,587.9 ps, from ``access_q`` of bf_nh into the write data of every macro of the next-hop RAM, and at least 100,000 endpoints fail, which is the limit of the report. Within those endpoints the worst netlist slack of each unit is −10,587.9 ps in bf_nh, −5,747.7 ps in bf_mem (at the address of a pool level's RAM of returned nodes), −1,587.4 ps in the host tables, −1,246.1 ps in bf_csr, −718.2 ps in the ACL stage, −494.6 ps in the route engine, −458.0 ps in the rest of bf_build (the builder's host installer), −312.5 ps in the replay and −307.3 ps in bf_tpc. Its list of register arrays over 4,096 bits (``flop_arrays.txt``) no longer holds the replay's ``root_seen_q`` or the ACL replay's ``row_touched_q``, which are now RAMs. The full-size units that were synthesized alone are listed in the README, and none of them was synthesized again.
 - The full-size synthesis of the whole block (``make synth UNIT=bf_top SIZE=full``) listed two arrays of over 4,096 register bits read by an index outside the route engine's write queues and path cache: the replay's record of the roots already logged (``root_seen_q`` of bf_build_replay, 8,192 bits) and the ACL replay's map of touched rows (``row_touched_q`` of bf_build_acl_rows, 5,120 bits). Both are now RAMs behind the RAM wrapper, and neither ``make synth UNIT=bf_build SIZE=full`` nor the whole block's full-size run (``make synth UNIT=bf_top SIZE=full``) lists them any more. The split's three working nodes ``tri_node_q`` of bf_build_tree_split (5,289 bits) are also read by a two-bit index, but they are written together in one cycle and are not a RAM candidate. The other arrays over 4,096 bits are the path cache (``c_node_q``, 10,578 bits, and its probe returns ``ret_word_q`` and ``raw_word_q``, 7,980 bits each), the six write queues (5,320 bits each), the sorter's keys (5,120 bits, moved between neighbouring cells), and bf_mem's held write codes (8,997 bits) and node words to bf_tree (8,064 bits), which are kept per level and read at fixed places. The scrubber takes one of those node words by a one-hot select of its bank.
 - The units other than bf_mem and bf_build were laid out with one port-clock latency for both corners, which makes their input hold at WC, output hold at BC and port-to-port paths pessimistic by the gap between the two corners' clock trees. The misses of bf_host at BC and of bf_tree at both corners fit that pattern, and neither unit was laid out again under the per-corner port timing of ``pnr/cts_repair.tcl``. That timing takes a port against the unit's own soonest and latest registers, not the neighbouring unit's, and takes the common-path credit between the reference register and the capturing register (1 ps in a test design).
 - The feed-through from bf_mem's word registers through bf_tree to the builder's probe returns is timed in bf_tree against the spread of bf_tree's own clock tree (``make pnr UNIT=bf_tree``), not against the tree that joins bf_mem and the builder in the block, which no layout has built. Its 10 % input budget rests on reading bf_mem's RTL, where the words leave from the read registers, while bf_mem's own layout times that output with 30 % of the cycle beyond it.
 - bf_mem passes on its second attempt (``make pnr UNIT=bf_mem``), with 177,551 cells and 45 RAM macros on its 460 um die. Setup slack is +145.2 ps at WC and +439.2 ps at BC, hold slack +14.9 ps at WC and +6.7 ps at BC, and recovery and removal from ``rst_n`` are met at both corners (removal +51.9 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The first attempt missed hold by 213.2 ps at WC and 130.2 ps at BC, on the builder's write words into ``write_code_q``, because the port clock had one latency for both corners, the soonest register arrival at BC and the latest at WC. At WC a port's data was thus launched by the BC tree (308.7 ps in this run) and captured by the WC tree (535.5 to 560.2 ps, 24.7 ps of skew), and the flow's hold repair stopped once its buffers reached a fifth of the instances. From the clock tree on, bf_mem and bf_build now time their ports from the clock pins of the soonest and latest registers at each corner (``pnr/cts_repair.tcl``) and repair hold without that limit, which took 23,427 hold buffers in bf_mem. The other units were laid out under the single latency, which makes their input hold checks at WC, their output hold checks at BC and their paths from port to port pessimistic by the gap between the two trees. The misses of bf_host at an output at BC and of bf_tree from port to port, equal at both corners, fit that pattern, but neither unit has been laid out again under the new port timing.
 - bf_build passes on its third layout (``make pnr UNIT=bf_build``), on its 680 um die with pins on M4 to M7, 4 RAM macros and 219,897 cells: setup +120.8 ps at WC and +417.7 ps at BC, hold +1.2 ps at WC and +11.2 ps at BC, recovery and removal met at both corners. Every net is routed, the router reports no violation and the routed netlist is proved equal. The first layout missed setup by 260.2 ps from the parser's ``head_q`` into the ACL installer's hash keys, which the copy of an ACL rule and of a host route beside their installers removed. The second missed setup by 59.9 ps at WC from the input ``acl_build_tuples`` into the ACL rule check ``rule_bad_q``, and recovery by 138.9 ps at WC on ``rst_n`` into ``u_replay.set_head_q`` through a chain of about 40 buffers. The third layout was made with every ACL record copied before it is decoded, a rule checked a cycle after it reads its tuple's descriptor, and each installer op keeping the shadow epoch it was accepted in, which is the RTL of the design now. Its hold margin at WC (+1.2 ps) is small.
-- The route engine is laid out only part by part, after one attempt each (``make pnr UNIT=bf_build_tree_<part>``), and the glue in bf_build_tree.sv (the op sequencer, the leaf-run merge, the op queue and the multiplexers onto the path cache and the write queues) is not laid out. bf_build_tree_fresh is laid out at its default level 1 only, and bf_build_tree_wq has a floorplan but no run. The outputs of a part that feed another part's register keep the 30 % budget, because the inputs of the receiving parts were not traced.
+- The route engine is laid out only part by part, after one or two attempts each (``make pnr UNIT=bf_build_tree_<part>``), and the glue in bf_build_tree.sv (the op sequencer, the leaf-run merge, the op queue and the multiplexers onto the path cache and the write queues) is not laid out. bf_build_tree_fresh is laid out at its default level 1 only. The outputs of a part that feed another part's register keep the 30 % budget, because the inputs of the receiving parts were not traced, apart from the write queues' probe match, which the path registers without logic.
 - bf_build_tree_path misses setup by 209.3 ps and recovery by 113.0 ps at WC on a 660 um die with 252,005 cells. The setup miss runs from ``seq_path_key[1]``, an input with 30 % of the cycle beyond it, through the walk's key compare into ``deepest_q[0]`` (1,386 ps of logic and wire), and the recovery miss from ``rst_n`` into ``raw_valid_q[4]`` through a chain of 51 buffers across the die. Every net is routed and the routed netlist is proved equal.
-- bf_build_tree_split misses setup by 80.7 ps at WC (380 um die, 177,372 cells), from the port ``wq_units_full[5]`` to the port ``split_wq_push[513]``, a path with 40 % of the cycle that in the engine closes a loop from the write queues through the split and the push multiplexer back to the write queues. Every net is routed and the routed netlist is proved equal.
-- bf_build_tree_shift misses setup by about 1.6 to 1.9 ns. Its 32,969 ports set a 570 um die at 5 % utilization. At placement (ideal clocks, WC) the path from ``amount_q[2]`` to ``receiver_q[1728]`` misses by 1,585 ps, about 1,450 ps of it in the shift amount's buffer tree across the die, and the output ``shift_path_probe_key[42]`` from ``parent_q`` by 1,770 ps. The run was stopped in repair at −1,942 ps with 14,145 failing endpoints, so it has no routed result and no equivalence check. The shift amount needs copies per group of receiver bits, kept apart in synthesis, before a layout of it is worth repeating.
+- bf_build_tree_split passes its second layout (``make pnr UNIT=bf_build_tree_split``, 380 um die, 178,339 cells), setup +135.0 ps at WC. The first missed setup by 80.7 ps on a path from the write queues' full flags through the split back to the queues, which the split now breaks by pushing only on a registered near-full flag.
+- bf_build_tree_wq misses setup by 224.0 ps at WC after its second layout (``make pnr UNIT=bf_build_tree_wq``, 620 um die, 142,537 cells after synthesis), from the level bits of ``units_wq_push`` into a level's entries ``word_q``, on 1,825 endpoints. The push select is decoded from an input that arrives with 30 % of the cycle gone and must reach every bit of the level's four entries, which lie over the whole die because each level's 5,850 ports are spread along its edge, and about 1,100 ps of the path are a chain of some 50 buffers. Hold, setup at BC, recovery and removal are met, every net is routed, the router reports no violation and the routed netlist is proved equal. The first layout, before the probe match, the returned word and the bank write were taken from registers of each level, missed by 316.4 ps after global routing. A fix needs the unit push registered inside the queue and counted in the full and empty flags.
+- bf_build_tree_shift fails its second layout (``make pnr UNIT=bf_build_tree_shift``) on one router short, and has no equivalence result. It now has one kept copy of its level, family, join flag and rotation controls for each group of node bits, and its 32,969 pins one track apart on a 300 um die (139,950 cells after synthesis, 207,757 laid out). It meets WC setup through placement (+117.6 ps), the clock tree (+100.6 ps) and global routing (+168.1 ps), with no hold violation. The router leaves one short on M7 between ``path_units_node[849]`` and ``path_units_ret_word[4335]`` at the top edge, so extraction refuses the layout. Estimated from placement wire models, the routed netlist meets setup, hold, recovery and removal at WC and BC (worst hold +20.7 ps, BC). The equivalence check was stopped undecided at 12.1 GB. The first layout had missed setup by about 1.9 ns, most of it in the buffer tree of the single shift amount across a 570 um die.
 - The whole block has not been laid out, and bf_acl only with 4 of its 16 tuples (``make pnr UNIT=bf_acl``, ``TUPLES=4``). That layout passes on a 480 um die with 64 RAM macros and 234,245 cells, so the logic that grows with the tuple count is timed at a quarter of its size: the write code registers, which drive the write data of every tuple's macros, the bank choice of the scrubber and of the builder's read return, the error count over every bank, and the second cycle of the reduction (one group instead of four). A layout with 8 tuples on a 680 um die (128 macros, 277,035 cells after synthesis) missed setup by 676.1 ps at WC after the repair that follows global routing, on 1,615 endpoints at the tuples' ``half_c7`` registers. Its register clock pins spread from 572.8 to 851.5 ps at WC, and global routing left 42,557 tracks of overflow after the macro placer had warned that about 1,289 wires too many pass between the macros. That run was stopped before detailed routing after 76 minutes (5.8 GB). The full stage will need another floorplan before a layout of it is worth trying.
 
 - ``make coverage`` has not completed a run, so the coverage target (90 % of lines and of branches in every unit and in the whole RTL) is not shown to be met. Its last run, on both builds beside other work on the shared machine, was stopped after 2 h 57 min with 45 of its 96 rows giving data: every unit row but five, and 20 top-level rows, 11 of the 45 in the minimal build. Over those rows the whole RTL reached 97.4 % of the line points (992 of 1,019) and 97.2 % of the branch points (1,766 of 1,816). Every unit met 90 %, and every file but bf_build_host_log (87.5 % of lines, 63.6 % of branches), whose lost-entry branch on a host-log overflow, its sweep over every row and the wait for an empty log that still counts entries no row reached. That run started from a tree without the fix to the host unit testbench's stimulus, so ``unit_host_full`` failed in it as before the fix. ``unit_acl_capacity`` was stopped after 59 minutes unfinished (34 s in the simulator), ``top_long_churn`` at its time limit, ``unit_build_min`` was not reached, and 46 top-level rows did not run. Its cover bins are not counted here, because 46 of the rows that sample them have no log.
 - Every Verilator build runs Verilator and then its C++ compile as a separate step, so Verilator does not stay resident beside the compile jobs. Under coverage the default card library took 7 min 25 s of Verilator at 4.78 GB and 17.5 minutes of compile in two jobs, none above 0.45 GB, and the minimal library 2 minutes at 1.90 GB and 6.3 minutes at 0.44 GB. The top-level rows under coverage peaked at 138 MB with one card and 486 MB with five. The unit testbenches are verilated with loop unrolling off under coverage, because the inlined tasks of ``tb_build`` unrolled into one function of 486,000 lines that the compiler could not build within 5 GB even at -O0. The first 20 unit rows of that run were built before that change.
 - The host unit testbench places a route only where one of its two home rows has a free entry, and otherwise leaves it out without a message. The reference follows the rows as written, so no check is wrong, but a seed may place fewer routes than it drew.
 - The build unit testbench (``unit_build``) ties the builder's ACL inputs to 0 and counts any range write as an error, so it never sends a well-formed ACL record. Its rows for kinds 5 to 9 check only that such records with a wrong word count are rejected and skipped. How the builder applies ACL range, tuple, default and rule records, and the check at batch end for overlapping ranges, are exercised only by the top-level tests. Before its word counts were drawn apart from the record table, it failed at seed 2, where a default set of 2 words with action 0 is well formed.
-- The route engine's unit test alone (``unit_build_tree`` under ``dv/coverage/run.sh`` at -O0) now reaches 98.5 % of the line points (66 of 67) and 92.9 % of the branch points (78 of 84) of bf_build_tree_split, and every point of bf_build_tree_fresh. Its new cases split a root leaf whose new leaf is refused and then granted, split a leaf in two below a root with no key (a parent with no sibling to shift into), and refuse a three-way split the copy of its sibling after the first new node took the last free leaf. The points of the split still never hit are the refused root split at height 5, which the reduced size cannot build because levels 1 and 2 hold 8 nodes, and the five waits for a full write queue when a split or a three-way split links its nodes, which no case brings about. The write state of bf_build_tree_fresh, where a set waits because a probe lookup took the port in its modify cycle, is reached only by a case that drives a second instance of the record on its own. No case of the engine was seen to enter it.
+- The route engine's unit test alone (``unit_build_tree`` under ``dv/coverage/run.sh`` at -O0) now reaches 98.5 % of the line points (66 of 67) and 92.9 % of the branch points (78 of 84) of bf_build_tree_split, and every point of bf_build_tree_fresh. Its new cases split a root leaf whose new leaf is refused and then granted, split a leaf in two below a root with no key (a parent with no sibling to shift into), and refuse a three-way split the copy of its sibling after the first new node took the last free leaf. The points of the split still never hit are the refused root split at height 5, which the reduced size cannot build because levels 1 and 2 hold 8 nodes, and the waits of a split or a three-way split for a write queue one entry from full before it links its nodes. The split pushes only when the queue's near-full flag was clear the cycle before, and no case brings those waits about, so neither they nor the bound checker's ``a_near_full_room`` are exercised. A copy of the RTL in which that flag was weakened to the full flag still passed ``unit_build_tree``. The write state of bf_build_tree_fresh, where a set waits because a probe lookup took the port in its modify cycle, is reached only by a case that drives a second instance of the record on its own. No case of the engine was seen to enter it.
 - Under coverage, ``unit_build`` alone reaches 7 of 8 lines and 20 of 22 branches of ``bf_build_host_log``. The missed line is the state machine's default, although its two-bit state names all four encodings. One missed branch is the wait in the next-row state for a log that shows empty while it still counts entries, which only the RAM form of ``bf_fifo`` (above 4,096 bits, the default size only) can show, and only a few cycles after a push, while the replay starts only after the batch has drained and been retired. The other is an issued sync that finds the installer not ready, which the installer, idle through the replay, never gives. Neither is reachable from ``bf_build``.
 - After a host log overflow the batch fails, and the writes that the log lost are only the overflowing one and at most the route held behind it, so only those rows differ before the restore. The sweep over the other rows is checked only by the build unit testbench's record of the rows synced at the bank ports.
 - A row that fails makes ``make coverage`` fail, and a row that stops before its report leaves no coverage data, so its coverage is unknown.
