@@ -64,7 +64,7 @@ Targets not met
 - bf_mem passes on its second attempt (``make pnr UNIT=bf_mem``), with 177,551 cells and 45 RAM macros on its 460 um die. Setup slack is +145.2 ps at WC and +439.2 ps at BC, hold slack +14.9 ps at WC and +6.7 ps at BC, and recovery and removal from ``rst_n`` are met at both corners (removal +51.9 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The first attempt missed hold by 213.2 ps at WC and 130.2 ps at BC, on the builder's write words into ``write_code_q``, because the port clock had one latency for both corners, the soonest register arrival at BC and the latest at WC. At WC a port's data was thus launched by the BC tree (308.7 ps in this run) and captured by the WC tree (535.5 to 560.2 ps, 24.7 ps of skew), and the flow's hold repair stopped once its buffers reached a fifth of the instances. From the clock tree on, bf_mem and bf_build now time their ports from the clock pins of the soonest and latest registers at each corner (``pnr/cts_repair.tcl``) and repair hold without that limit, which took 23,427 hold buffers in bf_mem. The other units were laid out under the single latency, which makes their input hold checks at WC, their output hold checks at BC and their paths from port to port pessimistic by the gap between the two trees. The misses of bf_host at an output at BC and of bf_tree from port to port, equal at both corners, fit that pattern, but neither unit has been laid out again under the new port timing.
 - bf_build passes on its third layout (``make pnr UNIT=bf_build``), on its 680 um die with pins on M4 to M7, 4 RAM macros and 219,897 cells: setup +120.8 ps at WC and +417.7 ps at BC, hold +1.2 ps at WC and +11.2 ps at BC, recovery and removal met at both corners. Every net is routed, the router reports no violation and the routed netlist is proved equal. The first layout missed setup by 260.2 ps from the parser's ``head_q`` into the ACL installer's hash keys, which the copy of an ACL rule and of a host route beside their installers removed. The second missed setup by 59.9 ps at WC from the input ``acl_build_tuples`` into the ACL rule check ``rule_bad_q``, and recovery by 138.9 ps at WC on ``rst_n`` into ``u_replay.set_head_q`` through a chain of about 40 buffers. The third layout was made with every ACL record copied before it is decoded, a rule checked a cycle after it reads its tuple's descriptor, and each installer op keeping the shadow epoch it was accepted in, which is the RTL of the design now. Its hold margin at WC (+1.2 ps) is small.
 - The route engine is laid out only part by part, after one or two attempts each (``make pnr UNIT=bf_build_tree_<part>``), and the glue in bf_build_tree.sv (the op sequencer, the leaf-run merge, the op queue and the multiplexers onto the path cache and the write queues) is not laid out. bf_build_tree_fresh is laid out at its default level 1 only. The outputs of a part that feed another part's register keep the 30 % budget, because the inputs of the receiving parts were not traced, apart from the write queues' probe match, which the path registers without logic.
-- bf_build_tree_path misses setup by 209.3 ps and recovery by 113.0 ps at WC on a 660 um die with 252,005 cells. The setup miss runs from ``seq_path_key[1]``, an input with 30 % of the cycle beyond it, through the walk's key compare into ``deepest_q[0]`` (1,386 ps of logic and wire), and the recovery miss from ``rst_n`` into ``raw_valid_q[4]`` through a chain of 51 buffers across the die. Every net is routed and the routed netlist is proved equal.
+- bf_build_tree_path misses after two layouts (``make pnr UNIT=bf_build_tree_path``). The best is the first, on the design's RTL: setup misses by 209.3 ps and recovery by 113.0 ps at WC on a 660 um die with 252,005 cells. The setup miss runs from ``seq_path_key[1]``, an input with 30 % of the cycle beyond it (the engine picks the key from four registers, so the budget stands), through the walk's key compare into ``deepest_q[0]`` (1,386 ps of logic and wire), and the recovery miss from ``rst_n`` into ``raw_valid_q[4]`` through a chain of 51 buffers across the die. Every net is routed and the routed netlist is proved equal. The second layout was made on RTL that is not in the design: the walk registered its key and compared it in 16-bit chunks a cycle later, the flags took their reset from local copies of ``rst_n``, the data registers lost their reset, and each key had its own copy of the family. It met recovery and removal at both corners and no path from the key failed, but it missed setup by 230.0 ps at WC on 756 endpoints, from the family copies into the cache registers ``c_node_q`` and from the ports ``units_path_parent``, ``units_path_entry`` and ``alloc_valid``, each selecting among the six cache levels spread over a die set by the part's 40,311 ports. Its equivalence check was undecided, because the reset copies are equal registers, and it took 111 instead of 94 cycles a route, so it was not kept.
 - bf_build_tree_split passes its second layout (``make pnr UNIT=bf_build_tree_split``, 380 um die, 178,339 cells), setup +135.0 ps at WC. The first missed setup by 80.7 ps on a path from the write queues' full flags through the split back to the queues, which the split now breaks by pushing only on a registered near-full flag.
 - bf_build_tree_wq misses setup by 224.0 ps at WC after its second layout (``make pnr UNIT=bf_build_tree_wq``, 620 um die, 142,537 cells after synthesis), from the level bits of ``units_wq_push`` into a level's entries ``word_q``, on 1,825 endpoints. The push select is decoded from an input that arrives with 30 % of the cycle gone and must reach every bit of the level's four entries, which lie over the whole die because each level's 5,850 ports are spread along its edge, and about 1,100 ps of the path are a chain of some 50 buffers. Hold, setup at BC, recovery and removal are met, every net is routed, the router reports no violation and the routed netlist is proved equal. The first layout, before the probe match, the returned word and the bank write were taken from registers of each level, missed by 316.4 ps after global routing. A fix needs the unit push registered inside the queue and counted in the full and empty flags.
 - bf_build_tree_shift fails its second layout (``make pnr UNIT=bf_build_tree_shift``) on one router short, and has no equivalence result. It now has one kept copy of its level, family, join flag and rotation controls for each group of node bits, and its 32,969 pins one track apart on a 300 um die (139,950 cells after synthesis, 207,757 laid out). It meets WC setup through placement (+117.6 ps), the clock tree (+100.6 ps) and global routing (+168.1 ps), with no hold violation. The router leaves one short on M7 between ``path_units_node[849]`` and ``path_units_ret_word[4335]`` at the top edge, so extraction refuses the layout. Estimated from placement wire models, the routed netlist meets setup, hold, recovery and removal at WC and BC (worst hold +20.7 ps, BC). The equivalence check was stopped undecided at 12.1 GB. The first layout had missed setup by about 1.9 ns, most of it in the buffer tree of the single shift amount across a 570 um die.
