@@ -99,6 +99,14 @@ keep_counters() {
   sed -i '/^ *delete handlep__V;$/d' "$1"
 }
 
+# With VERILATOR_PRUNE set, a finished build keeps only what later rows run or link (the model,
+# the block's library, its wrapper and headers), because the objects and sources of one coverage
+# run take about 8 GB of the shared disk.
+prune() {
+  [ -n "${VERILATOR_PRUNE:-}" ] || return 0
+  rm -f "$1"/*.cpp "$1"/*.o "$1"/*.d "$1"/*.gch
+}
+
 build_block() {
   [ -e "$block_dir/built" ] && return 0
   [ -e "$block_dir/failed" ] && return 1
@@ -122,6 +130,7 @@ build_block() {
      && keep_counters "$block_dir/obj/$module.cpp" \
      && compile "$block_dir/obj" "V$module" "lib$module.a" "$block_dir/build.log" \
      && [ -e "$block_dir/obj/lib$module.a" ]; then
+    prune "$block_dir/obj"
     touch "$block_dir/built"
   else
     touch "$block_dir/failed"
@@ -155,6 +164,7 @@ lock="$root/build.lock"
   fi
   if [ ! -e "$dir/built" ]; then
     if build && [ -x "$dir/obj/V$top" ]; then
+      prune "$dir/obj"
       touch "$dir/built"
     else
       touch "$dir/failed"

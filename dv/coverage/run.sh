@@ -101,6 +101,7 @@ awk '{ gb = $0; sub(/.*\+coverage_gb=/, "", gb); sub(/ .*/, "", gb)
        peak = int(gb * 1024 * 10 / 11); need = peak + int(peak / 10)
        print $1, peak, int((100000 - NR) * 100000 / need) + 1 }' "$out/rows.list" > "$out/rows.figures"
 export VERILATOR_OUT="$out/verilator"
+export VERILATOR_PRUNE=1
 export VERILATOR_LOCK=build
 [ -n "${MEMSLOT:-}" ] && export VERILATOR_LOCK=slot
 export VERILATOR_FLAGS="${VERILATOR_FLAGS:-} --coverage-line $(pwd)/dv/coverage/exclude.vlt"
