@@ -70,7 +70,7 @@ Targets not met
 - bf_build_tree_shift fails its second layout (``make pnr UNIT=bf_build_tree_shift``) on one router short, and has no equivalence result. It now has one kept copy of its level, family, join flag and rotation controls for each group of node bits, and its 32,969 pins one track apart on a 300 um die (139,950 cells after synthesis, 207,757 laid out). It meets WC setup through placement (+117.6 ps), the clock tree (+100.6 ps) and global routing (+168.1 ps), with no hold violation. The router leaves one short on M7 between ``path_units_node[849]`` and ``path_units_ret_word[4335]`` at the top edge, so extraction refuses the layout. Estimated from placement wire models, the routed netlist meets setup, hold, recovery and removal at WC and BC (worst hold +20.7 ps, BC). The equivalence check was stopped undecided at 12.1 GB. The first layout had missed setup by about 1.9 ns, most of it in the buffer tree of the single shift amount across a 570 um die.
 - The whole block has not been laid out, and bf_acl only with 4 of its 16 tuples (``make pnr UNIT=bf_acl``, ``TUPLES=4``). That layout passes on a 480 um die with 64 RAM macros and 234,245 cells, so the logic that grows with the tuple count is timed at a quarter of its size: the write code registers, which drive the write data of every tuple's macros, the bank choice of the scrubber and of the builder's read return, the error count over every bank, and the second cycle of the reduction (one group instead of four). A layout with 8 tuples on a 680 um die (128 macros, 277,035 cells after synthesis) missed setup by 676.1 ps at WC after the repair that follows global routing, on 1,615 endpoints at the tuples' ``half_c7`` registers. Its register clock pins spread from 572.8 to 851.5 ps at WC, and global routing left 42,557 tracks of overflow after the macro placer had warned that about 1,289 wires too many pass between the macros. That run was stopped before detailed routing after 76 minutes (5.8 GB). The full stage will need another floorplan before a layout of it is worth trying.
 
-- ``make coverage`` has not completed a run, so the coverage target (90 % of lines and of branches in every unit and in the whole RTL) is not shown to be met. Its last run, on both builds beside other work on the shared machine, was stopped after 2 h 57 min with 45 of its 96 rows giving data: every unit row but five, and 20 top-level rows, 11 of the 45 in the minimal build. Over those rows the whole RTL reached 97.4 % of the line points (992 of 1,019) and 97.2 % of the branch points (1,766 of 1,816). Every unit met 90 %, and every file but bf_build_host_log (87.5 % of lines, 63.6 % of branches), whose lost-entry branch on a host-log overflow, its sweep over every row and the wait for an empty log that still counts entries no row reached. That run started from a tree without the fix to the host unit testbench's stimulus, so ``unit_host_full`` failed in it as before the fix. ``unit_acl_capacity`` was stopped after 59 minutes unfinished (34 s in the simulator), ``top_long_churn`` at its time limit, ``unit_build_min`` was not reached, and 46 top-level rows did not run. Its cover bins are not counted here, because 46 of the rows that sample them have no log.
+- ``make coverage`` has not completed a run after two attempts, so the coverage target (90 % of lines and of branches in every unit and in the whole RTL) is not shown to be met. Its second run, on both builds beside layout and test work on the shared machine, was stopped after about two hours with 54 of its 100 rows giving data, all of them passing: every unit row but ``unit_acl``, and 22 top-level rows, none of them a five-card row of the default build. Over those rows the whole RTL reached 96.9 % of the line points (1,062 of 1,096) and 97.8 % of the branch points (1,825 of 1,866), and every unit met 90 %. Two files did not: bf_acl_pkg (47.4 % of lines, 25.0 % of branches), whose functions are called by the ACL stage's unit test and the ACL top-level rows that did not run, and bf_build_host_log (87.5 %, 90.9 %, see below). Not every row came from one runner: rows run before the change to loop unrolling were built with it off, ``unit_mem`` and ``unit_mem_min`` and ``top_lookup_random`` were run again into the same data, 21 short one-card rows ran in a second runner beside the first, and ``unit_acl_capacity`` comes from a separate build with the same flags. The bins of those logs counted 97 of 106 hit, and the nine missed (reason 6, interrupts 4, 5 and 7 to 10, and the duplicate COMMIT after activation) all belong to rows that did not run. The first run, of 2 h 57 min, had reached 45 rows. Both runs were slowed by the shared machine and the first also by a full disk. Under coverage the unit testbenches had been built with loop unrolling off, which also left the SECDED position loops of the RTL rolled, so ``unit_acl_capacity`` did not finish in an hour. They now unroll loops of up to 16,000 statements, and the row passes in 205 s, but ``tb_build`` and ``tb_cuckoo`` keep unrolling off.
 - Every Verilator build runs Verilator and then its C++ compile as a separate step, so Verilator does not stay resident beside the compile jobs. Under coverage the default card library took 7 min 25 s of Verilator at 4.78 GB and 17.5 minutes of compile in two jobs, none above 0.45 GB, and the minimal library 2 minutes at 1.90 GB and 6.3 minutes at 0.44 GB. The top-level rows under coverage peaked at 138 MB with one card and 486 MB with five. The unit testbenches are verilated with loop unrolling off under coverage, because the inlined tasks of ``tb_build`` unrolled into one function of 486,000 lines that the compiler could not build within 5 GB even at -O0. The first 20 unit rows of that run were built before that change.
 - The host unit testbench places a route only where one of its two home rows has a free entry, and otherwise leaves it out without a message. The reference follows the rows as written, so no check is wrong, but a seed may place fewer routes than it drew.
 - The build unit testbench (``unit_build``) ties the builder's ACL inputs to 0 and counts any range write as an error, so it never sends a well-formed ACL record. Its rows for kinds 5 to 9 check only that such records with a wrong word count are rejected and skipped. How the builder applies ACL range, tuple, default and rule records, and the check at batch end for overlapping ranges, are exercised only by the top-level tests. Before its word counts were drawn apart from the record table, it failed at seed 2, where a default set of 2 words with action 0 is well formed.
