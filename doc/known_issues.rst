@@ -36,12 +36,12 @@ Rows 109 to 115 were written by hand for the ACL record copy and the installers'
 - mutant ``33``: proved equivalent with a miter in SymbiYosys (``mutants/equiv/33.sby``), because the reply held by the reset value reaches the coordinator only in the first cycle after reset, while it is idle and reads no message. The link, the participant and the time register are cut at their outputs, which both copies share, and every coordinator output is proved equal. A miter of the whole unit gave no result.
 - mutant ``45``: proved equivalent by eqy (``mutants/equiv/45.eqy``), because the extra granule decoder it adds reads past the end of the row and drives nothing.
 - mutant ``48``: proved equivalent by eqy (``mutants/equiv/48.eqy``), because the host lookup's widened VRF select is truncated to the VRF index width, as in mutant 27.
-- mutant ``58``: proved equivalent with the equivalence commands of Yosys (``mutants/equiv/58.ys``) at small parameters, because the walk flags that the installer loads one cycle early are only read in S_WALK_DECIDE, and the row they come from cannot change in the cycle that leaves S_WALK_READ. eqy cannot prove it, since each of its partitions takes the row registers as free inputs. The proof shows that the two copies never diverge after three equal cycles and that the first three cycles out of reset are equal.
+- mutant ``58``: proved equivalent with the equivalence commands of Yosys (``mutants/equiv/58.ys``) at small parameters, because the walk flags that the installer loads one cycle early are only read in S_WALK_DECIDE, and the row they come from cannot change in the cycle that leaves S_WALK_READ. eqy cannot prove it, since each of its partitions takes the row registers as free inputs. The proof shows that the two copies never diverge after three equal cycles and that the first three cycles out of reset are equal. The proof passed again after each installer op came to hold its accept epoch.
 - mutant ``59``: the installer's victim slot no longer advances after a placement decision, only after a walk step, so the random walk picks other victims. Every check of ``unit_cuckoo`` still passes, and the fill case still reaches 80 % with no bound failure. The specification leaves the victim order free, since software sees only whether a route was placed within the search bound (failure reason 7), so no check can fail on it. A fixed order would give software nothing and was not added to the specification.
 - mutant ``70``: the route engine no longer leaves out an op's own inserts before the first delete of a batch, and runs them. The trees, results and engine events of ``unit_build_tree`` are unchanged, and the rate case took 108 instead of 94 cycles a route when this was measured, before the write queues and the sibling shift took their register stages, still within the 146 cycles a route of the requirement's update rate. This rests on reading the RTL and the test's results. Only time changes. The specification bounds the update rate only for a whole batch, by the requirement's 1,024 random routes in 150,000 cycles (``BATCH_CYCLES``), which this meets. The time of one route is not seen at the ports and depends on the tree it meets, and a tighter batch bound could only be taken from the design's own figure, so neither was added.
-- mutant ``71``: proved equivalent in four parts (``mutants/equiv/71.sby`` and ``mutants/equiv/71_key.ys``). The run-pass flag that comes out of reset set only changes the key given to the path, slot, separator and split until the first batch begin. The ``guarantee`` task proves of bf_build that no op reaches the route engine before then, the ``quiet`` task proves that the clean engine stays idle with every unit idle until then, ``71_key.ys`` proves that those four units ignore their key while idle, and the ``equivalence`` task proves the two engines equal in a miter with every unit cut to shared outputs. Without the first assumption the same miter finds a difference at ``event_pending_q``. ``71_key.ys`` ties reset inactive, which rests on reading the RTL: no reset value of the four units depends on the key.
-- mutant ``72``: proved equivalent in two parts with SymbiYosys. ``mutants/equiv/72.sby`` proves the clean and the changed join equal under the assumption that the five span sources from the sibling shift hold from J_SPAN through J_TRIM, and ``mutants/equiv/72_hold.sby`` proves that hold as an assertion of the clean bf_build_tree. The registers of the join proof that equiv_simple leaves start at zero, as in the proof of mutant 58.
-- mutant ``75``: proved equivalent with abc's cec (``mutants/equiv/75.ys``). The extra pass of the sibling shift's loop over the receiver's keys writes only key place WIDE_KEYS, past the end of the array, and the source place it computes is assigned again before it is read. The check compares the rotation block of both copies with every register that feeds it as a cut point matched by name, so it holds in every state.
+- mutant ``71``: proved equivalent in four parts (``mutants/equiv/71.sby`` and ``mutants/equiv/71_key.ys``). The run-pass flag that comes out of reset set only changes the key given to the path, slot, separator and split until the first batch begin. The ``guarantee`` task proves of bf_build that no op reaches the route engine before then, the ``quiet`` task proves that the clean engine stays idle with every unit idle until then, ``71_key.ys`` proves that those four units ignore their key while idle, and the ``equivalence`` task proves the two engines equal in a miter with every unit cut to shared outputs. Without the first assumption the same miter finds a difference at ``event_pending_q``. ``71_key.ys`` ties reset inactive, which rests on reading the RTL: no reset value of the four units depends on the key. Its four tasks and ``71_key.ys`` passed again on the RTL of the write queues', the split's and the sibling shift's register stages.
+- mutant ``72``: proved equivalent in two parts with SymbiYosys. ``mutants/equiv/72.sby`` proves the clean and the changed join equal under the assumption that the five span sources from the sibling shift hold from J_SPAN through J_TRIM, and ``mutants/equiv/72_hold.sby`` proves that hold as an assertion of the clean bf_build_tree. The registers of the join proof that equiv_simple leaves start at zero, as in the proof of mutant 58. Both proofs passed again on the RTL of the split's and the sibling shift's register stages.
+- mutant ``75``: proved equivalent with abc's cec (``mutants/equiv/75.ys``). The extra pass of the sibling shift's loop over the receiver's keys writes only key place WIDE_KEYS, past the end of the array, and the source place it computes is assigned again before it is read. The check compares the rotation block of both copies with every register that feeds it as a cut point matched by name, so it holds in every state. The proof passed again on the sibling shift with its kept control copies.
 - mutant ``95``: proved equivalent by eqy (``mutants/equiv/95.eqy``) at every data width the design uses, because the extra step of the encoder's position function only counts from position 256 on.
 - mutant ``97``: proved equivalent by eqy (``mutants/equiv/97.eqy``), because the leaf merge's changed bound on the right node's places can only differ at a place that the unsigned index never takes.
 - mutant ``100``: proved equivalent by eqy (``mutants/equiv/100.eqy``), because bf_csr takes the four uncorrectable sources into interrupt 6 itself beside the top's event, so the top's term only repeats them. ``top_ecc`` injects double-bit errors into the next-hop, group, host and ACL tables one at a time and checks interrupt 6 for each, and passes with this row applied.
