@@ -18,7 +18,7 @@ No test of ``make test`` is known to fail. ``make test`` runs seed 1, and ``unit
 Cover bins not hit
 ------------------
 
-Every bin is hit. ``dv/coverage/bins.py`` over the logs of the last run of ``.ci/run`` on this machine together with the run of the nine rows it had not reached (see the README) found every log complete and counted all 106 bins hit in the 79 logs of rows that sample the covergroups. ``reason.2_height``, ``engine.separator.level_1`` and the shape bins of splits and joins at levels 1 and 2 and of root changes at heights 4 and 5 are hit only by the full-size rows ``unit_build_tree_tall`` and ``unit_build_tree_tall_height``.
+Every bin is hit. ``dv/coverage/bins.py`` over the logs of the last run of ``.ci/run`` on this machine found every log complete and counted all 106 bins hit in the 79 logs of rows that sample the covergroups. ``reason.2_height``, ``engine.separator.level_1`` and the shape bins of splits and joins at levels 1 and 2 and of root changes at heights 4 and 5 are hit only by the full-size rows ``unit_build_tree_tall`` and ``unit_build_tree_tall_height``.
 
 Deliberate test bugs that survive
 ---------------------------------
@@ -83,7 +83,7 @@ Targets not met
 Weaknesses
 ----------
 
-- ``.ci/run`` misses the requirements' aim of half an hour. The CI run of the previous landing took 77.6 minutes. On this machine, with 12.5 GB given to the rows beside layout and coverage runs, the last run passed 113 of its 122 rows in 113 minutes with no failure and was stopped for time, and its nine remaining rows then passed in a run of their own. The rows take 1.3 to 3 times the time of their figures when the machine is shared, because each simulation takes a second core while its code builder runs and the runner counts one. The runner takes the rows with the largest product of memory and time first, so with a small memory budget the five-card rows with the largest figures are left to run one at a time at the end. The seven rows of ``dv/regress.list`` run only in ``make regress``.
+- ``.ci/run`` misses the requirements' aim of half an hour. The CI run of the previous landing took 62.0 minutes, and the last run on this machine, with 18.5 GB given to the rows, passed all 122 rows in 79.8 minutes. The rows take 1.3 to 3 times the time of their figures when the machine is shared, because each simulation takes a second core while its code builder runs and the runner counts one. The runner takes the rows with the largest product of memory and time first, so with a small memory budget the five-card rows with the largest figures are left to run one at a time at the end. The seven rows of ``dv/regress.list`` run only in ``make regress``.
 - The covergroups and the stimulus classes are built under Verilator 5.052 only in the rows of ``dv/verilator.list``, whose eight top-level rows passed in one run of ``make ci`` with them in. No other top-level row has run under Verilator with them.
 - The corner bins of the kick bound and of the leaf-boundary delete are sampled in the code of ``host_kick_bound``, ``acl_kick_bound``, ``leaf_join`` and the route engine's unit test, not by a general watch of the ports, so another test that meets those cases does not count.
 - A change item of a random batch draws its new routes with the plain length profile, also from the host-route stimulus, whose own profile applies only to single routes. No test draws random batches from the host-route stimulus today.
