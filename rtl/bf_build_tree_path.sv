@@ -84,7 +84,8 @@ module bf_build_tree_path
     W_LOAD,
     W_CMP,
     W_IDX,
-    W_STALE
+    W_STALE,
+    W_LOCATE
   } walk_state_e;
 
   typedef enum logic [2:0] {
@@ -121,6 +122,8 @@ module bf_build_tree_path
   logic tag_family_q;
 
   // walk, one level at a time
+  logic [KEY_W-1:0] walk_key_q;
+  logic skip_leaf_q;
   logic [LEVEL_W-1:0] deepest_q;
   logic deepest_none_q;
   logic [LEVEL_W-1:0] walk_q;
@@ -138,8 +141,12 @@ module bf_build_tree_path
   logic [SPAN_W-1:0] child_hi_q;
 
   // probe and its returns, each checked against the write queue in the cycle it arrives
-  probe_t probe_q;
+  logic probe_valid_q;
+  logic probe_epoch_q;
+  logic [VRF_W-1:0] probe_vrf_q;
+  logic probe_family_q;
   logic [KEY_W-1:0] probe_key_q;
+  logic [KEY_W-1:0] drain_key_q;
   logic [LEVELS-1:0] raw_valid_q;
   logic [LEVELS-1:0][PTR_W-1:0] raw_addr_q;
   node_t raw_word_q [LEVELS];
@@ -170,8 +177,8 @@ module bf_build_tree_path
     locate_none = !c_valid_q[0] || (tag_vrf_q != seq_path_vrf) || (tag_family_q != seq_path_family);
     locate_level = '0;
     for (int j = 1; j < LEVELS; j++) begin
-      if (level_real(LEVEL_W'(j), height) && c_valid_q[j] && (c_lo_q[j] <= {1'b0, seq_path_key})
-          && (c_hi_q[j] > {1'b0, seq_path_key}))
+      if (level_real(LEVEL_W'(j), height) && c_valid_q[j] && (c_lo_q[j] <= {1'b0, walk_key_q})
+          && (c_hi_q[j] > {1'b0, walk_key_q}))
         locate_level = LEVEL_W'(j);
     end
   end
@@ -315,10 +322,15 @@ module bf_build_tree_path
       skip_q <= 1'b0;
       case (walk_state_q)
         W_IDLE: begin
-          // a second slot pass whose key lies in the cached leaf has nothing left to do
-          if (seq_path_walk_start && seq_path_skip_cached_leaf && leaf_cached) begin
+          if (seq_path_walk_start) walk_state_q <= W_LOCATE;
+        end
+
+        // a second slot pass whose key lies in the cached leaf has nothing left to do
+        W_LOCATE: begin
+          if (skip_leaf_q && leaf_cached) begin
             skip_q <= 1'b1;
-          end else if (seq_path_walk_start) begin
+            walk_state_q <= W_IDLE;
+          end else begin
             present_q <= 1'b0;
             deepest_none_q <= locate_none;
             deepest_q <= locate_level;
@@ -373,8 +385,12 @@ module bf_build_tree_path
     end
   end
 
-  // the level's word and bounds are registered before its compares
+  // the pass key and the level's word and bounds are registered before their compares
   always_ff @(posedge clk) begin
+    if ((walk_state_q == W_IDLE) && seq_path_walk_start) begin
+      walk_key_q <= seq_path_key;
+      skip_leaf_q <= seq_path_skip_cached_leaf;
+    end
     if (walk_state_q == W_SEL) begin
       walk_node_q <= walk_cache_node;
       walk_lo_q <= walk_cache_lo;
@@ -392,9 +408,9 @@ module bf_build_tree_path
       end
     end
     if (walk_state_q == W_CMP) begin
-      le_q <= keys_le(walk_node_q, seq_path_key);
-      eq_q <= keys_eq(walk_node_q, seq_path_key);
-      lo_eq_q <= walk_lo_q == {1'b0, seq_path_key};
+      le_q <= keys_le(walk_node_q, walk_key_q);
+      eq_q <= keys_eq(walk_node_q, walk_key_q);
+      lo_eq_q <= walk_lo_q == {1'b0, walk_key_q};
       diff_q <= span_diff(walk_lo_q, walk_hi_q, family);
     end
     if (walk_state_q == W_IDX) begin
@@ -422,13 +438,13 @@ module bf_build_tree_path
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       probe_state_q <= P_IDLE;
-      probe_q <= '0;
+      probe_valid_q <= 1'b0;
       raw_valid_q <= '0;
       ret_valid_q <= '0;
       ret_bad_q <= 1'b0;
     end else if (seq_path_abort) begin
       probe_state_q <= P_IDLE;
-      probe_q.valid <= 1'b0;
+      probe_valid_q <= 1'b0;
       raw_valid_q <= '0;
     end else begin
       raw_valid_q <= '0;
@@ -440,13 +456,7 @@ module bf_build_tree_path
         ret_valid_q <= '0;
         ret_bad_q <= 1'b0;
       end
-      if (probe_issue) begin
-        probe_q.valid <= 1'b1;
-        probe_q.epoch <= shadow_epoch;
-        probe_q.vrf <= seq_path_vrf;
-        probe_q.family <= seq_path_family;
-        probe_q.key <= (probe_state_q == P_EMPTY) ? probe_key_q : (walk_probe ? seq_path_key : shift_path_probe_key);
-      end
+      if (probe_issue) probe_valid_q <= 1'b1;
       case (probe_state_q)
         P_IDLE: begin
           if (probe_request) probe_state_q <= P_ISSUED;
@@ -463,7 +473,7 @@ module bf_build_tree_path
 
         P_ISSUED: begin
           if (probe_taken) begin
-            probe_q.valid <= 1'b0;
+            probe_valid_q <= 1'b0;
             probe_state_q <= P_WAIT;
           end
         end
@@ -482,10 +492,21 @@ module bf_build_tree_path
     end
   end
 
+  // The probe's fields carry no reset, as its valid qualifies them. This keeps the wide key off the
+  // reset tree, whose buffering otherwise missed recovery at the return flags.
+  always_ff @(posedge clk) begin
+    if (probe_issue && !seq_path_abort) begin
+      probe_epoch_q <= shadow_epoch;
+      probe_vrf_q <= seq_path_vrf;
+      probe_family_q <= seq_path_family;
+      probe_key_q <= (probe_state_q == P_EMPTY) ? drain_key_q : (walk_probe ? walk_key_q : shift_path_probe_key);
+    end
+    if (walk_drain) drain_key_q <= walk_key_q;
+    if (shift_path_drain) drain_key_q <= shift_path_probe_key;
+  end
+
   // newest pending write first
   always_ff @(posedge clk) begin
-    if (walk_drain) probe_key_q <= seq_path_key;
-    if (shift_path_drain) probe_key_q <= shift_path_probe_key;
     for (int j = 0; j < LEVELS; j++) begin
       if ((probe_state_q == P_WAIT) && probe_return[j].valid) begin
         raw_addr_q[j] <= probe_return[j].addr;
@@ -505,7 +526,13 @@ module bf_build_tree_path
   always_comb begin
     for (int j = 0; j < LEVELS; j++) path_seq_ret_take[j] = (probe_state_q == P_WAIT) && probe_return[j].valid && !seq_path_abort;
   end
-  assign probe = probe_q;
+  always_comb begin
+    probe.valid = probe_valid_q;
+    probe.epoch = probe_epoch_q;
+    probe.vrf = probe_vrf_q;
+    probe.family = probe_family_q;
+    probe.key = probe_key_q;
+  end
   assign path_units_ret_valid = ret_valid_q;
   assign path_units_ret_addr = ret_addr_q;
   assign path_units_ret_word = ret_word_q;
@@ -572,8 +599,6 @@ module bf_build_tree_path
       c_valid_q <= '0;
       c_dirty_q <= '0;
       c_fresh_q <= '0;
-      tag_vrf_q <= '0;
-      tag_family_q <= 1'b0;
     end else begin
       if (walk_probe) begin
         c_valid_q <= c_valid_q & ~evict_mask;
@@ -583,10 +608,6 @@ module bf_build_tree_path
         c_valid_q[walk_q] <= 1'b1;
         c_dirty_q[walk_q] <= 1'b0;
         c_fresh_q[walk_q] <= walk_ret_fresh;
-        if (walk_q == '0) begin
-          tag_vrf_q <= seq_path_vrf;
-          tag_family_q <= seq_path_family;
-        end
       end
       if ((walk_state_q == W_LOAD) && walk_stale) c_valid_q <= c_valid_q & ~evict_mask;
       if ((probe_state_q == P_PUSH) && push_ready) c_dirty_q <= '0;
@@ -620,12 +641,14 @@ module bf_build_tree_path
     end
   end
 
-  // Cache contents. A stale return is loaded as well, but its level is left invalid.
+  // Cache contents and tags. A stale return is loaded as well, but its level is left invalid.
   always_ff @(posedge clk) begin
     if (walk_load) begin
       c_addr_q[walk_q] <= walk_ret_addr;
       c_node_q[walk_q] <= unpack_node(walk_ret_word, family);
       if (walk_q == '0) begin
+        tag_vrf_q <= seq_path_vrf;
+        tag_family_q <= seq_path_family;
         c_node_q[0].leaf <= ret_word_q[0].header.height == '0;
         c_lo_q[0] <= '0;
         c_hi_q[0] <= {1'b1, {KEY_W{1'b0}}};

@@ -25,9 +25,9 @@ coverage_off -file "*rtl/bf_secded_dec.sv" -lines 13-22
 coverage_off -file "*rtl/bf_mem.sv" -lines 506
 coverage_off -file "*rtl/bf_build_tree.sv" -lines 841
 coverage_off -file "*rtl/bf_build_tree_join.sv" -lines 245
-coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 370
-coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 479
-coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 548
+coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 383
+coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 490
+coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 579
 coverage_off -file "*rtl/bf_build_tree_sep.sv" -lines 271
 coverage_off -file "*rtl/bf_build_tree_shift.sv" -lines 613
 coverage_off -file "*rtl/bf_build_tree_slot.sv" -lines 241
