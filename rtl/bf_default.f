@@ -41,6 +41,7 @@ rtl/bf_build_tree_merge.sv
 rtl/bf_build_tree_sep.sv
 rtl/bf_build_tree_join.sv
 rtl/bf_build_tree_fresh.sv
+rtl/bf_build_tree_seq.sv
 rtl/bf_build_tree.sv
 rtl/bf_tpc_link.sv
 rtl/bf_tpc_part.sv

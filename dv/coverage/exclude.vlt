@@ -23,7 +23,7 @@ coverage_off -file "*rtl/bf_secded_dec.sv" -lines 13-22
 
 // defaults of state machines, whose state registers hold only their named states from reset on
 coverage_off -file "*rtl/bf_mem.sv" -lines 506
-coverage_off -file "*rtl/bf_build_tree.sv" -lines 841
+coverage_off -file "*rtl/bf_build_tree_seq.sv" -lines 469
 coverage_off -file "*rtl/bf_build_tree_join.sv" -lines 245
 coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 383
 coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 490

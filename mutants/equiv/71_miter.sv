@@ -50,21 +50,21 @@ module bf_build_tree_miter
   // registers without a reset start from the same unknown value in both copies
   always_comb begin
     if (first_q) begin
-      assume (clean.op_q == mutant.op_q);
-      assume (clean.last_q == mutant.last_q);
-      assume (clean.event_q == mutant.event_q);
-      assume (clean.event_high_q == mutant.event_high_q);
-      assume (clean.event_key_q == mutant.event_key_q);
-      assume (clean.run_key_q == mutant.run_key_q);
-      assume (clean.run_leaf_q == mutant.run_leaf_q);
-      assume (clean.run_level_q == mutant.run_level_q);
-      assume (clean.run_lo_q == mutant.run_lo_q);
-      assume (clean.run_hi_q == mutant.run_hi_q);
-      assume (clean.merge_le_q == mutant.merge_le_q);
-      assume (clean.merge_eq_q == mutant.merge_eq_q);
-      assume (clean.merge_lo_eq_q == mutant.merge_lo_eq_q);
-      assume (clean.merge_pos_q == mutant.merge_pos_q);
-      assume (clean.merge_present_q == mutant.merge_present_q);
+      assume (clean.u_seq.op_q == mutant.u_seq.op_q);
+      assume (clean.u_seq.last_q == mutant.u_seq.last_q);
+      assume (clean.u_seq.event_q == mutant.u_seq.event_q);
+      assume (clean.u_seq.event_high_q == mutant.u_seq.event_high_q);
+      assume (clean.u_seq.event_key_q == mutant.u_seq.event_key_q);
+      assume (clean.u_seq.run_key_q == mutant.u_seq.run_key_q);
+      assume (clean.u_seq.run_leaf_q == mutant.u_seq.run_leaf_q);
+      assume (clean.u_seq.run_level_q == mutant.u_seq.run_level_q);
+      assume (clean.u_seq.run_lo_q == mutant.u_seq.run_lo_q);
+      assume (clean.u_seq.run_hi_q == mutant.u_seq.run_hi_q);
+      assume (clean.u_seq.merge_le_q == mutant.u_seq.merge_le_q);
+      assume (clean.u_seq.merge_eq_q == mutant.u_seq.merge_eq_q);
+      assume (clean.u_seq.merge_lo_eq_q == mutant.u_seq.merge_lo_eq_q);
+      assume (clean.u_seq.merge_pos_q == mutant.u_seq.merge_pos_q);
+      assume (clean.u_seq.merge_present_q == mutant.u_seq.merge_present_q);
     end
   end
 
@@ -166,10 +166,10 @@ module bf_build_tree_miter
     assume (clean.write == mutant.write);
     assume (clean.wq_path_match == mutant.wq_path_match);
     assume (clean.seq_units_ret_fresh == mutant.seq_units_ret_fresh);
-    assume (clean.queue_full == mutant.queue_full);
-    assume (clean.queue_head == mutant.queue_head);
-    assume (clean.queue_empty == mutant.queue_empty);
-    assume (clean.queue_count == mutant.queue_count);
+    assume (clean.u_seq.queue_full == mutant.u_seq.queue_full);
+    assume (clean.u_seq.queue_head == mutant.u_seq.queue_head);
+    assume (clean.u_seq.queue_empty == mutant.u_seq.queue_empty);
+    assume (clean.u_seq.queue_count == mutant.u_seq.queue_count);
     for (int j = 0; j < LEVELS; j++) begin
       assume (clean.path_units_ret_word[j] == mutant.path_units_ret_word[j]);
       assume (clean.path_units_node[j] == mutant.path_units_node[j]);
@@ -181,7 +181,7 @@ module bf_build_tree_miter
 `ifndef FIRST_OP_FREE
   always_comb begin
     if (!begun) begin
-      assume (clean.queue_empty);
+      assume (clean.u_seq.queue_empty);
       assume (!clean.path_seq_fail);
       assume (!clean.split_seq_fail);
       assume (!clean.shift_seq_fail);
@@ -198,20 +198,20 @@ module bf_build_tree_miter
   localparam logic [4:0] STATE_PASS_END = 5'd12;
   localparam logic [4:0] STATE_UNDERFLOW = 5'd13;
 
-`define WALK_START(d) ((d.state_q == STATE_PASS) && !d.pass_skip)
-`define COW_START(d) (((d.state_q == STATE_ACTION) && (d.pass_kind == PASS_INSERT) && (!d.path_seq_present || d.run_pass_q)) || (d.state_q == STATE_PASS_END))
-`define SLOT_START(d) ((d.state_q == STATE_ACTION) && (d.pass_kind == PASS_SLOT))
-`define REMOVE_START(d) ((d.state_q == STATE_ACTION) && (d.pass_kind == PASS_REMOVE))
-`define SEP_START(d) ((d.state_q == STATE_SEPARATOR) && !d.slot_seq_removed)
-`define SPLIT_START(d) ((d.state_q == STATE_COW) && d.path_seq_cow_done && (d.cow_return_q == STATE_INSERT))
-`define JOIN_START(d) ((d.state_q == STATE_COW) && d.path_seq_cow_done && (d.cow_return_q == STATE_UNDERFLOW))
+`define WALK_START(d) ((d.u_seq.state_q == STATE_PASS) && !d.u_seq.pass_skip)
+`define COW_START(d) (((d.u_seq.state_q == STATE_ACTION) && (d.u_seq.pass_kind == PASS_INSERT) && (!d.path_seq_present || d.u_seq.run_pass_q)) || (d.u_seq.state_q == STATE_PASS_END))
+`define SLOT_START(d) ((d.u_seq.state_q == STATE_ACTION) && (d.u_seq.pass_kind == PASS_SLOT))
+`define REMOVE_START(d) ((d.u_seq.state_q == STATE_ACTION) && (d.u_seq.pass_kind == PASS_REMOVE))
+`define SEP_START(d) ((d.u_seq.state_q == STATE_SEPARATOR) && !d.slot_seq_removed)
+`define SPLIT_START(d) ((d.u_seq.state_q == STATE_COW) && d.path_seq_cow_done && (d.u_seq.cow_return_q == STATE_INSERT))
+`define JOIN_START(d) ((d.u_seq.state_q == STATE_COW) && d.path_seq_cow_done && (d.u_seq.cow_return_q == STATE_UNDERFLOW))
 
   // every unit input that the engine forms itself, the rest being ports or shared unit outputs
   always_comb begin
-    assert (clean.op_q == mutant.op_q);
+    assert (clean.u_seq.op_q == mutant.u_seq.op_q);
     assert (clean.abort == mutant.abort);
-    assert (clean.state_q == mutant.state_q);
-    assert (clean.second_slot_pass == mutant.second_slot_pass);
+    assert (clean.u_seq.state_q == mutant.u_seq.state_q);
+    assert (clean.u_seq.second_slot_pass == mutant.u_seq.second_slot_pass);
     assert (`WALK_START(clean) == `WALK_START(mutant));
     assert (`COW_START(clean) == `COW_START(mutant));
     assert (`SLOT_START(clean) == `SLOT_START(mutant));
@@ -222,10 +222,10 @@ module bf_build_tree_miter
     assert (clean.units_path_entry == mutant.units_path_entry);
     assert (clean.units_path_parent == mutant.units_path_parent);
     assert (clean.units_wq_push == mutant.units_wq_push);
-    assert (clean.queue_push == mutant.queue_push);
-    assert (clean.event_q == mutant.event_q);
-    assert (clean.queue_pop == mutant.queue_pop);
-    if (begun) assert (clean.pass_key == mutant.pass_key);
+    assert (clean.u_seq.queue_push == mutant.u_seq.queue_push);
+    assert (clean.u_seq.event_q == mutant.u_seq.event_q);
+    assert (clean.u_seq.queue_pop == mutant.u_seq.queue_pop);
+    if (begun) assert (clean.u_seq.pass_key == mutant.u_seq.pass_key);
   end
 
   // The starts of the units whose keys differ are low until the first batch begin. Without the
@@ -245,50 +245,50 @@ module bf_build_tree_miter
 
   // the copies keep the same registers, but for the run-pass flag before the first batch begin
   always_comb begin
-    if (begun) assert (clean.run_pass_q == mutant.run_pass_q);
+    if (begun) assert (clean.u_seq.run_pass_q == mutant.u_seq.run_pass_q);
 `ifndef FIRST_OP_FREE
     if (!begun) begin
-      assert (clean.state_q == '0);
-      assert (clean.pass_q == '0);
-      assert (!clean.draining_q);
-      assert (!clean.event_pending_q);
-      assert (!clean.run_open_q);
-      assert (!clean.run_pass_q);
+      assert (clean.u_seq.state_q == '0);
+      assert (clean.u_seq.pass_q == '0);
+      assert (!clean.u_seq.draining_q);
+      assert (!clean.u_seq.event_pending_q);
+      assert (!clean.u_seq.run_open_q);
+      assert (!clean.u_seq.run_pass_q);
     end
 `endif
-    assert (clean.state_q == mutant.state_q);
-    assert (clean.cow_return_q == mutant.cow_return_q);
-    assert (clean.pass_q == mutant.pass_q);
-    assert (clean.fail_q == mutant.fail_q);
-    assert (clean.op_done_q == mutant.op_done_q);
-    assert (clean.op_fail_q == mutant.op_fail_q);
-    assert (clean.root_touched_q == mutant.root_touched_q);
-    assert (clean.op_active_q == mutant.op_active_q);
-    assert (clean.fail_hold_q == mutant.fail_hold_q);
-    assert (clean.event_pending_q == mutant.event_pending_q);
-    assert (clean.draining_q == mutant.draining_q);
-    assert (clean.run_open_q == mutant.run_open_q);
-    assert (clean.merge_write_q == mutant.merge_write_q);
-    assert (clean.removed_q == mutant.removed_q);
-    assert (clean.op_q == mutant.op_q);
-    assert (clean.last_q == mutant.last_q);
-    assert (clean.event_q == mutant.event_q);
-    assert (clean.event_high_q == mutant.event_high_q);
-    assert (clean.event_key_q == mutant.event_key_q);
-    assert (clean.run_key_q == mutant.run_key_q);
-    assert (clean.run_leaf_q == mutant.run_leaf_q);
-    assert (clean.run_level_q == mutant.run_level_q);
-    assert (clean.run_lo_q == mutant.run_lo_q);
-    assert (clean.run_hi_q == mutant.run_hi_q);
-    assert (clean.merge_le_q == mutant.merge_le_q);
-    assert (clean.merge_eq_q == mutant.merge_eq_q);
-    assert (clean.merge_lo_eq_q == mutant.merge_lo_eq_q);
-    assert (clean.merge_pos_q == mutant.merge_pos_q);
-    assert (clean.merge_present_q == mutant.merge_present_q);
+    assert (clean.u_seq.state_q == mutant.u_seq.state_q);
+    assert (clean.u_seq.cow_return_q == mutant.u_seq.cow_return_q);
+    assert (clean.u_seq.pass_q == mutant.u_seq.pass_q);
+    assert (clean.u_seq.fail_q == mutant.u_seq.fail_q);
+    assert (clean.u_seq.op_done_q == mutant.u_seq.op_done_q);
+    assert (clean.u_seq.op_fail_q == mutant.u_seq.op_fail_q);
+    assert (clean.u_seq.root_touched_q == mutant.u_seq.root_touched_q);
+    assert (clean.u_seq.op_active_q == mutant.u_seq.op_active_q);
+    assert (clean.u_seq.fail_hold_q == mutant.u_seq.fail_hold_q);
+    assert (clean.u_seq.event_pending_q == mutant.u_seq.event_pending_q);
+    assert (clean.u_seq.draining_q == mutant.u_seq.draining_q);
+    assert (clean.u_seq.run_open_q == mutant.u_seq.run_open_q);
+    assert (clean.u_seq.merge_write_q == mutant.u_seq.merge_write_q);
+    assert (clean.u_seq.removed_q == mutant.u_seq.removed_q);
+    assert (clean.u_seq.op_q == mutant.u_seq.op_q);
+    assert (clean.u_seq.last_q == mutant.u_seq.last_q);
+    assert (clean.u_seq.event_q == mutant.u_seq.event_q);
+    assert (clean.u_seq.event_high_q == mutant.u_seq.event_high_q);
+    assert (clean.u_seq.event_key_q == mutant.u_seq.event_key_q);
+    assert (clean.u_seq.run_key_q == mutant.u_seq.run_key_q);
+    assert (clean.u_seq.run_leaf_q == mutant.u_seq.run_leaf_q);
+    assert (clean.u_seq.run_level_q == mutant.u_seq.run_level_q);
+    assert (clean.u_seq.run_lo_q == mutant.u_seq.run_lo_q);
+    assert (clean.u_seq.run_hi_q == mutant.u_seq.run_hi_q);
+    assert (clean.u_seq.merge_le_q == mutant.u_seq.merge_le_q);
+    assert (clean.u_seq.merge_eq_q == mutant.u_seq.merge_eq_q);
+    assert (clean.u_seq.merge_lo_eq_q == mutant.u_seq.merge_lo_eq_q);
+    assert (clean.u_seq.merge_pos_q == mutant.u_seq.merge_pos_q);
+    assert (clean.u_seq.merge_present_q == mutant.u_seq.merge_present_q);
   end
 
   // the changed reset value is seen out of reset
-  always_comb cover (rst_n && (clean.run_pass_q != mutant.run_pass_q));
+  always_comb cover (rst_n && (clean.u_seq.run_pass_q != mutant.u_seq.run_pass_q));
 
   // every output in every cycle
   always_comb begin

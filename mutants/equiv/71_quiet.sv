@@ -27,7 +27,8 @@ bind bf_build_tree bf_build_tree_quiet u_quiet (
   .rst_n(rst_n),
   .batch_begin(batch_begin),
   .op_valid(op_valid),
-  .quiet((state_q == 5'd0) && (pass_q == 2'd0) && !draining_q && !event_pending_q && !run_open_q && queue_empty
+  .quiet((u_seq.state_q == 5'd0) && (u_seq.pass_q == 2'd0) && !u_seq.draining_q && !u_seq.event_pending_q
+      && !u_seq.run_open_q && u_seq.queue_empty
       && !path_seq_fail && !split_seq_fail && !shift_seq_fail
       && (u_path.walk_state_q == 3'd0) && (u_path.probe_state_q == 3'd0) && (u_path.cow_state_q == 2'd0)
       && (u_slot.state_q == 3'd0) && (u_sep.state_q == 4'd0) && (u_split.state_q == 5'd0)

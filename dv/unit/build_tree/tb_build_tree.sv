@@ -514,7 +514,7 @@ module tb_build_tree;
           if (!ok) begin
             count_refused++;
             refused_level = l;
-            if (u_dut.run_open_q || u_dut.run_pass_q) count_refused_in_run++;
+            if (u_dut.u_seq.run_open_q || u_dut.u_seq.run_pass_q) count_refused_in_run++;
           end
           idx = 0;
           if (ok) begin
@@ -577,8 +577,8 @@ module tb_build_tree;
       end
       if (probe.valid && probe_taken) count_probe++;
       if (alloc[LEVELS-1]) count_leaf_alloc++;
-      if (u_dut.merge_write_q) count_merge++;
-      if (u_dut.state_q == u_dut.ST_RUN_OPEN) count_run++;
+      if (u_dut.u_seq.merge_write_q) count_merge++;
+      if (u_dut.u_seq.state_q == u_dut.u_seq.ST_RUN_OPEN) count_run++;
     end
   end
 
