@@ -146,7 +146,7 @@ bind bf_build_tree bf_build_tree_chk u_chk (
   .ret_valid(path_units_ret_valid),
   .ret_addr(path_units_ret_addr),
   .ret_fresh(seq_units_ret_fresh),
-  .ret_live(!abort && (u_seq.fail_hold_q == FAIL_NONE)),
+  .ret_live(!abort && (u_seq.fail_hold_q == bf_pkg::FAIL_NONE)),
   .replace_abandon(join_seq_replace_abandon),
   .entry_writers({merge_path_entry.valid, slot_path_write.valid, split_path_entry.valid, shift_path_entry.valid,
                   join_path_entry.valid, sep_path_entry.valid}),
