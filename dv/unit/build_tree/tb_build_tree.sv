@@ -398,6 +398,7 @@ module tb_build_tree;
   int probe_addr;
   int probe_height;
   logic [LEVELS-1:0] probe_reads;
+  longint write_hold_until [LEVELS];
   node_t ret_word [LEVELS];
   int ret_addr [LEVELS];
   longint ret_time [LEVELS];
@@ -415,7 +416,10 @@ module tb_build_tree;
       alloc_index <= '0;
       probe_stage = 0;
       probe_reads = '0;
-      for (int l = 0; l < LEVELS; l++) ret_pending[l] = 1'b0;
+      for (int l = 0; l < LEVELS; l++) begin
+        ret_pending[l] = 1'b0;
+        write_hold_until[l] = 0;
+      end
     end else begin
       int pos;
       cycle <= cycle + 1;
@@ -451,7 +455,7 @@ module tb_build_tree;
             end
             if (!w.header.leaf && !(l == 0 && probe_height == 0)) probe_addr = int'(w.child[child_index(w, probe_hold.key, probe_hold.family)]);
             if (l == LEVELS - 1 || (l == 0 && probe_height == 0)) probe_stage = 0;
-          end else if (write[l].valid) begin
+          end else if (write[l].valid && (cycle >= write_hold_until[l])) begin
             int a;
             a = int'(write[l].addr);
             if (l == 0) begin
@@ -2093,6 +2097,156 @@ module tb_build_tree;
     check_all(6, 1'b0, 128, "three-way split");
   endtask
 
+  // split waits on a write queue one entry from full
+  int count_split_wait;
+  int count_tri_wait;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int half;
+      int level;
+      half = int'(u_dut.u_split.half_level_q);
+      level = int'(u_dut.u_split.split_level_q);
+      if (half > LEVELS - 1) half = LEVELS - 1;
+      if (level > LEVELS - 1) level = LEVELS - 1;
+      if ((u_dut.u_split.state_q == u_dut.u_split.I_SPLIT_LINK) && u_dut.u_split.half_wq_near_full
+          && u_dut.wq_units_near_full[half] && !u_dut.wq_units_full[half])
+        count_split_wait++;
+      if (((u_dut.u_split.state_q == u_dut.u_split.I_TRI_LINK) || (u_dut.u_split.state_q == u_dut.u_split.I_TRI_PUSH))
+          && u_dut.u_split.level_wq_near_full && u_dut.wq_units_near_full[level] && !u_dut.wq_units_full[level])
+        count_tri_wait++;
+    end
+  end
+
+  // One round of the write queue case. The leaf bank refuses writes for a while, and small leaves
+  // of other trees are changed first, so the leaf queue holds about as many words as there were
+  // such changes when a split or a three-way split pushes.
+  task automatic wq_round(input int fill, input bit three);
+    /*verilator no_inline_task*/
+    node_t root;
+    int vrf;
+    vrf = three ? 6 : 5;
+    clear_world();
+    root = '0;
+    root.header.height = 3'd1;
+    if (three) begin
+      root.header.count = 4'd1;
+      root = set_node_key(root, 0, 1'b0, {33'h0, 32'h0b00_0000});
+      root.child[0] = PTR_W'(preload_word(full_leaf(1'b0)));
+      root.child[1] = PTR_W'(preload_word(full_leaf(1'b1)));
+    end else begin
+      root.child[0] = PTR_W'(preload_word(full_leaf(1'b0)));
+    end
+    place_root(vrf, root);
+    for (int v = 0; v < 4; v++) begin
+      root = '0;
+      root.header.height = 3'd1;
+      root.child[0] = PTR_W'(preload_leaf('{32'h0c00_0000, 32'h0d00_0000}));
+      place_root(v, root);
+    end
+    snapshot_active();
+    begin_batch();
+    write_hold_until[LEVELS-1] = cycle + 3000;
+    for (int i = 0; i < fill; i++)
+      add_route(v4(i % 4, 32'h0c80_0000 + 32'(i / 4) * 32'h0001_0000, 16, 2200 + i), FAIL_NONE, 1'b0);
+    add_route(v4(vrf, 32'h0a08_0000, 16, 2210), FAIL_NONE, 1'b0);
+    add_route(v4(vrf, 32'h0a0c_0000, 14, 2211), FAIL_NONE, 1'b0);
+    end_batch(1'b1, three ? "write queue near full, three-way split" : "write queue near full, split");
+    check_all(vrf, 1'b0, 128, "write queue near full");
+    check_tree(active_epoch, vrf, 1'b0, 1'b0, "write queue near full");
+    for (int v = 0; v < 4; v++) check_all(v, 1'b0, 32, "write queue near full");
+  endtask
+
+  // Splits and three-way splits that meet the leaf queue one entry from full, for every fill up to
+  // past the depth, so that one round of each meets exactly that state.
+  task automatic test_wq_near_full();
+    /*verilator no_inline_task*/
+    int split_seen;
+    int tri_seen;
+    int split_before;
+    int tri_before;
+    split_seen = count_split_wait;
+    tri_seen = count_tri_wait;
+    split_before = count_split;
+    tri_before = count_tri;
+    for (int fill = 0; fill <= bf_build_tree_pkg::WQ_DEPTH + 2; fill++) begin
+      wq_round(fill, 1'b0);
+      wq_round(fill, 1'b1);
+    end
+    $display("write queue near full: %0d split and %0d three-way split cycles waiting one entry from full",
+             count_split_wait - split_seen, count_tri_wait - tri_seen);
+    if (count_split == split_before || count_tri == tri_before) begin
+      errors++;
+      $error("write queue near full: %0d splits and %0d three-way splits", count_split - split_before,
+             count_tri - tri_before);
+    end
+    if (count_split_wait == split_seen) begin
+      errors++;
+      $error("write queue near full: no split waited on a queue one entry from full");
+    end
+    if (count_tri_wait == tri_seen) begin
+      errors++;
+      $error("write queue near full: no three-way split waited on a queue one entry from full");
+    end
+  endtask
+
+  // Ops of one batch sent back to back as the sorter sends them, each into the same full leaf and
+  // its sibling, so that every op walks nodes that the op before it changed and the path cache
+  // still holds. Adds shift into the sibling and then split, deletes join and rebalance.
+  task automatic test_same_nodes();
+    /*verilator no_inline_task*/
+    node_t root;
+    prefix_t routes[$];
+    bit removes[$];
+    int failed;
+    int shift_before;
+    int split_before;
+    int shrink_before;
+    clear_world();
+    root = '0;
+    root.header.height = 3'd1;
+    root.header.count = 4'd1;
+    root = set_node_key(root, 0, 1'b0, {33'h0, 32'h0b00_0000});
+    root.child[0] = PTR_W'(preload_word(full_leaf(1'b0)));
+    root.child[1] = PTR_W'(preload_leaf('{32'h0c00_0000, 32'h0d00_0000}));
+    place_root(3, root);
+    snapshot_active();
+    check_tree(active_epoch, 3, 1'b0, 1'b0, "same nodes");
+    shift_before = count_shift;
+    split_before = count_split + count_tri;
+
+    for (int i = 0; i < 12; i++) routes.push_back(v4(3, 32'h0a08_0000 + 32'(i) * 32'h0010_0000, 16, 2300 + i));
+    begin_batch();
+    apply_sorted(routes, failed);
+    end_batch(1'b1, "same nodes, adds");
+    if (failed != 0) begin
+      errors++;
+      $error("same nodes: %0d adds failed", failed);
+    end
+    check_all(3, 1'b0, 256, "same nodes, adds");
+    check_tree(active_epoch, 3, 1'b0, 1'b0, "same nodes, adds");
+    if (count_shift == shift_before || count_split + count_tri == split_before) begin
+      errors++;
+      $error("same nodes: %0d shifts and %0d splits", count_shift - shift_before,
+             count_split + count_tri - split_before);
+    end
+
+    shrink_before = count_rebalance + count_join;
+    foreach (routes[i]) removes.push_back(1'b1);
+    begin_batch();
+    apply_mixed(routes, removes, failed);
+    end_batch(1'b1, "same nodes, deletes");
+    if (failed != 0) begin
+      errors++;
+      $error("same nodes: %0d deletes failed", failed);
+    end
+    check_all(3, 1'b0, 256, "same nodes, deletes");
+    check_tree(active_epoch, 3, 1'b0, 1'b0, "same nodes, deletes");
+    if (count_rebalance + count_join == shrink_before) begin
+      errors++;
+      $error("same nodes: the deletes neither rebalanced nor joined a leaf");
+    end
+  endtask
+
   // The fresh record of the leaf level on its own, with lookups two cycles after a set, which take
   // the port while the set waits to write its word. No case of the engine above was seen to do
   // this. Every lookup is checked against a model, and every bit once the sets have drained.
@@ -3604,6 +3758,8 @@ module tb_build_tree;
     active_epoch = 1'b0;
     preload_count = 0;
     count_split = 0;
+    count_split_wait = 0;
+    count_tri_wait = 0;
     count_tri = 0;
     count_shift = 0;
     count_rebalance = 0;
@@ -3694,6 +3850,10 @@ module tb_build_tree;
     $display("shrink done, %0d errors, cycle %0d", errors, cycle);
     test_split_directed();
     $display("directed splits done, %0d errors", errors);
+    test_wq_near_full();
+    $display("write queue near full done, %0d errors", errors);
+    test_same_nodes();
+    $display("same nodes done, %0d errors", errors);
     test_fresh_port(4000);
     $display("fresh port done, %0d errors", errors);
     if (!REDUCED) begin
