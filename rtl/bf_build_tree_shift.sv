@@ -141,37 +141,8 @@ module bf_build_tree_shift
   logic [LEVELS-1:0] replace_q;
   logic [LEVELS-1:0][PTR_W-1:0] replace_index_q;
 
-  // control copies
-  // Every key place and every slot has its own copy of the level, the join flag and the family,
-  // which holds through the op because it comes from the engine's op register. The rotation's
-  // controls have a copy for every 13 bits of a key place and for every slot's child and result,
-  // so that each copy drives a few dozen bits and is placed beside them. The keep stops synthesis
-  // from joining the copies again. The header fields read the first copy.
-  localparam int PLACES = WIDE_KEYS + WIDE_SLOTS;
-  localparam int KEY_CHUNKS = 5;
-  localparam int CHUNK_W = KEY_W / KEY_CHUNKS;
-  localparam int CHILD_GROUP = WIDE_KEYS * KEY_CHUNKS;
-  localparam int RESULT_GROUP = CHILD_GROUP + WIDE_SLOTS;
-  localparam int ROTATE_GROUPS = RESULT_GROUP + WIDE_SLOTS;
-
-  typedef struct packed {
-    logic [LEVEL_W-1:0] level;
-    logic family;
-    logic under;
-  } place_ctl_t;
-
-  typedef struct packed {
-    logic to_right;
-    logic swap;
-    logic [SLOT_IDX_W-1:0] amount;
-    logic [WIDE_COUNT_W-1:0] over_count;
-    logic [WIDE_COUNT_W-1:0] base_count;
-  } rotate_ctl_t;
-
-  (* keep *) place_ctl_t [PLACES-1:0] place_ctl_q;
-  (* keep *) rotate_ctl_t [ROTATE_GROUPS-1:0] rotate_ctl_q;
-  (* keep *) route_t [WIDE_SLOTS-1:0] donor_span_q;
-  (* keep *) route_t [WIDE_SLOTS-1:0] base_span_q;
+  // The span length has a copy for every slot, which the lift reads, so that each copy drives a
+  // few dozen bits. The keep stops synthesis from joining the copies again.
   (* keep *) span_cpl_t [WIDE_SLOTS-1:0] entry_cpl_q;
   (* keep *) span_cpl_t [WIDE_SLOTS-1:0] push_cpl_q;
 
@@ -213,192 +184,64 @@ module bf_build_tree_shift
     parent_hi = path_units_hi[level_index(parent)];
   end
 
-  // path node, parent and sibling, each place chosen by its own level copy
+  // whether the pass key's entry moved to the sibling, and its slot afterwards
+  logic moved;
+  logic [SLOT_IDX_W-1:0] moved_idx;
+  assign moved = right_q ? (over_idx_q > over_q.count - amount_q) : (over_idx_q < amount_q);
+  always_comb begin
+    if (moved) moved_idx = right_q ? over_idx_q - (over_q.count - amount_q + 1'b1) : sib_q.count + 1'b1 + over_idx_q;
+    else moved_idx = right_q ? over_idx_q : over_idx_q - amount_q;
+  end
+
+  // path node, parent and sibling, each place chosen by its own level copy, and the donor and the
+  // node that takes the entries, swapped for a join
   wide_node_t level_node;
   wide_node_t parent_node;
   wide_node_t sibling;
-  always_comb begin
-    logic [LEVEL_W-1:0] level;
-    wide_node_t word;
-    level_node = path_units_node[level_index(place_ctl_q[0].level)];
-    parent_node = path_units_node[level_index(parent_level(place_ctl_q[0].level, height))];
-    sibling = '0;
-    for (int i = 0; i < WIDE_KEYS; i++) begin
-      level = place_ctl_q[i].level;
-      level_node.key[i] = path_units_node[level_index(level)].key[i];
-      parent_node.key[i] = path_units_node[level_index(parent_level(level, height))].key[i];
-      word = unpack_node(path_units_ret_word[level_index(level)], place_ctl_q[i].family);
-      sibling.key[i] = word.key[i];
-      if (i == 0) begin
-        sibling.leaf = word.leaf;
-        sibling.height = word.height;
-        sibling.count = word.count;
-      end
-    end
-    for (int i = 0; i < WIDE_SLOTS; i++) begin
-      level = place_ctl_q[WIDE_KEYS+i].level;
-      level_node.child[i] = path_units_node[level_index(level)].child[i];
-      level_node.result[i] = path_units_node[level_index(level)].result[i];
-      parent_node.child[i] = path_units_node[level_index(parent_level(level, height))].child[i];
-      parent_node.result[i] = path_units_node[level_index(parent_level(level, height))].result[i];
-      word = unpack_node(path_units_ret_word[level_index(level)], place_ctl_q[WIDE_KEYS+i].family);
-      sibling.child[i] = word.child[i];
-      sibling.result[i] = word.result[i];
-    end
-  end
-
-  // the donor and the node that takes the entries, swapped for a join
   wide_node_t donor_source;
   wide_node_t base_source;
-  always_comb begin
-    donor_source = over_q;
-    base_source = sibling;
-    if (place_ctl_q[0].under) begin
-      donor_source.leaf = sibling.leaf;
-      donor_source.height = sibling.height;
-      donor_source.count = sibling.count;
-      base_source.leaf = path_node_q.leaf;
-      base_source.height = path_node_q.height;
-      base_source.count = path_node_q.count;
-    end
-    for (int i = 0; i < WIDE_KEYS; i++) begin
-      if (place_ctl_q[i].under) begin
-        donor_source.key[i] = sibling.key[i];
-        base_source.key[i] = path_node_q.key[i];
-      end
-    end
-    for (int i = 0; i < WIDE_SLOTS; i++) begin
-      if (place_ctl_q[WIDE_KEYS+i].under) begin
-        donor_source.child[i] = sibling.child[i];
-        donor_source.result[i] = sibling.result[i];
-        base_source.child[i] = path_node_q.child[i];
-        base_source.result[i] = path_node_q.result[i];
-      end
-    end
-  end
+  bf_build_tree_shift_select u_select (
+    .clk(clk),
+    .level_load((state_q == H_IDLE) && (split_shift_start || join_shift_start)),
+    .start_level(join_shift_start ? join_shift_level : split_shift_level),
+    .op_load(state_q == H_START),
+    .family(family),
+    .under(underflow_q),
+    .height(height),
+    .path_units_node(path_units_node),
+    .path_units_ret_word(path_units_ret_word),
+    .over(over_q),
+    .path_node(path_node_q),
+    .level_node(level_node),
+    .parent_node(parent_node),
+    .sibling(sibling),
+    .donor_source(donor_source),
+    .base_source(base_source)
+  );
 
-  // amount entries leave the donor; the separator and amount - 1 donor keys enter the receiver
-  // Each source place is taken as an unsigned index and checked against its array, so a place
-  // outside the node keeps the value the receiver or donor already holds.
-  wide_node_t shift_donor;
-  wide_node_t shift_receiver;
+  // the rotation, with its control copies loaded when the shift is decided
+  logic rotate_swap;
   logic [KEY_W-1:0] shift_moved_key;
-  always_comb begin
-    logic to_right;
-    int n;
-    int s;
-    int k;
-    int unsigned from;
-    shift_donor = over_q;
-    shift_receiver = base_q;
-
-    // header and moved key
-    to_right = rotate_ctl_q[0].to_right;
-    n = int'(rotate_ctl_q[0].over_count);
-    s = int'(rotate_ctl_q[0].base_count);
-    k = int'(rotate_ctl_q[0].amount);
-    from = to_right ? n - k : k - 1;
-    shift_moved_key = (from < WIDE_KEYS) ? over_q.key[from] : '0;
-    shift_donor.count = WIDE_COUNT_W'(n - k);
-    shift_receiver.count = WIDE_COUNT_W'(s + k);
-
-    // keys, a chunk at a time
-    for (int i = 0; i < WIDE_KEYS; i++) begin
-      for (int c = 0; c < KEY_CHUNKS; c++) begin
-        to_right = rotate_ctl_q[i*KEY_CHUNKS+c].to_right;
-        n = int'(rotate_ctl_q[i*KEY_CHUNKS+c].over_count);
-        s = int'(rotate_ctl_q[i*KEY_CHUNKS+c].base_count);
-        k = int'(rotate_ctl_q[i*KEY_CHUNKS+c].amount);
-        if (to_right) begin
-          if (i < k - 1) begin
-            from = n - k + 1 + i;
-            if (from < WIDE_KEYS) shift_receiver.key[i][c*CHUNK_W+:CHUNK_W] = over_q.key[from][c*CHUNK_W+:CHUNK_W];
-          end else if (i == k - 1) begin
-            shift_receiver.key[i][c*CHUNK_W+:CHUNK_W] = sep_q[c*CHUNK_W+:CHUNK_W];
-          end else begin
-            from = i - k;
-            if (from < WIDE_KEYS) shift_receiver.key[i][c*CHUNK_W+:CHUNK_W] = base_q.key[from][c*CHUNK_W+:CHUNK_W];
-          end
-        end else begin
-          from = i + k;
-          if (from < WIDE_KEYS) shift_donor.key[i][c*CHUNK_W+:CHUNK_W] = over_q.key[from][c*CHUNK_W+:CHUNK_W];
-          if (i == s) shift_receiver.key[i][c*CHUNK_W+:CHUNK_W] = sep_q[c*CHUNK_W+:CHUNK_W];
-          else if (i > s && i - s - 1 < k - 1) begin
-            from = i - s - 1;
-            if (from < WIDE_KEYS) shift_receiver.key[i][c*CHUNK_W+:CHUNK_W] = over_q.key[from][c*CHUNK_W+:CHUNK_W];
-          end
-        end
-      end
-    end
-
-    // children
-    for (int i = 0; i < WIDE_SLOTS; i++) begin
-      to_right = rotate_ctl_q[CHILD_GROUP+i].to_right;
-      n = int'(rotate_ctl_q[CHILD_GROUP+i].over_count);
-      s = int'(rotate_ctl_q[CHILD_GROUP+i].base_count);
-      k = int'(rotate_ctl_q[CHILD_GROUP+i].amount);
-      if (to_right) begin
-        from = (i < k) ? n - k + 1 + i : i - k;
-        if (from < WIDE_SLOTS) shift_receiver.child[i] = (i < k) ? over_q.child[from] : base_q.child[from];
-      end else begin
-        from = i + k;
-        if (from < WIDE_SLOTS) shift_donor.child[i] = over_q.child[from];
-        from = i - s - 1;
-        if (i > s && i - s - 1 < k && from < WIDE_SLOTS) shift_receiver.child[i] = over_q.child[from];
-      end
-    end
-
-    // results, each moved one lengthened by the span it leaves
-    for (int i = 0; i < WIDE_SLOTS; i++) begin
-      to_right = rotate_ctl_q[RESULT_GROUP+i].to_right;
-      n = int'(rotate_ctl_q[RESULT_GROUP+i].over_count);
-      s = int'(rotate_ctl_q[RESULT_GROUP+i].base_count);
-      k = int'(rotate_ctl_q[RESULT_GROUP+i].amount);
-      if (to_right) begin
-        if (i < k) begin
-          from = n - k + 1 + i;
-          if (from < WIDE_SLOTS) shift_receiver.result[i] = longer(over_q.result[from], donor_span_q[i]);
-        end else begin
-          from = i - k;
-          if (from < WIDE_SLOTS) shift_receiver.result[i] = longer(base_q.result[from], base_span_q[i]);
-        end
-      end else begin
-        from = i + k;
-        if (from < WIDE_SLOTS) shift_donor.result[i] = over_q.result[from];
-        if (i <= s) shift_receiver.result[i] = longer(base_q.result[i], base_span_q[i]);
-        else if (i - s - 1 < k) begin
-          from = i - s - 1;
-          if (from < WIDE_SLOTS) shift_receiver.result[i] = longer(over_q.result[from], donor_span_q[i]);
-        end
-      end
-    end
-  end
-
-  // the receiver stays on the path for a join or when the pass key's entry moved
   wide_node_t shift_entry;
   wide_node_t shift_push;
-  always_comb begin
-    logic swap;
-    shift_entry = rotate_ctl_q[0].swap ? shift_receiver : shift_donor;
-    shift_push = rotate_ctl_q[0].swap ? shift_donor : shift_receiver;
-    for (int i = 0; i < WIDE_KEYS; i++) begin
-      for (int c = 0; c < KEY_CHUNKS; c++) begin
-        swap = rotate_ctl_q[i*KEY_CHUNKS+c].swap;
-        shift_entry.key[i][c*CHUNK_W+:CHUNK_W] = swap ? shift_receiver.key[i][c*CHUNK_W+:CHUNK_W]
-                                                      : shift_donor.key[i][c*CHUNK_W+:CHUNK_W];
-        shift_push.key[i][c*CHUNK_W+:CHUNK_W] = swap ? shift_donor.key[i][c*CHUNK_W+:CHUNK_W]
-                                                     : shift_receiver.key[i][c*CHUNK_W+:CHUNK_W];
-      end
-    end
-    for (int i = 0; i < WIDE_SLOTS; i++) begin
-      swap = rotate_ctl_q[CHILD_GROUP+i].swap;
-      shift_entry.child[i] = swap ? shift_receiver.child[i] : shift_donor.child[i];
-      shift_push.child[i] = swap ? shift_donor.child[i] : shift_receiver.child[i];
-      swap = rotate_ctl_q[RESULT_GROUP+i].swap;
-      shift_entry.result[i] = swap ? shift_receiver.result[i] : shift_donor.result[i];
-      shift_push.result[i] = swap ? shift_donor.result[i] : shift_receiver.result[i];
-    end
-  end
+  bf_build_tree_shift_rotate u_rotate (
+    .clk(clk),
+    .load(state_q == H_DECIDE),
+    .ctl_to_right(underflow_q ? !right_q : right_q),
+    .ctl_swap(underflow_q || moved),
+    .ctl_amount(amount_q),
+    .ctl_over_count(over_q.count),
+    .ctl_base_count(base_q.count),
+    .ctl_donor_span(underflow_q ? sib_span_q : path_span_q),
+    .ctl_base_span(underflow_q ? path_span_q : sib_span_q),
+    .over(over_q),
+    .base(base_q),
+    .sep(sep_q),
+    .swapped(rotate_swap),
+    .shift_moved_key(shift_moved_key),
+    .shift_entry(shift_entry),
+    .shift_push(shift_push)
+  );
 
   // spans of the donor and the receiver, which meet at the moved key
   logic [SPAN_W-1:0] donor_lo;
@@ -449,15 +292,6 @@ module bf_build_tree_shift
     return r;
   endfunction
 
-  // whether the pass key's entry moved to the sibling, and its slot afterwards
-  logic moved;
-  logic [SLOT_IDX_W-1:0] moved_idx;
-  assign moved = right_q ? (over_idx_q > over_q.count - amount_q) : (over_idx_q < amount_q);
-  always_comb begin
-    if (moved) moved_idx = right_q ? over_idx_q - (over_q.count - amount_q + 1'b1) : sib_q.count + 1'b1 + over_idx_q;
-    else moved_idx = right_q ? over_idx_q : over_idx_q - amount_q;
-  end
-
   logic sibling_stale;
   assign sibling_stale = !level_ret_valid || (level_ret_addr != sib_expect_q);
 
@@ -503,8 +337,8 @@ module bf_build_tree_shift
   always_comb begin
     route_t lift_donor;
     route_t lift_receiver;
-    lift_donor = rotate_ctl_q[0].swap ? lift_push_q : lift_entry_q;
-    lift_receiver = rotate_ctl_q[0].swap ? lift_entry_q : lift_push_q;
+    lift_donor = rotate_swap ? lift_push_q : lift_entry_q;
+    lift_receiver = rotate_swap ? lift_entry_q : lift_push_q;
     link_parent = parent_q;
     link_parent.key[sep_slot_q] = moved_key_q;
     link_parent.child[sib_idx_q] = sib_addr_q;
@@ -622,10 +456,6 @@ module bf_build_tree_shift
       H_IDLE: begin
         if (split_shift_start) level_q <= split_shift_level;
         if (join_shift_start) level_q <= join_shift_level;
-        for (int g = 0; g < PLACES; g++) begin
-          if (split_shift_start) place_ctl_q[g].level <= split_shift_level;
-          if (join_shift_start) place_ctl_q[g].level <= join_shift_level;
-        end
       end
 
       H_START: begin
@@ -639,10 +469,6 @@ module bf_build_tree_shift
         slot_q <= parent_idx;
         parent_lo_q <= parent_lo;
         parent_hi_q <= parent_hi;
-        for (int g = 0; g < PLACES; g++) begin
-          place_ctl_q[g].family <= family;
-          place_ctl_q[g].under <= underflow_q;
-        end
       end
 
       H_SELECT: begin
@@ -681,20 +507,6 @@ module bf_build_tree_shift
         amount_q <= underflow_q ? (sibling.count - path_node_q.count) >> 1 : (over_q.count - sibling.count) >> 1;
       end
 
-      H_DECIDE: begin
-        for (int g = 0; g < ROTATE_GROUPS; g++) begin
-          rotate_ctl_q[g].to_right <= underflow_q ? !right_q : right_q;
-          rotate_ctl_q[g].swap <= underflow_q || moved;
-          rotate_ctl_q[g].amount <= amount_q;
-          rotate_ctl_q[g].over_count <= over_q.count;
-          rotate_ctl_q[g].base_count <= base_q.count;
-        end
-        for (int i = 0; i < WIDE_SLOTS; i++) begin
-          donor_span_q[i] <= underflow_q ? sib_span_q : path_span_q;
-          base_span_q[i] <= underflow_q ? path_span_q : sib_span_q;
-        end
-      end
-
       H_REPLACE: begin
         replace_index_q[level_q] <= sib_addr_q;
       end
@@ -707,10 +519,10 @@ module bf_build_tree_shift
         entry_q <= shift_entry;
         push_q <= shift_push;
         moved_key_q <= shift_moved_key;
-        entry_lo_q <= rotate_ctl_q[0].swap ? receiver_lo : donor_lo;
-        entry_hi_q <= rotate_ctl_q[0].swap ? receiver_hi : donor_hi;
-        push_lo_q <= rotate_ctl_q[0].swap ? donor_lo : receiver_lo;
-        push_hi_q <= rotate_ctl_q[0].swap ? donor_hi : receiver_hi;
+        entry_lo_q <= rotate_swap ? receiver_lo : donor_lo;
+        entry_hi_q <= rotate_swap ? receiver_hi : donor_hi;
+        push_lo_q <= rotate_swap ? donor_lo : receiver_lo;
+        push_hi_q <= rotate_swap ? donor_hi : receiver_hi;
       end
 
       H_DIFF: begin

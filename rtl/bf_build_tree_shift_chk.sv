@@ -47,13 +47,17 @@ bind bf_build_tree_shift bf_build_tree_shift_chk u_chk (
   .done(shift_units_done),
   .probe_request(shift_path_probe || shift_path_drain),
   .probe_done(path_shift_probe_done),
-  .copies_agree(((state_q != H_ROTATE) || ((place_ctl_q === {PLACES{place_ctl_q[0]}})
-    && (rotate_ctl_q === {ROTATE_GROUPS{rotate_ctl_q[0]}})
-    && (donor_span_q === {WIDE_SLOTS{donor_span_q[0]}}) && (base_span_q === {WIDE_SLOTS{base_span_q[0]}})))
+  // the rotation keeps five control copies for each key place
+  .copies_agree(((state_q != H_ROTATE)
+    || ((u_select.place_ctl_q === {(bf_build_tree_pkg::WIDE_KEYS + WIDE_SLOTS){u_select.place_ctl_q[0]}})
+    && (u_rotate.rotate_ctl_q === {(5 * bf_build_tree_pkg::WIDE_KEYS + 2 * WIDE_SLOTS){u_rotate.rotate_ctl_q[0]}})
+    && (u_rotate.donor_span_q === {WIDE_SLOTS{u_rotate.donor_span_q[0]}})
+    && (u_rotate.base_span_q === {WIDE_SLOTS{u_rotate.base_span_q[0]}})))
     && ((state_q != H_LIFT) || ((entry_cpl_q === {WIDE_SLOTS{entry_cpl_q[0]}})
     && (push_cpl_q === {WIDE_SLOTS{push_cpl_q[0]}})))),
-  .copies_match(((state_q != H_CHECK) || (place_ctl_q[0].family === seq_shift_family))
-    && ((state_q != H_ROTATE) || ((place_ctl_q[0].level === level_q) && (place_ctl_q[0].under === underflow_q)
-    && (rotate_ctl_q[0].amount === amount_q) && (rotate_ctl_q[0].swap === (underflow_q || moved))
-    && (rotate_ctl_q[0].to_right === (underflow_q ^ right_q)))))
+  .copies_match(((state_q != H_CHECK) || (u_select.place_ctl_q[0].family === seq_shift_family))
+    && ((state_q != H_ROTATE) || ((u_select.place_ctl_q[0].level === level_q)
+    && (u_select.place_ctl_q[0].under === underflow_q) && (u_rotate.rotate_ctl_q[0].amount === amount_q)
+    && (u_rotate.rotate_ctl_q[0].swap === (underflow_q || moved))
+    && (u_rotate.rotate_ctl_q[0].to_right === (underflow_q ^ right_q)))))
 );

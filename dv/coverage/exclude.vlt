@@ -29,7 +29,7 @@ coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 370
 coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 479
 coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 548
 coverage_off -file "*rtl/bf_build_tree_sep.sv" -lines 271
-coverage_off -file "*rtl/bf_build_tree_shift.sv" -lines 613
+coverage_off -file "*rtl/bf_build_tree_shift.sv" -lines 447
 coverage_off -file "*rtl/bf_build_tree_slot.sv" -lines 241
 coverage_off -file "*rtl/bf_build_tree_split.sv" -lines 392
 coverage_off -file "*rtl/bf_tpc_coord.sv" -lines 294

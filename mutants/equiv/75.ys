@@ -1,5 +1,5 @@
-read_slang -D BF_REDUCED --top bf_build_tree_shift rtl/bf_pkg.sv rtl/bf_build_tree_pkg.sv rtl/bf_build_tree_shift.sv
-prep -top bf_build_tree_shift
+read_slang -D BF_REDUCED --top bf_build_tree_shift_rotate rtl/bf_pkg.sv rtl/bf_build_tree_pkg.sv rtl/bf_build_tree_shift_rotate.sv
+prep -top bf_build_tree_shift_rotate
 select -set cone w:shift_donor w:shift_receiver %u w:shift_moved_key %u %ci*:-$dff:-$adff:-$aldff
 select -assert-none @cone t:$dff t:$adff %u t:$aldff %u %i
 submod -name rotation @cone
@@ -9,8 +9,8 @@ opt_clean
 write_blif 75_gold.blif
 
 design -reset
-read_slang -D BF_REDUCED --top bf_build_tree_shift rtl/bf_pkg.sv rtl/bf_build_tree_pkg.sv mutant/rtl/bf_build_tree_shift.sv
-prep -top bf_build_tree_shift
+read_slang -D BF_REDUCED --top bf_build_tree_shift_rotate rtl/bf_pkg.sv rtl/bf_build_tree_pkg.sv mutant/rtl/bf_build_tree_shift_rotate.sv
+prep -top bf_build_tree_shift_rotate
 select -set cone w:shift_donor w:shift_receiver %u w:shift_moved_key %u %ci*:-$dff:-$adff:-$aldff
 select -assert-none @cone t:$dff t:$adff %u t:$aldff %u %i
 submod -name rotation @cone
