@@ -23,20 +23,24 @@ module bf_build_tree_wq
 );
 
   // a node leaving the path takes its level's queue, otherwise the cached node goes
-  // Both words are packed before the choice, so the late push select only steers packed bits.
+  // The unit's node is the same for every level, so it lands in one register that all levels share,
+  // and the late level bits of the unit push reach only each level's push and landing select.
   logic [LEVELS-1:0] push;
-  logic [LEVELS-1:0][PTR_W-1:0] push_addr;
-  node_t push_word [LEVELS];
-  node_t unit_word;
-  assign unit_word = pack_node(units_wq_push.node, seq_wq_family);
+  logic [LEVELS-1:0] push_unit;
+  logic [LEVELS-1:0][PTR_W-1:0] path_addr;
+  node_t path_word [LEVELS];
+  logic [PTR_W-1:0] unit_addr_q;
+  node_t unit_word_q;
+  always_ff @(posedge clk) begin
+    unit_addr_q <= units_wq_push.addr;
+    unit_word_q <= pack_node(units_wq_push.node, seq_wq_family);
+  end
+
   for (genvar j = 0; j < LEVELS; j++) begin : g_push
-    logic unit_push;
-    node_t path_word;
-    assign unit_push = units_wq_push.valid && (int'(units_wq_push.level) == j);
-    assign path_word = pack_node(path_units_node[j], path_wq_family);
-    assign push[j] = path_wq_push[j] || unit_push;
-    assign push_addr[j] = unit_push ? units_wq_push.addr : ((j == 0) ? path_wq_root_addr : path_units_addr[j]);
-    assign push_word[j] = unit_push ? unit_word : path_word;
+    assign push_unit[j] = units_wq_push.valid && (int'(units_wq_push.level) == j);
+    assign push[j] = path_wq_push[j] || push_unit[j];
+    assign path_addr[j] = (j == 0) ? path_wq_root_addr : path_units_addr[j];
+    assign path_word[j] = pack_node(path_units_node[j], path_wq_family);
   end
 
   // A level writes only once every deeper level has written. A word in the banks then never points
@@ -53,8 +57,11 @@ module bf_build_tree_wq
       .rst_n(rst_n),
       .hold(deeper_pending[j]),
       .push(push[j]),
-      .push_addr(push_addr[j]),
-      .push_word(push_word[j]),
+      .push_unit(push_unit[j]),
+      .path_addr(path_addr[j]),
+      .path_word(path_word[j]),
+      .unit_addr_q(unit_addr_q),
+      .unit_word_q(unit_word_q),
       .full(wq_units_full[j]),
       .near_full(wq_units_near_full[j]),
       .empty(wq_path_empty[j]),

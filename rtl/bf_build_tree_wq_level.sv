@@ -6,8 +6,11 @@ module bf_build_tree_wq_level
   input  logic rst_n,
   input  logic hold,
   input  logic push,
-  input  logic [PTR_W-1:0] push_addr,
-  input  node_t push_word,
+  input  logic push_unit,
+  input  logic [PTR_W-1:0] path_addr,
+  input  node_t path_word,
+  input  logic [PTR_W-1:0] unit_addr_q,
+  input  node_t unit_word_q,
   output logic full,
   output logic near_full,
   output logic empty,
@@ -29,13 +32,18 @@ module bf_build_tree_wq_level
   logic [IDX_W:0] count_q;
   logic [IDX_W:0] taken_q;
 
-  // A push is held a cycle in the landing registers before it reaches its entry, so the push input
-  // drives only the landing slot and the counts, not every bit of the entries. The flags count the
-  // landing push (taken_q), so a pusher sees its own push of the cycle before.
+  // A push is held a cycle in the landing registers before it reaches its entry, so the push inputs
+  // drive only the landing slot, the landing select and the counts, not every bit of the entries.
+  // The flags count the landing push (taken_q), so a pusher sees its own push of the cycle before.
+  // A unit push lands from the queues' shared register (unit_addr_q, unit_word_q), which holds the
+  // unit push of the cycle before.
   logic [WQ_DEPTH-1:0] land_q;
   logic land_valid_q;
-  logic [PTR_W-1:0] land_addr_q;
-  node_t land_word_q;
+  logic land_unit_q;
+  logic [PTR_W-1:0] land_path_addr_q;
+  node_t land_path_word_q;
+  logic [PTR_W-1:0] land_addr;
+  node_t land_word;
   logic accept;
 
   assign accept = push && !full;
@@ -85,15 +93,19 @@ module bf_build_tree_wq_level
 
   // landing registers load every cycle, so only the valid bits wait for the push
   always_ff @(posedge clk) begin
-    land_addr_q <= push_addr;
-    land_word_q <= push_word;
+    land_unit_q <= push_unit;
+    land_path_addr_q <= path_addr;
+    land_path_word_q <= path_word;
   end
+
+  assign land_addr = land_unit_q ? unit_addr_q : land_path_addr_q;
+  assign land_word = land_unit_q ? unit_word_q : land_path_word_q;
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < WQ_DEPTH; s++) begin
       if (land_q[s]) begin
-        addr_q[s] <= land_addr_q;
-        word_q[s] <= land_word_q;
+        addr_q[s] <= land_addr;
+        word_q[s] <= land_word;
       end
     end
   end
@@ -105,7 +117,7 @@ module bf_build_tree_wq_level
     if (land_valid_q) begin
       for (int s = 0; s < WQ_DEPTH; s++) begin
         if (land_q[s]) newest_q[s] <= 1'b1;
-        else if (addr_q[s] == land_addr_q) newest_q[s] <= 1'b0;
+        else if (addr_q[s] == land_addr) newest_q[s] <= 1'b0;
       end
     end
   end
@@ -115,7 +127,7 @@ module bf_build_tree_wq_level
   // A word stays in place until its entry is pushed again, which never happens while a probe is
   // being answered.
   logic land_hit;
-  assign land_hit = land_valid_q && (land_addr_q == find_addr);
+  assign land_hit = land_valid_q && (land_addr == find_addr);
   always_comb begin
     for (int s = 0; s < WQ_DEPTH; s++) begin
       find_match[s] = land_hit ? land_q[s] : (used_q[s] && newest_q[s] && (addr_q[s] == find_addr));
