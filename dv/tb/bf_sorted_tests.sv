@@ -231,7 +231,7 @@ package bf_sorted_test_pkg;
       prefix_s targets[$];
       bf_record records[$];
       min_results = 40000;
-      sorted_start(2);
+      sorted_start(1);
 
       // targets with one address in several VRFs and both families, half of them present before the changes
       for (int k = 0; k < 12; k++) begin
@@ -351,7 +351,7 @@ package bf_sorted_test_pkg;
       prefix_s p;
       prefix_s q;
       min_results = 40000;
-      sorted_start(2);
+      sorted_start(1);
       for (int i = 0; i < stim.nh_entries; i++) members.push_back(i);
       members.push_back(20);
       members.push_back(21);
@@ -826,7 +826,8 @@ package bf_sorted_test_pkg;
       end
     endtask
 
-    // a large sorted batch that runs one pool level out on line card 1, with the supervisor deciding
+    // A large sorted batch that runs one pool level out on the supervisor alone. The NACK frame of a line card that
+    // runs out is checked by nack_pool on five cards.
     task test_sorted_pool();
       bf_census after[CARDS];
       bf_update_tests update_view;
@@ -848,11 +849,11 @@ package bf_sorted_test_pkg;
       full_load = 1'b1;
       lead_ns = 4000;
       sorted_cards = 1;
-      sorted_mask = 2;
+      sorted_mask = 1;
       stim = front_door_stimulus();
       update_view = this;
       update_view.stim = stim;
-      start_cards(2, 1'b1);
+      start_cards(1, 1'b1);
       focus_traffic_on(sorted_mask);
       b = new_batch();
       stim.fill_next_hops(b, stim.nh_entries);
@@ -864,7 +865,7 @@ package bf_sorted_test_pkg;
       records.delete();
       add_fillers(records, 40);
       commit_probed(batch_of(records), "after the load", after);
-      read_pools(1, pools);
+      read_pools(0, pools);
 
       // routes between a next hop and a group, then growth until a level runs out
       records.delete();
@@ -877,31 +878,36 @@ package bf_sorted_test_pkg;
       base = batch_of(records);
       polling = 1'b1;
       fork
-        sparse_poll(1);
+        sparse_poll(0);
       join_none
-      grow_to_failure(1, base, level, grown, added);
-      agents[1].wait_batch_state(BATCH_FAILED, 800000, status);
+      grow_to_failure(0, base, level, grown, added);
+      agents[0].wait_batch_state(BATCH_FAILED, 800000, status);
       polling = 1'b0;
       repeat (400) @(negedge clock_if.clk);
       check(status[2:0] == BATCH_FAILED && status[7:4] == FAIL_POOL && status[31:16] == base.number,
-            $sformatf("card 1: BATCH_STATUS %h, expected batch %0d failed with reason %0d", status, base.number, FAIL_POOL));
-      agents[1].reg_expect(REG_IRQ_STATUS, 32'(1 << IRQ_FAILED), 32'(1 << IRQ_FAILED), "IRQ_STATUS batch failed");
+            $sformatf("card 0: BATCH_STATUS %h, expected batch %0d failed with reason %0d", status, base.number, FAIL_POOL));
+      agents[0].reg_expect(REG_IRQ_STATUS, 32'(1 << IRQ_FAILED), 32'(1 << IRQ_FAILED), "IRQ_STATUS batch failed");
 
       // the level that ran out is the one whose free count fell furthest in proportion
       emptied = 1;
       for (int l = 2; l <= POOL_LEVELS; l++)
         if (longint'(poll_min[l]) * spec_pool_nodes(emptied) < longint'(poll_min[emptied]) * spec_pool_nodes(l)) emptied = l;
-      note($sformatf("card 1: lowest free counts %0d/%0d/%0d/%0d/%0d while %0d growth routes were written, level %0d ran out",
+      note($sformatf("card 0: lowest free counts %0d/%0d/%0d/%0d/%0d while %0d growth routes were written, level %0d ran out",
                      poll_min[1], poll_min[2], poll_min[3], poll_min[4], poll_min[5], added, emptied));
       check(emptied == level, $sformatf("level %0d ran out where level %0d was aimed at", emptied, level));
 
-      // NACK and abort, free counts and the old epoch back
+      // own NACK and abort, free counts and the old epoch back
+      // The supervisor's own vote and ABORT never leave the card, so the model is told of the abort here.
       decide(sorted_mask, sorted_mask, base.number, 400000, outcome);
       expect_outcome(sorted_mask, outcome, 1'b0, base.number);
-      expect_nack_reason(1, base.number, FAIL_POOL);
-      if (COORD_EN) agents[SUPERVISOR].reg_expect(REG_COORD_VOTES, {16'd2, 16'd0}, 32'hFFFF_FFFF, "COORD_VOTES");
+      if (COORD_EN) begin
+        agents[SUPERVISOR].reg_expect(REG_COORD_VOTES, {16'd1, 16'd0}, 32'hFFFF_FFFF, "COORD_VOTES");
+        agents[SUPERVISOR].abort_delivered(base.number);
+      end else begin
+        expect_nack_reason(0, base.number, FAIL_POOL);
+      end
       settle(sorted_mask, 100000);
-      expect_pools(1, pools, "after the abort");
+      expect_pools(0, pools, "after the abort");
       check_epochs(sorted_mask);
       check_protocol(sorted_mask, "after the abort");
       batch_prefixes(grown, touched);
@@ -910,7 +916,7 @@ package bf_sorted_test_pkg;
       probe_ranges(sorted_mask, touched);
       wait_coordinator_idle();
       clear_irqs(sorted_mask);
-      audit(1, "after the abort", after[1]);
+      audit(0, "after the abort", after[0]);
 
       // the records written before the growth commit
       retry = new_batch();

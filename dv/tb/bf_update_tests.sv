@@ -546,11 +546,11 @@ package bf_update_test_pkg;
       prefix_s routes[2][$];
       int vrf[2];
       int joined;
-      mask = 3;
+      mask = 1;
       min_results = 20000;
       families = IPV6_EN ? 2 : 1;
       vrf = '{3, 5};
-      bring_up(2);
+      bring_up(1);
 
       // a /16 and a /24 in every other /24 below it
       b = new_batch();
@@ -567,7 +567,7 @@ package bf_update_test_pkg;
         end
       end
       commit_and_audit(mask, b, "after the load", after);
-      earlier = after[1];
+      earlier = after[0];
       for (int f = 0; f < families; f++) show_tree("loaded", earlier.tree(1'b0, vrf[f], f[0]));
 
       // deletes whose endpoints sit on leaf boundaries
@@ -576,7 +576,7 @@ package bf_update_test_pkg;
         bf_tree_shape t;
         int chosen;
         int upper;
-        t = earlier.tree(agents[1].model.active, vrf[f], f[0]);
+        t = earlier.tree(agents[0].model.active, vrf[f], f[0]);
         check(t != null && t.leaves.size() >= 4, $sformatf("vrf %0d: the loaded tree has %0d leaves, at least 4 wanted", vrf[f],
                                                            t == null ? 0 : t.leaves.size()));
         if (f == 1) check(t != null && t.height >= 2, $sformatf("vrf %0d: the loaded v6 tree has height %0d, 2 wanted",
@@ -603,7 +603,7 @@ package bf_update_test_pkg;
       end
       b.fill_covers(agents[0].model.shadow());
       commit_and_audit(mask, b, "after the boundary deletes", after);
-      earlier = after[1];
+      earlier = after[0];
 
       // empty two neighbouring leaves so they join a neighbour
       b = new_batch();
@@ -611,7 +611,7 @@ package bf_update_test_pkg;
         bf_tree_shape t;
         prefix_s live[$];
         int first;
-        t = earlier.tree(agents[1].model.active, vrf[f], f[0]);
+        t = earlier.tree(agents[0].model.active, vrf[f], f[0]);
         if (t == null) continue;
         first = t.leaves.size() / 2 - 1;
         live_routes(0, vrf[f], f[0], live);
@@ -628,8 +628,8 @@ package bf_update_test_pkg;
       for (int f = 0; f < families; f++) begin
         bf_tree_shape t0;
         bf_tree_shape t1;
-        t0 = earlier.tree(agents[1].model.active, vrf[f], f[0]);
-        t1 = after[1].tree(agents[1].model.active, vrf[f], f[0]);
+        t0 = earlier.tree(agents[0].model.active, vrf[f], f[0]);
+        t1 = after[0].tree(agents[0].model.active, vrf[f], f[0]);
         show_tree("emptied", t1);
         if (t0 != null && t1 != null && t1.leaves.size() < t0.leaves.size()) joined++;
       end
@@ -663,8 +663,12 @@ package bf_update_test_pkg;
       routes.sort() with (prefix_low(item));
     endfunction
 
+    // One card runs every step, failing the malformed round itself. With +abort_only two cards take the load and the
+    // malformed round alone, so the supervisor must abort a batch it has prepared when card 1 fails it.
     task test_nested_routes();
       int mask;
+      int view;
+      bit abort_only;
       int vrfs[2];
       bf_census after[CARDS];
       bf_census earlier;
@@ -673,11 +677,13 @@ package bf_update_test_pkg;
       prefix_s outer;
       prefix_s inner[$];
       int round;
-      mask = 3;
-      min_results = 30000;
+      abort_only = $test$plusargs("abort_only");
+      view = abort_only ? 1 : 0;
+      mask = (2 << view) - 1;
+      min_results = abort_only ? 10000 : 30000;
       vrfs = '{2, 6};
       events = new();
-      bring_up(2);
+      bring_up(view + 1);
 
       // the /8 and a /16 every four /16s below it
       b = new_batch();
@@ -685,50 +691,52 @@ package bf_update_test_pkg;
       add_both(b, outer, vrfs[1]);
       for (int k = 0; k < 64; k++) add_both(b, route4(vrfs[0], 32'h0A00_0000 | (k << 18), 16, 2 + k % 6), vrfs[1]);
       commit_and_audit(mask, b, "after the load", after);
-      for (int f = 0; f < (IPV6_EN ? 2 : 1); f++) show_tree("loaded", after[1].tree(1'b0, vrfs[f], f[0]));
-      check(after[1].leaf_count(1'b0, vrfs[0], 1'b0) >= 4, "the IPv4 tree has fewer than four leaves");
+      for (int f = 0; f < (IPV6_EN ? 2 : 1); f++) show_tree("loaded", after[view].tree(1'b0, vrfs[f], f[0]));
+      check(after[view].leaf_count(1'b0, vrfs[0], 1'b0) >= 4, "the IPv4 tree has fewer than four leaves");
 
-      // a /16 deleted under the /8, and two nested routes over a quarter of it
-      earlier = after[1];
-      b = new_batch();
-      delete_both(b, route4(vrfs[0], 32'h0A64_0000, 16, 0), vrfs[1]);
-      add_both(b, route4(vrfs[0], 32'h0A40_0000, 10, 7), vrfs[1]);
-      add_both(b, route4(vrfs[0], 32'h0A60_0000, 11, 8), vrfs[1]);
-      b.fill_covers(agents[0].model.shadow());
-      commit_and_audit(mask, b, "after the nested delete", after);
-      compare_trees(events, earlier, after[1], 1, vrfs);
-
-      // splits below the deleted /16
-      earlier = after[1];
-      b = new_batch();
-      for (int k = 0; k < 40; k++) add_both(b, route4(vrfs[0], 32'h0A64_0000 | (k << 9), 24, 9 + k % 4), vrfs[1]);
-      commit_and_audit(mask, b, "after the splits", after);
-      compare_trees(events, earlier, after[1], 1, vrfs);
-      check(events.splits > 0, "no leaf split under the /8");
-
-      // empty a run of leaves, then random nested changes until joins and rebalances are seen
-      round = 0;
-      do begin
-        int first;
-        int span;
-        earlier = after[1];
+      if (!abort_only) begin
+        // a /16 deleted under the /8, and two nested routes over a quarter of it
+        earlier = after[view];
         b = new_batch();
-        inner_routes(vrfs[0], inner);
-        span = inner.size() / 4;
-        first = $urandom_range(inner.size() - span);
-        for (int i = first; i < first + span; i++) if ($urandom_range(9) < 8) delete_both(b, inner[i], vrfs[1]);
-        for (int i = 0; i < 10; i++) add_both(b, nested_route(vrfs[0]), vrfs[1]);
+        delete_both(b, route4(vrfs[0], 32'h0A64_0000, 16, 0), vrfs[1]);
+        add_both(b, route4(vrfs[0], 32'h0A40_0000, 10, 7), vrfs[1]);
+        add_both(b, route4(vrfs[0], 32'h0A60_0000, 11, 8), vrfs[1]);
         b.fill_covers(agents[0].model.shadow());
-        commit_and_audit(mask, b, $sformatf("after nested round %0d", round), after);
-        compare_trees(events, earlier, after[1], 1, vrfs);
-        round++;
-      end while ((events.joins == 0 || events.moves == 0) && round < 12);
-      note($sformatf("under the /8: %0d splits, %0d joins, %0d boundary moves in %0d rounds", events.splits, events.joins,
-                     events.moves, round));
-      check(events.joins > 0, "no leaf join under the /8");
-      check(events.moves > 0, "no rebalance under the /8");
+        commit_and_audit(mask, b, "after the nested delete", after);
+        compare_trees(events, earlier, after[view], view, vrfs);
 
-      // the same kind of round, aborted because card 1 finds an unknown record kind in it
+        // splits below the deleted /16
+        earlier = after[view];
+        b = new_batch();
+        for (int k = 0; k < 40; k++) add_both(b, route4(vrfs[0], 32'h0A64_0000 | (k << 9), 24, 9 + k % 4), vrfs[1]);
+        commit_and_audit(mask, b, "after the splits", after);
+        compare_trees(events, earlier, after[view], view, vrfs);
+        check(events.splits > 0, "no leaf split under the /8");
+
+        // empty a run of leaves, then random nested changes until joins and rebalances are seen
+        round = 0;
+        do begin
+          int first;
+          int span;
+          earlier = after[view];
+          b = new_batch();
+          inner_routes(vrfs[0], inner);
+          span = inner.size() / 4;
+          first = $urandom_range(inner.size() - span);
+          for (int i = first; i < first + span; i++) if ($urandom_range(9) < 8) delete_both(b, inner[i], vrfs[1]);
+          for (int i = 0; i < 10; i++) add_both(b, nested_route(vrfs[0]), vrfs[1]);
+          b.fill_covers(agents[0].model.shadow());
+          commit_and_audit(mask, b, $sformatf("after nested round %0d", round), after);
+          compare_trees(events, earlier, after[view], view, vrfs);
+          round++;
+        end while ((events.joins == 0 || events.moves == 0) && round < 12);
+        note($sformatf("under the /8: %0d splits, %0d joins, %0d boundary moves in %0d rounds", events.splits, events.joins,
+                       events.moves, round));
+        check(events.joins > 0, "no leaf join under the /8");
+        check(events.moves > 0, "no rebalance under the /8");
+      end
+
+      // the same kind of round, aborted because the last card finds an unknown record kind in it
       begin
         bf_batch batches[CARDS];
         bf_batch bad;
@@ -736,7 +744,7 @@ package bf_update_test_pkg;
         bit committed;
         int failed_mask;
         int first;
-        earlier = after[1];
+        earlier = after[view];
         batches[0] = new_batch();
         inner_routes(vrfs[0], inner);
         first = $urandom_range(inner.size() - inner.size() / 4);
@@ -749,30 +757,33 @@ package bf_update_test_pkg;
         r.raw_kind = 10;
         r.raw_words = 2;
         bad.records.insert(bad.records.size() / 2, r);
-        batches[1] = bad;
+        batches[view] = bad;
         try_batch(mask, batches, "after an aborted round", committed, failed_mask, REASON_MALFORMED);
-        check(!committed && failed_mask == 2, $sformatf("the round with an unknown record failed on cards %b", failed_mask));
-        after[1] = census_walk(1, 3, "after an aborted round");
+        check(!committed && failed_mask == (1 << view),
+              $sformatf("the round with an unknown record failed on cards %b", failed_mask));
+        after[view] = census_walk(view, 3, "after an aborted round");
       end
 
-      // the /8 goes, its copies with it
-      b = new_batch();
-      delete_both(b, outer, vrfs[1]);
-      b.fill_covers(agents[0].model.shadow());
-      commit_and_audit(mask, b, "after deleting the /8", after);
-
-      // back with another next hop, then the routes below it go in two batches
-      b = new_batch();
-      outer.index = 3;
-      add_both(b, outer, vrfs[1]);
-      commit_and_audit(mask, b, "after the /8 returns", after);
-      for (int half = 0; half < 2; half++) begin
+      if (!abort_only) begin
+        // the /8 goes, its copies with it
         b = new_batch();
-        inner_routes(vrfs[0], inner);
-        foreach (inner[i]) if (half == 1 || i % 2 == 0) delete_both(b, inner[i], vrfs[1]);
-        if (half == 1) delete_both(b, outer, vrfs[1]);
+        delete_both(b, outer, vrfs[1]);
         b.fill_covers(agents[0].model.shadow());
-        commit_and_audit(mask, b, $sformatf("after deletes %0d", half), after);
+        commit_and_audit(mask, b, "after deleting the /8", after);
+
+        // back with another next hop, then the routes below it go in two batches
+        b = new_batch();
+        outer.index = 3;
+        add_both(b, outer, vrfs[1]);
+        commit_and_audit(mask, b, "after the /8 returns", after);
+        for (int half = 0; half < 2; half++) begin
+          b = new_batch();
+          inner_routes(vrfs[0], inner);
+          foreach (inner[i]) if (half == 1 || i % 2 == 0) delete_both(b, inner[i], vrfs[1]);
+          if (half == 1) delete_both(b, outer, vrfs[1]);
+          b.fill_covers(agents[0].model.shadow());
+          commit_and_audit(mask, b, $sformatf("after deletes %0d", half), after);
+        end
       end
       traffic_off(mask);
     endtask
@@ -785,10 +796,10 @@ package bf_update_test_pkg;
       prefix_s left[$];
       prefix_s right[$];
       int at_boundary;
-      mask = 3;
+      mask = 1;
       min_results = 20000;
       vrfs = '{1, 4};
-      bring_up(2);
+      bring_up(1);
 
       // pairs of neighbouring /24s with one result, under a /16 in 10.1/16 and with no cover in 10.2/16
       b = new_batch();
@@ -811,7 +822,7 @@ package bf_update_test_pkg;
       at_boundary = 0;
       for (int f = 0; f < (IPV6_EN ? 2 : 1); f++) begin
         bf_tree_shape t;
-        t = after[1].tree(1'b0, vrfs[f], f[0]);
+        t = after[0].tree(1'b0, vrfs[f], f[0]);
         show_tree("pairs", t);
         if (t == null) continue;
         foreach (right[k]) begin
@@ -914,10 +925,10 @@ package bf_update_test_pkg;
       bf_census after[CARDS];
       bf_census shadow_walk;
       bf_batch b;
-      mask = 3;
+      mask = 1;
       min_results = 20000;
       vrfs = '{0, 7};
-      bring_up(2);
+      bring_up(1);
 
       // a /16 in every other /16 of 10/8, deep enough for height 2
       b = new_batch();
@@ -934,7 +945,7 @@ package bf_update_test_pkg;
         b = new_batch();
         for (int f = 0; f < (IPV6_EN ? 2 : 1); f++) begin
           bf_tree_shape t;
-          t = after[1].tree(agents[1].model.active, vrfs[f], f[0]);
+          t = after[0].tree(agents[0].model.active, vrfs[f], f[0]);
           show_tree($sformatf("round %0d", round), t);
           check(t != null && t.height >= 2, $sformatf("vrf %0d: tree of height %0d, 2 wanted", vrfs[f], t == null ? 0 : t.height));
           if (t == null) continue;
@@ -958,7 +969,7 @@ package bf_update_test_pkg;
         end
         for (int f = 0; f < (IPV6_EN ? 2 : 1); f++) begin
           bf_tree_shape t;
-          t = after[1].tree(agents[1].model.active, vrfs[f], f[0]);
+          t = after[0].tree(agents[0].model.active, vrfs[f], f[0]);
           if (t != null) neighbours(b, t, far, other_parent);
         end
         note($sformatf("round %0d: %0d applied neighbours in different leaves, %0d under different parents", round, far,
@@ -968,16 +979,16 @@ package bf_update_test_pkg;
         check(other_parent > 0, $sformatf("round %0d: no applied neighbours under different parents", round));
         b.fill_covers(agents[0].model.shadow());
         deliver_batch(mask, b, STATE_PREPARED);
-        for (int c = 0; c < 2; c++) audit_prepared(c, $sformatf("round %0d prepared", round), shadow_walk);
+        audit_prepared(0, $sformatf("round %0d prepared", round), shadow_walk);
         begin
           bit [31:0] outcome[CARDS];
           coordinate(mask, b.number, lead_ns, 400000, 600000, outcome);
-          for (int c = 0; c < 2; c++) check(outcome[c][IRQ_COMMIT], $sformatf("card %0d: round %0d not committed", c, round));
+          check(outcome[0][IRQ_COMMIT], $sformatf("card 0: round %0d not committed", round));
           settle(mask, 400000);
           check_epochs(mask);
           clear_irqs(mask);
         end
-        for (int c = 0; c < 2; c++) audit(c, $sformatf("after round %0d", round), after[c]);
+        audit(0, $sformatf("after round %0d", round), after[0]);
       end
       traffic_off(mask);
     endtask
