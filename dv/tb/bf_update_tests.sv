@@ -680,7 +680,7 @@ package bf_update_test_pkg;
       abort_only = $test$plusargs("abort_only");
       view = abort_only ? 1 : 0;
       mask = (2 << view) - 1;
-      min_results = abort_only ? 10000 : 30000;
+      min_results = 30000;
       vrfs = '{2, 6};
       events = new();
       bring_up(view + 1);
