@@ -1,5 +1,6 @@
 module bf_nh
   import bf_pkg::*;
+  import bf_mem_array_pkg::*;
 (
     input  logic                     clk,
     input  logic                     rst_n,
@@ -25,6 +26,8 @@ module bf_nh
   localparam int ERROR_ADDR_W = $bits(nh_csr_corrected.addr);
   localparam logic [3:0] TABLE_GROUP = 4'd6;
   localparam logic [3:0] TABLE_NH = 4'd7;
+  localparam int NH_GROUPS = array_groups(NH_CODE_W, 2 * NH_ENTRIES);
+  localparam int NH_ROW_GROUPS = row_groups(NH_CODE_W, 2 * NH_ENTRIES);
 
   typedef struct packed {
     logic epoch;
@@ -315,9 +318,9 @@ module bf_nh
   choice_t choice_c28;
   choice_t choice_q;
   logic nh_read_c28;
-  logic slot_nh_op_c28;
-  logic [NH_ADDR_W-1:0] nh_addr_c28;
-  logic [NH_CODE_W-1:0] nh_wdata_c28;
+  logic [NH_ADDR_W-1:0] lookup_addr_c28;
+  logic [NH_GROUPS-1:0] nh_enable_c28;
+  logic [NH_GROUPS-1:0][NH_ADDR_W-1:0] nh_addr_c28;
   logic [NH_CODE_W-1:0] nh_rdata_c29;
 
   // the member select runs beside the low add for both possible carries, and the carry out of
@@ -353,34 +356,58 @@ module bf_nh
     end
   end
 
-  assign nh_read_c28 = valid_q[28] && lookup_q[28].hit;
-  assign slot_nh_op_c28 = access_valid_q[28] &&
-      (access_q[28].op == NH_OP_READ_NH || access_q[28].op == NH_OP_WRITE_NH);
-
-  always_comb begin
-    if (slot_nh_op_c28) begin
-      nh_addr_c28 = {access_q[28].epoch, access_q[28].index[NH_IDX_W-1:0]};
-    end else begin
-      nh_addr_c28 = {lookup_q[28].epoch, choice_c28.nh_index[NH_IDX_W-1:0]};
-    end
-  end
+  // builder access to the next-hop RAM, encoded in cycle 27
+  // Every group of next-hop macros takes its own copy of the access, loaded together with
+  // access_q[28], because one register cannot drive the pins of all of them in a cycle. The keep
+  // stops synthesis from joining the copies again.
+  logic [NH_CODE_W-1:0] nh_wdata_c27;
+  (* keep *) logic [NH_GROUPS-1:0] nh_access_q;
+  (* keep *) logic [NH_GROUPS-1:0] nh_write_q;
+  (* keep *) logic [NH_GROUPS-1:0][NH_ADDR_W-1:0] nh_access_addr_q;
+  (* keep *) logic [NH_ROW_GROUPS-1:0][NH_CODE_W-1:0] nh_wdata_q;
 
   bf_secded_enc #(
       .DATA_W(NH_DATA_W)
   ) u_nh_enc (
-      .data(access_q[28].data),
-      .code(nh_wdata_c28)
+      .data(access_q[27].data),
+      .code(nh_wdata_c27)
   );
 
-  bf_ram_sp #(
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nh_access_q <= '0;
+      nh_write_q <= '0;
+    end else begin
+      nh_access_q <= {NH_GROUPS{access_valid_q[27] &&
+          (access_q[27].op == NH_OP_READ_NH || access_q[27].op == NH_OP_WRITE_NH)}};
+      nh_write_q <= {NH_GROUPS{access_valid_q[27] && access_q[27].op == NH_OP_WRITE_NH}};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (access_valid_q[27]) begin
+      nh_access_addr_q <= {NH_GROUPS{access_q[27].epoch, access_q[27].index[NH_IDX_W-1:0]}};
+      nh_wdata_q <= {NH_ROW_GROUPS{nh_wdata_c27}};
+    end
+  end
+
+  assign nh_read_c28 = valid_q[28] && lookup_q[28].hit;
+  assign lookup_addr_c28 = {lookup_q[28].epoch, choice_c28.nh_index[NH_IDX_W-1:0]};
+
+  for (genvar g = 0; g < NH_GROUPS; g++) begin : g_nh_group
+    assign nh_enable_c28[g] = nh_read_c28 || nh_access_q[g];
+    assign nh_addr_c28[g] = nh_access_q[g] ? nh_access_addr_q[g] : lookup_addr_c28;
+  end
+
+  bf_mem_array #(
       .WIDTH(NH_CODE_W),
       .DEPTH(2 * NH_ENTRIES)
   ) u_nh_ram (
       .clk(clk),
-      .enable(nh_read_c28 || slot_nh_op_c28),
-      .write(slot_nh_op_c28 && access_q[28].op == NH_OP_WRITE_NH),
+      .enable(nh_enable_c28),
+      .write(nh_write_q),
       .addr(nh_addr_c28),
-      .wdata(nh_wdata_c28),
+      .wdata(nh_wdata_q),
       .rdata(nh_rdata_c29)
   );
 
