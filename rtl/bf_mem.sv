@@ -1,4 +1,4 @@
-module bf_mem import bf_pkg::*; #(
+module bf_mem import bf_pkg::*; import bf_mem_array_pkg::*; #(
   parameter int LOG_LIMIT = 4096
 ) (
   input  logic                             clk,
@@ -9,6 +9,9 @@ module bf_mem import bf_pkg::*; #(
   input  logic [LEVELS-1:0][PTR_W-1:0]     tree_mem_addr,
   input  logic [LEVELS-1:0]                tree_mem_slot,
   input  logic [LEVELS-1:0]                tree_mem_flagged,
+  input  logic [LEVELS-1:0][BANK_COPIES-1:0] tree_mem_bank_read,
+  input  logic [LEVELS-1:0][BANK_COPIES-1:0] tree_mem_bank_slot,
+  input  logic [LEVELS-1:0][BANK_COPIES-1:0][PTR_W-1:0] tree_mem_bank_addr,
   output node_t [LEVELS-1:0]               mem_tree_word,
   output logic [LEVELS-1:0]                mem_tree_uncorrectable,
   // builder writes
@@ -68,19 +71,21 @@ module bf_mem import bf_pkg::*; #(
   logic [ROOT_W-1:0] sweep_q;
   logic init_done_q;
   logic sweep_write;
+  logic [ROOT_W-1:0] sweep_d;
+  logic init_done_d;
 
   // A lookup or probe read at level 0 delays the sweep by a cycle.
   assign sweep_write = !init_done_q && !tree_mem_read[0];
+  assign sweep_d = sweep_write ? sweep_q + 1'b1 : sweep_q;
+  assign init_done_d = init_done_q || (sweep_write && sweep_q == ROOT_W'(ROOT_SLOTS - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_q <= '0;
       init_done_q <= 1'b0;
-    end else if (sweep_write) begin
-      sweep_q <= sweep_q + 1'b1;
-      if (sweep_q == ROOT_W'(ROOT_SLOTS - 1)) begin
-        init_done_q <= 1'b1;
-      end
+    end else begin
+      sweep_q <= sweep_d;
+      init_done_q <= init_done_d;
     end
   end
 
@@ -91,7 +96,9 @@ module bf_mem import bf_pkg::*; #(
   logic [LEVEL_W-1:0] scrub_level_q;
   logic [LEVELS-1:0] scrub_bank_q;
   logic [PTR_W-1:0] scrub_addr_q;
+  logic [PTR_W-1:0] scrub_addr_d;
   logic [NODE_CODE_W-1:0] scrub_code_q;
+  logic [NODE_CODE_W-1:0] scrub_code_d;
   logic scrub_inside_q;
   logic scrub_outside_q;
   logic [LEVELS-1:0][PTR_W:0] scrub_mark;
@@ -103,7 +110,6 @@ module bf_mem import bf_pkg::*; #(
   logic [LEVELS-1:0] scrub_hit;
   logic [LEVELS-1:0] write_held_q;
   logic [LEVELS-1:0][PTR_W-1:0] write_addr_q;
-  logic [LEVELS-1:0][NODE_CODE_W-1:0] write_code_q;
 
   // node banks
   logic [LEVELS-1:0] read_s1;
@@ -120,28 +126,39 @@ module bf_mem import bf_pkg::*; #(
   for (genvar level = 0; level < LEVELS; level++) begin : g_bank
     localparam int DEPTH = level_nodes(level);
     localparam int BANK_ADDR_W = level_addr_w(level);
+    localparam int GROUPS = bank_groups(level);
+    localparam int ROW_GROUPS = row_groups(NODE_CODE_W, DEPTH);
 
     logic slot_free;
-    logic scrub_here;
-    logic write;
-    logic enable;
-    logic [BANK_ADDR_W-1:0] slot_addr;
+    logic held_d;
+    logic scrub_read_ready;
+    logic scrub_write_ready;
     logic [BANK_ADDR_W-1:0] addr;
-    logic [NODE_CODE_W-1:0] slot_code;
-    logic [NODE_CODE_W-1:0] wdata;
+    logic [BANK_ADDR_W-1:0] slot_addr_d;
+    logic [NODE_CODE_W-1:0] slot_code_d;
     logic [NODE_CODE_W-1:0] build_code;
+    logic [GROUPS-1:0] group_enable;
+    logic [GROUPS-1:0] group_write;
+    logic [GROUPS-1:0][BANK_ADDR_W-1:0] group_addr;
+    logic [ROW_GROUPS-1:0][NODE_CODE_W-1:0] group_wdata;
     logic [NODE_CODE_W-1:0] rdata;
     logic [NODE_DATA_W-1:0] read_data;
     logic [GRANULES-1:0] granule_corrected;
     logic [GRANULES-1:0] granule_uncorrectable;
 
+    // Every group of macros takes its own copy of the slot access, loaded with the codeword and
+    // address that the slot would use in the next cycle, because one register cannot drive the
+    // pins of a whole bank in a cycle. The keep stops synthesis from joining the copies again.
+    (* keep *) logic [GROUPS-1:0] held_q;
+    (* keep *) logic [GROUPS-1:0][BANK_ADDR_W-1:0] slot_addr_q;
+    (* keep *) logic [ROW_GROUPS-1:0][NODE_CODE_W-1:0] slot_code_q;
+
     // slot schedule: a probe read wins, then a pending builder write, then the scrubber
     assign slot_free = tree_mem_slot[level] && !tree_mem_read[level] && !write_held_q[level];
-    assign scrub_here = scrub_on && slot_free && scrub_bank_q[level];
-    assign scrub_read[level] = scrub_here && scrub_q == SCRUB_READ && scrub_inside_q;
-    assign scrub_write[level] = scrub_here && scrub_q == SCRUB_WRITE;
-    assign slot_code = write_held_q[level] ? write_code_q[level] : scrub_code_q;
-    assign slot_addr = write_held_q[level] ? BANK_ADDR_W'(write_addr_q[level]) : BANK_ADDR_W'(scrub_addr_q);
+    assign scrub_read_ready = scrub_on && scrub_bank_q[level] && scrub_q == SCRUB_READ && scrub_inside_q;
+    assign scrub_write_ready = scrub_on && scrub_bank_q[level] && scrub_q == SCRUB_WRITE;
+    assign scrub_read[level] = slot_free && scrub_read_ready;
+    assign scrub_write[level] = slot_free && scrub_write_ready;
 
     // builder request, registered and encoded
     // A request is written only once it has been held for a cycle, from the codeword taken in
@@ -157,17 +174,30 @@ module bf_mem import bf_pkg::*; #(
       );
     end
 
+    assign held_d = build_mem_write[level].valid && !slot_write[level];
+    assign slot_code_d = held_d ? build_code : scrub_code_d;
+    if (level == 0) begin : g_root_addr
+      assign slot_addr_d = !init_done_d ? sweep_d : held_d ? BANK_ADDR_W'(build_mem_write[0].addr) :
+                           BANK_ADDR_W'(scrub_addr_d);
+    end else begin : g_pool_addr
+      assign slot_addr_d = held_d ? BANK_ADDR_W'(build_mem_write[level].addr) : BANK_ADDR_W'(scrub_addr_d);
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         write_held_q[level] <= 1'b0;
+        held_q <= '0;
+        slot_addr_q <= '0;
       end else begin
-        write_held_q[level] <= build_mem_write[level].valid && !slot_write[level];
+        write_held_q[level] <= held_d;
+        held_q <= {GROUPS{held_d}};
+        slot_addr_q <= {GROUPS{slot_addr_d}};
       end
     end
 
     always_ff @(posedge clk) begin
       write_addr_q[level] <= build_mem_write[level].addr;
-      write_code_q[level] <= build_code;
+      slot_code_q <= {ROW_GROUPS{slot_code_d}};
     end
 
     assign scrub_hit[level] = scrub_bank_q[level] && write_addr_q[level] == scrub_addr_q;
@@ -177,29 +207,51 @@ module bf_mem import bf_pkg::*; #(
     if (level == 0) begin : g_root
       assign slot_write[0] = tree_mem_slot[0] && !tree_mem_read[0] && write_held_q[0] && build_mem_write[0].valid &&
                              init_done_q;
-      assign write = slot_write[0] || scrub_write[0] || sweep_write;
-      assign addr = tree_mem_read[0] ? BANK_ADDR_W'(tree_mem_addr[0]) : !init_done_q ? sweep_q : slot_addr;
-      assign wdata = init_done_q ? slot_code : '0;
     end else begin : g_pool_bank
       assign slot_write[level] = tree_mem_slot[level] && !tree_mem_read[level] && write_held_q[level] &&
                                  build_mem_write[level].valid;
-      assign write = slot_write[level] || scrub_write[level];
-      assign addr = tree_mem_read[level] ? BANK_ADDR_W'(tree_mem_addr[level]) : slot_addr;
-      assign wdata = slot_code;
     end
 
-    assign enable = tree_mem_read[level] || write || scrub_read[level];
+    assign addr = tree_mem_read[level] ? BANK_ADDR_W'(tree_mem_addr[level]) : slot_addr_q[0];
     assign mem_build_write_done[level] = slot_write[level];
 
-    bf_ram_sp #(
+    // the same schedule on each group's own copies
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+      logic read;
+      logic free;
+      logic slot_write_here;
+
+      assign read = tree_mem_bank_read[level][g];
+      assign free = tree_mem_bank_slot[level][g] && !read;
+      if (level == 0) begin : g_root
+        assign slot_write_here = free && held_q[g] && build_mem_write[0].valid && init_done_q;
+        assign group_write[g] = slot_write_here || (free && !held_q[g] && scrub_write_ready) ||
+                                (!init_done_q && !read);
+      end else begin : g_pool
+        assign slot_write_here = free && held_q[g] && build_mem_write[level].valid;
+        assign group_write[g] = slot_write_here || (free && !held_q[g] && scrub_write_ready);
+      end
+      assign group_enable[g] = read || group_write[g] || (free && !held_q[g] && scrub_read_ready);
+      assign group_addr[g] = read ? BANK_ADDR_W'(tree_mem_bank_addr[level][g]) : slot_addr_q[g];
+    end
+
+    for (genvar r = 0; r < ROW_GROUPS; r++) begin : g_wdata
+      if (level == 0) begin : g_root
+        assign group_wdata[r] = init_done_q ? slot_code_q[r] : '0;
+      end else begin : g_pool
+        assign group_wdata[r] = slot_code_q[r];
+      end
+    end
+
+    bf_mem_array #(
       .WIDTH(NODE_CODE_W),
       .DEPTH(DEPTH)
     ) u_ram (
       .clk(clk),
-      .enable(enable),
-      .write(write),
-      .addr(addr),
-      .wdata(wdata),
+      .enable(group_enable),
+      .write(group_write),
+      .addr(group_addr),
+      .wdata(group_wdata),
       .rdata(rdata)
     );
 
@@ -313,6 +365,17 @@ module bf_mem import bf_pkg::*; #(
   assign scrub_skip = scrub_q == SCRUB_READ && scrub_outside_q;
   assign scrub_move = scrub_on && !build_mem_batch_begin && (scrub_next || scrub_skip);
 
+  always_comb begin
+    scrub_addr_d = scrub_addr_q;
+    if (scrub_on && !build_mem_batch_begin) begin
+      if (scrub_skip) begin
+        scrub_addr_d = '0;
+      end else if (scrub_next) begin
+        scrub_addr_d = scrub_addr_q + 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       batch_open_q <= 1'b0;
@@ -352,11 +415,8 @@ module bf_mem import bf_pkg::*; #(
       endcase
 
       // next word, or the next level once past the mark
-      if (scrub_next) begin
-        scrub_addr_q <= scrub_addr_q + 1'b1;
-      end
+      scrub_addr_q <= scrub_addr_d;
       if (scrub_skip) begin
-        scrub_addr_q <= '0;
         scrub_level_q <= (scrub_level_q == LEVEL_W'(LEVELS - 1)) ? '0 : scrub_level_q + 1'b1;
         scrub_bank_q <= {scrub_bank_q[LEVELS-2:0], scrub_bank_q[LEVELS-1]};
       end
@@ -383,10 +443,10 @@ module bf_mem import bf_pkg::*; #(
     );
   end
 
+  assign scrub_code_d = (scrub_q == SCRUB_COPY) ? scrub_code : scrub_code_q;
+
   always_ff @(posedge clk) begin
-    if (scrub_q == SCRUB_COPY) begin
-      scrub_code_q <= scrub_code;
-    end
+    scrub_code_q <= scrub_code_d;
   end
 
   // a pass ends when the scrubber leaves level 5 for the first root slot

@@ -85,6 +85,9 @@ module bf_top
   logic [LEVELS-1:0][PTR_W-1:0] tree_mem_addr;
   logic [LEVELS-1:0] tree_mem_slot;
   logic [LEVELS-1:0] tree_mem_flagged;
+  logic [LEVELS-1:0][bf_mem_array_pkg::BANK_COPIES-1:0] tree_mem_bank_read;
+  logic [LEVELS-1:0][bf_mem_array_pkg::BANK_COPIES-1:0] tree_mem_bank_slot;
+  logic [LEVELS-1:0][bf_mem_array_pkg::BANK_COPIES-1:0][PTR_W-1:0] tree_mem_bank_addr;
   node_t [LEVELS-1:0] mem_tree_word;
   logic [LEVELS-1:0] mem_tree_uncorrectable;
   tree_result_t tree_nh_result_c25;
@@ -245,6 +248,9 @@ module bf_top
     .tree_mem_addr(tree_mem_addr),
     .tree_mem_slot(tree_mem_slot),
     .tree_mem_flagged(tree_mem_flagged),
+    .tree_mem_bank_read(tree_mem_bank_read),
+    .tree_mem_bank_slot(tree_mem_bank_slot),
+    .tree_mem_bank_addr(tree_mem_bank_addr),
     .mem_tree_word(mem_tree_word),
     .mem_tree_uncorrectable(mem_tree_uncorrectable),
     .tree_nh_result_c25(tree_nh_result_c25),
@@ -260,6 +266,9 @@ module bf_top
     .tree_mem_addr(tree_mem_addr),
     .tree_mem_slot(tree_mem_slot),
     .tree_mem_flagged(tree_mem_flagged),
+    .tree_mem_bank_read(tree_mem_bank_read),
+    .tree_mem_bank_slot(tree_mem_bank_slot),
+    .tree_mem_bank_addr(tree_mem_bank_addr),
     .mem_tree_word(mem_tree_word),
     .mem_tree_uncorrectable(mem_tree_uncorrectable),
     .build_mem_write(build_mem_write),

@@ -1,5 +1,6 @@
 module bf_tree
   import bf_pkg::*;
+  import bf_mem_array_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -8,6 +9,9 @@ module bf_tree
     output logic [LEVELS-1:0][PTR_W-1:0] tree_mem_addr,
     output logic [LEVELS-1:0] tree_mem_slot,
     output logic [LEVELS-1:0] tree_mem_flagged,
+    output logic [LEVELS-1:0][BANK_COPIES-1:0] tree_mem_bank_read,
+    output logic [LEVELS-1:0][BANK_COPIES-1:0] tree_mem_bank_slot,
+    output logic [LEVELS-1:0][BANK_COPIES-1:0][PTR_W-1:0] tree_mem_bank_addr,
     input node_t [LEVELS-1:0] mem_tree_word,
     input logic [LEVELS-1:0] mem_tree_uncorrectable,
     output tree_result_t tree_nh_result_c25,
@@ -28,6 +32,16 @@ module bf_tree
   assign level_addr[0] = PTR_W'({
     key_tree_token_c1.epoch, key_tree_token_c1.vrf[VRF_IDX_W-1:0], key_tree_token_c1.family
   });
+
+  // The root bank's copies are the key unit's registers, handed on unchanged.
+  assign tree_mem_bank_read[0] = {BANK_COPIES{tree_mem_read[0]}};
+  assign tree_mem_bank_slot[0] = {BANK_COPIES{tree_mem_slot[0]}};
+  assign tree_mem_bank_addr[0] = {BANK_COPIES{tree_mem_addr[0]}};
+
+  // copies of level L's bank come out of level L - 1
+  logic [LEVELS:1][BANK_COPIES-1:0] copy_read;
+  logic [LEVELS:1][BANK_COPIES-1:0] copy_slot;
+  logic [LEVELS:1][BANK_COPIES-1:0][PTR_W-1:0] copy_addr;
 
   for (genvar level = 0; level < LEVELS; level++) begin : g_level
     bf_tree_level #(
@@ -51,13 +65,22 @@ module bf_tree
         .level_next_route_q(level_route[level+1]),
         .level_next_uncorrectable_q(level_uncorrectable[level+1]),
         .level_next_height_q(level_height[level+1]),
-        .level_next_addr_q(level_addr[level+1])
+        .level_next_addr_q(level_addr[level+1]),
+        .level_next_mem_read_q(copy_read[level+1]),
+        .level_next_mem_slot_q(copy_slot[level+1]),
+        .level_next_mem_addr_q(copy_addr[level+1])
     );
   end
 
-  // the last level's child pointer and height go nowhere
+  for (genvar level = 1; level < LEVELS; level++) begin : g_copy
+    assign tree_mem_bank_read[level] = copy_read[level];
+    assign tree_mem_bank_slot[level] = copy_slot[level];
+    assign tree_mem_bank_addr[level] = copy_addr[level];
+  end
+
+  // the last level's child pointer, height and copies go nowhere
   logic unused_last_level;
-  assign unused_last_level = ^{level_height[LEVELS], level_addr[LEVELS]};
+  assign unused_last_level = ^{level_height[LEVELS], level_addr[LEVELS], copy_read[LEVELS], copy_slot[LEVELS], copy_addr[LEVELS]};
 
   // cycle 25
   assign tree_nh_result_c25 = '{

@@ -1,6 +1,7 @@
 `ifndef SYNTHESIS
 module bf_tree_chk
   import bf_pkg::*;
+  import bf_mem_array_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -8,6 +9,9 @@ module bf_tree_chk
     input logic [LEVELS-1:0] tree_mem_read,
     input logic [LEVELS-1:0][PTR_W-1:0] tree_mem_addr,
     input logic [LEVELS-1:0] tree_mem_slot,
+    input logic [LEVELS-1:0][BANK_COPIES-1:0] tree_mem_bank_read,
+    input logic [LEVELS-1:0][BANK_COPIES-1:0] tree_mem_bank_slot,
+    input logic [LEVELS-1:0][BANK_COPIES-1:0][PTR_W-1:0] tree_mem_bank_addr,
     input node_t [LEVELS-1:0] mem_tree_word,
     input logic [LEVELS-1:0] mem_tree_uncorrectable,
     input tree_result_t tree_nh_result_c25,
@@ -222,6 +226,19 @@ module bf_tree_chk
         tree_mem_read[level] ##2 mem_tree_uncorrectable[level] |-> ##(DEPTH - S2) tree_nh_result_c25.uncorrectable);
     end
 
+    // every group of the bank sees the same access
+    for (genvar g = 0; g < bank_groups(level); g++) begin : g_copy
+      a_copy_read :
+      assert property (@(posedge clk) disable iff (!rst_n) tree_mem_bank_read[level][g] == tree_mem_read[level]);
+
+      a_copy_slot :
+      assert property (@(posedge clk) disable iff (!rst_n) tree_mem_bank_slot[level][g] == tree_mem_slot[level]);
+
+      a_copy_addr :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        tree_mem_read[level] |-> tree_mem_bank_addr[level][g] == tree_mem_addr[level]);
+    end
+
     // levels below the first real one are all real, down to the leaves
     if (level >= 1 && level < LEVELS - 1) begin : g_contiguous
       a_real_contiguous :
@@ -239,6 +256,9 @@ bind bf_tree bf_tree_chk u_chk (
     .tree_mem_read(tree_mem_read),
     .tree_mem_addr(tree_mem_addr),
     .tree_mem_slot(tree_mem_slot),
+    .tree_mem_bank_read(tree_mem_bank_read),
+    .tree_mem_bank_slot(tree_mem_bank_slot),
+    .tree_mem_bank_addr(tree_mem_bank_addr),
     .mem_tree_word(mem_tree_word),
     .mem_tree_uncorrectable(mem_tree_uncorrectable),
     .tree_nh_result_c25(tree_nh_result_c25),

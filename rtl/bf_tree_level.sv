@@ -1,5 +1,6 @@
 module bf_tree_level
   import bf_pkg::*;
+  import bf_mem_array_pkg::*;
 #(
     parameter int LEVEL = 0
 ) (
@@ -24,7 +25,10 @@ module bf_tree_level
     output route_t level_next_route_q,
     output logic level_next_uncorrectable_q,
     output logic [HEIGHT_W-1:0] level_next_height_q,
-    output logic [PTR_W-1:0] level_next_addr_q
+    output logic [PTR_W-1:0] level_next_addr_q,
+    output logic [BANK_COPIES-1:0] level_next_mem_read_q,
+    output logic [BANK_COPIES-1:0] level_next_mem_slot_q,
+    output logic [BANK_COPIES-1:0][PTR_W-1:0] level_next_mem_addr_q
 );
 
   typedef struct packed {
@@ -261,6 +265,51 @@ module bf_tree_level
     if (control_s3_q.valid | control_s3_q.slot) begin
       payload_out_q <= payload_s3_next;
     end
+  end
+
+  // read strobe, slot and address of the next level, a copy for every group of its bank
+  // Each copy is loaded together with the output registers and drives one group of macros,
+  // because a single register cannot reach every macro of a large bank in a cycle. The keep stops
+  // synthesis from joining the copies again.
+  if (LEVEL < LEVELS - 1) begin : g_next_bank
+    localparam int GROUPS = bank_groups(LEVEL + 1);
+    logic next_load;
+    logic next_family;
+    logic [HEIGHT_W-1:0] next_height;
+    logic [PTR_W-1:0] next_addr;
+    logic next_read;
+    (* keep *) logic [GROUPS-1:0] read_q;
+    (* keep *) logic [GROUPS-1:0] slot_q;
+    (* keep *) logic [GROUPS-1:0][PTR_W-1:0] addr_q;
+
+    assign next_load = control_s3_q.valid | control_s3_q.slot;
+    assign next_family = next_load ? payload_s3_next.family : payload_out_q.family;
+    assign next_height = next_load ? payload_s3_next.height : payload_out_q.height;
+    assign next_addr = next_load ? payload_s3_next.addr : payload_out_q.addr;
+    assign next_read = (control_s3_q.valid | control_s3_q.probe) & (IPV6_EN | ~next_family) &
+        (next_height >= HEIGHT_W'(LEVELS - LEVEL - 1));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_q <= '0;
+        slot_q <= '0;
+      end else begin
+        read_q <= {GROUPS{next_read}};
+        slot_q <= {GROUPS{control_s3_q.slot}};
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      addr_q <= {GROUPS{next_read ? next_addr : PTR_W'(0)}};
+    end
+
+    assign level_next_mem_read_q = BANK_COPIES'(read_q);
+    assign level_next_mem_slot_q = BANK_COPIES'(slot_q);
+    assign level_next_mem_addr_q = (BANK_COPIES * PTR_W)'(addr_q);
+  end else begin : g_last
+    assign level_next_mem_read_q = '0;
+    assign level_next_mem_slot_q = '0;
+    assign level_next_mem_addr_q = '0;
   end
 
   assign level_next_token_q = '{

@@ -13,6 +13,9 @@ module tb_mem;
   logic [LEVELS-1:0][PTR_W-1:0] tree_mem_addr;
   logic [LEVELS-1:0] tree_mem_slot;
   logic [LEVELS-1:0] tree_mem_flagged;
+  logic [LEVELS-1:0][bf_mem_array_pkg::BANK_COPIES-1:0] tree_mem_bank_read;
+  logic [LEVELS-1:0][bf_mem_array_pkg::BANK_COPIES-1:0] tree_mem_bank_slot;
+  logic [LEVELS-1:0][bf_mem_array_pkg::BANK_COPIES-1:0][PTR_W-1:0] tree_mem_bank_addr;
   node_t [LEVELS-1:0] mem_tree_word;
   logic [LEVELS-1:0] mem_tree_uncorrectable;
   node_write_t [LEVELS-1:0] build_mem_write;
@@ -41,6 +44,13 @@ module tb_mem;
   mem_error_t mem_csr_uncorrectable;
   logic [MEM_EVENTS_W-1:0] mem_csr_uncorrectable_count;
 
+  // every group of a bank gets the same access, as from the tree's copies
+  for (genvar level = 0; level < LEVELS; level++) begin : g_copy
+    assign tree_mem_bank_read[level] = {bf_mem_array_pkg::BANK_COPIES{tree_mem_read[level]}};
+    assign tree_mem_bank_slot[level] = {bf_mem_array_pkg::BANK_COPIES{tree_mem_slot[level]}};
+    assign tree_mem_bank_addr[level] = {bf_mem_array_pkg::BANK_COPIES{tree_mem_addr[level]}};
+  end
+
   bf_mem dut (
     .clk(clk),
     .rst_n(rst_n),
@@ -49,6 +59,9 @@ module tb_mem;
     .tree_mem_addr(tree_mem_addr),
     .tree_mem_slot(tree_mem_slot),
     .tree_mem_flagged(tree_mem_flagged),
+    .tree_mem_bank_read(tree_mem_bank_read),
+    .tree_mem_bank_slot(tree_mem_bank_slot),
+    .tree_mem_bank_addr(tree_mem_bank_addr),
     .mem_tree_word(mem_tree_word),
     .mem_tree_uncorrectable(mem_tree_uncorrectable),
     .build_mem_write(build_mem_write),
