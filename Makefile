@@ -68,17 +68,25 @@ elab: | $(BUILD)
 flop_arrays = syn/flop_arrays.sh $(1)/$(2).v > $(1)/flop_arrays.txt || { cat $(1)/flop_arrays.txt; exit 1; }; \
   cat $(1)/flop_arrays.txt
 
+# macros that one register bit reaches and the worst netlist slack, per unit, $(1) output
+# folder, $(2) top
+fanout = python3 syn/fanout.py $(1)/$(2).v rtl/macro $(1)/failing.txt > $(1)/fanout.txt || { cat $(1)/fanout.txt; exit 1; }; \
+  cat $(1)/fanout.txt
+
 # synthesis outside CI: the whole block at the reduced and the full size (make synth), or one
 # unit at the size SIZE (make synth UNIT=bf_nh, SIZE=full)
 synth:
 ifeq ($(UNIT),)
 	$(call synth_unit,bf_top,rtl/bf_default.f,$(BUILD)/synth/bf_top,BF_REDUCED)
 	@$(call flop_arrays,$(BUILD)/synth/bf_top,bf_top)
+	@$(call fanout,$(BUILD)/synth/bf_top,bf_top)
 	$(call synth_unit,bf_top,rtl/bf_default.f,$(BUILD)/synth/bf_top_full,)
 	@$(call flop_arrays,$(BUILD)/synth/bf_top_full,bf_top)
+	@$(call fanout,$(BUILD)/synth/bf_top_full,bf_top)
 else
 	$(call synth_unit,$(UNIT),rtl/bf_default.f,$(BUILD)/synth/$(UNIT)$(call size_suffix,$(SIZE)),$(call size_define,$(SIZE)))
 	@$(call flop_arrays,$(BUILD)/synth/$(UNIT)$(call size_suffix,$(SIZE)),$(UNIT))
+	@$(call fanout,$(BUILD)/synth/$(UNIT)$(call size_suffix,$(SIZE)),$(UNIT))
 endif
 
 # reads past an array's end and x literals that reach a test, every unit at the reduced size
