@@ -384,11 +384,11 @@ module bf_nh
     end
   end
 
+  // The copies load every cycle, so no hold mux hangs on their outputs, and are read only in
+  // the cycle after access_valid_q[27].
   always_ff @(posedge clk) begin
-    if (access_valid_q[27]) begin
-      nh_access_addr_q <= {NH_GROUPS{access_q[27].epoch, access_q[27].index[NH_IDX_W-1:0]}};
-      nh_wdata_q <= {NH_ROW_GROUPS{nh_wdata_c27}};
-    end
+    nh_access_addr_q <= {NH_GROUPS{access_q[27].epoch, access_q[27].index[NH_IDX_W-1:0]}};
+    nh_wdata_q <= {NH_ROW_GROUPS{nh_wdata_c27}};
   end
 
   assign nh_read_c28 = valid_q[28] && lookup_q[28].hit;
