@@ -58,6 +58,10 @@ foreach setting $parameters {
   lappend options -parameter $setting
 }
 read_rtl {*}$options {*}$files
+
+# Copies of a register that drive separate groups of macros carry keep in the RTL, which stops
+# the tool from joining equal registers. The script must never pass -ignore_keeps, or the copies
+# would merge back into one register that reaches every macro of a bank.
 set_design_rules -same_polarity
 if {[info exists env(BF_SYNTH_SDC)]} {
   read_sdc $env(BF_SYNTH_SDC)
