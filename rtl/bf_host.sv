@@ -1,4 +1,4 @@
-module bf_host import bf_pkg::*; (
+module bf_host import bf_pkg::*; import bf_mem_array_pkg::*; (
   input  logic clk,
   input  logic rst_n,
   output logic host_init_done,
@@ -105,13 +105,17 @@ module bf_host import bf_pkg::*; (
   end
 
   // hashes, cycles 2 and 3, buckets in cycle 4
-  logic [1:0][HOST_A_BUCKET_W-1:0] bucket_a_c4;
-  logic [1:0][HOST_B_BUCKET_W-1:0] bucket_b_c4;
+  localparam int GROUPS_A = array_groups(((HOST_A_ROW_W + 63) / 64) * 72, HOST_A_BUCKETS);
+  localparam int GROUPS_B = array_groups(((HOST_B_ROW_W + 63) / 64) * 72, HOST_B_BUCKETS);
+
+  logic [GROUPS_A-1:0][1:0][HOST_A_BUCKET_W-1:0] bucket_a_c4;
+  logic [GROUPS_B-1:0][1:0][HOST_B_BUCKET_W-1:0] bucket_b_c4;
 
   bf_host_hash #(
     .KEY_W(HOST_A_KEY_W),
     .BUCKETS(HOST_A_BUCKETS),
-    .SEED(HOST_A_SEED)
+    .SEED(HOST_A_SEED),
+    .COPIES(GROUPS_A)
   ) u_hash_a (
     .clk(clk),
     .enable_hash(valid_c2_q),
@@ -124,7 +128,8 @@ module bf_host import bf_pkg::*; (
     .KEY_W(HOST_B_KEY_W),
     .KEY_MASK(B_HASH_MASK),
     .BUCKETS(HOST_B_BUCKETS),
-    .SEED(HOST_B_SEED)
+    .SEED(HOST_B_SEED),
+    .COPIES(GROUPS_B)
   ) u_hash_b (
     .clk(clk),
     .enable_hash(valid_c2_q),

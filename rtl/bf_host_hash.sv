@@ -3,13 +3,14 @@ module bf_host_hash #(
   parameter logic [KEY_W-1:0] KEY_MASK = '1,
   parameter int BUCKETS = 5120,
   parameter logic [63:0] SEED = 64'h0,
+  parameter int COPIES = 1,
   localparam int BUCKET_W = (BUCKETS > 1) ? $clog2(BUCKETS) : 1
 ) (
   input  logic clk,
   input  logic enable_hash,
   input  logic enable_bucket,
   input  logic [KEY_W-1:0] key,
-  output logic [1:0][BUCKET_W-1:0] bucket
+  output logic [COPIES-1:0][1:0][BUCKET_W-1:0] bucket
 );
 
   localparam int HASH_W = bf_pkg::HOST_HASH_W;
@@ -45,12 +46,19 @@ module bf_host_hash #(
     end
   end
 
+  // a copy of the bucket for every group of macros that reads it, kept apart in synthesis
+  (* keep *) logic [COPIES-1:0][1:0][BUCKET_W-1:0] bucket_q;
+
   always_ff @(posedge clk) begin
     if (enable_bucket) begin
-      for (int w = 0; w < 2; w++) begin
-        bucket[w] <= product[w][PRODUCT_W-1:HASH_W];
+      for (int c = 0; c < COPIES; c++) begin
+        for (int w = 0; w < 2; w++) begin
+          bucket_q[c][w] <= product[w][PRODUCT_W-1:HASH_W];
+        end
       end
     end
   end
+
+  assign bucket = bucket_q;
 
 endmodule

@@ -1,7 +1,10 @@
-module bf_host_table #(
+module bf_host_table
+  import bf_mem_array_pkg::*;
+#(
   parameter int ROW_W = 708,
   parameter int BUCKETS = 5120,
-  localparam int BUCKET_W = (BUCKETS > 1) ? $clog2(BUCKETS) : 1
+  localparam int BUCKET_W = (BUCKETS > 1) ? $clog2(BUCKETS) : 1,
+  localparam int GROUPS = array_groups(((ROW_W + 63) / 64) * 72, BUCKETS)
 ) (
   input  logic clk,
   input  logic rst_n,
@@ -9,7 +12,7 @@ module bf_host_table #(
 
   // lookup read, cycle 4, and the slot one cycle ahead
   input  logic lookup_read_c4,
-  input  logic [1:0][BUCKET_W-1:0] lookup_bucket_c4,
+  input  logic [GROUPS-1:0][1:0][BUCKET_W-1:0] lookup_bucket_c4,
   input  logic slot_c3,
 
   // scrubber in the slots the builder leaves free
@@ -137,6 +140,8 @@ module bf_host_table #(
     logic scrub_read_q;
     logic scrub_write_q;
     logic [BUCKET_W-1:0] slot_addr_q;
+    logic slot_enable_d;
+    logic slot_write_d;
     logic enable;
     logic write;
     logic [BUCKET_W-1:0] addr;
@@ -147,9 +152,21 @@ module bf_host_table #(
     logic [DATA_W-1:0] read_data;
     logic [GRANULES-1:0] granule_corrected;
     logic [GRANULES-1:0] granule_uncorrectable;
+    logic [GROUPS-1:0] group_enable;
+    logic [GROUPS-1:0] group_write;
+    logic [GROUPS-1:0][BUCKET_W-1:0] group_addr;
+
+    // Every group of macros takes its own copy of the slot registers, loaded with them, because
+    // one register cannot drive the pins of the whole table in a cycle. The keep stops synthesis
+    // from joining the copies again.
+    (* keep *) logic [GROUPS-1:0] group_slot_enable_q;
+    (* keep *) logic [GROUPS-1:0] group_slot_write_q;
+    (* keep *) logic [GROUPS-1:0][BUCKET_W-1:0] group_slot_addr_q;
 
     // slot choice, cycle 3: the builder, else the scrubber
     assign scrub_here = (scrub_read || scrub_write) && scrub_way == 1'(w);
+    assign slot_enable_d = take[w] || scrub_here;
+    assign slot_write_d = build_write[w] || (scrub_write && scrub_way == 1'(w));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -158,19 +175,25 @@ module bf_host_table #(
         slot_write_q <= 1'b0;
         scrub_read_q <= 1'b0;
         scrub_write_q <= 1'b0;
+        group_slot_enable_q <= '0;
+        group_slot_write_q <= '0;
       end else begin
         take_q <= take[w];
-        slot_enable_q <= take[w] || scrub_here;
-        slot_write_q <= build_write[w] || (scrub_write && scrub_way == 1'(w));
+        slot_enable_q <= slot_enable_d;
+        slot_write_q <= slot_write_d;
         scrub_read_q <= scrub_read && scrub_way == 1'(w);
         scrub_write_q <= scrub_write && scrub_way == 1'(w);
+        group_slot_enable_q <= {GROUPS{slot_enable_d}};
+        group_slot_write_q <= {GROUPS{slot_write_d}};
       end
     end
 
+    // the copies load every cycle, so no hold mux hangs on their outputs
     always_ff @(posedge clk) begin
-      if (take[w] || scrub_here) begin
+      if (slot_enable_d) begin
         slot_addr_q <= take[w] ? access_bucket[w] : scrub_bucket;
       end
+      group_slot_addr_q <= {GROUPS{take[w] ? access_bucket[w] : scrub_bucket}};
     end
 
     // bank port, cycle 4: the reset sweep, else the slot, else a lookup
@@ -178,12 +201,20 @@ module bf_host_table #(
     assign write = !init_done_q || slot_write_q;
     assign addr = !init_done_q ? sweep_q :
                   slot_enable_q ? slot_addr_q :
-                  lookup_bucket_c4[w];
+                  lookup_bucket_c4[0][w];
     assign write_data = DATA_W'(access_row[w]);
     assign wdata = !init_done_q ? '0 :
                    scrub_write_q ? scrub_code_q :
                    write_code;
     assign access_done[w] = take_q;
+
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+      assign group_enable[g] = !init_done_q || group_slot_enable_q[g] || lookup_read_c4;
+      assign group_write[g] = !init_done_q || group_slot_write_q[g];
+      assign group_addr[g] = !init_done_q ? sweep_q :
+                             group_slot_enable_q[g] ? group_slot_addr_q[g] :
+                             lookup_bucket_c4[g][w];
+    end
 
     for (genvar g = 0; g < GRANULES; g++) begin : g_granule
       bf_secded_enc #(
@@ -203,14 +234,14 @@ module bf_host_table #(
       );
     end
 
-    bf_ram_sp #(
+    bf_mem_array #(
       .WIDTH(CODE_W),
       .DEPTH(BUCKETS)
     ) u_ram (
       .clk(clk),
-      .enable(enable),
-      .write(write),
-      .addr(addr),
+      .enable(group_enable),
+      .write(group_write),
+      .addr(group_addr),
       .wdata(wdata),
       .rdata(rdata)
     );

@@ -2,6 +2,8 @@ rtl/bf_pkg.sv
 rtl/bf_secded_enc.sv
 rtl/bf_secded_dec.sv
 rtl/bf_ram_sp.sv
+rtl/bf_mem_array_pkg.sv
+rtl/bf_mem_array.sv
 rtl/bf_host_hash.sv
 rtl/bf_row_scrub.sv
 rtl/bf_host_table.sv
