@@ -4,11 +4,12 @@
 usage: fanout.py NETLIST MACRO_DIR FAILING [LIMIT]
 
 A register bit reaches a macro where its output net, or a net that buffers and inverters
-drive from it, ends on an input pin of that macro other than its clock. Other logic ends the walk, so a net that
-a gate drives to many macros is listed apart under the gate's unit. The macro list is the
-set of module names in MACRO_DIR. The unit is the first instance name along the path
-that begins with u_, else the top. FAILING lists the endpoints of negative netlist slack,
-which give each unit's worst slack and the start of that path.
+drive from it, ends on an input pin of that macro other than its clock. Other logic ends the
+walk, so the net of a gate that reaches the most macros is listed apart, under the unit of
+those macros. The macro list is the set of module names in MACRO_DIR. The unit is the
+first instance name along the path that begins with u_, else the top. FAILING lists the
+endpoints of negative netlist slack, which give each unit's worst slack and the start of
+that path.
 """
 import os
 import re
@@ -199,15 +200,18 @@ def main():
     units = {}
     over = 0
     for name, is_register, net in drivers:
-        count = len(reached(net))
-        unit = unit_of(name)
-        entry = units.setdefault(unit, [0, "-", 0, "-"])
+        macros_reached = reached(net)
+        count = len(macros_reached)
         if is_register:
+            entry = units.setdefault(unit_of(name), [0, "-", 0, "-"])
             if count > entry[0]:
                 entry[0], entry[1] = count, name.lstrip("\\")
             over += count > limit
-        elif count > entry[2]:
-            entry[2], entry[3] = count, name.lstrip("\\")
+        elif count:
+            # gates have no path in their names, so they count under the unit of their macros
+            entry = units.setdefault(unit_of(min(macros_reached)), [0, "-", 0, "-"])
+            if count > entry[2]:
+                entry[2], entry[3] = count, net
     for port in sorted(ports):
         for bit in bits(port) if port in widths else [port]:
             if bit in net_ids:
@@ -215,6 +219,12 @@ def main():
                 entry = units.setdefault("(ports)", [0, "-", 0, "-"])
                 if count > entry[2]:
                     entry[2], entry[3] = count, bit
+
+    wanted = {entry[3] for entry in units.values() if isinstance(entry[3], int)}
+    net_names = {number: name for name, number in net_ids.items() if number in wanted}
+    for entry in units.values():
+        if isinstance(entry[3], int):
+            entry[3] = "net " + net_names[entry[3]].lstrip("\\")
 
     print(f"macros reached through buffers and inverters, of {macros}, limit {limit} a register bit")
     print(f"{'unit':24} {'register':>8}  {'register bit':60} {'gate':>6}  gate or port")
