@@ -273,21 +273,16 @@ module bf_tree_level
   // synthesis from joining the copies again.
   if (LEVEL < LEVELS - 1) begin : g_next_bank
     localparam int GROUPS = bank_groups(LEVEL + 1);
-    logic next_load;
-    logic next_family;
-    logic [HEIGHT_W-1:0] next_height;
-    logic [PTR_W-1:0] next_addr;
     logic next_read;
     (* keep *) logic [GROUPS-1:0] read_q;
     (* keep *) logic [GROUPS-1:0] slot_q;
     (* keep *) logic [GROUPS-1:0][PTR_W-1:0] addr_q;
 
-    assign next_load = control_s3_q.valid | control_s3_q.slot;
-    assign next_family = next_load ? payload_s3_next.family : payload_out_q.family;
-    assign next_height = next_load ? payload_s3_next.height : payload_out_q.height;
-    assign next_addr = next_load ? payload_s3_next.addr : payload_out_q.addr;
-    assign next_read = (control_s3_q.valid | control_s3_q.probe) & (IPV6_EN | ~next_family) &
-        (next_height >= HEIGHT_W'(LEVELS - LEVEL - 1));
+    // A probe is always a slot token, so a token that reads loads the output registers, and the
+    // copies can take the next fields without the hold. The address copies are read only with
+    // their strobe, so they load without the gate to zero.
+    assign next_read = (control_s3_q.valid | control_s3_q.probe) & (IPV6_EN | ~payload_s3_next.family) &
+        (payload_s3_next.height >= HEIGHT_W'(LEVELS - LEVEL - 1));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -300,7 +295,7 @@ module bf_tree_level
     end
 
     always_ff @(posedge clk) begin
-      addr_q <= {GROUPS{next_read ? next_addr : PTR_W'(0)}};
+      addr_q <= {GROUPS{payload_s3_next.addr}};
     end
 
     assign level_next_mem_read_q = BANK_COPIES'(read_q);
