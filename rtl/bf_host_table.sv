@@ -162,6 +162,7 @@ module bf_host_table
     (* keep *) logic [GROUPS-1:0] group_slot_enable_q;
     (* keep *) logic [GROUPS-1:0] group_slot_write_q;
     (* keep *) logic [GROUPS-1:0][BUCKET_W-1:0] group_slot_addr_q;
+    (* keep *) logic [GROUPS-1:0] group_init_done_q;
 
     // slot choice, cycle 3: the builder, else the scrubber
     assign scrub_here = (scrub_read || scrub_write) && scrub_way == 1'(w);
@@ -177,6 +178,7 @@ module bf_host_table
         scrub_write_q <= 1'b0;
         group_slot_enable_q <= '0;
         group_slot_write_q <= '0;
+        group_init_done_q <= '0;
       end else begin
         take_q <= take[w];
         slot_enable_q <= slot_enable_d;
@@ -185,6 +187,7 @@ module bf_host_table
         scrub_write_q <= scrub_write && scrub_way == 1'(w);
         group_slot_enable_q <= {GROUPS{slot_enable_d}};
         group_slot_write_q <= {GROUPS{slot_write_d}};
+        group_init_done_q <= {GROUPS{init_done_q || sweep_q == BUCKET_W'(BUCKETS - 1)}};
       end
     end
 
@@ -209,9 +212,9 @@ module bf_host_table
     assign access_done[w] = take_q;
 
     for (genvar g = 0; g < GROUPS; g++) begin : g_group
-      assign group_enable[g] = !init_done_q || group_slot_enable_q[g] || lookup_read_c4;
-      assign group_write[g] = !init_done_q || group_slot_write_q[g];
-      assign group_addr[g] = !init_done_q ? sweep_q :
+      assign group_enable[g] = !group_init_done_q[g] || group_slot_enable_q[g] || lookup_read_c4;
+      assign group_write[g] = !group_init_done_q[g] || group_slot_write_q[g];
+      assign group_addr[g] = !group_init_done_q[g] ? sweep_q :
                              group_slot_enable_q[g] ? group_slot_addr_q[g] :
                              lookup_bucket_c4[g][w];
     end
@@ -239,6 +242,7 @@ module bf_host_table
       .DEPTH(BUCKETS)
     ) u_ram (
       .clk(clk),
+      .rst_n(rst_n),
       .enable(group_enable),
       .write(group_write),
       .addr(group_addr),

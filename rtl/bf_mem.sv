@@ -248,6 +248,7 @@ module bf_mem import bf_pkg::*; import bf_mem_array_pkg::*; #(
       .DEPTH(DEPTH)
     ) u_ram (
       .clk(clk),
+      .rst_n(rst_n),
       .enable(group_enable),
       .write(group_write),
       .addr(group_addr),

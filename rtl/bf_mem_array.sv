@@ -8,6 +8,7 @@ module bf_mem_array
     localparam int ADDR_W = $clog2(DEPTH)
 ) (
     input  logic                                clk,
+    input  logic                                rst_n,
     input  logic [GROUPS-1:0]                   enable,
     input  logic [GROUPS-1:0]                   write,
     input  logic [GROUPS-1:0][ADDR_W-1:0]       addr,
@@ -43,14 +44,15 @@ module bf_mem_array
   logic [WIDTH-1:0] mem_q [DEPTH];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The copies are loaded alike, so every group must see the access of group 0.
+  // The copies are loaded alike, so every group must see the access of group 0 once reset has
+  // set them. Only this check reads the reset.
   always_ff @(posedge clk) begin
-    for (int g = 1; g < GROUPS; g++) begin
+    for (int g = 1; g < GROUPS && rst_n; g++) begin
       if (enable[g] !== enable[0] || (enable[0] && (write[g] !== write[0] || addr[g] !== addr[0]))) begin
         $error("bf_mem_array: group %0d access differs from group 0", g);
       end
     end
-    for (int g = 1; g < ROW_GROUPS; g++) begin
+    for (int g = 1; g < ROW_GROUPS && rst_n; g++) begin
       if (enable[0] && write[0] && wdata[g] !== wdata[0]) begin
         $error("bf_mem_array: write data of row group %0d differs from row group 0", g);
       end

@@ -404,6 +404,7 @@ module bf_nh
       .DEPTH(2 * NH_ENTRIES)
   ) u_nh_ram (
       .clk(clk),
+      .rst_n(rst_n),
       .enable(nh_enable_c28),
       .write(nh_write_q),
       .addr(nh_addr_c28),
