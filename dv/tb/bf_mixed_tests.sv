@@ -838,8 +838,15 @@ package bf_mixed_test_pkg;
       int loss;
       bit scrubbed;
       int wanted[$];
-      if (card_count < 5) begin
-        check(1'b0, "mixed_churn needs the five-card testbench");
+      bit table_rounds;
+      bit chassis_rounds;
+
+      // one card takes the rounds of the tables, five cards with +chassis_rounds the lost vote and the line card reset, and
+      // five cards without it every round
+      chassis_rounds = card_count > 1;
+      table_rounds = card_count == 1 || !$test$plusargs("chassis_rounds");
+      if ($test$plusargs("chassis_rounds") && card_count < 5) begin
+        check(1'b0, "mixed_churn +chassis_rounds needs the five-card testbench");
         return;
       end
       if (!ACL_EN || !HOST_EN) begin
@@ -855,7 +862,8 @@ package bf_mixed_test_pkg;
           $fflush();
         end
       join_none
-      min_results = 100000;
+      // a floor for every card, lower for the five rounds of +chassis_rounds
+      min_results = (table_rounds ? 20000 : 5000) * card_count;
       if ($value$plusargs("fabric_loss=%d", loss)) begin
         fabric.drop_percent = loss;
         fabric.duplicate_percent = loss;
@@ -884,8 +892,10 @@ package bf_mixed_test_pkg;
         audit_cards(chassis);
       end
 
-      specials = '{ROUND_MALFORMED, ROUND_COUNT, ROUND_DESCRIPTOR, ROUND_LOST_VOTE, ROUND_ACL_ERROR, ROUND_HOST_ERROR, ROUND_CARD_RESET,
-                   ROUND_SCRUB_DURING, ROUND_LOOKUP_ERROR_DURING};
+      if (table_rounds)
+        specials = '{ROUND_MALFORMED, ROUND_COUNT, ROUND_DESCRIPTOR, ROUND_ACL_ERROR, ROUND_HOST_ERROR, ROUND_SCRUB_DURING,
+                     ROUND_LOOKUP_ERROR_DURING};
+      if (chassis_rounds) specials = {specials, ROUND_LOST_VOTE, ROUND_CARD_RESET};
       specials.shuffle();
       foreach (specials[i]) begin
         schedule.push_back(specials[i]);
@@ -925,7 +935,8 @@ package bf_mixed_test_pkg;
         agents[c].reg_read(REG_SCRUB_PASSES, passes);
         check(passes > 0, $sformatf("line card %0d: SCRUB_PASSES is 0, its scrubbers never finished a pass", c));
       end
-      if (rounds >= schedule.size()) begin
+      if (rounds >= schedule.size() && chassis_rounds) check(cover_count("line_card_reset_alone") == 1, "no line card was reset");
+      if (rounds >= schedule.size() && table_rounds) begin
         for (int source = 1; source <= 3; source++)
           check(cover_count($sformatf("result_source_%0d", source)) >= 100,
                 $sformatf("only %0d results from route source %0d", cover_count($sformatf("result_source_%0d", source)), source));
@@ -935,7 +946,6 @@ package bf_mixed_test_pkg;
         check(cover_count($sformatf("mixed_row_failed_batch_table_%0d", TABLE_CODE_ACL)) == 1, "the acl row error round did not end");
         check(cover_count($sformatf("mixed_row_failed_batch_table_%0d", TABLE_CODE_HOST_A)) +
               cover_count($sformatf("mixed_row_failed_batch_table_%0d", TABLE_CODE_HOST_B)) == 1, "the host row error round did not end");
-        check(cover_count("line_card_reset_alone") == 1, "no line card was reset");
         foreach (wanted[i])
           check(cover_count($sformatf("ecc_2_bit_table_%0d", wanted[i])) > 0,
                 $sformatf("no lookup met a double-bit error in table %0d", wanted[i]));

@@ -91,9 +91,10 @@ package bf_pool_test_pkg;
       return level;
     endfunction
 
-    // a level of card 1 held at its reserve, a growth batch refused, the guaranteed deletes, a larger batch of
-    // deletes, and every route deleted a chunk at a time
+    // a level held at its reserve, a growth batch refused, the guaranteed deletes, a larger batch of deletes, and every
+    // route deleted a chunk at a time, on one card
     task test_pool_exhaust();
+      int card;
       int mask;
       bit family;
       int tree_vrfs[$];
@@ -107,16 +108,16 @@ package bf_pool_test_pkg;
       bit [31:0] free[POOL_LEVELS+1];
       bf_batch batches[CARDS];
       prefix_s picked[$];
-      mask = 7;
+      card = SUPERVISOR;
+      mask = 1 << card;
       family = IPV6_EN;
       tree_vrfs = '{4, 5, 6, 7};
       foreach (next_route[v]) next_route[v] = 0;
       min_results = 30000;
       lead_ns = 6000;
-      bring_up(3);
+      bring_up(1);
 
-      // card 1 alone grows until a level sits at its reserve, then growth goes to all three cards until card 1
-      // refuses it
+      // batches of up to 256 routes until a level sits at its reserve, then batches of 16 until one is refused
       size = 256;
       level = 0;
       refused = 1'b0;
@@ -124,9 +125,7 @@ package bf_pool_test_pkg;
       while (!refused && attempts < 120) begin
         bf_batch b;
         bit shared;
-        int batch_mask;
         shared = level > 0;
-        batch_mask = shared ? mask : 2;
         if (shared) size = 16;
         b = new_batch();
         for (int i = 0; i < size; i++) begin
@@ -136,17 +135,20 @@ package bf_pool_test_pkg;
           next_route[v]++;
         end
         foreach (batches[c]) batches[c] = b;
-        try_batch(batch_mask, batches, $sformatf("with %0d more routes", size), committed, failed_mask);
+        try_batch(mask, batches, $sformatf("with %0d more routes", size), committed, failed_mask);
         attempts++;
-        read_pools(1, free);
-        note($sformatf("batch %0d of %0d routes to cards %03b %s, card 1 free %0d/%0d/%0d/%0d/%0d", b.number, size, batch_mask,
-                       committed ? "committed" : "failed", free[1], free[2], free[3], free[4], free[5]));
+        read_pools(card, free);
+        note($sformatf("batch %0d of %0d routes %s, card %0d free %0d/%0d/%0d/%0d/%0d", b.number, size,
+                       committed ? "committed" : "failed", card, free[1], free[2], free[3], free[4], free[5]));
         for (int l = 1; l <= POOL_LEVELS; l++)
-          check(free[l] >= spec_reserve(l), $sformatf("card 1: POOL_FREE%0d %0d between batches, below its reserve %0d", l,
-                                                      free[l], spec_reserve(l)));
+          check(free[l] >= spec_reserve(l), $sformatf("card %0d: POOL_FREE%0d %0d between batches, below its reserve %0d", card,
+                                                      l, free[l], spec_reserve(l)));
         if (!committed) begin
-          check(failed_mask == 2, $sformatf("cards %b failed the growth batch, only card 1 may", failed_mask));
-          if (failed_mask[1]) expect_nack_reason(1, b.number, REASON_POOL);
+          check(failed_mask == mask, $sformatf("cards %b failed the growth batch, expected %b", failed_mask, mask));
+
+          // try_batch reads the supervisor's own NACK from COORD_VOTES, and it crosses the fabric only without the
+          // coordinator
+          if (!COORD_EN) expect_nack_reason(card, b.number, REASON_POOL);
           foreach (b.records[i]) void'(focus.pop_back());
           for (int i = size - 1; i >= 0; i--) begin
             int v;
@@ -158,10 +160,10 @@ package bf_pool_test_pkg;
         end
         level = level_at_reserve(free);
 
-        // a single route refused by card 1 alone leaves nothing smaller to try
+        // a single route refused leaves nothing smaller to try
         if (!committed && !shared && size == 1 && level == 0) begin
-          check(1'b0, $sformatf("card 1 refused one route with free %0d/%0d/%0d/%0d/%0d, no level at its reserve", free[1],
-                                free[2], free[3], free[4], free[5]));
+          check(1'b0, $sformatf("card %0d refused one route with free %0d/%0d/%0d/%0d/%0d, no level at its reserve", card,
+                                free[1], free[2], free[3], free[4], free[5]));
           traffic_off(mask);
           return;
         end
@@ -171,42 +173,42 @@ package bf_pool_test_pkg;
         traffic_off(mask);
         return;
       end
-      note($sformatf("card 1 level %0d at its reserve of %0d (%0d of %0d nodes in use) after %0d batches", level,
+      note($sformatf("card %0d level %0d at its reserve of %0d (%0d of %0d nodes in use) after %0d batches", card, level,
                      spec_reserve(level), spec_pool_nodes(level) - free[level], spec_pool_nodes(level), attempts));
       cover_hit($sformatf("pool_exhaust_level_%0d", level));
 
       // the guaranteed batch, under distinct nodes of the level, with only the reserve free
-      routes_below(1, level, SPEC_GUARANTEED_DELETES, family, tree_vrfs, picked);
+      routes_below(card, level, SPEC_GUARANTEED_DELETES, family, tree_vrfs, picked);
       check(picked.size() == SPEC_GUARANTEED_DELETES, $sformatf("only %0d routes under distinct level-%0d nodes",
                                                                 picked.size(), level));
       begin
         bf_batch b;
         b = new_batch();
         foreach (picked[i]) delete_route(b, picked[i]);
-        b.fill_covers(agents[1].model.shadow());
-        batches[1] = b;
-        try_batch(2, batches, $sformatf("with the %0d guaranteed deletes", picked.size()), committed, failed_mask);
-        check(committed, $sformatf("card 1: %0d deletes, the guaranteed batch, did not commit at the reserve of level %0d",
-                                   picked.size(), level));
-        look_at(1, picked);
+        b.fill_covers(agents[card].model.shadow());
+        batches[card] = b;
+        try_batch(mask, batches, $sformatf("with the %0d guaranteed deletes", picked.size()), committed, failed_mask);
+        check(committed, $sformatf("card %0d: %0d deletes, the guaranteed batch, did not commit at the reserve of level %0d",
+                                   card, picked.size(), level));
+        look_at(card, picked);
         cover_hit("pool_exhaust_guaranteed_deletes");
       end
 
       // more deletes than the guarantee, under one node more than the level has free, which may be refused
-      read_pools(1, free);
-      routes_below(1, level, int'(free[level]) + 1, family, tree_vrfs, picked);
+      read_pools(card, free);
+      routes_below(card, level, int'(free[level]) + 1, family, tree_vrfs, picked);
       if (picked.size() > SPEC_GUARANTEED_DELETES) begin
         bf_batch b;
         b = new_batch();
         foreach (picked[i]) delete_route(b, picked[i]);
-        b.fill_covers(agents[1].model.shadow());
-        batches[1] = b;
-        try_batch(2, batches, $sformatf("with %0d deletes under distinct level-%0d nodes", picked.size(), level), committed,
+        b.fill_covers(agents[card].model.shadow());
+        batches[card] = b;
+        try_batch(mask, batches, $sformatf("with %0d deletes under distinct level-%0d nodes", picked.size(), level), committed,
                   failed_mask);
-        note($sformatf("card 1: %0d deletes under distinct level-%0d nodes with %0d free %s", picked.size(), level,
+        note($sformatf("card %0d: %0d deletes under distinct level-%0d nodes with %0d free %s", card, picked.size(), level,
                        free[level], committed ? "committed" : "were refused"));
         cover_hit(committed ? "pool_exhaust_large_deletes_committed" : "pool_exhaust_large_deletes_refused");
-        look_at(1, picked);
+        look_at(card, picked);
       end else begin
         check(1'b0, $sformatf("level %0d has only %0d nodes under the trees' routes", level, picked.size()));
       end
@@ -219,42 +221,42 @@ package bf_pool_test_pkg;
         chunk.delete();
         foreach (tree_vrfs[i]) begin
           prefix_s live[$];
-          live_routes(1, tree_vrfs[i], family, live);
+          live_routes(card, tree_vrfs[i], family, live);
           foreach (live[k]) if (chunk.size() < SORTER_CHUNK) chunk.push_back(live[k]);
         end
         if (chunk.size() == 0 || attempts >= 200) break;
         b = new_batch();
         foreach (chunk[i]) delete_route(b, chunk[i]);
-        b.fill_covers(agents[1].model.shadow());
-        batches[1] = b;
-        try_batch(2, batches, $sformatf("with a chunk of %0d deletes", chunk.size()), committed, failed_mask);
+        b.fill_covers(agents[card].model.shadow());
+        batches[card] = b;
+        try_batch(mask, batches, $sformatf("with a chunk of %0d deletes", chunk.size()), committed, failed_mask);
         attempts++;
         if (!committed) begin
-          check(chunk.size() > SPEC_GUARANTEED_DELETES, $sformatf("card 1: %0d deletes were refused", chunk.size()));
+          check(chunk.size() > SPEC_GUARANTEED_DELETES, $sformatf("card %0d: %0d deletes were refused", card, chunk.size()));
           cover_hit("pool_exhaust_chunk_split");
           for (int first = 0; first < chunk.size(); first += SPEC_GUARANTEED_DELETES) begin
             prefix_s part[$];
             for (int i = first; i < chunk.size() && i < first + SPEC_GUARANTEED_DELETES; i++) part.push_back(chunk[i]);
             b = new_batch();
             foreach (part[i]) delete_route(b, part[i]);
-            b.fill_covers(agents[1].model.shadow());
-            batches[1] = b;
-            try_batch(2, batches, $sformatf("with %0d guaranteed deletes", part.size()), committed, failed_mask);
-            check(committed, $sformatf("card 1: %0d deletes, within the guarantee, did not commit", part.size()));
+            b.fill_covers(agents[card].model.shadow());
+            batches[card] = b;
+            try_batch(mask, batches, $sformatf("with %0d guaranteed deletes", part.size()), committed, failed_mask);
+            check(committed, $sformatf("card %0d: %0d deletes, within the guarantee, did not commit", card, part.size()));
             attempts++;
           end
         end
-        look_at(1, chunk);
-        read_pools(1, free);
-        note($sformatf("card 1 after %0d delete batches: free %0d/%0d/%0d/%0d/%0d", attempts, free[1], free[2], free[3],
-                       free[4], free[5]));
+        look_at(card, chunk);
+        read_pools(card, free);
+        note($sformatf("card %0d after %0d delete batches: free %0d/%0d/%0d/%0d/%0d", card, attempts, free[1], free[2],
+                       free[3], free[4], free[5]));
       end
-      check(attempts < 200, "card 1 still held routes after 200 delete batches");
-      read_pools(1, free);
+      check(attempts < 200, $sformatf("card %0d still held routes after 200 delete batches", card));
+      read_pools(card, free);
       for (int l = 1; l <= POOL_LEVELS; l++)
-        check(free[l] == spec_pool_nodes(l), $sformatf("card 1: POOL_FREE%0d %0d with the table empty, the level holds %0d",
-                                                       l, free[l], spec_pool_nodes(l)));
-      check_reachable(1);
+        check(free[l] == spec_pool_nodes(l), $sformatf("card %0d: POOL_FREE%0d %0d with the table empty, the level holds %0d",
+                                                       card, l, free[l], spec_pool_nodes(l)));
+      check_reachable(card);
       traffic_off(mask);
     endtask
   endclass

@@ -868,9 +868,13 @@ package bf_test_pkg;
       int request_vrfs[$];
       int mask;
       int cards;
+      int batches;
       longint lead;
-      cards = 3;
+
+      // the tables need one card, the commit under frame loss three
+      cards = (card_count > 1) ? 3 : 1;
       mask = (1 << cards) - 1;
+      if (!$value$plusargs("batches=%d", batches)) batches = 8;
       min_results = 20000;
       stim = front_door_stimulus();
       fabric.drop_percent = 5;
@@ -880,7 +884,7 @@ package bf_test_pkg;
       start_cards(cards, 1'b1);
       tables_vrfs(vrfs, request_vrfs);
       traffic_on(mask, stim, request_vrfs);
-      for (int n = 1; n <= 8; n++) begin
+      for (int n = 1; n <= batches; n++) begin
         bf_batch b;
         if (n == 1) b = first_batch(stim, 16'(n));
         else b = stim.random_batch(agents[0].model.shadow(), vrfs, 40, stim.group_entries, IPV6_EN, 16'(n));
@@ -888,6 +892,8 @@ package bf_test_pkg;
         for (int c = 0; c < cards; c++) audit_batch(c);
       end
       traffic_off(mask);
+      if (cards > 1)
+        check(cover_count("frame_dropped") > 0 && cover_count("frame_duplicated") > 0, "the fabric dropped or duplicated nothing");
     endtask
 
     // walk and free counts after a batch, extended by derived classes

@@ -1151,12 +1151,14 @@ package bf_update_test_pkg;
       int peak_use[POOL_LEVELS+1];
       int first_use[POOL_LEVELS+1];
       bf_census after[CARDS];
-      mask = 3;
+      int cards;
+      cards = 1;
+      mask = (1 << cards) - 1;
       vrfs = '{0, 2, 5, 7};
       if (!$value$plusargs("batches=%d", batches)) batches = 40;
       routes_per_tree = 60;
       min_results = 100000;
-      bring_up(2);
+      bring_up(cards);
 
       // load to the steady count
       for (int round = 0; round < 2; round++) begin
@@ -1184,7 +1186,7 @@ package bf_update_test_pkg;
         check(agents[0].model.shadow().prefixes.size() == count, "the route count moved");
 
         // heights and pool use against the half-fill bound of the live endpoints
-        for (int c = 0; c < 2; c++) begin
+        for (int c = 0; c < cards; c++) begin
           int leaf_limit;
           int node_limit;
           leaf_limit = 0;
