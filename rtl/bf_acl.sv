@@ -35,6 +35,7 @@ module bf_acl
   localparam int BANKS = TUPLES * ACL_WAYS;
   localparam int TUPLE_INDEX_W = $clog2(TUPLES);
   localparam int ERROR_BUCKET_W = 8;
+  localparam int GROUPS = TUPLES / GROUP_TUPLES;
 
   typedef logic [ACL_LABEL_W:0] label_t;
 
@@ -130,14 +131,13 @@ module bf_acl
     end
   end
 
-  // cycles 3 to 6: the request and labels ride along
-  acl_key_t raw_q[3:6];
+  // cycles 3 to 5: the request and labels ride along, to the groups' own copies at cycle 6
+  acl_key_t raw_q[3:5];
   logic [6:3] epoch_q;
-  logic [TUPLES-1:0] possible_q[3:6];
-  logic [TUPLES-1:0][2*ACL_LABEL_W-1:0] labels_q[3:6];
+  logic [TUPLES-1:0] possible_q[3:4];
+  logic [TUPLES-1:0][2*ACL_LABEL_W-1:0] labels_q[3:5];
   logic [TUPLES-1:0][HASH_IN_W-1:0] hash_in_c3;
   logic [TUPLES-1:0][ACL_WAYS-1:0][ACL_HASH_W-1:0] hash_c4;
-  logic [TUPLES-1:0][ACL_WAYS-1:0][ACL_BUCKET_W-1:0] bucket_c5;
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
@@ -149,43 +149,38 @@ module bf_acl
         labels_q[3][t] <= {dst_label_c2[t][ACL_LABEL_W-1:0], src_label_c2[t][ACL_LABEL_W-1:0]};
       end
     end
-    for (int c = 4; c <= 6; c++) begin
+    if (valid_q[3]) begin
+      possible_q[4] <= possible_q[3];
+    end
+    for (int c = 4; c <= 5; c++) begin
       if (valid_q[c-1]) begin
         raw_q[c] <= raw_q[c-1];
-        epoch_q[c] <= epoch_q[c-1];
-        possible_q[c] <= possible_q[c-1];
         labels_q[c] <= labels_q[c-1];
       end
     end
+    for (int c = 4; c <= 6; c++) begin
+      if (valid_q[c-1]) begin
+        epoch_q[c] <= epoch_q[c-1];
+      end
+    end
 
-    // cycle 3: hashes, cycle 4: bucket indices
+    // cycle 3: hashes, the groups take the bucket indices in cycle 4
     if (valid_q[3]) begin
       for (int t = 0; t < TUPLES; t++) begin
         hash_c4[t][0] <= crc(hash_in_c3[t], 1'b0);
         hash_c4[t][1] <= crc(hash_in_c3[t], 1'b1);
       end
     end
-    if (valid_q[4]) begin
-      for (int t = 0; t < TUPLES; t++) begin
-        for (int w = 0; w < ACL_WAYS; w++) begin
-          bucket_c5[t][w] <= bucket_index(hash_c4[t][w]);
-        end
-      end
-    end
   end
 
   // cycle 4: the slot's choice between builder and scrubber
-  // Every bank input of the slot is chosen and registered here, a cycle before the banks, so
-  // neither the builder's valid nor the scrubber's choice reaches the wide write buses. The
+  // Every bank input of the slot is chosen here and registered in each group, a cycle before the
+  // banks, so neither the builder's valid nor the scrubber's choice reaches the wide write buses. The
   // builder holds an access until done, so one offered now is still offered in the slot.
   logic access_c4;
   logic [ACL_WAYS-1:0] access_take_c4;
   logic [ACL_WAYS-1:0] access_take_c5;
   logic [ACL_WAYS-1:0][ACL_ROW_CODE_W-1:0] access_code;
-  logic [ACL_WAYS-1:0][ACL_ROW_CODE_W-1:0] write_code_q;
-  logic [TUPLES-1:0][ACL_WAYS-1:0] slot_enable_q;
-  logic [TUPLES-1:0][ACL_WAYS-1:0] slot_write_q;
-  logic [TUPLES-1:0][ACL_WAYS-1:0][ACL_BUCKET_W-1:0] slot_addr_q;
   logic [TUPLES-1:0][ACL_WAYS-1:0] ram_enable;
   logic [TUPLES-1:0][ACL_WAYS-1:0] ram_write;
   logic [TUPLES-1:0][ACL_WAYS-1:0][ACL_BUCKET_W-1:0] ram_addr;
@@ -268,17 +263,9 @@ module bf_acl
       .scrub_pass_begin(scrub_pass_begin_c4)
   );
 
-  // The reset sweep goes through the same per-bank registers, a row ahead, so the banks see
-  // no init flag. They come out of reset set to write row 0.
-  logic sweep_next;
-
-  assign sweep_next = !init_done_q && clear_index_q != ACL_BUCKET_W'(ACL_BUCKETS - 1);
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       access_take_c5 <= '0;
-      slot_enable_q <= '1;
-      slot_write_q <= '1;
       scrub_read_c5 <= 1'b0;
       scrub_read_c6 <= 1'b0;
       scrub_encode_q <= 1'b0;
@@ -289,35 +276,6 @@ module bf_acl
       scrub_read_c6 <= scrub_read_c5;
       scrub_encode_q <= scrub_read_c6;
       acl_passes_begin <= scrub_pass_begin_c4;
-      for (int t = 0; t < TUPLES; t++) begin
-        for (int w = 0; w < ACL_WAYS; w++) begin
-          logic build_here;
-          logic scrub_here;
-          build_here = access_take_c4[w] && build_acl_access[w].tuple == ACL_TUPLE_W'(t);
-          scrub_here = (scrub_read || scrub_write) && int'(scrub_bank) == t * ACL_WAYS + w;
-          slot_enable_q[t][w] <= sweep_next || build_here || scrub_here;
-          slot_write_q[t][w] <= sweep_next || (build_here ? build_acl_access[w].write : scrub_here && scrub_write);
-        end
-      end
-    end
-  end
-
-  // slot addresses, one register per bank
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_addr_q <= '0;
-    end else begin
-      for (int t = 0; t < TUPLES; t++) begin
-        for (int w = 0; w < ACL_WAYS; w++) begin
-          if (sweep_next) begin
-            slot_addr_q[t][w] <= clear_index_q + 1'b1;
-          end else if (access_take_c4[w] && build_acl_access[w].tuple == ACL_TUPLE_W'(t)) begin
-            slot_addr_q[t][w] <= build_acl_access[w].bucket;
-          end else if ((scrub_read || scrub_write) && int'(scrub_bank) == t * ACL_WAYS + w) begin
-            slot_addr_q[t][w] <= scrub_bucket;
-          end
-        end
-      end
     end
   end
 
@@ -344,56 +302,65 @@ module bf_acl
     );
   end
 
-  // The write code of a way is registered every cycle. A builder that offers an access owns
-  // the way's slot, and the scrubber writes only a way that the builder leaves free, so the
-  // builder's valid alone chooses between the two codes. The code is reset because the sweep
-  // writes it from the first cycle out of reset.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_code_q <= '0;
-    end else begin
-      for (int w = 0; w < ACL_WAYS; w++) begin
-        if (!init_done_q) begin
-          write_code_q[w] <= '0;
-        end else if (build_acl_access[w].valid) begin
-          write_code_q[w] <= access_code[w];
-        end else begin
-          write_code_q[w] <= scrub_code_q;
-        end
-      end
-    end
-  end
-
-  // cycle 5: bank ports, the reset sweep or the slot, else lookups
-  always_comb begin
-    for (int t = 0; t < TUPLES; t++) begin
-      for (int w = 0; w < ACL_WAYS; w++) begin
-        ram_enable[t][w] = slot_enable_q[t][w] || (valid_q[5] && possible_q[5][t]);
-        ram_write[t][w] = slot_write_q[t][w];
-        ram_addr[t][w] = slot_enable_q[t][w] ? slot_addr_q[t][w] : bucket_c5[t][w];
-        ram_wdata[t][w] = write_code_q[w];
-      end
-    end
-  end
-
-  // cycle 6: masked keys again for the compare, from the same descriptors
-  acl_key_t [TUPLES-1:0] key_c6;
+  // tuple groups and their tables
   logic [TUPLES-1:0] lookup_c6;
-
-  always_comb begin
-    for (int t = 0; t < TUPLES; t++) begin
-      key_c6[t] = masked_key(raw_q[6], tuple_q[epoch_q[6]][t], labels_q[6][t][ACL_LABEL_W-1:0],
-                             labels_q[6][t][2*ACL_LABEL_W-1:ACL_LABEL_W]);
-      lookup_c6[t] = valid_q[6] && possible_q[6][t];
-    end
-  end
-
-  // tuple tables
+  logic [GROUPS-1:0] epoch_c6;
+  acl_key_t [TUPLES-1:0] key_c6;
+  logic [TUPLES-1:0][ACL_WAYS-1:0] read_c6;
+  logic [TUPLES-1:0][ACL_WAYS-1:0][ACL_BUCKET_W-1:0] addr_c6;
   logic [TUPLES-1:0] hit_c7;
   acl_half_t [TUPLES-1:0] half_c7;
-  logic [TUPLES-1:0][ACL_WAYS-1:0][ACL_BUCKET_W-1:0] addr_c7;
-  logic [TUPLES-1:0][ACL_WAYS-1:0] corrected_c7;
-  logic [TUPLES-1:0][ACL_WAYS-1:0] uncorrectable_c7;
+  acl_candidate_t [GROUPS-1:0] group_c8;
+  logic [GROUPS-1:0] group_uncorrectable_c7;
+  acl_error_place_t [GROUPS-1:0] group_corrected_c7;
+  acl_error_place_t [GROUPS-1:0] group_uncorrectable_place_c7;
+  logic [GROUPS-1:0][GROUP_EVENTS_W-1:0] group_corrected_count_c7;
+  logic [GROUPS-1:0][GROUP_EVENTS_W-1:0] group_uncorrectable_count_c7;
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    localparam int FIRST = g * GROUP_TUPLES;
+
+    bf_acl_group #(
+        .FIRST(FIRST)
+    ) u_group (
+        .clk(clk),
+        .rst_n(rst_n),
+        .access_take_c4(access_take_c4),
+        .build_acl_access(build_acl_access),
+        .access_code(access_code),
+        .scrub_read(scrub_read),
+        .scrub_write(scrub_write),
+        .scrub_bank((ACL_TUPLE_W + $clog2(ACL_WAYS))'(scrub_bank)),
+        .scrub_bucket(scrub_bucket),
+        .scrub_code_q(scrub_code_q),
+        .valid_c4(valid_q[4]),
+        .possible_c4(possible_q[4][FIRST+:GROUP_TUPLES]),
+        .hash_c4(hash_c4[FIRST+:GROUP_TUPLES]),
+        .raw_c5(raw_q[5]),
+        .epoch_c5(epoch_q[5]),
+        .labels_c5(labels_q[5][FIRST+:GROUP_TUPLES]),
+        .tuples({tuple_q[1][FIRST+:GROUP_TUPLES], tuple_q[0][FIRST+:GROUP_TUPLES]}),
+        .ram_enable(ram_enable[FIRST+:GROUP_TUPLES]),
+        .ram_write(ram_write[FIRST+:GROUP_TUPLES]),
+        .ram_addr(ram_addr[FIRST+:GROUP_TUPLES]),
+        .ram_wdata(ram_wdata[FIRST+:GROUP_TUPLES]),
+        .lookup_c6(lookup_c6[FIRST+:GROUP_TUPLES]),
+        .epoch_c6(epoch_c6[g]),
+        .key_c6(key_c6[FIRST+:GROUP_TUPLES]),
+        .read_c6(read_c6[FIRST+:GROUP_TUPLES]),
+        .addr_c6(addr_c6[FIRST+:GROUP_TUPLES]),
+        .row_corrected_c6(row_corrected_c6[FIRST+:GROUP_TUPLES]),
+        .row_uncorrectable_c6(row_uncorrectable_c6[FIRST+:GROUP_TUPLES]),
+        .hit_c7(hit_c7[FIRST+:GROUP_TUPLES]),
+        .half_c7(half_c7[FIRST+:GROUP_TUPLES]),
+        .candidate_c8(group_c8[g]),
+        .uncorrectable_c7(group_uncorrectable_c7[g]),
+        .corrected_c7(group_corrected_c7[g]),
+        .uncorrectable_place_c7(group_uncorrectable_place_c7[g]),
+        .corrected_count_c7(group_corrected_count_c7[g]),
+        .uncorrectable_count_c7(group_uncorrectable_count_c7[g])
+    );
+  end
 
   for (genvar t = 0; t < TUPLES; t++) begin : g_tuple
     bf_acl_tuple u_tuple (
@@ -404,16 +371,15 @@ module bf_acl
         .ram_addr(ram_addr[t]),
         .ram_wdata(ram_wdata[t]),
         .lookup_c6(lookup_c6[t]),
-        .epoch_c6(epoch_q[6]),
+        .epoch_c6(epoch_c6[t/GROUP_TUPLES]),
         .key_c6(key_c6[t]),
         .row_c6(row_c6[t]),
         .row_corrected_c6(row_corrected_c6[t]),
         .row_uncorrectable_c6(row_uncorrectable_c6[t]),
+        .read_c6(read_c6[t]),
+        .addr_c6(addr_c6[t]),
         .hit_c7(hit_c7[t]),
-        .half_c7(half_c7[t]),
-        .addr_c7(addr_c7[t]),
-        .corrected_c7(corrected_c7[t]),
-        .uncorrectable_c7(uncorrectable_c7[t])
+        .half_c7(half_c7[t])
     );
   end
 
@@ -468,32 +434,32 @@ module bf_acl
   end
 
   // cycle 7: every row read with an error counts once, and the report names the lowest tuple
-  // and way
-  logic [TUPLES-1:0][ACL_WAYS-1:0] row_corrected_c7;
+  // and way, from the groups' partials
   mem_error_t corrected_d;
   mem_error_t uncorrectable_d;
   logic [ACL_EVENTS_W-1:0] corrected_count_d;
   logic [ACL_EVENTS_W-1:0] uncorrectable_count_d;
-  logic lookup_uncorrectable_c7;
 
-  assign row_corrected_c7 = corrected_c7 & ~uncorrectable_c7;
+  function automatic mem_error_t error_report(input int group, input acl_error_place_t place);
+    logic [3:0] tuple;
+    tuple = 4'(group * GROUP_TUPLES + int'(place.tuple));
+    return {place.valid, TABLE_ACL, ERROR_ADDR_W'({tuple, place.way, ERROR_BUCKET_W'(place.bucket)})};
+  endfunction
 
   always_comb begin
     corrected_d = '0;
     uncorrectable_d = '0;
     corrected_count_d = '0;
     uncorrectable_count_d = '0;
-    for (int t = TUPLES - 1; t >= 0; t--) begin
-      for (int w = ACL_WAYS - 1; w >= 0; w--) begin
-        if (row_corrected_c7[t][w]) begin
-          corrected_d = {1'b1, TABLE_ACL, ERROR_ADDR_W'({4'(t), 1'(w), ERROR_BUCKET_W'(addr_c7[t][w])})};
-        end
-        if (uncorrectable_c7[t][w]) begin
-          uncorrectable_d = {1'b1, TABLE_ACL, ERROR_ADDR_W'({4'(t), 1'(w), ERROR_BUCKET_W'(addr_c7[t][w])})};
-        end
-        corrected_count_d += ACL_EVENTS_W'(row_corrected_c7[t][w]);
-        uncorrectable_count_d += ACL_EVENTS_W'(uncorrectable_c7[t][w]);
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (group_corrected_c7[g].valid) begin
+        corrected_d = error_report(g, group_corrected_c7[g]);
       end
+      if (group_uncorrectable_place_c7[g].valid) begin
+        uncorrectable_d = error_report(g, group_uncorrectable_place_c7[g]);
+      end
+      corrected_count_d += ACL_EVENTS_W'(group_corrected_count_c7[g]);
+      uncorrectable_count_d += ACL_EVENTS_W'(group_uncorrectable_count_c7[g]);
     end
   end
 
@@ -520,18 +486,15 @@ module bf_acl
     end
   end
 
-  assign lookup_uncorrectable_c7 = |uncorrectable_c7;
-
   bf_acl_reduce #(
-      .TUPLES(TUPLES)
+      .GROUPS(GROUPS)
   ) u_reduce (
       .clk(clk),
       .rst_n(rst_n),
       .valid_c7(valid_q[7]),
       .epoch_c7(epoch_c7),
-      .uncorrectable_c7(lookup_uncorrectable_c7),
-      .hit_c7(hit_c7),
-      .half_c7(half_c7),
+      .uncorrectable_c7(|group_uncorrectable_c7),
+      .group_c8(group_c8),
       .default_action(default_q),
       .acl_nh_result_c25(acl_nh_result_c25)
   );

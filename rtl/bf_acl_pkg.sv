@@ -109,4 +109,31 @@ package bf_acl_pkg;
     return product[ACL_HASH_W+:ACL_BUCKET_W];
   endfunction
 
+  // tuple groups, each with its own bank controls and partial results
+  localparam int GROUP_TUPLES = 4;
+  localparam int GROUP_TUPLE_W = $clog2(GROUP_TUPLES);
+  localparam int GROUP_EVENTS_W = $clog2(GROUP_TUPLES * ACL_WAYS + 1);
+
+  typedef struct packed {
+    logic hit;
+    logic [ACL_PRIORITY_W-1:0] rule_priority;
+    acl_action_t action;
+  } acl_candidate_t;
+
+  // lowest bank of a group with a row error
+  typedef struct packed {
+    logic valid;
+    logic [GROUP_TUPLE_W-1:0] tuple;
+    logic way;
+    logic [ACL_BUCKET_W-1:0] bucket;
+  } acl_error_place_t;
+
+  // the left candidate is the lower tuple, so it keeps a tie
+  function automatic acl_candidate_t better(input acl_candidate_t left, input acl_candidate_t right);
+    if (right.hit && (!left.hit || right.rule_priority > left.rule_priority)) begin
+      return right;
+    end
+    return left;
+  endfunction
+
 endpackage

@@ -1,63 +1,29 @@
 module bf_acl_reduce
   import bf_pkg::*;
+  import bf_acl_pkg::*;
 #(
-    // groups of four tuples, and a power of two of them
-    parameter int TUPLES = ACL_TUPLES
+    // a power of two
+    parameter int GROUPS = ACL_TUPLES / GROUP_TUPLES
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             valid_c7,
-    input  logic                             epoch_c7,
-    input  logic                             uncorrectable_c7,
-    input  logic        [TUPLES-1:0]         hit_c7,
-    input  acl_half_t   [TUPLES-1:0]         half_c7,
-    input  acl_action_t [1:0]                default_action,
-    output acl_result_t                      acl_nh_result_c25
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               valid_c7,
+    input  logic                               epoch_c7,
+    input  logic                               uncorrectable_c7,
+    input  acl_candidate_t [GROUPS-1:0]        group_c8,
+    input  acl_action_t    [1:0]               default_action,
+    output acl_result_t                        acl_nh_result_c25
 );
 
   localparam int DELAY = 25 - 9;
-  localparam int GROUPS = TUPLES / 4;
 
-  if (TUPLES % 4 != 0 || (GROUPS & (GROUPS - 1)) != 0) begin : g_tuples_check
-    $error("bf_acl_reduce needs a power of two groups of four tuples, not %0d tuples", TUPLES);
+  if ((GROUPS & (GROUPS - 1)) != 0) begin : g_groups_check
+    $error("bf_acl_reduce needs a power of two groups, not %0d", GROUPS);
   end
 
-  typedef struct packed {
-    logic hit;
-    logic [ACL_PRIORITY_W-1:0] rule_priority;
-    acl_action_t action;
-  } candidate_t;
-
-  // the left candidate is the lower tuple, so it keeps a tie
-  function automatic candidate_t better(input candidate_t left, input candidate_t right);
-    if (right.hit && (!left.hit || right.rule_priority > left.rule_priority)) begin
-      return right;
-    end
-    return left;
-  endfunction
-
-  // cycle 7: each group of four tuples down to one
-  candidate_t [TUPLES-1:0] tuple_c7;
-  candidate_t [GROUPS-1:0] group_c7;
-  candidate_t [GROUPS-1:0] group_c8;
   logic valid_c8;
   logic epoch_c8;
   logic uncorrectable_c8;
-
-  always_comb begin
-    candidate_t [TUPLES/2-1:0] pair;
-    for (int t = 0; t < TUPLES; t++) begin
-      tuple_c7[t].hit = hit_c7[t];
-      tuple_c7[t].rule_priority = half_c7[t].rule_priority;
-      tuple_c7[t].action = half_c7[t].action;
-    end
-    for (int p = 0; p < TUPLES / 2; p++) begin
-      pair[p] = better(tuple_c7[2*p], tuple_c7[2*p+1]);
-    end
-    for (int g = 0; g < GROUPS; g++) begin
-      group_c7[g] = better(pair[2*g], pair[2*g+1]);
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -69,7 +35,6 @@ module bf_acl_reduce
 
   always_ff @(posedge clk) begin
     if (valid_c7) begin
-      group_c8 <= group_c7;
       epoch_c8 <= epoch_c7;
       uncorrectable_c8 <= uncorrectable_c7;
     end
@@ -77,9 +42,9 @@ module bf_acl_reduce
 
   // cycle 8: the groups down to one in a tree, node i over nodes 2i and 2i+1, then the default
   // action or the error result
-  candidate_t [2*GROUPS-1:1] node_c8;
+  acl_candidate_t [2*GROUPS-1:1] node_c8;
   /* verilator lint_off UNUSEDSIGNAL */
-  candidate_t best_c8;
+  acl_candidate_t best_c8;
   /* verilator lint_on UNUSEDSIGNAL */
   acl_result_t result_c8;
 

@@ -13,17 +13,14 @@ module bf_acl_tuple
     output acl_row_t    [ACL_WAYS-1:0]                    row_c6,
     output logic        [ACL_WAYS-1:0]                    row_corrected_c6,
     output logic        [ACL_WAYS-1:0]                    row_uncorrectable_c6,
+    output logic        [ACL_WAYS-1:0]                    read_c6,
+    output logic        [ACL_WAYS-1:0][ACL_BUCKET_W-1:0]  addr_c6,
     output logic                                          hit_c7,
-    output acl_half_t                                     half_c7,
-    output logic        [ACL_WAYS-1:0][ACL_BUCKET_W-1:0]  addr_c7,
-    output logic        [ACL_WAYS-1:0]                    corrected_c7,
-    output logic        [ACL_WAYS-1:0]                    uncorrectable_c7
+    output acl_half_t                                     half_c7
 );
 
   localparam int ENTRIES = ACL_WAYS * ACL_SLOTS;
 
-  logic [ACL_WAYS-1:0] read_c6;
-  logic [ACL_WAYS-1:0][ACL_BUCKET_W-1:0] addr_c6;
   logic [ACL_WAYS-1:0][ACL_ROW_CODE_W-1:0] code_c6;
   logic [ACL_WAYS-1:0][ACL_GRANULES-1:0] granule_corrected_c6;
   logic [ACL_WAYS-1:0][ACL_GRANULES-1:0] granule_uncorrectable_c6;
@@ -107,27 +104,18 @@ module bf_acl_tuple
     end
   end
 
-  // tuple result and row errors
+  // tuple result
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hit_c7 <= 1'b0;
-      corrected_c7 <= '0;
-      uncorrectable_c7 <= '0;
     end else begin
       hit_c7 <= lookup_c6 && hit_c6;
-      corrected_c7 <= read_c6 & row_corrected_c6;
-      uncorrectable_c7 <= read_c6 & row_uncorrectable_c6;
     end
   end
 
   always_ff @(posedge clk) begin
     if (lookup_c6) begin
       half_c7 <= half_c6;
-    end
-    for (int w = 0; w < ACL_WAYS; w++) begin
-      if (read_c6[w]) begin
-        addr_c7[w] <= addr_c6[w];
-      end
     end
   end
 

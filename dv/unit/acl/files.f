@@ -7,6 +7,7 @@ rtl/bf_key.sv
 rtl/bf_key_chk.sv
 rtl/bf_acl_tuple.sv
 rtl/bf_row_scrub.sv
+rtl/bf_acl_group.sv
 rtl/bf_acl_reduce.sv
 rtl/bf_acl.sv
 rtl/bf_acl_chk.sv
