@@ -1,9 +1,13 @@
 export PLACE_DENSITY = 0.60
 
-# The stage is laid out with 4 tuples (make pnr), whose 64 RAM macros of 64 x 256 take about
-# 121,000 um2 with their halos, so the die is set by them rather than by a utilization.
-export DIE_AREA = 0 0 480 480
-export CORE_AREA = 2 2 478 478
+# The stage is laid out as one group of 4 tuples (make pnr), with its 64 RAM macros of 64 x 256.
+# Every macro has its 521 signal pins on its left edge, and the macro placer found about 1,289
+# wires too many between the macros of 8 tuples packed with 2 um halos. A 6 um side halo leaves
+# a 12 um routing channel between macro columns, which takes about 147,000 um2 with the macros,
+# so the die grows from 480 to 500 um to keep room for the cells.
+export MACRO_PLACE_HALO = 6 2
+export DIE_AREA = 0 0 500 500
+export CORE_AREA = 2 2 498 498
 
 # Hold is repaired to 10 ps, because the routed wires move a few picoseconds at BC from what the
 # repair saw.
