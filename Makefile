@@ -12,12 +12,20 @@ size_suffix = $(if $(filter full,$(1)),_full)
 
 .PHONY: ci lint test regress elab synth reads gls model mutants capacity coverage pnr clean
 
-# every check of CI in one run of the test runner: lint, elab, formal and mutants as rows of
-# dv/ci.list beside the simulator and Verilator rows, under one memory budget, longest first
+# The unit rows of dv/tests.list and the rows of dv/verilator.list run under Verilator with line
+# and branch coverage, so one build serves both a test and its coverage, and the other rows in the
+# simulator. VERILATOR_SIM=dv/verilator.sh runs them without coverage.
+VERILATOR_SIM ?= dv/coverage/sim.sh
+split_rows = mkdir -p $(1); grep -E '^unit_' dv/tests.list > $(1)/unit.list; grep -vE '^unit_' dv/tests.list > $(1)/top.list
+test_lists = $(BUILD)/lists/top.list,$(BUILD)/lists/unit.list=$(VERILATOR_SIM),dv/verilator.list=$(VERILATOR_SIM)
+
+# every check of CI in one run of the test runner: lint, elab, formal, mutants and the coverage
+# report as rows of dv/ci.list beside the test rows, under one memory budget, longest first
 ci: | $(BUILD)
 	@rm -f $(BUILD)/verilator/*/built $(BUILD)/verilator/*/failed; \
-	BUILD=$(BUILD) VERILATOR_LOCK=build VERILATOR_OUT=$(BUILD)/verilator \
-	  dv/run_tests.sh dv/ci.list,dv/tests.list,dv/verilator.list=$${VERILATOR_SIM:-dv/verilator.sh} $(BUILD)/ci
+	$(call split_rows,$(BUILD)/lists); \
+	BUILD=$(BUILD) VERILATOR_LOCK=slot VERILATOR_OUT=$(BUILD)/verilator \
+	  dv/run_tests.sh dv/ci.list,$(test_lists) $(BUILD)/ci
 
 # lint, every build at both sizes, LINT_JOBS Verilator runs at once (3.4 GB each at the full size), waivers in lint/waivers.vlt
 lint: | $(BUILD)
@@ -30,11 +38,12 @@ lint: | $(BUILD)
 	if ls $(BUILD)/lint_*.fail >/dev/null 2>&1; then cat $(BUILD)/lint_*.fail; grep -h "^%" $(BUILD)/lint_*.txt; exit 1; fi; \
 	echo "lint: $(BUILDS), full and reduced size, clean"
 
-# unit and top-level tests in the simulator and the top-level rows under Verilator, side by side
+# the rows of make ci without its checks, coverage data in build/test/coverage
 test:
 	@rm -f $(BUILD)/verilator/*/built $(BUILD)/verilator/*/failed; \
-	VERILATOR_LOCK=build VERILATOR_OUT=$(BUILD)/verilator \
-	  dv/run_tests.sh dv/tests.list,dv/verilator.list=$${VERILATOR_SIM:-dv/verilator.sh} $(BUILD)/test
+	$(call split_rows,$(BUILD)/lists); \
+	VERILATOR_LOCK=slot VERILATOR_OUT=$(BUILD)/verilator \
+	  dv/run_tests.sh $(test_lists) $(BUILD)/test
 
 # every row of the lists at its full length, outside CI, with the rows of dv/regress.list; rows with a
 # +ci_ plusarg run shorter in make test
@@ -43,17 +52,12 @@ regress:
 	TEST_LENGTH=full VERILATOR_LOCK=build VERILATOR_OUT=$(BUILD)/verilator \
 	  dv/run_tests.sh dv/tests.list,dv/regress.list,dv/verilator.list=$${VERILATOR_SIM:-dv/verilator.sh} $(BUILD)/regress
 
-# line and branch coverage of the RTL under Verilator, every unit and top-level row of the test
-# list in the default and the minimal build, exclusions in dv/coverage/exclude.vlt; MEMSLOT names
-# a command that waits for the memory of each build and row on a shared machine
-# Then every covergroup bin of the test plan against the logs of a make test run in BIN_LOGS.
-MEMSLOT ?=
-BIN_LOGS ?= $(BUILD)/test
+# line and branch coverage of the RTL from the data that the rows of a make ci or make test run
+# left (COVERAGE_RUN), merged and reported per file, and the test plan's cover bins in its logs;
+# make ci runs it as its last row
+COVERAGE_RUN ?= $(BUILD)/ci
 coverage:
-	@status=0; \
-	MEMSLOT="$(MEMSLOT)" dv/coverage/run.sh dv/tests.list $(BUILD)/coverage || status=1; \
-	python3 dv/coverage/bins.py dv/tests.list $(BIN_LOGS) || status=1; \
-	exit $$status
+	@dv/coverage/run.sh $(COVERAGE_RUN)
 
 # the synthesis reader on the whole design, every build at both sizes
 elab: | $(BUILD)

@@ -5,6 +5,8 @@
 # row: name defines top lists random-module [plusargs...]
 # a row whose top is make runs make on the targets in its lists field, with its plusargs as
 # make variables, and passes when make exits 0
+# a row with +after=PATTERN[,PATTERN]... starts only once every other row whose name matches one of
+# the patterns has ended
 set -u
 lists="$1"
 out="${2:-build/test}"
@@ -43,10 +45,14 @@ if [ -r "$figures" ]; then
 fi
 
 run_one() {
-  local sim="$1" name="$2" defines="$3" top="$4" list_field="$5" random_module="$6"
-  shift 6
+  local width="$1" sim="$2" name="$3" defines="$4" top="$5" list_field="$6" random_module="$7"
+  shift 7
   local log="$out/$name.log"
-  local command=()
+  local command=() kept=()
+  for a in "$@"; do
+    [[ "$a" == +after=* ]] || kept+=("$a")
+  done
+  set -- "${kept[@]}"
   if [ "$top" = make ]; then
     command=(make --no-print-directory BUILD="${BUILD:-build}" ${list_field//,/ } "$@")
   else
@@ -69,7 +75,8 @@ run_one() {
     done
     command=("$sim" "${args[@]}" "${plusargs[@]}")
   fi
-  /usr/bin/time -f "%e %M" -o "$out/$name.time" \
+  # the simulator wrapper learns the row's name, its output folder and the cores the runner gave it
+  TEST_NAME="$name" TEST_OUT="$out" TEST_CORES="$width" /usr/bin/time -f "%e %M" -o "$out/$name.time" \
     timeout "${TEST_TIMEOUT:-3600}" "${command[@]}" >"$log" 2>&1
   local rc=$?
   local seconds peak
@@ -108,17 +115,37 @@ for entry in ${lists//,/ }; do
 done
 
 # the largest product of memory and time first, so the large rows do not wait for the end, and
-# rows without a figure ahead of all
+# rows without a figure ahead of all; a row that others wait for adds the largest product of those
+declare -A after_of=() product_of=()
+while read -r sim name rest; do
+  product_of[$name]=$(( ${need[$name]:-$largest} * ${seconds_of[$name]:-999999} ))
+  for word in $rest; do
+    [[ "$word" == +after=* ]] && after_of[$name]="${word#+after=}"
+  done
+done < "$out/rows.txt"
+declare -A waiting=()
+for other in "${!after_of[@]}"; do
+  IFS=, read -r -a patterns <<< "${after_of[$other]}"
+  for name in "${!product_of[@]}"; do
+    for pattern in "${patterns[@]}"; do
+      # shellcheck disable=SC2053
+      if [ "$name" != "$other" ] && [[ "$name" == $pattern ]]; then
+        [ "${product_of[$other]}" -gt "${waiting[$name]:-0}" ] && waiting[$name]=${product_of[$other]}
+        break
+      fi
+    done
+  done
+done
 pending=()
 while read -r sim name rest; do
-  pending+=("$(( ${need[$name]:-$largest} * ${seconds_of[$name]:-999999} )) $sim $name $rest")
+  pending+=("$(( product_of[$name] + ${waiting[$name]:-0} )) $sim $name $rest")
 done < "$out/rows.txt"
 mapfile -t pending < <(printf '%s\n' "${pending[@]}" | sort -s -k1,1 -n -r)
 echo "test memory: $budget MB for the rows, $cores cores, $length length, ${#pending[@]} rows"
 
-# start the first pending row whose memory and cores fit beside the rows running; a row larger
-# than the budget runs alone
-declare -A running=() running_cores=()
+# start the first pending row whose memory and cores fit beside the rows running and whose
+# rows to wait for have ended; a row larger than the budget runs alone
+declare -A running=() running_cores=() running_name=()
 used=0
 busy=0
 finish_one() {
@@ -126,7 +153,21 @@ finish_one() {
   wait -n -p pid
   used=$((used - running[$pid]))
   busy=$((busy - running_cores[$pid]))
-  unset "running[$pid]" "running_cores[$pid]"
+  unset "running[$pid]" "running_cores[$pid]" "running_name[$pid]"
+}
+ready() {
+  local pattern patterns entry other
+  [ -n "${after_of[$1]:-}" ] || return 0
+  IFS=, read -r -a patterns <<< "${after_of[$1]}"
+  for pattern in "${patterns[@]}"; do
+    for entry in "${pending[@]}" "${running_name[@]}"; do
+      other="$entry"
+      [[ "$entry" == *" "* ]] && { read -r _ _ other _ <<< "$entry"; }
+      # shellcheck disable=SC2053
+      [ "$other" != "$1" ] && [[ "$other" == $pattern ]] && return 1
+    done
+  done
+  return 0
 }
 while [ ${#pending[@]} -gt 0 ]; do
   started=0
@@ -134,11 +175,13 @@ while [ ${#pending[@]} -gt 0 ]; do
     read -r _ sim name rest <<< "${pending[i]}"
     size=${need[$name]:-$largest}
     width=${cores_of[$name]:-1}
+    ready "$name" || continue
     if [ ${#running[@]} -eq 0 ] || { [ $((used + size)) -le "$budget" ] && [ $((busy + width)) -le "$cores" ]; }; then
       # shellcheck disable=SC2086
-      run_one "$sim" "$name" $rest &
+      run_one "$width" "$sim" "$name" $rest &
       running[$!]=$size
       running_cores[$!]=$width
+      running_name[$!]=$name
       used=$((used + size))
       busy=$((busy + width))
       unset "pending[i]"
@@ -147,7 +190,17 @@ while [ ${#pending[@]} -gt 0 ]; do
       break
     fi
   done
-  [ $started -eq 0 ] && finish_one
+  if [ $started -eq 0 ]; then
+    # rows that wait only for each other never start, and count as failed below
+    if [ ${#running[@]} -eq 0 ]; then
+      for entry in "${pending[@]}"; do
+        read -r _ _ name _ <<< "$entry"
+        echo "FAIL $name (waits for rows that never end)" | tee -a "$out/summary.txt"
+      done
+      break
+    fi
+    finish_one
+  fi
 done
 while [ ${#running[@]} -gt 0 ]; do
   finish_one

@@ -1,5 +1,6 @@
 #!/bin/bash
 # Verilator in place of the simulator: verilator.sh -t TOP -s SEED [-r MODULE] [-D NAME]... [-f LIST]... [FILE|+ARG]...
+# +build_only makes the build and runs nothing, for a row that builds a card library ahead of its tests.
 # Rows with the same top, defines and files share one build in $VERILATOR_OUT. The Makefile
 # clears the stamps before a run, so a build is made once a run, and a build that failed fails
 # every row that needs it without a second attempt. Builds wait for each other on one lock, or
@@ -12,6 +13,7 @@ random_module=""
 defines=()
 sources=()
 plusargs=()
+build_only=0
 while [ $# -gt 0 ]; do
   case "$1" in
     -t) top="$2"; shift 2 ;;
@@ -19,6 +21,7 @@ while [ $# -gt 0 ]; do
     -r) random_module="$2"; shift 2 ;;
     -D) defines+=("$2"); shift 2 ;;
     -f) sources+=(-f "$2"); shift 2 ;;
+    +build_only) build_only=1; shift ;;
     +*) plusargs+=("$1"); shift ;;
     *) sources+=("$1"); shift ;;
   esac
@@ -176,6 +179,11 @@ if [ $? -ne 0 ]; then
   echo "verilator.sh: build $name failed, log in $dir/build.log"
   grep -m 20 -E "^%Error|error:|Killed" "$dir/build.log" || tail -20 "$dir/build.log"
   exit 2
+fi
+
+if [ $build_only -eq 1 ]; then
+  echo "RESULT: PASS build $name made"
+  exit 0
 fi
 
 # random start state of the whole model, drawn from the seed

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""usage: bins.py LIST LOGS [TABLE]"""
+"""usage: bins.py LIST LOGS [TABLE] [--waivers FILE]"""
 import re
 import sys
 from pathlib import Path
@@ -54,7 +54,29 @@ def read_bins(log):
     return counts, None
 
 
+# bins that may stay unhit, each with its reason: "bin NAME REASON"
+def read_waivers(path):
+    waivers = {}
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split(None, 2)
+        if len(fields) < 3 or fields[0] not in ("file", "bin"):
+            raise ValueError(f"{path}:{number}: a waiver needs a kind (file or bin), a name and a reason")
+        if fields[0] == "bin":
+            waivers[fields[1]] = fields[2].strip()
+    return waivers
+
+
 def main(argv):
+    waivers = {}
+    if "--waivers" in argv:
+        at = argv.index("--waivers")
+        if at + 1 >= len(argv):
+            print(__doc__.strip(), file=sys.stderr)
+            return 2
+        waivers = read_waivers(argv[at + 1])
+        argv = argv[:at] + argv[at + 2:]
     if len(argv) not in (3, 4):
         print(__doc__.strip(), file=sys.stderr)
         return 2
@@ -105,11 +127,19 @@ def main(argv):
     print("\n".join(lines))
     print(f"table in {table_path}")
 
+    # a waiver stands only for a bin that was not hit, so the list does not outlive its reason
     for problem in problems:
         print(f"error: {problem}")
     for bin_name in missed:
-        print(f"not hit: {bin_name}")
-    return 1 if problems or missed else 0
+        if bin_name in waivers:
+            print(f"not hit, waived: {bin_name}: {waivers[bin_name]}")
+        else:
+            print(f"not hit: {bin_name}")
+    stale = [n for n in waivers if n not in missed]
+    for bin_name in stale:
+        print(f"error: waiver for bin {bin_name}, which " + ("was hit" if bin_name in names else "does not exist"))
+    unwaived = [n for n in missed if n not in waivers]
+    return 1 if problems or unwaived or stale else 0
 
 
 if __name__ == "__main__":

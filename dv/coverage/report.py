@@ -7,30 +7,49 @@ import sys
 
 
 # A point is kept per source place, summed over every instance and parameter set of its module,
-# so it counts as hit when any instance hit it.
+# so it counts as hit when any instance hit it. A line that is neither the header nor a point
+# stops the report, because a point it failed to read could have been a missed one.
+POINT = re.compile(r"^C '(.*)' (\d+)$")
+
+
 def read_points(path):
     points = collections.defaultdict(int)
     with open(path, encoding="utf-8", errors="replace") as data:
-        for line in data:
-            if not line.startswith("C '"):
+        for number, line in enumerate(data, 1):
+            line = line.rstrip("\n")
+            if number == 1 and line.startswith("# SystemC::Coverage"):
                 continue
-            key, count = line[3:].rsplit("' ", 1)
-            fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
+            found = POINT.match(line)
+            if not found:
+                raise ValueError(f"{path}:{number}: unreadable line: {line[:80]!r}")
+            fields = dict(item.split("\x02", 1) for item in found.group(1).split("\x01") if "\x02" in item)
             kind = fields.get("t", "")
             if kind not in ("line", "branch"):
                 continue
+            if "f" not in fields or "l" not in fields:
+                raise ValueError(f"{path}:{number}: point without a file or line: {line[:80]!r}")
             where = (fields["f"], int(fields["l"]), int(fields.get("n", 0)), kind, fields.get("o", ""),
                      fields.get("S", fields["l"]))
-            points[where] += int(count)
+            points[where] += int(found.group(2))
     return points
 
 
 # Line exclusions of the control file are applied here as well as in the build, so that data
-# from a build made before an exclusion was added reads the same.
+# from a build made before an exclusion was added reads the same. Every group of exclusions must
+# follow a comment that gives its reason.
 def read_exclusions(path):
     ranges = []
+    reason = False
     with open(path, encoding="utf-8") as control:
-        for line in control:
+        for number, line in enumerate(control, 1):
+            if line.strip().startswith("//"):
+                reason = True
+                continue
+            if not line.strip():
+                reason = False
+                continue
+            if line.strip().startswith("coverage_off") and not reason:
+                raise ValueError(f"{path}:{number}: exclusion without a reason above it")
             found = re.match(r'\s*coverage_off\s+-file\s+"([^"]+)"\s+-lines\s+(\d+)(?:-(\d+))?', line)
             if found:
                 first = int(found.group(2))
@@ -47,6 +66,21 @@ def read_excluded_files(path):
             if found:
                 patterns.append(found.group(1))
     return patterns
+
+
+# files that may stay under the target, each with its reason: "file PATH REASON"
+def read_waivers(path):
+    waivers = {}
+    with open(path, encoding="utf-8") as listing:
+        for number, line in enumerate(listing, 1):
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.split(None, 2)
+            if len(fields) < 3 or fields[0] not in ("file", "bin"):
+                raise ValueError(f"{path}:{number}: a waiver needs a kind (file or bin), a name and a reason")
+            if fields[0] == "file":
+                waivers[fields[1]] = fields[2].strip()
+    return waivers
 
 
 def read_sources(path, seen=None):
@@ -87,12 +121,19 @@ def main():
     parser.add_argument("--exclude", default="dv/coverage/exclude.vlt")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--missed", help="file for the points that were never hit")
+    parser.add_argument("--waivers", help="files allowed under the target, with their reasons")
     parser.add_argument("--sources", nargs="*", default=[], help="file lists whose every source needs a figure")
     args = parser.parse_args()
 
-    ranges = read_exclusions(args.exclude)
+    try:
+        ranges = read_exclusions(args.exclude)
+        waivers = read_waivers(args.waivers) if args.waivers else {}
+        merged = read_points(args.merged)
+    except (OSError, ValueError) as error:
+        print(f"coverage: {error}")
+        return 1
     whole_files = read_excluded_files(args.exclude)
-    points = {where: count for where, count in read_points(args.merged).items()
+    points = {where: count for where, count in merged.items()
               if not excluded(ranges, where[0], where[1])
               and not any(fnmatch.fnmatch(where[0], pattern) for pattern in whole_files)}
     if not points:
@@ -117,9 +158,12 @@ def main():
             if procedural and not any(reached.endswith(source) for reached in totals) and source not in unreached:
                 unreached.append(source)
 
+    # A waiver stands only for a file under the target, so that the waiver list and the
+    # known-issues list do not keep a file that has since met it.
     failed = []
     rows = []
     whole = {"line": [0, 0], "branch": [0, 0]}
+    waived = {}
     for source in sorted(totals):
         figures = totals[source]
         for kind in whole:
@@ -128,7 +172,11 @@ def main():
         line = percent(*figures["line"])
         branch = percent(*figures["branch"])
         verdict = "met" if line >= args.target and branch >= args.target else "MISSED"
-        if verdict != "met":
+        waiver = next((name for name in waivers if source.endswith(name)), None)
+        if waiver:
+            waived[waiver] = source
+            verdict = "waived" if verdict == "MISSED" else "met, waiver not needed"
+        if verdict != "met" and verdict != "waived":
             failed.append(source)
         rows.append((source, figures["line"], line, figures["branch"], branch, verdict))
     line = percent(*whole["line"])
@@ -138,7 +186,7 @@ def main():
         failed.append("whole RTL")
     rows.append(("whole RTL", whole["line"], line, whole["branch"], branch, verdict))
 
-    print(f"{'unit':34} {'lines':>15} {'':>7} {'branches':>15} {'':>7}  target {args.target:.0f} %")
+    print(f"{'file':34} {'lines':>15} {'':>7} {'branches':>15} {'':>7}  target {args.target:.0f} %")
     for source, lines, line, branches, branch, verdict in rows:
         print(f"{source:34} {lines[0]:>7}/{lines[1]:<7} {line:6.1f}% {branches[0]:>7}/{branches[1]:<7} {branch:6.1f}%  {verdict}")
 
@@ -158,6 +206,12 @@ def main():
     for source in unreached:
         print(f"{source:34} {'no figure':>41}  MISSED")
         failed.append(source)
+    for name in waivers:
+        if name not in waived:
+            print(f"coverage: waiver for {name}, which has no figure")
+            failed.append(name)
+    for name, source in waived.items():
+        print(f"waived: {source}: {waivers[name]}")
 
     if args.missed:
         with open(args.missed, "w", encoding="utf-8") as missed:
