@@ -34,6 +34,7 @@ coverage_off -file "*rtl/bf_build_tree_slot.sv" -lines 241
 coverage_off -file "*rtl/bf_build_tree_split.sv" -lines 392
 coverage_off -file "*rtl/bf_tpc_coord.sv" -lines 294
 coverage_off -file "*rtl/bf_build_tree_fresh.sv" -lines 121
+coverage_off -file "*rtl/bf_build_host_log.sv" -lines 110
 
 // Bound guards that the loop bounds always meet. A merge reaches its right node's places only
 // past the left count, and a two-into-three split's part is below WIDE_KEYS, because it takes
