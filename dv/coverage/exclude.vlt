@@ -22,17 +22,17 @@ coverage_off -file "*rtl/bf_crc32.sv" -lines 14-32
 coverage_off -file "*rtl/bf_secded_dec.sv" -lines 13-22
 
 // defaults of state machines, whose state registers hold only their named states from reset on
-coverage_off -file "*rtl/bf_mem.sv" -lines 506
+coverage_off -file "*rtl/bf_mem.sv" -lines 569
 coverage_off -file "*rtl/bf_build_tree_seq.sv" -lines 469
-coverage_off -file "*rtl/bf_build_tree_join.sv" -lines 245
+coverage_off -file "*rtl/bf_build_tree_join.sv" -lines 247
 coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 383
 coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 490
 coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 579
-coverage_off -file "*rtl/bf_build_tree_sep.sv" -lines 271
+coverage_off -file "*rtl/bf_build_tree_sep.sv" -lines 273
 coverage_off -file "*rtl/bf_build_tree_shift.sv" -lines 447
-coverage_off -file "*rtl/bf_build_tree_slot.sv" -lines 241
-coverage_off -file "*rtl/bf_build_tree_split.sv" -lines 392
-coverage_off -file "*rtl/bf_tpc_coord.sv" -lines 294
+coverage_off -file "*rtl/bf_build_tree_slot.sv" -lines 246
+coverage_off -file "*rtl/bf_build_tree_split.sv" -lines 435
+coverage_off -file "*rtl/bf_tpc_coord.sv" -lines 341
 coverage_off -file "*rtl/bf_build_tree_fresh.sv" -lines 121
 coverage_off -file "*rtl/bf_build_host_log.sv" -lines 110
 
