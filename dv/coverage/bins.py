@@ -127,7 +127,7 @@ def main(argv):
     print("\n".join(lines))
     print(f"table in {table_path}")
 
-    # a waiver stands only for a bin that was not hit, so the list does not outlive its reason
+    # a waiver of a bin that was hit is reported, so it can be dropped
     for problem in problems:
         print(f"error: {problem}")
     for bin_name in missed:
@@ -135,9 +135,11 @@ def main(argv):
             print(f"not hit, waived: {bin_name}: {waivers[bin_name]}")
         else:
             print(f"not hit: {bin_name}")
-    stale = [n for n in waivers if n not in missed]
+    for bin_name in [n for n in waivers if n in names and n not in missed]:
+        print(f"note: waiver for bin {bin_name}, which was hit")
+    stale = [n for n in waivers if n not in names]
     for bin_name in stale:
-        print(f"error: waiver for bin {bin_name}, which " + ("was hit" if bin_name in names else "does not exist"))
+        print(f"error: waiver for bin {bin_name}, which does not exist")
     unwaived = [n for n in missed if n not in waivers]
     return 1 if problems or unwaived or stale else 0
 

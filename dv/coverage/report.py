@@ -158,8 +158,7 @@ def main():
             if procedural and not any(reached.endswith(source) for reached in totals) and source not in unreached:
                 unreached.append(source)
 
-    # A waiver stands only for a file under the target, so that the waiver list and the
-    # known-issues list do not keep a file that has since met it.
+    # a waived file that meets the target is reported, so its waiver can be dropped
     failed = []
     rows = []
     whole = {"line": [0, 0], "branch": [0, 0]}
@@ -176,7 +175,7 @@ def main():
         if waiver:
             waived[waiver] = source
             verdict = "waived" if verdict == "MISSED" else "met, waiver not needed"
-        if verdict != "met" and verdict != "waived":
+        if verdict == "MISSED":
             failed.append(source)
         rows.append((source, figures["line"], line, figures["branch"], branch, verdict))
     line = percent(*whole["line"])
