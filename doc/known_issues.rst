@@ -54,27 +54,30 @@ Targets not met
 
 - bf_mem meets 1.739 ns on the synthesis estimate, by 1.8 ps at the reduced size (``make synth UNIT=bf_mem``) and by 15.5 ps at the full size (``make synth UNIT=bf_mem SIZE=full``). Its netlist slack with ideal clocks and unbuffered nets is still negative on the widest nets, which the estimate buffers: the read strobe and the scrubber enable into the enables of every macro of a bank (−1,773.5 ps reduced, −4,958 ps full) and the syndrome of the read-and-correct stage (−75 ps reduced).
 - Two attempts to shorten these nets inside bf_mem were synthesized and not kept. Both registered the SCRUB bit for the node scrubber, settled the slot's choice between builder and scrubber from registers before the read strobe, and took the reported read address from the tree's and the scrubber's addresses instead of the macro address. The second reached −485.1 ps of netlist slack and +13.7 ps on the estimate at the reduced size, with the read-and-correct stage at −37.1 ps. At the full size it missed the estimate by 33.5 ps, on the pool's path from the builder's replace request into the credit count of level 1, and its netlist slack fell to −9,418 ps, where the unchanged design gave +15.5 ps and −4,957.7 ps in the same run (``make synth UNIT=bf_mem`` and ``make synth UNIT=bf_mem SIZE=full``, on the changed and on the unchanged RTL). What is left in both is the tree's read strobe, which arrives with the read cycle and must reach the chip enable, write enable and address of every macro of its bank within that cycle. Registering it in bf_mem would add a cycle to every level. It can start from registers only if the tree computes each level's strobe and address a cycle early, in the level above, with a copy for each group of macros, and synthesis is kept from joining the copies. Neither the RTL nor the synthesis script marks registers to be kept yet.
-- The ACL stage meets 1.739 ns on the synthesis estimate by 10.3 ps (``make synth UNIT=bf_acl``), but its netlist slack with ideal clocks and unbuffered nets is −435.5 ps after two attempts. The choice between builder and scrubber, the write code and the reset sweep are registered a cycle ahead of the banks, so the scrubber enable no longer reaches the write data. The worst paths left are on the lookup side: the read enable of a tuple's banks into their macros and row registers (−435.5 ps), the reduction of the tuple hits (−410 ps), the tuple hashes (−358 ps) and the compare of a read row (−330 ps). Each bit of a way's registered write code drives the write data of its 16 banks, at −72.7 ps on 59,904 macro pins. Copies of that register per group of tuples would remove these, but synthesis joins equal registers unless they are marked to be kept, which neither the RTL nor the synthesis script does yet.
+- The ACL stage meets 1.739 ns on the synthesis estimate by 2.7 ps with its 16 tuples (``make synth UNIT=bf_acl``, 563,361 cells, 32,547 registers), but its netlist slack with ideal clocks and unbuffered nets is −350.9 ps on 1,313 endpoints. The stage is built from groups of four tuples, and each group has its own kept copies of the write code, the reset sweep and the slot and read enable registers, so one register bit reaches at most the 16 macros of one tuple. The worst paths are the read enable of a tuple's banks into the row register of the macro model (−350.9 ps), the compare of a read row into ``half_c7`` (−308.7 ps), the group's best candidate (−227.7 ps), the tuple hashes (−223.6 ps) and the group's error counts from the decoded rows (−203.2 ps). The copies cost about 12,000 registers. The builder's read return and the scrubber's row select still take the rows of all 32 banks at the stage level.
 - The whole block meets 1.739 ns on the synthesis estimate at the reduced size by 48.4 ps (``make synth UNIT=bf_top``), with its worst path in the route engine's leaf-run merge (from ``event_key_q`` to ``merge_le_q`` of bf_build_tree). Its netlist slack with ideal clocks and unbuffered nets is −1,517.6 ps at 76,913 failing endpoints, from the ACL stage's ``init_done_q`` through the read enable of a tuple into the row register of its RAM wrapper.
-- The route engine meets 1.739 ns on the synthesis estimate by 76.0 ps as a whole (``make synth UNIT=bf_build_tree``), at 596,631 cells and 112,005 registers. Its netlist slack with ideal clocks and unbuffered nets is −339.4 ps, from the side flag ``right_q`` of the sibling shift through the join's merge into ``merged_node_q`` of bf_build_tree_join. Its units alone meet the estimate as follows, with the worst netlist slack in brackets: the sibling shift with its datapath by 2.4 ps (−145.7 ps, from the rotation control copy ``rotate_ctl_q`` into ``push_q``, ``make synth UNIT=bf_build_tree_shift``), the joins and root lowering by 1.6 ps (−188.2 ps, from the port ``shift_units_right`` into ``merged_node_q``, ``make synth UNIT=bf_build_tree_join``), the separator removal by 14.1 ps (−43.8 ps, from ``cpl_q`` into ``lifted_q``, ``make synth UNIT=bf_build_tree_sep``), the write queues by 2.0 ps (−179.2 ps, from a queue's head pointer into the address compares of a probe return, ``make synth UNIT=bf_build_tree_wq``, before the queues took their register stages, and by 18.5 ps under the layout's budgets since, ``make pnr UNIT=bf_build_tree_wq``), one write queue level by 7.7 ps (+62.7 ps, ``make synth UNIT=bf_build_tree_wq_level``), the path cache and walk by 5.6 ps (−164.3 ps, from the walk's upper bound ``walk_hi_q`` into the span difference ``diff_q``, ``make synth UNIT=bf_build_tree_path``), the slot pass by 27.3 ps (+46.3 ps, ``make synth UNIT=bf_build_tree_slot``), the splits by 3.2 ps (−461.9 ps, from the port ``shift_units_right`` into the merged keys ``all_key_q`` of the three-way split, ``make synth UNIT=bf_build_tree_split``), the three-way split datapath by 2.8 ps (−306.9 ps, from the merged key count ``total_q`` to the output ``second``, ``make synth UNIT=bf_build_tree_tri``), the join datapath by 2.9 ps (+94.3 ps, ``make synth UNIT=bf_build_tree_merge``) and the record of the nodes allocated in the open batch by 84.2 ps (+151.1 ps, ``make synth UNIT=bf_build_tree_fresh``). The last is synthesized alone at its default parameter, which is level 1, while the engine holds one for each of levels 1 to 5. The whole engine, the split and the three-way split datapath have not been synthesized alone since the write queues, the split and the sibling shift took register stages.
-- The whole block meets 1.739 ns on the synthesis estimate at the full size by 17.8 ps (``make synth UNIT=bf_top SIZE=full``), with 1,606,958 cells, 210,768 registers and 3,239 RAM macros as black boxes. The run peaked at 4.7 GB and took 477 s on two threads. The earlier runs that ran out of memory were made while the route engine held a register bit for every pool node, a record that is now a bit RAM per pool level. Its four latest paths by the estimate run in the route engine's split, from the span lengths ``tri_cpl_q`` of the three formed nodes into the results ``tri_lift_q`` lifted to their parent (+17.8 to +22.9 ps), and the next one runs in bf_csr, from ``ar_held_q`` to the port ``s_axil_arready`` (+139.3 ps). Its netlist slack with ideal clocks and unbuffered nets is −10,587.9 ps, from ``access_q`` of bf_nh into the write data of every macro of the next-hop RAM, and at least 100,000 endpoints fail, which is the limit of the report. Within those endpoints the worst netlist slack of each unit is −10,587.9 ps in bf_nh, −5,747.7 ps in bf_mem (at the address of a pool level's RAM of returned nodes), −1,587.4 ps in the host tables, −1,246.1 ps in bf_csr, −718.2 ps in the ACL stage, −494.6 ps in the route engine, −458.0 ps in the rest of bf_build (the builder's host installer), −312.5 ps in the replay and −307.3 ps in bf_tpc. Its list of register arrays over 4,096 bits (``flop_arrays.txt``) no longer holds the replay's ``root_seen_q`` or the ACL replay's ``row_touched_q``, which are now RAMs. The full-size units that were synthesized alone are listed in the README, and none of them was synthesized again.
+- The route engine meets 1.739 ns on the synthesis estimate by 96.6 ps as a whole (``make synth UNIT=bf_build_tree``), at 640,652 cells and 126,660 registers, with the walk's registered key and before the write queues registered their pushes. Its netlist slack with ideal clocks and unbuffered nets is −349.2 ps, in the three-way split from ``tri_cover_q[2]`` into ``tri_lift_q[17]``, which was −181.2 ps on the same run of the engine before the walk key change, for a reason not found. The worst path of the path cache is now −140.1 ps, from ``walk_key_q`` through the locate loop into ``walk_q``, with 86 failing endpoints there against 1,217 before. With the registered pushes, the write queues alone meet the estimate by 6.7 ps with a netlist slack of +142.8 ps (``make synth UNIT=bf_build_tree_wq``, 160,924 cells), one level by 28.3 ps (+176.8 ps, ``make synth UNIT=bf_build_tree_wq_level``), and the sibling shift after its split into three files by 2.4 ps (−145.7 ps, ``make synth UNIT=bf_build_tree_shift``, 141,005 cells). The other parts were last synthesized alone before these changes: the joins and root lowering by 1.6 ps (−188.2 ps), the separator removal by 14.1 ps (−43.8 ps), the path cache by 5.6 ps (−164.3 ps), the slot pass by 27.3 ps (+46.3 ps), the splits by 3.2 ps (−461.9 ps), the three-way split datapath by 2.8 ps (−306.9 ps), the join datapath by 2.9 ps (+94.3 ps) and the record of the nodes allocated in the open batch by 84.2 ps (+151.1 ps, at its default level 1). The whole engine with both changes has not been synthesized.
+- The whole block meets 1.739 ns on the synthesis estimate at the full size by 91.1 ps (``make synth UNIT=bf_top SIZE=full``), with 1,676,088 cells, 231,265 registers and 3,239 RAM macros as black boxes, in 4.82 GB and 398 s on two threads. That run was made on the RTL with the register copies of bf_nh, bf_tree, bf_mem and the host tables, before the grouped ACL stage and the route engine changes of the same landing were merged, and was not repeated after. No register bit reaches more than 32 macros, following nets through buffers and inverters (``fanout.txt``): 32 in bf_nh, 24 in bf_mem, 16 in the ACL stage, 8 in bf_csr, 2 in bf_build and 1 in the route engine. The netlist slack with ideal clocks and unbuffered nets is −5,362.0 ps, and at least 100,000 endpoints fail, the limit of the report. A net of 32 macro pins alone costs about 3.4 ns unbuffered on the driver that synthesis picks, so the netlist slack cannot reach zero with groups of 32, while the estimate, which buffers every net, meets the clock.
+- The worst netlist slack of each unit at the full size with ideal clocks and unbuffered nets (``make synth UNIT=bf_top SIZE=full``), with the cause where it was traced on the run before the last host change: bf_nh −5,362.0 ps, a next-hop write copy that drives the write pins of its 32 macros and the load of the row register on one net; bf_mem −5,218.1 ps, the route engine's write queue count through the builder's unregistered write valid into the write enable of every group of the root bank; the host tables −2,407.4 ps, ``init_done_q`` of table A, which selects the sweep address and enables of every group of both ways (a copy per group did not help); bf_csr −1,889.9 ps, the change queue (bf_fifo), from its half register's flag through the read decision into the address of its 16 macros; bf_tree −1,315.5 ps, the level's count and child select, whose address also loads a copy for every group of the next bank (78 at level 5); the ACL stage −724.8 ps, from ``valid_q[5]`` into the row register of a tuple's RAM wrapper. The causes in bf_csr_frame (−414.8 ps), the rest of bf_build (−352.1 ps), the route engine (−336.2 ps) and bf_tpc (−324.2 ps) were not traced.
+- Two groups of macros are still reached from registers through logic at the full size, because the registers lie in units that hand them on: the root bank of bf_mem (312 macros) takes its read strobe and address from bf_key's token registers through bf_tree, and the group RAM of bf_nh (148 macros) is addressed in cycle 25 by a select of the tree, host and ACL results. ``fanout.txt`` lists the widest gate net of each unit (148 in bf_nh, 182 in the ACL stage). At the reduced size every RAM of bf_nh and bf_mem is one group, so simulation checks the copies of several groups only in ``unit_host_full`` (host table A, 3 groups) and through the assertions of bf_tree_chk on the tree's copies.
+- The reduced-size layouts of bf_nh, bf_mem, bf_tree and bf_host were not run again after their register copies were added (``make pnr``), so their results in the README are those of the RTL before. bf_csr did not change.
 - The full-size synthesis of the whole block (``make synth UNIT=bf_top SIZE=full``) listed two arrays of over 4,096 register bits read by an index outside the route engine's write queues and path cache: the replay's record of the roots already logged (``root_seen_q`` of bf_build_replay, 8,192 bits) and the ACL replay's map of touched rows (``row_touched_q`` of bf_build_acl_rows, 5,120 bits). Both are now RAMs behind the RAM wrapper, and neither ``make synth UNIT=bf_build SIZE=full`` nor the whole block's full-size run (``make synth UNIT=bf_top SIZE=full``) lists them any more. The split's three working nodes ``tri_node_q`` of bf_build_tree_split (5,289 bits) are also read by a two-bit index, but they are written together in one cycle and are not a RAM candidate. The other arrays over 4,096 bits are the path cache (``c_node_q``, 10,578 bits, and its probe returns ``ret_word_q`` and ``raw_word_q``, 7,980 bits each), the six write queues (5,320 bits each), the sorter's keys (5,120 bits, moved between neighbouring cells), and bf_mem's held write codes (8,997 bits) and node words to bf_tree (8,064 bits), which are kept per level and read at fixed places. The scrubber takes one of those node words by a one-hot select of its bank.
 - The units other than bf_mem and bf_build were laid out with one port-clock latency for both corners, which makes their input hold at WC, output hold at BC and port-to-port paths pessimistic by the gap between the two corners' clock trees. The misses of bf_host at BC and of bf_tree at both corners fit that pattern, and neither unit was laid out again under the per-corner port timing of ``pnr/cts_repair.tcl``. That timing takes a port against the unit's own soonest and latest registers, not the neighbouring unit's, and takes the common-path credit between the reference register and the capturing register (1 ps in a test design).
 - The feed-through from bf_mem's word registers through bf_tree to the builder's probe returns is timed in bf_tree against the spread of bf_tree's own clock tree (``make pnr UNIT=bf_tree``), not against the tree that joins bf_mem and the builder in the block, which no layout has built. Its 10 % input budget rests on reading bf_mem's RTL, where the words leave from the read registers, while bf_mem's own layout times that output with 30 % of the cycle beyond it.
 - bf_mem passes on its second attempt (``make pnr UNIT=bf_mem``), with 177,551 cells and 45 RAM macros on its 460 um die. Setup slack is +145.2 ps at WC and +439.2 ps at BC, hold slack +14.9 ps at WC and +6.7 ps at BC, and recovery and removal from ``rst_n`` are met at both corners (removal +51.9 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The first attempt missed hold by 213.2 ps at WC and 130.2 ps at BC, on the builder's write words into ``write_code_q``, because the port clock had one latency for both corners, the soonest register arrival at BC and the latest at WC. At WC a port's data was thus launched by the BC tree (308.7 ps in this run) and captured by the WC tree (535.5 to 560.2 ps, 24.7 ps of skew), and the flow's hold repair stopped once its buffers reached a fifth of the instances. From the clock tree on, bf_mem and bf_build now time their ports from the clock pins of the soonest and latest registers at each corner (``pnr/cts_repair.tcl``) and repair hold without that limit, which took 23,427 hold buffers in bf_mem. The other units were laid out under the single latency, which makes their input hold checks at WC, their output hold checks at BC and their paths from port to port pessimistic by the gap between the two trees. The misses of bf_host at an output at BC and of bf_tree from port to port, equal at both corners, fit that pattern, but neither unit has been laid out again under the new port timing.
 - bf_build passes on its third layout (``make pnr UNIT=bf_build``), on its 680 um die with pins on M4 to M7, 4 RAM macros and 219,897 cells: setup +120.8 ps at WC and +417.7 ps at BC, hold +1.2 ps at WC and +11.2 ps at BC, recovery and removal met at both corners. Every net is routed, the router reports no violation and the routed netlist is proved equal. The first layout missed setup by 260.2 ps from the parser's ``head_q`` into the ACL installer's hash keys, which the copy of an ACL rule and of a host route beside their installers removed. The second missed setup by 59.9 ps at WC from the input ``acl_build_tuples`` into the ACL rule check ``rule_bad_q``, and recovery by 138.9 ps at WC on ``rst_n`` into ``u_replay.set_head_q`` through a chain of about 40 buffers. The third layout was made with every ACL record copied before it is decoded, a rule checked a cycle after it reads its tuple's descriptor, and each installer op keeping the shadow epoch it was accepted in, which is the RTL of the design now. Its hold margin at WC (+1.2 ps) is small.
-- The route engine is laid out only part by part, after one or two attempts each (``make pnr UNIT=bf_build_tree_<part>``), and the glue in bf_build_tree.sv (the op sequencer, the leaf-run merge, the op queue and the multiplexers onto the path cache and the write queues) is not laid out. bf_build_tree_fresh is laid out at its default level 1 only. The outputs of a part that feed another part's register keep the 30 % budget, because the inputs of the receiving parts were not traced, apart from the write queues' probe match, which the path registers without logic.
-- bf_build_tree_path misses after two layouts (``make pnr UNIT=bf_build_tree_path``). The best is the first, on the design's RTL: setup misses by 209.3 ps and recovery by 113.0 ps at WC on a 660 um die with 252,005 cells. The setup miss runs from ``seq_path_key[1]``, an input with 30 % of the cycle beyond it (the engine picks the key from four registers, so the budget stands), through the walk's key compare into ``deepest_q[0]`` (1,386 ps of logic and wire), and the recovery miss from ``rst_n`` into ``raw_valid_q[4]`` through a chain of 51 buffers across the die. Every net is routed and the routed netlist is proved equal. The second layout was made on RTL that is not in the design: the walk registered its key and compared it in 16-bit chunks a cycle later, the flags took their reset from local copies of ``rst_n``, the data registers lost their reset, and each key had its own copy of the family. It met recovery and removal at both corners and no path from the key failed, but it missed setup by 230.0 ps at WC on 756 endpoints, from the family copies into the cache registers ``c_node_q`` and from the ports ``units_path_parent``, ``units_path_entry`` and ``alloc_valid``, each selecting among the six cache levels spread over a die set by the part's 40,311 ports. Its equivalence check was undecided, because the reset copies are equal registers, and it took 111 instead of 94 cycles a route, so it was not kept.
+- The route engine is laid out only part by part, after one or two attempts each (``make pnr UNIT=bf_build_tree_<part>``), and its op sequencer with the leaf-run merge and the op queue (bf_build_tree_seq) and the multiplexers onto the path cache and the write queues in bf_build_tree.sv are not laid out, nor is bf_build_tree_seq a unit of ``make pnr`` or named in ``pnr/bf_layout.sdc``. bf_build_tree_fresh is laid out at its default level 1 only. The outputs of a part that feed another part's register keep the 30 % budget, because the inputs of the receiving parts were not traced, apart from the write queues' probe match, which the path registers without logic. Every part still takes all six levels of node words from the path cache (``path_units_node``, ``path_units_ret_word``), which the narrowing of those interfaces must remove.
+- bf_build_tree_path misses after two layouts (``make pnr UNIT=bf_build_tree_path``). The best is the first, on the design's RTL: setup misses by 209.3 ps and recovery by 113.0 ps at WC on a 660 um die with 252,005 cells. The setup miss runs from ``seq_path_key[1]``, an input with 30 % of the cycle beyond it (the engine picks the key from four registers, so the budget stands), through the walk's key compare into ``deepest_q[0]`` (1,386 ps of logic and wire), and the recovery miss from ``rst_n`` into ``raw_valid_q[4]`` through a chain of 51 buffers across the die. Every net is routed and the routed netlist is proved equal. The second layout was made on RTL that is not in the design: the walk registered its key and compared it in 16-bit chunks a cycle later, the flags took their reset from local copies of ``rst_n``, the data registers lost their reset, and each key had its own copy of the family. It met recovery and removal at both corners and no path from the key failed, but it missed setup by 230.0 ps at WC on 756 endpoints, from the family copies into the cache registers ``c_node_q`` and from the ports ``units_path_parent``, ``units_path_entry`` and ``alloc_valid``, each selecting among the six cache levels spread over a die set by the part's 40,311 ports. Its equivalence check was undecided, because the reset copies are equal registers, and it took 111 instead of 94 cycles a route, so it was not kept. Since then the walk registers its key at walk start and compares that register, which adds a cycle to every walk, and the probe's fields and the cache tags left the reset, so 67 registers of the path take ``rst_n`` instead of 159. The path has not been laid out again, so whether its setup and recovery misses are gone is not known.
 - bf_build_tree_split passes its second layout (``make pnr UNIT=bf_build_tree_split``, 380 um die, 178,339 cells), setup +135.0 ps at WC. The first missed setup by 80.7 ps on a path from the write queues' full flags through the split back to the queues, which the split now breaks by pushing only on a registered near-full flag.
-- bf_build_tree_wq misses setup by 224.0 ps at WC after its second layout (``make pnr UNIT=bf_build_tree_wq``, 620 um die, 142,537 cells after synthesis), from the level bits of ``units_wq_push`` into a level's entries ``word_q``, on 1,825 endpoints. The push select is decoded from an input that arrives with 30 % of the cycle gone and must reach every bit of the level's four entries, which lie over the whole die because each level's 5,850 ports are spread along its edge, and about 1,100 ps of the path are a chain of some 50 buffers. Hold, setup at BC, recovery and removal are met, every net is routed, the router reports no violation and the routed netlist is proved equal. The first layout, before the probe match, the returned word and the bank write were taken from registers of each level, missed by 316.4 ps after global routing. A fix needs the unit push registered inside the queue and counted in the full and empty flags.
+- bf_build_tree_wq misses setup by 224.0 ps at WC after its second layout (``make pnr UNIT=bf_build_tree_wq``, 620 um die, 142,537 cells after synthesis), from the level bits of ``units_wq_push`` into a level's entries ``word_q``, on 1,825 endpoints. The push select is decoded from an input that arrives with 30 % of the cycle gone and must reach every bit of the level's four entries, which lie over the whole die because each level's 5,850 ports are spread along its edge, and about 1,100 ps of the path are a chain of some 50 buffers. Hold, setup at BC, recovery and removal are met, every net is routed, the router reports no violation and the routed netlist is proved equal. The first layout, before the probe match, the returned word and the bank write were taken from registers of each level, missed by 316.4 ps after global routing. Each push now waits a cycle in landing registers before it reaches its entry and is counted in the full, near-full and empty flags, and a unit push lands from one register shared by every level. The queues have not been laid out again.
 - bf_build_tree_shift fails its second layout (``make pnr UNIT=bf_build_tree_shift``) on one router short, and has no equivalence result. It now has one kept copy of its level, family, join flag and rotation controls for each group of node bits, and its 32,969 pins one track apart on a 300 um die (139,950 cells after synthesis, 207,757 laid out). It meets WC setup through placement (+117.6 ps), the clock tree (+100.6 ps) and global routing (+168.1 ps), with no hold violation. The router leaves one short on M7 between ``path_units_node[849]`` and ``path_units_ret_word[4335]`` at the top edge, so extraction refuses the layout. Estimated from placement wire models, the routed netlist meets setup, hold, recovery and removal at WC and BC (worst hold +20.7 ps, BC). The equivalence check was stopped undecided at 12.1 GB. The first layout had missed setup by about 1.9 ns, most of it in the buffer tree of the single shift amount across a 570 um die.
-- The whole block has not been laid out, and bf_acl only with 4 of its 16 tuples (``make pnr UNIT=bf_acl``, ``TUPLES=4``). That layout passes on a 480 um die with 64 RAM macros and 234,245 cells, so the logic that grows with the tuple count is timed at a quarter of its size: the write code registers, which drive the write data of every tuple's macros, the bank choice of the scrubber and of the builder's read return, the error count over every bank, and the second cycle of the reduction (one group instead of four). A layout with 8 tuples on a 680 um die (128 macros, 277,035 cells after synthesis) missed setup by 676.1 ps at WC after the repair that follows global routing, on 1,615 endpoints at the tuples' ``half_c7`` registers. Its register clock pins spread from 572.8 to 851.5 ps at WC, and global routing left 42,557 tracks of overflow after the macro placer had warned that about 1,289 wires too many pass between the macros. That run was stopped before detailed routing after 76 minutes (5.8 GB). The full stage will need another floorplan before a layout of it is worth trying.
+- The whole block has not been laid out, and bf_acl only with 4 of its 16 tuples (``make pnr UNIT=bf_acl``, ``TUPLES=4``, one tuple group with the stage's top). That layout passed on a 480 um die with 64 RAM macros and 234,245 cells, before the stage was built from groups. A layout with 8 tuples on a 680 um die (128 macros, 277,035 cells after synthesis) missed setup by 676.1 ps at WC after the repair that follows global routing, with 42,557 tracks of global-routing overflow between the macros, and was stopped before detailed routing after 76 minutes (5.8 GB). The grouped stage's layout settings give 12 um channels between macro columns on a 500 um die, taken from the macros' pin edge and the earlier run's warning, not from a congestion report of this floorplan. A layout of the grouped stage at ``TUPLES=4`` was started and stopped at global placement, before the CI run on the same machine, so no layout of the grouped stage has a result.
 
 - ``make coverage`` has not completed a run after two attempts, so the coverage target (90 % of lines and of branches in every unit and in the whole RTL) is not shown to be met. Its second run, on both builds beside layout and test work on the shared machine, was stopped after about two hours with 54 of its 100 rows giving data, all of them passing: every unit row but ``unit_acl``, and 22 top-level rows, none of them a five-card row of the default build. Over those rows the whole RTL reached 96.9 % of the line points (1,062 of 1,096) and 97.8 % of the branch points (1,825 of 1,866), and every unit met 90 %. Two files did not: bf_acl_pkg (47.4 % of lines, 25.0 % of branches), whose functions are called by the ACL stage's unit test and the ACL top-level rows that did not run, and bf_build_host_log (87.5 %, 90.9 %, see below). Not every row came from one runner: rows run before the change to loop unrolling were built with it off, ``unit_mem`` and ``unit_mem_min`` and ``top_lookup_random`` were run again into the same data, 21 short one-card rows ran in a second runner beside the first, and ``unit_acl_capacity`` comes from a separate build with the same flags. The bins of those logs counted 97 of 106 hit, and the nine missed (reason 6, interrupts 4, 5 and 7 to 10, and the duplicate COMMIT after activation) all belong to rows that did not run. The first run, of 2 h 57 min, had reached 45 rows. Both runs were slowed by the shared machine and the first also by a full disk. Under coverage the unit testbenches had been built with loop unrolling off, which also left the SECDED position loops of the RTL rolled, so ``unit_acl_capacity`` did not finish in an hour. They now unroll loops of up to 16,000 statements, and the row passes in 205 s, but ``tb_build`` and ``tb_cuckoo`` keep unrolling off.
 - Every Verilator build runs Verilator and then its C++ compile as a separate step, so Verilator does not stay resident beside the compile jobs. Under coverage the default card library took 7 min 25 s of Verilator at 4.78 GB and 17.5 minutes of compile in two jobs, none above 0.45 GB, and the minimal library 2 minutes at 1.90 GB and 6.3 minutes at 0.44 GB. The top-level rows under coverage peaked at 138 MB with one card and 486 MB with five. The unit testbenches are verilated with loop unrolling off under coverage, because the inlined tasks of ``tb_build`` unrolled into one function of 486,000 lines that the compiler could not build within 5 GB even at -O0. The first 20 unit rows of that run were built before that change.
 - The host unit testbench places a route only where one of its two home rows has a free entry, and otherwise leaves it out without a message. The reference follows the rows as written, so no check is wrong, but a seed may place fewer routes than it drew.
 - The build unit testbench (``unit_build``) ties the builder's ACL inputs to 0 and counts any range write as an error, so it never sends a well-formed ACL record. Its rows for kinds 5 to 9 check only that such records with a wrong word count are rejected and skipped. How the builder applies ACL range, tuple, default and rule records, and the check at batch end for overlapping ranges, are exercised only by the top-level tests. Before its word counts were drawn apart from the record table, it failed at seed 2, where a default set of 2 words with action 0 is well formed.
-- The route engine's unit test alone (``unit_build_tree`` under ``dv/coverage/run.sh`` at -O0) now reaches 98.5 % of the line points (66 of 67) and 92.9 % of the branch points (78 of 84) of bf_build_tree_split, and every point of bf_build_tree_fresh. Its new cases split a root leaf whose new leaf is refused and then granted, split a leaf in two below a root with no key (a parent with no sibling to shift into), and refuse a three-way split the copy of its sibling after the first new node took the last free leaf. The points of the split still never hit are the refused root split at height 5, which the reduced size cannot build because levels 1 and 2 hold 8 nodes, and the waits of a split or a three-way split for a write queue one entry from full before it links its nodes. The split pushes only when the queue's near-full flag was clear the cycle before, and no case brings those waits about, so neither they nor the bound checker's ``a_near_full_room`` are exercised. A copy of the RTL in which that flag was weakened to the full flag still passed ``unit_build_tree``. The write state of bf_build_tree_fresh, where a set waits because a probe lookup took the port in its modify cycle, is reached only by a case that drives a second instance of the record on its own. No case of the engine was seen to enter it.
+- The route engine's unit test alone (``unit_build_tree`` under ``dv/coverage/run.sh`` at -O0) now reaches 98.5 % of the line points (66 of 67) and 92.9 % of the branch points (78 of 84) of bf_build_tree_split, and every point of bf_build_tree_fresh. Its new cases split a root leaf whose new leaf is refused and then granted, split a leaf in two below a root with no key (a parent with no sibling to shift into), and refuse a three-way split the copy of its sibling after the first new node took the last free leaf. The point of the split still never hit there is the refused root split at height 5, which the reduced size cannot build because levels 1 and 2 hold 8 nodes. A case of ``unit_build_tree`` now holds the leaf bank's writes for 3,000 cycles so that the split and the three-way split wait on a write queue one entry from full (16 wait cycles of each on seed 1), and deliberate test bug 116, the near-full flag weakened to the full flag, is killed by it. The bank hold is a testbench condition, and whether bf_mem can hold the engine's writes that long was not checked. The write state of bf_build_tree_fresh, where a set waits because a probe lookup took the port in its modify cycle, is reached only by a case that drives a second instance of the record on its own. No case of the engine was seen to enter it.
 - Under coverage, ``unit_build`` alone reaches 7 of 8 lines and 20 of 22 branches of ``bf_build_host_log``. The missed line is the state machine's default, although its two-bit state names all four encodings. One missed branch is the wait in the next-row state for a log that shows empty while it still counts entries, which only the RAM form of ``bf_fifo`` (above 4,096 bits, the default size only) can show, and only a few cycles after a push, while the replay starts only after the batch has drained and been retired. The other is an issued sync that finds the installer not ready, which the installer, idle through the replay, never gives. Neither is reachable from ``bf_build``.
 - After a host log overflow the batch fails, and the writes that the log lost are only the overflowing one and at most the route held behind it, so only those rows differ before the restore. The sweep over the other rows is checked only by the build unit testbench's record of the rows synced at the bank ports.
 - A row that fails makes ``make coverage`` fail, and a row that stops before its report leaves no coverage data, so its coverage is unknown.
@@ -87,10 +90,12 @@ Weaknesses
 - The covergroups and the stimulus classes are built under Verilator 5.052 only in the rows of ``dv/verilator.list``, whose eight top-level rows passed in one run of ``make ci`` with them in. No other top-level row has run under Verilator with them.
 - The corner bins of the kick bound and of the leaf-boundary delete are sampled in the code of ``host_kick_bound``, ``acl_kick_bound``, ``leaf_join`` and the route engine's unit test, not by a general watch of the ports, so another test that meets those cases does not count.
 - A change item of a random batch draws its new routes with the plain length profile, also from the host-route stimulus, whose own profile applies only to single routes. No test draws random batches from the host-route stimulus today.
-- Since the write queues, the split and the sibling shift took their register stages, the route engine builds slightly different trees from the same routes (154 instead of 152 leaves after the rate case of ``unit_build_tree``), and the preload of ``top_update_rate_loaded`` reaches height 2 in every tree after 880 routes instead of 960. Every result still matches the model, and the specification does not fix the tree's shape, but which change alters the engine's placement was not traced.
+- Since the write queues, the split and the sibling shift took their register stages, the route engine builds slightly different trees from the same routes (154 instead of 152 leaves after the rate case of ``unit_build_tree``). Every result still matches the model, and the specification does not fix the tree's shape, but which change alters the engine's placement was not traced.
+- The walk compares a key register loaded at walk start and locates the deepest cached node a cycle later, so every walk takes one cycle more. ``top_update_rate`` rose from 98,565 to 105,557 cycles and ``top_update_rate_loaded`` from 107,973 to 118,826, both within the requirement's 150,000 (``make test``). The loaded case's preload now reaches height 2 in every tree after 960 routes instead of 880, and the two effects were not separated. A write from the queues also takes one cycle more, and the queues hold about 4,300 more register bits.
+- The probe's key, VRF, family and epoch registers of the path cache have no reset and start unknown, qualified by the probe's valid flag. ``make gls`` has not been run since, so the netlist has not shown that no unknown value reaches bf_mem from them.
 - Units are laid out alone, with budgets at their ports. A data port leaves 30 % of the cycle to the logic beyond it, and a port that the block joins straight to a register of another unit leaves 10 %. A path that crosses two units with logic at both ends can therefore take up to 70 % of the cycle in each, and only a layout of the whole block can show that it meets the clock. The registered ports are listed by hand in ``pnr/bf_layout.sdc``, for bf_key, bf_tree, bf_host, bf_nh, bf_tpc, bf_mem, bf_build and bf_acl, and every other port has the 30 % budget. For bf_tpc, bf_mem, bf_build and bf_acl the list holds only the inputs whose driver in the other unit was read in the RTL and found to be a register (the CSR fields, the key unit's tokens and match vectors, the builder's batch number, reason and retirement pulses, the frame unit's received frame and the epoch), and for bf_tree the node words and uncorrectable flags from bf_mem. The other ports of those units were not traced, so some of them may be registered in the block and are timed more tightly than they need to be.
 - The layout of bf_key times the range-overlap check from ``tpc_key_epoch`` as a data input with 30 % of the cycle beyond it. In the block that input is ``epoch_q ^ flip`` of the commit participant, so the path from the flip logic through the overlap compares into the builder's row register is only checked in part.
-- The ACL stage is large: 517,602 cells at the reduced size (``make synth UNIT=bf_acl``), about half of them in the 832 granule decoders of its 32 banks, which every lookup reads.
+- The ACL stage is large: 563,361 cells at the reduced size (``make synth UNIT=bf_acl``), about half of them in the 832 granule decoders of its 32 banks, which every lookup reads.
 - A sync in the ACL replay that meets a double-bit error leaves that row's shadow halves as they were, and the replay goes on. Only the error counters show it.
 - ACL adds and deletes go through the installer one at a time, and the parser waits for each. Adds follow each other every three or four frames in ``top_acl_capacity`` (``make test``), and route records wait behind them.
 - Each op of the host and ACL installers keeps the shadow epoch of its accept cycle. That the epoch never flips while an op is open rests on the builder taking no record before the replay ends, and on the bound checker's ``a_epoch_held`` in simulation. It is not proved.
@@ -138,5 +143,10 @@ Weaknesses
 - The top-level tests that preload tables by hierarchical reference place host routes without moves, and such a load fails when both buckets of a route are full.
 - The five-card top-level rows peak at 2 GB to 3 GB in some runs and at 6 GB to 8.4 GB in others with the same seed, and the memory is taken by the simulator's code builder, not by the testbench. The simulator runs a second thread that builds faster code for the running simulation. In a run of the whole suite sampled every 5 s, the five-card rows gained 65.9 GB of resident memory in the 645 samples in which that thread ran, against 1.2 GB in the 551 samples in which it was idle. ``top_churn`` swung between 4.7 GB and 7.0 GB for six minutes while the thread ran and fell to 1.7 GB when it stopped, and ``top_acl_churn`` reached 7.6 GB, against at most 2.6 GB while the thread was idle. With the builder thread turned off the builds run on the simulation thread, and ``top_duplicate_commit`` held 3.2 GB after 76 s, still at the start of its first batch, which the default run reached in 10 s at 1.7 GB. A default run of ``top_duplicate_commit`` peaked at 3,137 MB and held 2,014 MB through its end-of-test checks and reports, so the late rise seen before follows the builder's timing, which changes with the machine's load. The simulator's self-check and cache options changed neither. The cause inside the builder, and any simulator setting that bounds it, are not found. ``dv/tests.figures`` keeps the largest peak measured for each row.
 - Each simulation takes a second core while its code builder runs, but ``dv/run_tests.sh`` counts one core a row, so the machine is oversubscribed when rows run side by side.
-- ``dv/tests.figures`` does not hold a figure for every row, because the rows were measured on the shared machine one at a time as its memory ledger allowed. The runner counts a row without a figure as the largest row of the file, so such rows run with fewer others beside them than they need.
-- ``make regress`` has not been run as a whole. The README's figures for ``top_steady_churn`` and ``top_long_churn`` were measured at what is now the full length, which ``make test`` no longer runs, and have not been measured again since the CI lengths were added.
+- ``dv/tests.figures`` does not hold a figure for every row, because the rows were measured on the shared machine one at a time as its memory ledger allowed. The runner counts a row without a figure as the largest row of the file, so such rows run with fewer others beside them than they need. ``unit_acl_capacity`` has no figure under coverage, because its first run under coverage was stopped while it was building.
+- The table tests run on the one-card testbench, where the supervisor decides alone and no frame crosses the fabric, so their fabric loss settings do nothing there. ``leaf_join``, ``nested_routes``, ``equal_neighbours``, ``adjacent_batch``, ``churn``, ``host_churn``, ``acl_churn``, ``mixed_churn``, ``pool_exhaust``, ``steady_churn`` and the ``sorted_*`` tests now exercise the supervisor's tables only, and that the table path does not depend on the card's role was not checked. Of the converted rows, ``top_nested_routes``, ``top_adjacent_batch``, ``top_churn`` and ``top_pool_exhaust`` also passed seed 2, and the others ran on seed 1 only.
+- The parts of those tests that need several cards keep shorter five-card rows: ``top_churn_lossy`` (three cards, 3 batches, 5 % loss), ``top_nested_routes_abort`` (a malformed record on line card 1 alone, so the supervisor aborts a batch it prepared) and ``top_mixed_churn_chassis`` (the lost vote and the line card reset). ``host_churn`` and ``acl_churn`` kept no five-card row, so a line card's commit under frame loss is left to ``top_churn_lossy`` and the ``+fabric_loss`` rows.
+- ``top_churn_lossy`` checks that at least one frame was dropped and one duplicated, over only about 50 frames, so by estimate (not measured) about one seed in seven will fail that check with no fault in the design. Five batches would make that rare.
+- ``pool_exhaust`` and ``sorted_pool`` now run a pool out on the supervisor, which checks its own NACK in COORD_VOTES. A line card's NACK frame with reason 1 for an exhausted pool, and the abort on every card, are checked only by ``top_nack_pool``, where the pool runs out inside one growing batch rather than at the reserve, and at no chosen level.
+- ``top_mixed_churn_lossy`` (``make regress``) runs every round of the one-card and the chassis rows on five cards, and has not been run since its task was changed. ``top_nested_routes_abort`` ran before its result floor was set to 30,000 (it checked 80,623 results) and not after.
+- ``make regress`` has not been run as a whole, so the rows of ``dv/regress.list`` and the full lengths have not run together, nor the five-card rows on seeds 2 and 3. ``top_steady_churn`` was measured at its full length of 40 batches on one card with the runner at ``TEST_LENGTH=full`` (400 s, 1,425 MB), and ``top_long_churn`` was measured at its full length before the CI lengths were added and not since.
