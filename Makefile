@@ -137,9 +137,8 @@ ENGINE_PARTS = fresh merge wq_level wq slot sep join tri shift path split
 PNR_UNITS ?= bf_key bf_nh bf_tree bf_csr bf_csr_frame bf_host bf_sort bf_tpc bf_mem bf_build bf_acl \
   $(addprefix bf_build_tree_,$(ENGINE_PARTS))
 
-# The ACL stage is laid out with 4 of its 16 tuples. The whole stage at the reduced size (517,602
-# cells, 256 RAM macros) has not been laid out, and 8 tuples still missed setup by 676 ps after
-# global routing, which alone took 35 minutes.
+# The ACL stage is laid out with 4 of its 16 tuples, which is one tuple group with the stage's top.
+# The whole stage at the reduced size (563,361 cells, 256 RAM macros) has not been laid out.
 PNR_PARAMETERS_bf_acl ?= TUPLES=4
 
 pnr:

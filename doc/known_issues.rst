@@ -71,7 +71,7 @@ Targets not met
 - bf_build_tree_split passes its second layout (``make pnr UNIT=bf_build_tree_split``, 380 um die, 178,339 cells), setup +135.0 ps at WC. The first missed setup by 80.7 ps on a path from the write queues' full flags through the split back to the queues, which the split now breaks by pushing only on a registered near-full flag.
 - bf_build_tree_wq misses setup by 224.0 ps at WC after its second layout (``make pnr UNIT=bf_build_tree_wq``, 620 um die, 142,537 cells after synthesis), from the level bits of ``units_wq_push`` into a level's entries ``word_q``, on 1,825 endpoints. The push select is decoded from an input that arrives with 30 % of the cycle gone and must reach every bit of the level's four entries, which lie over the whole die because each level's 5,850 ports are spread along its edge, and about 1,100 ps of the path are a chain of some 50 buffers. Hold, setup at BC, recovery and removal are met, every net is routed, the router reports no violation and the routed netlist is proved equal. The first layout, before the probe match, the returned word and the bank write were taken from registers of each level, missed by 316.4 ps after global routing. Each push now waits a cycle in landing registers before it reaches its entry and is counted in the full, near-full and empty flags, and a unit push lands from one register shared by every level. The queues have not been laid out again.
 - bf_build_tree_shift fails its second layout (``make pnr UNIT=bf_build_tree_shift``) on one router short, and has no equivalence result. It now has one kept copy of its level, family, join flag and rotation controls for each group of node bits, and its 32,969 pins one track apart on a 300 um die (139,950 cells after synthesis, 207,757 laid out). It meets WC setup through placement (+117.6 ps), the clock tree (+100.6 ps) and global routing (+168.1 ps), with no hold violation. The router leaves one short on M7 between ``path_units_node[849]`` and ``path_units_ret_word[4335]`` at the top edge, so extraction refuses the layout. Estimated from placement wire models, the routed netlist meets setup, hold, recovery and removal at WC and BC (worst hold +20.7 ps, BC). The equivalence check was stopped undecided at 12.1 GB. The first layout had missed setup by about 1.9 ns, most of it in the buffer tree of the single shift amount across a 570 um die.
-- The whole block has not been laid out, and bf_acl only with 4 of its 16 tuples (``make pnr UNIT=bf_acl``, ``TUPLES=4``, one tuple group with the stage's top). That layout passed on a 480 um die with 64 RAM macros and 234,245 cells, before the stage was built from groups. A layout with 8 tuples on a 680 um die (128 macros, 277,035 cells after synthesis) missed setup by 676.1 ps at WC after the repair that follows global routing, with 42,557 tracks of global-routing overflow between the macros, and was stopped before detailed routing after 76 minutes (5.8 GB). The grouped stage's layout settings give 12 um channels between macro columns on a 500 um die, taken from the macros' pin edge and the earlier run's warning, not from a congestion report of this floorplan. A layout of the grouped stage at ``TUPLES=4`` was started and stopped at global placement, before the CI run on the same machine, so no layout of the grouped stage has a result.
+- The whole block has not been laid out, and bf_acl only with 4 of its 16 tuples (``make pnr UNIT=bf_acl``, ``TUPLES=4``, one tuple group with the stage's top). That layout passed on a 480 um die with 64 RAM macros and 234,245 cells, before the stage was built from groups. A layout with 8 tuples on a 680 um die (128 macros, 277,035 cells after synthesis) missed setup by 676.1 ps at WC after the repair that follows global routing, with 42,557 tracks of global-routing overflow between the macros, and was stopped before detailed routing after 76 minutes (5.8 GB). The grouped stage's layout settings give 12 um channels between macro columns on a 500 um die, taken from the macros' pin edge and the earlier run's warning, not from a congestion report of this floorplan. A layout of the grouped stage at ``TUPLES=4`` (162,134 cells after synthesis) was started and stopped at global placement, before the CI run on the same machine, so no layout of the grouped stage has a result. Its macro placement found arrangements with no wires too many between the macros, against the 1,289 warned in the 8-tuple run.
 
 - ``make coverage`` has not completed a run after two attempts, so the coverage target (90 % of lines and of branches in every unit and in the whole RTL) is not shown to be met. Its second run, on both builds beside layout and test work on the shared machine, was stopped after about two hours with 54 of its 100 rows giving data, all of them passing: every unit row but ``unit_acl``, and 22 top-level rows, none of them a five-card row of the default build. Over those rows the whole RTL reached 96.9 % of the line points (1,062 of 1,096) and 97.8 % of the branch points (1,825 of 1,866), and every unit met 90 %. Two files did not: bf_acl_pkg (47.4 % of lines, 25.0 % of branches), whose functions are called by the ACL stage's unit test and the ACL top-level rows that did not run, and bf_build_host_log (87.5 %, 90.9 %, see below). Not every row came from one runner: rows run before the change to loop unrolling were built with it off, ``unit_mem`` and ``unit_mem_min`` and ``top_lookup_random`` were run again into the same data, 21 short one-card rows ran in a second runner beside the first, and ``unit_acl_capacity`` comes from a separate build with the same flags. The bins of those logs counted 97 of 106 hit, and the nine missed (reason 6, interrupts 4, 5 and 7 to 10, and the duplicate COMMIT after activation) all belong to rows that did not run. The first run, of 2 h 57 min, had reached 45 rows. Both runs were slowed by the shared machine and the first also by a full disk. Under coverage the unit testbenches had been built with loop unrolling off, which also left the SECDED position loops of the RTL rolled, so ``unit_acl_capacity`` did not finish in an hour. They now unroll loops of up to 16,000 statements, and the row passes in 205 s, but ``tb_build`` and ``tb_cuckoo`` keep unrolling off.
 - Every Verilator build runs Verilator and then its C++ compile as a separate step, so Verilator does not stay resident beside the compile jobs. Under coverage the default card library took 7 min 25 s of Verilator at 4.78 GB and 17.5 minutes of compile in two jobs, none above 0.45 GB, and the minimal library 2 minutes at 1.90 GB and 6.3 minutes at 0.44 GB. The top-level rows under coverage peaked at 138 MB with one card and 486 MB with five. The unit testbenches are verilated with loop unrolling off under coverage, because the inlined tasks of ``tb_build`` unrolled into one function of 486,000 lines that the compiler could not build within 5 GB even at -O0. The first 20 unit rows of that run were built before that change.
