@@ -221,7 +221,7 @@ def main():
     if failed:
         print(f"coverage: target of {args.target:.0f} % missed by {len(failed)} of {len(rows) + len(unreached)} entries: {', '.join(failed)}")
         return 1
-    print(f"coverage: every unit and the whole RTL at or above {args.target:.0f} %")
+    print(f"coverage: every file but the waived ones, and the whole RTL, at or above {args.target:.0f} % (the unit sums above are for reading only)")
     return 0
 
 
