@@ -12,11 +12,12 @@ size_suffix = $(if $(filter full,$(1)),_full)
 
 .PHONY: ci lint test regress elab synth reads gls model mutants capacity coverage pnr clean
 
-# The unit rows of dv/tests.list and the rows of dv/verilator.list run under Verilator with line
-# and branch coverage, so one build serves both a test and its coverage, and the other rows in the
-# simulator. VERILATOR_SIM=dv/verilator.sh runs them without coverage.
+# The unit rows named in dv/coverage/units.txt and the rows of dv/verilator.list run under Verilator
+# with line and branch coverage, so one build serves both a test and its coverage, and the other rows
+# in the simulator. VERILATOR_SIM=dv/verilator.sh runs them without coverage.
 VERILATOR_SIM ?= dv/coverage/sim.sh
-split_rows = mkdir -p $(1); grep -E '^unit_' dv/tests.list > $(1)/unit.list; grep -vE '^unit_' dv/tests.list > $(1)/top.list
+split_rows = mkdir -p $(1); awk 'NR == FNR { if ($$1 !~ /^\#/) cover[$$1] = 1; next } $$1 in cover' dv/coverage/units.txt dv/tests.list > $(1)/unit.list; \
+  awk 'NR == FNR { if ($$1 !~ /^\#/) cover[$$1] = 1; next } !($$1 in cover)' dv/coverage/units.txt dv/tests.list > $(1)/top.list
 test_lists = $(BUILD)/lists/top.list,$(BUILD)/lists/unit.list=$(VERILATOR_SIM),dv/verilator.list=$(VERILATOR_SIM)
 
 # every check of CI in one run of the test runner: lint, elab, formal, mutants and the coverage
@@ -45,12 +46,12 @@ test:
 	VERILATOR_LOCK=slot VERILATOR_OUT=$(BUILD)/verilator \
 	  dv/run_tests.sh $(test_lists) $(BUILD)/test
 
-# every row of the lists at its full length, outside CI, with the rows of dv/regress.list; rows with a
-# +ci_ plusarg run shorter in make test
+# every row of the lists at its full length, outside CI, with the rows of dv/regress.list and
+# dv/verilator_regress.list; rows with a +ci_ plusarg run shorter in make test
 regress:
 	@rm -f $(BUILD)/verilator/*/built $(BUILD)/verilator/*/failed; \
 	TEST_LENGTH=full VERILATOR_LOCK=build VERILATOR_OUT=$(BUILD)/verilator \
-	  dv/run_tests.sh dv/tests.list,dv/regress.list,dv/verilator.list=$${VERILATOR_SIM:-dv/verilator.sh} $(BUILD)/regress
+	  dv/run_tests.sh dv/tests.list,dv/regress.list,dv/verilator.list=$${VERILATOR_SIM:-dv/verilator.sh},dv/verilator_regress.list=$${VERILATOR_SIM:-dv/verilator.sh} $(BUILD)/regress
 
 # line and branch coverage of the RTL from the data that the rows of a make ci or make test run
 # left (COVERAGE_RUN), merged and reported per file, and the test plan's cover bins in its logs;
