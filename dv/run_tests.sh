@@ -145,6 +145,11 @@ echo "test memory: $budget MB for the rows, $cores cores, $length length, ${#pen
 
 # start the first pending row whose memory and cores fit beside the rows running and whose
 # rows to wait for have ended; a row larger than the budget runs alone
+# The simulator's code builder can take a row well past its figure, so a row also waits until the
+# machine has its memory free at that moment.
+free_now() {
+  awk '/^MemAvailable:/ {print int($2 / 1024)}' /proc/meminfo
+}
 declare -A running=() running_cores=() running_name=()
 used=0
 busy=0
@@ -176,7 +181,8 @@ while [ ${#pending[@]} -gt 0 ]; do
     size=${need[$name]:-$largest}
     width=${cores_of[$name]:-1}
     ready "$name" || continue
-    if [ ${#running[@]} -eq 0 ] || { [ $((used + size)) -le "$budget" ] && [ $((busy + width)) -le "$cores" ]; }; then
+    if [ ${#running[@]} -eq 0 ] || { [ $((used + size)) -le "$budget" ] && [ $((busy + width)) -le "$cores" ] \
+         && [ $(($(free_now) - size)) -ge "$margin" ]; }; then
       # shellcheck disable=SC2086
       run_one "$width" "$sim" "$name" $rest &
       running[$!]=$size
