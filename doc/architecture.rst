@@ -302,3 +302,16 @@ Capacity: at the half fill that deletes guarantee, 256K IPv4 and 64K IPv6 routes
 Logic depth: the longest planned cycles are a 33-bit compare, the 16-way count with a 16:1 pointer select, and the final add with the 64:1 member select. A 32-bit add takes 1.1 ns at the slow corner and a 16 × 16 multiply 1.5 ns, so the 32 × 7 member multiply is split over two cycles and the members are corrected before the select.
 
 Memory at default size is about 202 Mbit of node banks, 17 Mbit of group and next-hop tables, 9.6 Mbit of ACL rows and 9.7 Mbit of host tables.
+
+Layout
+------
+
+The block is laid out unit by unit at the reduced size (``make pnr``), because the whole block holds about 1.5 million cells. Each unit is synthesized, placed and routed under the stock OpenROAD-flow-scripts for ASAP7 at the WC and BC corners, and its routed netlist is proved equal to its RTL. The settings common to every unit are in ``pnr/config.mk``, each unit's floorplan is in ``pnr/units/``, and the constraints are in ``pnr/bf_layout.sdc``.
+
+The units are bf_key, bf_nh, bf_tree, bf_csr, bf_csr_frame, bf_host, bf_sort, bf_tpc, bf_mem, bf_build and bf_acl. The route engine (596,631 cells) is laid out by its parts, bf_build_tree_fresh (at level 1 only), _merge, _wq_level, _wq, _slot, _sep, _join, _tri, _shift, _path and _split. The sequencer (bf_build_tree_seq) and the multiplexers of bf_build_tree.sv onto the path cache and the write queues are not laid out. bf_acl is laid out with 4 of its 16 tuples (``TUPLES=4``, a parameter that bf_top leaves at 16), which is one tuple group with the stage's top, because the whole stage holds 563,361 cells and 256 RAM macros at the reduced size.
+
+A data port leaves 30 % of the cycle to the logic beyond it. A port that the block joins straight to a register of another unit leaves 10 %, and these ports are listed by hand in ``pnr/bf_layout.sdc``. In the route engine a part input that bf_build_tree joins straight to a register of another part, or to its op register, leaves 10 %, and so does the write queues' probe match, which the path cache registers without logic.
+
+Recovery and removal are timed from the clock tree on, once the reset nets are buffered (``pnr/reset_timing.tcl``). In every unit with a clock except bf_key, bf_nh, bf_csr, bf_csr_frame, bf_sort and bf_tpc, a hook after the clock tree (``pnr/cts_repair.tcl``) times each port from the clock pins of the soonest and latest registers of each corner instead of one port latency for both corners. It also repairs hold without the flow's cap of hold buffers at a fifth of the instances. The join datapath (bf_build_tree_merge) has no clock.
+
+A unit passes when every net is routed, the router reports no DRC violation, setup, hold, recovery and removal slack are not negative at either corner at 1.739 ns, and the routed netlist is proved equal. ``pnr/check.py`` prints one line per unit, and ``make pnr`` ends with ``N passed, N failed``.
