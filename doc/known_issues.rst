@@ -3,45 +3,143 @@ Known issues
 
 Every item is a line and a reason. A failing test written here as ``- test ``NAME`` `` is reported by ``make test`` but does not fail it, and a surviving deliberate test bug written as ``- mutant ``ID`` `` does not fail ``make mutants``.
 
-Not built
----------
-
-- The route engine tries only one sibling (the right one where it exists) before splitting or joining.
-- The route engine's events carry a level only for a removed separator, so a three-way split, a shift and a rebalance are covered at some level (``engine.*`` bins of ``unit_build_tree``) and not at each level. Splits, joins and root changes are covered per level from the tree census of the top-level tests, which sees only the net change in node counts between two walks, so a split and a join at one level in the same batch leave no bin.
-- The link layer of the commit unit (``bf_tpc_link``) has a formal proof of duplicate suppression on the receive side only. Its sequence numbers on the send side and its retransmission have no proof.
-
 Failing tests
 -------------
 
-No test of ``make test`` is known to fail. ``make test`` runs seed 1, and ``unit_build``, ``unit_acl``, ``unit_host`` and ``unit_host_full`` also pass seeds 1 to 6 in the simulator after their testbenches were fixed. Before that, ``unit_acl`` expected a range check at batch end to pass on a fixed basis, while the epoch that its lookups leave, and so the copy that the next activation keeps, depends on the seed, and on seeds 2, 4 and 6 (and seed 1 under Verilator) tuple 6 kept two overlapping source ranges that the design rightly refused. Its range checks now take their expectation from the model. The other unit rows pass seeds 2 to 6 in the simulator, and the one-card top-level rows with a figure under 1,500 MB pass seeds 2 and 3. The five-card top-level rows have not been run on other seeds. Before its fix, ``unit_mem`` failed at seed 2, where its scrub case flipped a second bit into a word that the scrubber had not yet repaired, in the granule of the first. The word was then rightly uncorrectable, and the case counted its reads as wrong. The case now flips a bit only in a word that holds no error.
+No test of ``make test`` is known to fail. The rows run seed 1. Every unit row has also passed seeds 2 to 6 in the simulator, and the one-card top-level rows with a figure under 1,500 MB seeds 2 and 3, while the five-card top-level rows have not been run on other seeds.
 
-Cover bins not hit
-------------------
+Timing
+------
 
-Every bin is hit. ``dv/coverage/bins.py`` over the logs of the last run of ``.ci/run`` on this machine found every log complete and counted all 106 bins hit in the 79 logs of rows that sample the covergroups. ``reason.2_height``, ``engine.separator.level_1`` and the shape bins of splits and joins at levels 1 and 2 and of root changes at heights 4 and 5 are hit only by the full-size rows ``unit_build_tree_tall`` and ``unit_build_tree_tall_height``.
+- bf_mem meets 1.739 ns on the synthesis estimate by 1.8 ps at the reduced size (``make synth UNIT=bf_mem``) and by 15.5 ps at the full size (``make synth UNIT=bf_mem SIZE=full``), but its netlist slack with ideal clocks and unbuffered nets is −1,773.5 ps reduced and −4,958 ps full on the read strobe and scrubber enable into the enables of every macro of a bank, and −75 ps (reduced) on the syndrome of the read-and-correct stage. The tree's read strobe arrives with the read cycle and must reach the chip enable, write enable and address of every macro of its bank within that cycle, and registering it in bf_mem would add a cycle to every level. It can start from registers only if bf_tree computes each level's strobe and address a cycle early, in the level above, with a copy for each group of macros that synthesis is kept from joining, and neither the RTL nor the synthesis script marks such copies yet.
+- The ACL stage meets 1.739 ns on the synthesis estimate by 2.7 ps (``make synth UNIT=bf_acl``, 563,361 cells, 32,547 registers), but its netlist slack is −350.9 ps on 1,313 endpoints: the read enable of a tuple's banks into the row register of the macro model (−350.9 ps), the compare of a read row into ``half_c7`` (−308.7 ps), the group's best candidate (−227.7 ps), the tuple hashes (−223.6 ps) and the group's error counts from the decoded rows (−203.2 ps). Each group of four tuples has its own kept copies of the write code, the reset sweep and the slot and read enable registers (about 12,000 registers in all), so one register bit reaches at most the 16 macros of one tuple, but the builder's read return and the scrubber's row select still take the rows of all 32 banks at the stage level.
+- The whole block meets 1.739 ns on the synthesis estimate at the reduced size by 48.4 ps (``make synth UNIT=bf_top``), with its worst path in the route engine's leaf-run merge (``event_key_q`` to ``merge_le_q`` of bf_build_tree). Its netlist slack is −1,517.6 ps at 76,913 failing endpoints, from the ACL stage's ``init_done_q`` through the read enable of a tuple into the row register of its RAM wrapper.
+- The route engine meets 1.739 ns on the synthesis estimate by 96.6 ps (``make synth UNIT=bf_build_tree``, 640,652 cells, 126,660 registers) in a run made with the walk's registered key and before the write queues registered their pushes, and the whole engine has not been synthesized since. Its netlist slack is −349.2 ps in the three-way split (``tri_cover_q[2]`` to ``tri_lift_q[17]``), which was −181.2 ps before the walk key change for a reason not found, and −140.1 ps in the path cache (``walk_key_q`` through the locate loop into ``walk_q``, 86 failing endpoints).
+- Alone, the write queues with their registered pushes meet the synthesis estimate by 6.7 ps with a netlist slack of +142.8 ps (``make synth UNIT=bf_build_tree_wq``), one level by 28.3 ps (+176.8 ps), and the sibling shift, split into three files, by 2.4 ps (−145.7 ps). The other parts were last synthesized before those changes: joins and root lowering 1.6 ps (−188.2 ps), separator removal 14.1 ps (−43.8 ps), path cache 5.6 ps (−164.3 ps), slot pass 27.3 ps (+46.3 ps), splits 3.2 ps (−461.9 ps), three-way split datapath 2.8 ps (−306.9 ps), join datapath 2.9 ps (+94.3 ps) and the record of the nodes allocated in the open batch 84.2 ps (+151.1 ps, at its default level 1).
+- The whole block meets 1.739 ns on the synthesis estimate at the full size by 91.1 ps (``make synth UNIT=bf_top SIZE=full``, 1,676,088 cells, 231,265 registers, 3,239 RAM macros as black boxes, 4.82 GB and 398 s on two threads), on the RTL with the register copies of bf_nh, bf_tree, bf_mem and the host tables but before the grouped ACL stage and the route engine changes, and was not run again. Its netlist slack is −5,362.0 ps with at least 100,000 failing endpoints (the report's limit), because a net of 32 macro pins alone costs about 3.4 ns unbuffered on the driver that synthesis picks, while the estimate, which buffers every net, meets the clock. No register bit reaches more than 32 macros through buffers and inverters (``fanout.txt``): 32 in bf_nh, 24 in bf_mem, 16 in the ACL stage, 8 in bf_csr, 2 in bf_build and 1 in the route engine.
+- The worst netlist slack of each unit at the full size (``make synth UNIT=bf_top SIZE=full``, causes traced on the run before the last host change) is −5,362.0 ps in bf_nh (a next-hop write copy that drives the write pins of its 32 macros and the load of the row register on one net), −5,218.1 ps in bf_mem (the route engine's write queue count through the builder's unregistered write valid into the write enable of every group of the root bank), −2,407.4 ps in the host tables (``init_done_q`` of table A, which selects the sweep address and enables of every group of both ways, where a copy per group did not help), −1,889.9 ps in bf_csr (the change queue's half register flag through the read decision into the address of its 16 macros), −1,315.5 ps in bf_tree (the level's count and child select, whose address also loads a copy for every group of the next bank, 78 at level 5) and −724.8 ps in the ACL stage (``valid_q[5]`` into the row register of a tuple's RAM wrapper). The causes in bf_csr_frame (−414.8 ps), the rest of bf_build (−352.1 ps), the route engine (−336.2 ps) and bf_tpc (−324.2 ps) were not traced.
+- Two groups of macros are still reached from registers through logic at the full size, because the registers lie in units that hand them on. The root bank of bf_mem (312 macros) takes its read strobe and address from bf_key's token registers through bf_tree, and the group RAM of bf_nh (148 macros) is addressed in cycle 25 by a select of the tree, host and ACL results (``fanout.txt`` gives the widest gate net of each unit, 148 in bf_nh and 182 in the ACL stage).
+- bf_tpc meets 1.739 ns on the synthesis estimate at the reduced size by 23.2 ps (``make synth UNIT=bf_tpc``, 21,241 cells), with its worst path from ``csr_tpc_link_timeout`` into the link's ``tx_frame``, and its netlist slack is −178.5 ps at 27 failing endpoints in the coordinator's ``timer_q`` increment. Under the layout's port budgets (``make pnr UNIT=bf_tpc``) the estimate met the clock by 11.3 ps with a netlist slack of −197.0 ps, and the routed unit meets setup by 198.3 ps at WC.
+- Register arrays of over 4,096 bits remain in the full-size netlist (``make synth UNIT=bf_top SIZE=full``): the split's three working nodes ``tri_node_q`` (5,289 bits, read by a two-bit index but written together in one cycle), the path cache ``c_node_q`` (10,578 bits) and its probe returns ``ret_word_q`` and ``raw_word_q`` (7,980 bits each), the six write queues (5,320 bits each), the sorter's keys (5,120 bits, moved between neighbouring cells), and bf_mem's held write codes (8,997 bits) and node words to bf_tree (8,064 bits), which are kept per level and read at fixed places. The scrubber takes one of those node words by a one-hot select of its bank.
+
+Layout
+------
+
+- The whole block has not been laid out, and the ACL stage only with 4 of its 16 tuples (``make pnr UNIT=bf_acl``, ``TUPLES=4``), which passed on a 480 um die with 64 RAM macros and 234,245 cells before the stage was built from tuple groups. A layout with 8 tuples on a 680 um die (128 macros, 277,035 cells after synthesis) missed setup by 676.1 ps at WC after the repair that follows global routing, with 42,557 tracks of global-routing overflow between the macros, and was stopped before detailed routing after 76 minutes (5.8 GB). The grouped stage has no layout result, because its run at ``TUPLES=4`` (162,134 cells after synthesis) was stopped at global placement, and its 12 um channels between macro columns on a 500 um die are taken from the macros' pin edge and that warning, not from a congestion report of its floorplan.
+- The route engine is laid out only part by part (``make pnr UNIT=bf_build_tree_<part>``). Its op sequencer with the leaf-run merge and the op queue (bf_build_tree_seq) and the multiplexers of bf_build_tree.sv onto the path cache and the write queues are not laid out, nor named in ``make pnr`` or ``pnr/bf_layout.sdc``, and bf_build_tree_fresh is laid out at its default level 1 only. Every part still takes all six levels of node words from the path cache (``path_units_node``, ``path_units_ret_word``), which narrower interfaces must remove.
+- bf_build_tree_path misses setup by 209.3 ps and recovery by 113.0 ps at WC (``make pnr UNIT=bf_build_tree_path``, 660 um die, 252,005 cells). The setup path runs from ``seq_path_key[1]``, an input with 30 % of the cycle beyond it, through the walk's key compare into ``deepest_q[0]`` (1,386 ps of logic and wire), and the recovery path from ``rst_n`` into ``raw_valid_q[4]`` through a chain of 51 buffers across the die. Since that layout the walk registers its key at walk start and compares that register, and 67 registers of the path take ``rst_n`` instead of 159, but the part has not been laid out again.
+- bf_build_tree_wq misses setup by 224.0 ps at WC on 1,825 endpoints (``make pnr UNIT=bf_build_tree_wq``, 620 um die, 142,537 cells after synthesis), from the level bits of ``units_wq_push`` into a level's entries ``word_q``. The push select arrives with 30 % of the cycle gone and must reach every bit of the level's four entries, which lie over the whole die because each level's 5,850 ports are spread along its edge, and about 1,100 ps of the path is a chain of some 50 buffers. Each push now waits a cycle in landing registers before it reaches its entry, and the queues have not been laid out again.
+- bf_build_tree_shift fails its layout on one router short on M7 between ``path_units_node[849]`` and ``path_units_ret_word[4335]`` at the top edge, so extraction refuses the layout and it has no equivalence result (``make pnr UNIT=bf_build_tree_shift``, 300 um die, 32,969 pins one track apart, 139,950 cells after synthesis, 207,757 laid out). It meets WC setup through placement (+117.6 ps), the clock tree (+100.6 ps) and global routing (+168.1 ps) with no hold violation, and by the placement wire models the routed netlist meets setup, hold, recovery and removal at both corners (worst hold +20.7 ps, BC). The equivalence check was stopped undecided at 12.1 GB.
+- The reduced-size layouts of bf_nh, bf_mem, bf_tree and bf_host were made before their register copies were added and were not run again (``make pnr``), so their results in the README are those of the earlier RTL. bf_mem passed on a 460 um die with 177,551 cells and 45 RAM macros, setup +145.2 ps at WC and +439.2 ps at BC, hold +14.9 ps at WC and +6.7 ps at BC and removal +51.9 ps at BC, with 23,427 hold buffers.
+- bf_build passes its layout (``make pnr UNIT=bf_build``, 680 um die, pins on M4 to M7, 4 RAM macros, 219,897 cells) with setup +120.8 ps at WC and +417.7 ps at BC and hold +11.2 ps at BC, but its hold margin at WC is only +1.2 ps.
+- bf_key, bf_nh, bf_csr, bf_csr_frame, bf_sort and bf_tpc are laid out with one port-clock latency for both corners, which makes their input hold checks at WC, their output hold checks at BC and their paths from port to port pessimistic by the gap between the two corners' clock trees. The per-corner port timing of the other units (``pnr/cts_repair.tcl``) takes a port against the unit's own soonest and latest registers, not the neighbouring unit's, and takes the common-path credit between the reference register and the capturing register (1 ps in a test design).
+- Units are laid out alone with budgets at their ports, so a path that crosses two units with logic at both ends can take up to 70 % of the cycle in each, and only a layout of the whole block can show that it meets the clock. The registered ports of bf_tpc, bf_mem, bf_build and bf_acl in ``pnr/bf_layout.sdc`` are only the inputs whose driver in the other unit was read in the RTL and found to be a register (the CSR fields, the key unit's tokens and match vectors, the builder's batch number, reason and retirement pulses, the frame unit's received frame and the epoch), and for bf_tree the node words and uncorrectable flags from bf_mem. The other ports, and the outputs of a route engine part that feed another part's register, keep the 30 % budget because they were not traced, so some of them are timed more tightly than they need to be.
+- The feed-through from bf_mem's word registers through bf_tree to the builder's probe returns is timed in bf_tree against the spread of bf_tree's own clock tree (``make pnr UNIT=bf_tree``), not against the tree that joins bf_mem and the builder in the block, which no layout has built. Its 10 % input budget rests on reading bf_mem's RTL, where the words leave from the read registers, while bf_mem's own layout times that output with 30 % of the cycle beyond it.
+- The layout of bf_key times the range-overlap check from ``tpc_key_epoch`` as a data input with 30 % of the cycle beyond it. In the block that input is ``epoch_q ^ flip`` of the commit participant, so the path from the flip logic through the overlap compares into the builder's row register is only checked in part.
+
+Route engine
+------------
+
+- The route engine tries only one sibling (the right one where it exists) before splitting or joining.
+- The write queues drain from the leaves up, so the root of a changed path reaches its bank a frame or more after its leaf, and a walk that probes right after an operation meets a stale path and repeats its probe more often. With the testbench of ``unit_build_tree`` before this order was added (seed 1), the sorted rate went from 90 to 95 cycles a route and the rate one route at a time from 94 to 95.
+- The leaf-run merge saves work only where a chunk puts several endpoints into one leaf. The 1,024 random routes of ``top_update_rate`` are spread over 16 trees, so a chunk of 64 seldom does, and there the handling of every endpoint event costs about as much as the merge saves.
+- Routes are sorted only within a chunk of 64, and a next-hop or group record between routes ends the chunk and waits until the sorter is empty, so batches that interleave the two gain little from sorting.
+- Every walk takes one cycle more, because it compares a key register loaded at walk start and locates the deepest cached node a cycle later, and a write from the queues also takes one cycle more, with about 4,300 more register bits in the queues. ``top_update_rate`` rose from 98,565 to 105,557 cycles and ``top_update_rate_loaded`` from 107,973 to 118,826 (``make test``), both within the requirement's 150,000, and the loaded case's preload now reaches height 2 in every tree after 960 routes instead of 880, an effect that was not separated from the first.
+- Since the write queues, the split and the sibling shift took their register stages, the engine builds slightly different trees from the same routes (154 instead of 152 leaves after the rate case of ``unit_build_tree``). Every result still matches the model and the specification does not fix the tree's shape, but which change alters the placement was not traced.
+- A separator above the leaves is kept when the probe of its left side is still stale after one repeat, or when the leaf to its right holds no key, neither of which happened in the 499 separator removals of ``unit_build_tree``. It is also kept when the longest result on its left side is longer than the one on its right, because the left side's nodes would take over the leaf's first interval with a result that need not cover it, which happens when the key is the first address of a deleted route and a longer container of that route, deleted later in the same batch, is stored left of it. Such a key goes only when a later delete of a route with that endpoint finds it in a leaf or a join brings it down into one, and no directed test builds this case.
+- The child of a lowered root is still written once by the flush of its operation, which costs one write slot of its bank.
+- One VRF holding all 64K IPv6 routes needs a seventh level if every node falls to half fill.
+- The guaranteed delete batch of the reduced build is 4 route deletes, not one sorter chunk of 64, because a chunk can need 256 copies at level 5, and the reduced level 5 would then keep half of its 512 nodes in reserve and leave 256 leaves for trees such as those of ``top_update_rate_loaded``, which hold about 2,000 routes after its timed batch. The default size keeps the full guarantee.
+
+Tables and replay
+-----------------
+
+- A touched-log overflow (2,048 entries at the default size) fails the batch, so one batch cannot set more than about 2,000 next hops and groups.
+- The replay copies one touched entry at a time, two slots each, and copies an uncorrectable word as read without reporting it.
+- A new root of the touched log waits in one of four registers for a cycle without a root lookup before its seen word is written, and a fifth new root with no such cycle would fail its batch with reason 5, which the interface specification does not list for a log of one entry per root. That the route engine cannot produce it rests on reading the engine (it changes its root only between operations) and on the bound checker's ``a_set_room``, which no test has fired. It is not proved.
+- The touched ACL rows are written by a read and a write of the bank's word, which relies on touches coming at most once a frame from the slot, and the bound checker asserts that spacing in simulation without a proof. At the full size, where that RAM and the seen roots are macros, only synthesis reads them, and the replay's unit testbench (``unit_replay``) runs the behavioural array.
+- A lookup is flagged uncorrectable when any host row it reads holds a double-bit error, even a row that cannot hold its route.
+- The host and ACL scrubbers read one row in a frame, and only in frames whose slot the installer leaves free on that way. An idle pass takes 10,240 frames (163,840 cycles) over host table A at the default size and 5,120 frames over the ACL rows, so SCRUB_PASSES rises far less often than the node scrubber alone finishes its passes.
+- Each host installer takes one route at a time, two frames for a route whose buckets have room and up to about 95 frames at the search bound, and the next route's reads do not overlap the previous route's write.
+- A host route that the parser holds when its batch fails is still taken by the installer during the discard, and the restore waits for it, which at the search bound adds up to about 95 frames. The route is undone by the replay.
+- The installer's search is a random walk with one victim per bucket read, not a breadth-first search, and a bucket whose four entries are all on the path ends the search as a bound failure.
+- The replay copies each logged host row with one read and one write, and a row written several times in a batch is logged and copied that many times. The host log holds 2,048 rows a table at the default size (256 reduced), and an overflow fails the batch with reason 5.
+- The ACL stage is large: 563,361 cells at the reduced size (``make synth UNIT=bf_acl``), about half of them in the 832 granule decoders of its 32 banks, which every lookup reads.
+- A sync in the ACL replay that meets a double-bit error leaves that row's shadow halves as they were, and the replay goes on. Only the error counters show it.
+- ACL adds and deletes go through the installer one at a time, and the parser waits for each. Adds follow each other every three or four frames in ``top_acl_capacity`` (``make test``), and route records wait behind them.
+
+Commit protocol
+---------------
+
+- With COORD_ACK_WAIT at 0, its reset value, a card that never acknowledges a decision still keeps the coordinator deciding.
+- Coordinator recovery waits without end for a card in the mask that never reports, until software clears the card's bit in COORD_MASK. Software that takes out a card holding the COMMIT makes recovery abort a batch that card activated.
+- A card that voted YES on a batch, missed its decision and then learns from the finished record that the coordinator has moved past it discards the batch out of sync (interrupt 10), also when the batch was aborted, because the record names only the last finished batch. Software must then reload the card.
+- A card left out of every later mask keeps a batch that it built while it lagged until it is next in a mask or is reset, because only a frame that reaches it settles the batch.
+- The rule that a held batch earlier than the finished record is finished needs software to start batches in rising serial order, to write a batch only to the cards of its mask, and to reload a reset card under a batch number that the coordinator had not started before the card left reset. Nothing in the RTL checks any of them, and the message model's down_reset run with the last rule broken ends with a card that aborts a batch another card activated.
+- An ABORT lost on every link followed by a coordinator reset lets the same batch number commit later. Cards never disagree, but software must not take an ABORT as final before COORD_STATUS shows the decision finished and COORD_UNACKED is clear.
+- Dropped receive frames are counted only by the simulation checker, not in a register.
+
+Proofs and models
+-----------------
+
+- The link layer of the commit unit (``bf_tpc_link``) has a formal proof of duplicate suppression on the receive side only. Its sequence numbers on the send side and its retransmission have no proof.
+- The update sorter's ordering is proved only to a bound (``make formal``), 24 cycles in the default build and 20 in the minimal build, with chunks of two routes, which covers one whole chunk and the start of the next. Keys vary in four bits and VRFs in one, and that each event carries its route's record unaltered is checked in simulation only, because longer bounds and the record check did not finish within 5 minutes.
+- The FIFO wrapper's RAM structure is proved only to 16 cycles (``make formal``), because PDR and k-induction on it did not end within 5 minutes. The structure in flops is proved without a bound.
+- The node pool is proved at one level of 8 nodes, with the memory unit's use of it as assumptions (``make formal``), and the proof assumes that a replaced node was handed out in an older batch. A join and a root lowering also replace a node of the open batch, which leaves through the replaced log on a commit and through the new log on an abort, and that case is checked by the pool's checker in simulation only. Covering it would need helper assertions that let a node be in both sets of the batch.
+- The bound of four copies a level for each route delete rests on reading the route engine (two boundary paths, one rebalanced sibling for each removed endpoint, joins that allocate nothing) and on a random search. ``unit_build_tree_reserve`` cut trees of both families and heights 1 to 3 at the reduced size with 8,295 batches of 1 to 4 route deletes, and no batch passed the bound (worst 3 a delete at level 5 on seed 1, and 4 in one single-delete batch each on seeds 2 and 3), but levels 1 and 2 are not reached at the reduced size, level 3 holds at most two nodes of these trees, the full size was not searched, and the batches of 24 deletes that thin large trees first are not held to the bound. ``unit_mem`` checks the reserve rule at the bound in the pool alone, and ``top_pool_exhaust`` commits the guaranteed batch of 4 deletes under distinct level-4 nodes of a card whose level 4 has only its reserve of 16 free, where no batch of 64 deletes was refused, so its fallback to guaranteed batches did not run.
+- Each op of the host and ACL installers keeps the shadow epoch of its accept cycle. That the epoch never flips while an op is open rests on the builder taking no record before the replay ends and on the bound checker's ``a_epoch_held`` in simulation, and it is not proved.
+- An allocation sets its bit in the route engine's new-node RAM a few cycles after the pool answers, through a queue of eight, and a probe that returned the node before then would take it as old and copy it once more. That this cannot happen, because a node is reached by a probe only through a parent word written to its bank after the allocation, rests on that reasoning and on the engine checker, which compares every probe return with its own record of the batch's allocations in every simulation. Retirement clears whole words of that RAM, and the fresh unit's checker asserts that no set is pending or queued when a clear arrives.
+- That a stale ABORT must be ignored rests on reasoning about a second recovery. ``lag_reset`` delivers stale ABORTs (its probe run), and with the ABORT held it finds no error (22,870,834 states, 290 s on two threads, ``make model``), because its one coordinator reset leaves no later recovery to which the card could report the older batch. The lag_reset runs take close to the five-minute limit on two threads of a loaded machine.
+- The message model checks for stuck states instead of liveness and runs two participants and two batches, and only its down_reset configuration combines a coordinator reset with a participant reset, with the cuts listed in the Commit protocol document. Its recovery timeout asks again only a card with nothing in flight, which is the only card that a second request can wake, and its lag runs lose no frame, because the acknowledgement wait alone makes a live card lag.
+
+Testbenches
+-----------
+
+- Every simulation runs at the reduced table size except the full-size route engine rows (``unit_build_tree_tall``, ``unit_build_tree_tall_height``), the capacity runs of the route engine, the host installer and the next-hop unit (``make capacity``) and the ACL capacity test (``unit_acl_capacity``). The full size is otherwise only linted and read by the synthesis checker, and host table B has no capacity case.
+- At the reduced size every RAM of bf_nh and bf_mem is one group of macros, so simulation checks the register copies of several groups only in ``unit_host_full`` (host table A, 3 groups) and through the assertions of bf_tree_chk on the tree's copies.
+- The probe's key, VRF, family and epoch registers of the path cache have no reset and start unknown, qualified by the probe's valid flag. ``make gls`` has not been run since, so no netlist run shows that no unknown value reaches bf_mem from them.
+- Only the unit rows and the nine rows of ``dv/verilator.list`` (the model self-test and eight top-level tests) run under Verilator with coverage and with the covergroups and stimulus classes built by Verilator 5.052. The other top-level rows run only in the simulator.
+- The table tests (``leaf_join``, ``nested_routes``, ``equal_neighbours``, ``adjacent_batch``, ``churn``, ``host_churn``, ``acl_churn``, ``mixed_churn``, ``pool_exhaust``, ``steady_churn`` and the ``sorted_*`` tests) run on the one-card testbench, where the supervisor decides alone and no frame crosses the fabric, so they exercise the supervisor's tables only and their fabric loss settings do nothing. That the table path does not depend on the card's role was not checked, and of these rows ``top_nested_routes``, ``top_adjacent_batch``, ``top_churn`` and ``top_pool_exhaust`` also passed seed 2 and the others ran on seed 1 only.
+- The parts of those tests that need several cards keep shorter five-card rows: ``top_churn_lossy`` (three cards, 3 batches, 5 % loss), ``top_nested_routes_abort`` (a malformed record on line card 1 alone, so the supervisor aborts a batch it prepared) and ``top_mixed_churn_chassis`` (the lost vote and the line card reset). ``host_churn`` and ``acl_churn`` kept no five-card row, so a line card's commit under frame loss is left to ``top_churn_lossy`` and the ``+fabric_loss`` rows.
+- ``top_churn_lossy`` checks that at least one frame was dropped and one duplicated, over only about 50 frames, so by estimate (not measured) about one seed in seven will fail that check with no fault in the design. Five batches would make that rare.
+- ``pool_exhaust`` and ``sorted_pool`` run a pool out on the supervisor, which checks its own NACK in COORD_VOTES. A line card's NACK frame with reason 1 for an exhausted pool, and the abort on every card, are checked only by ``top_nack_pool``, where the pool runs out inside one growing batch rather than at the reserve, and at no chosen level.
+- ``top_mixed_churn_lossy`` (``make regress``) runs every round of the one-card and the chassis rows on five cards, and has not been run since its task was changed. ``top_nested_routes_abort`` ran before its result floor was set to 30,000 (it checked 80,623 results) and not after.
+- ``make regress`` has not been run as a whole, so the rows of ``dv/regress.list`` and the full lengths have not run together, nor the five-card rows on seeds 2 and 3. ``top_steady_churn`` was measured at its full length of 40 batches on one card with the runner at ``TEST_LENGTH=full`` (400 s, 1,425 MB), and ``top_long_churn`` at its full length of 60 batches before the CI lengths were added and not since.
+- The testbench's participant model arms a batch named by a refused COMMIT only when the test settles it, and takes that batch as prepared, so a refused COMMIT whose rewritten batch fails is checked by ``unit_tpc`` alone. ``top_refused_commit`` arms the rewritten batch well before its time, so the cycle of an arming after the time is not checked at the top level.
+- The testbench's participant model settles a held batch from the finished record only when a PREPARE or STATUS request arrives. A batch written after its record, as in ``top_lagging_recovery``, is settled in the model by the test once PART_STATUS shows the decision.
+- The card agent takes the supervisor's own COMMIT from its first COMMIT frame or from PART_STATUS, not from the internal path, so it checks the supervisor's flip only against the activation time and fails a test whose lead leaves less than 16 cycles between the two. The k + 10 cycle of a commit armed from the finished record is checked only where the card holds the batch when the frame arrives, and a held batch is taken as prepared.
+- The fabric model's link cut lets a frame that is already entering the card finish, and loses every other frame in flight on the link.
+- The top-level tests that preload tables by hierarchical reference place host routes without moves, and such a load fails when both buckets of a route are full.
+- The host unit testbench places a route only where one of its two home rows has a free entry, and otherwise leaves it out without a message, so a seed may place fewer routes than it drew. The reference follows the rows as written, so no check is wrong.
+- The build unit testbench (``unit_build``) ties the builder's ACL inputs to 0 and counts any range write as an error, so it never sends a well-formed ACL record, and its rows for kinds 5 to 9 check only that such records with a wrong word count are rejected and skipped. How the builder applies ACL range, tuple, default and rule records, and the check at batch end for overlapping ranges, are exercised only by the top-level tests.
+- After a host log overflow the batch fails, and only the overflowing write and at most the route held behind it differ before the restore. The sweep over the other rows is checked only by the build unit testbench's record of the rows synced at the bank ports.
+- The corner bins of the kick bound and of the leaf-boundary delete are sampled in the code of ``host_kick_bound``, ``acl_kick_bound``, ``leaf_join`` and the route engine's unit test, not by a general watch of the ports, so another test that meets those cases does not count.
+- A change item of a random batch draws its new routes with the plain length profile, also from the host-route stimulus, whose own profile applies only to single routes. No test draws random batches from the host-route stimulus.
+
+Coverage
+--------
+
+- The last run of ``.ci/run`` reached 97.5 % of lines (1,068 of 1,095) and 98.1 % of branches (1,877 of 1,914) over the whole RTL (``make ci``, row ``ci_coverage``), and every file met 90 % but two, which ``dv/coverage/waivers.txt`` waives. bf_acl_pkg (9 of 20 lines, 1 of 6 branches) misses points in ``port_label``, the default port modes of the key function and the CRC functions, for reasons not traced. bf_mem_array (4 of 6 lines) misses the simulation check of the write data of every row group, which runs only where a RAM has more than one row group, and none has at the reduced size.
+- Every cover bin is hit. ``dv/coverage/bins.py`` found every log of that run complete and all 106 bins hit in the 79 logs of rows that sample the covergroups, where ``reason.2_height``, ``engine.separator.level_1`` and the shape bins of splits and joins at levels 1 and 2 and of root changes at heights 4 and 5 are hit only by the full-size rows ``unit_build_tree_tall`` and ``unit_build_tree_tall_height``.
+- The route engine's unit test alone (``unit_build_tree`` under ``dv/coverage/run.sh`` at -O0) reaches 98.5 % of the line points (66 of 67) and 92.9 % of the branch points (78 of 84) of bf_build_tree_split and every point of bf_build_tree_fresh. The point of the split never hit there is the refused root split at height 5, which the reduced size cannot build because levels 1 and 2 hold 8 nodes, and the write state of bf_build_tree_fresh where a set waits because a probe lookup took the port in its modify cycle is reached only by a case that drives a second instance of the record on its own. The case that holds the leaf bank's writes for 3,000 cycles, so that the split and the three-way split wait on a write queue one entry from full (16 wait cycles of each on seed 1) and deliberate test bug 116 is killed, is a testbench condition, and whether bf_mem can hold the engine's writes that long was not checked.
+- Under coverage, ``unit_build`` alone reaches 7 of 8 lines and 20 of 22 branches of ``bf_build_host_log``, and none of the three missed points is reachable from ``bf_build``. They are the state machine's default, although its two-bit state names all four encodings, the wait in the next-row state for a log that shows empty while it still counts entries, which only the RAM form of ``bf_fifo`` (above 4,096 bits, the default size only) shows a few cycles after a push while the replay starts only after the batch has drained and been retired, and an issued sync that finds the installer not ready, which the installer, idle through the replay, never gives.
 
 Deliberate test bugs that survive
 ---------------------------------
 
-Two survivors are neither killed nor proved equivalent (59 and 70), which the requirements allow to be waived. Both change only what the specification leaves free (the installer's victim order and the route engine's cycles a route), so no test on stated behaviour can kill them.
+Two survivors are neither killed nor proved equivalent (59 and 70), which the requirements allow to be waived, because both change only what the specification leaves free (the installer's victim order and the route engine's cycles a route), so no test on stated behaviour can kill them. Rows 109 to 115 were written by hand for the ACL record copy and the installers' held epoch, which no drawn row reaches, and each was killed on a copy by the test in its row before it was added.
 
-Row 76 is now killed by ``unit_build_tree``, since the sibling shift takes its probe key from a register (``sib_key_q``): on the changed line the separator case fails its check that the root is lowered to height 3 (``make mutants``).
-
-Rows 104 to 108 bring back rows 6, 20, 25, 29 and 66, which had left the table, with the same fault on the line that now does the same job. All five are killed by the tests in their rows (``mutants/run.sh`` on a table of those five rows). Rows 6, 20 and 29 (the FIFO's output buffer reset, its flush of the half register and the clear of the half register) and row 25 (the uncorrectable flag of a node read in bf_mem) left the table in commit b3cc07e, after commit cdcc849 registered the FIFO's push and moved the memory's error flags one stage later. The lines of rows 6 and 29 had only moved, to places whose text also stands on other lines of the file, so the apply step took them as gone. Row 66 (the index of the right node's keys in the leaf merge) left in commit c64302f, after commit 45ec852 put a bound in front of the index on the same line, and row 97 was drawn on that file in its place. The fault of row 66 is now applied to the third minus of that line (operator ``minus_to_plus@3``), because the first one belongs to the new bound. The text of rows 7, 31, 36, 74 and 77 was rewritten to follow their changed lines with the same fault, and row 49 was given ``unit_host_full`` in place of ``unit_host``. Every other change to the table moved a row to its new line or its renamed file.
-
-Rows 109 to 115 were written by hand for the ACL record copy and the installers' held epoch, which no drawn row reaches: five in bf_build_acl (the copy's valid, the rule's load, start and the record's done) and two in bf_build_cuckoo (the held epoch in a replayed row and in the freed count of a delete). Each was killed on a copy by the test in its row before it was added.
-
-- mutant ``26``: proved equivalent with SymbiYosys (``mutants/equiv/26.sby``). Its ``guarantee`` task proves of bf_build, with bf_sort, bf_build_replay, bf_build_host and bf_build_acl cut to free outputs, that the discard never falls while the parser is in a record body. Its ``equivalence`` task proves the clean and the changed parser equal in a miter under that assumption, because the drop flag is read only at a record's last word together with the discard. Without the assumption the miter finds a difference at ``batch_closed``.
+- mutant ``26``: proved equivalent with SymbiYosys (``mutants/equiv/26.sby``). Its ``guarantee`` task proves of bf_build, with bf_sort, bf_build_replay, bf_build_host and bf_build_acl cut to free outputs, that the discard never falls while the parser is in a record body, and its ``equivalence`` task proves the clean and the changed parser equal in a miter under that assumption, because the drop flag is read only at a record's last word together with the discard. Without the assumption the miter finds a difference at ``batch_closed``.
 - mutant ``27``: proved equivalent by eqy (``mutants/equiv/27.eqy``), because the widened part-select is truncated to the root index width.
-- mutant ``33``: proved equivalent with a miter in SymbiYosys (``mutants/equiv/33.sby``), because the reply held by the reset value reaches the coordinator only in the first cycle after reset, while it is idle and reads no message. The link, the participant and the time register are cut at their outputs, which both copies share, and every coordinator output is proved equal. A miter of the whole unit gave no result.
+- mutant ``33``: proved equivalent with a miter in SymbiYosys (``mutants/equiv/33.sby``), because the reply held by the reset value reaches the coordinator only in the first cycle after reset, while it is idle and reads no message. The link, the participant and the time register are cut at their outputs, which both copies share, and every coordinator output is proved equal, because a miter of the whole unit gave no result.
 - mutant ``45``: proved equivalent by eqy (``mutants/equiv/45.eqy``), because the extra granule decoder it adds reads past the end of the row and drives nothing.
 - mutant ``48``: proved equivalent by eqy (``mutants/equiv/48.eqy``), because the host lookup's widened VRF select is truncated to the VRF index width, as in mutant 27.
-- mutant ``58``: proved equivalent with the equivalence commands of Yosys (``mutants/equiv/58.ys``) at small parameters, because the walk flags that the installer loads one cycle early are only read in S_WALK_DECIDE, and the row they come from cannot change in the cycle that leaves S_WALK_READ. eqy cannot prove it, since each of its partitions takes the row registers as free inputs. The proof shows that the two copies never diverge after three equal cycles and that the first three cycles out of reset are equal. The proof passed again after each installer op came to hold its accept epoch.
-- mutant ``59``: the installer's victim slot no longer advances after a placement decision, only after a walk step, so the random walk picks other victims. Every check of ``unit_cuckoo`` still passes, and the fill case still reaches 80 % with no bound failure. The specification leaves the victim order free, since software sees only whether a route was placed within the search bound (failure reason 7), so no check can fail on it. A fixed order would give software nothing and was not added to the specification.
-- mutant ``70``: the route engine no longer leaves out an op's own inserts before the first delete of a batch, and runs them. The trees, results and engine events of ``unit_build_tree`` are unchanged, and the rate case took 108 instead of 94 cycles a route when this was measured, before the write queues and the sibling shift took their register stages, still within the 146 cycles a route of the requirement's update rate. This rests on reading the RTL and the test's results. Only time changes. The specification bounds the update rate only for a whole batch, by the requirement's 1,024 random routes in 150,000 cycles (``BATCH_CYCLES``), which this meets. The time of one route is not seen at the ports and depends on the tree it meets, and a tighter batch bound could only be taken from the design's own figure, so neither was added.
-- mutant ``71``: proved equivalent in four parts (``mutants/equiv/71.sby`` and ``mutants/equiv/71_key.ys``). The run-pass flag that comes out of reset set only changes the key given to the path, slot, separator and split until the first batch begin. The ``guarantee`` task proves of bf_build that no op reaches the route engine before then, the ``quiet`` task proves that the clean engine stays idle with every unit idle until then, ``71_key.ys`` proves that those four units ignore their key while idle, and the ``equivalence`` task proves the two engines equal in a miter with every unit cut to shared outputs. Without the first assumption the same miter finds a difference at ``event_pending_q``. ``71_key.ys`` ties reset inactive, which rests on reading the RTL: no reset value of the four units depends on the key. Its four tasks and ``71_key.ys`` passed again on the RTL of the write queues', the split's and the sibling shift's register stages.
-- mutant ``72``: proved equivalent in two parts with SymbiYosys. ``mutants/equiv/72.sby`` proves the clean and the changed join equal under the assumption that the five span sources from the sibling shift hold from J_SPAN through J_TRIM, and ``mutants/equiv/72_hold.sby`` proves that hold as an assertion of the clean bf_build_tree. The registers of the join proof that equiv_simple leaves start at zero, as in the proof of mutant 58. Both proofs passed again on the RTL of the split's and the sibling shift's register stages.
-- mutant ``75``: proved equivalent with abc's cec (``mutants/equiv/75.ys``). The extra pass of the sibling shift's loop over the receiver's keys writes only key place WIDE_KEYS, past the end of the array, and the source place it computes is assigned again before it is read. The check compares the rotation block of both copies with every register that feeds it as a cut point matched by name, so it holds in every state. The proof passed again on the sibling shift with its kept control copies.
+- mutant ``58``: proved equivalent with the equivalence commands of Yosys (``mutants/equiv/58.ys``) at small parameters, because the walk flags that the installer loads one cycle early are only read in S_WALK_DECIDE, and the row they come from cannot change in the cycle that leaves S_WALK_READ. The proof shows that the two copies never diverge after three equal cycles and that the first three cycles out of reset are equal, and it passed again after each installer op came to hold its accept epoch. eqy cannot prove it, since each of its partitions takes the row registers as free inputs.
+- mutant ``59``: the installer's victim slot advances only after a walk step, not after a placement decision, so the random walk picks other victims, while every check of ``unit_cuckoo`` still passes and the fill case still reaches 80 % with no bound failure. The specification leaves the victim order free, since software sees only whether a route was placed within the search bound (failure reason 7), so no check can fail on it.
+- mutant ``70``: the route engine runs an op's own inserts before the first delete of a batch instead of leaving them out, which leaves the trees, results and engine events of ``unit_build_tree`` unchanged and only costs time (108 instead of 94 cycles a route in the rate case, measured before the write queues and the sibling shift took their register stages, within the 146 cycles a route of the requirement's update rate). This rests on reading the RTL and the test's results. The specification bounds the update rate only for a whole batch (1,024 random routes in 150,000 cycles, ``BATCH_CYCLES``), and a tighter bound could only be taken from the design's own figure, so none was added.
+- mutant ``71``: proved equivalent in four parts (``mutants/equiv/71.sby`` and ``mutants/equiv/71_key.ys``), because the run-pass flag that comes out of reset set only changes the key given to the path, slot, separator and split until the first batch begin. The ``guarantee`` task proves that no op reaches the route engine before then, ``quiet`` that the clean engine stays idle with every unit idle until then, ``71_key.ys`` that those four units ignore their key while idle (with reset tied inactive, which rests on reading the RTL, where no reset value of the four units depends on the key), and ``equivalence`` that the two engines are equal in a miter with every unit cut to shared outputs. All four passed again on the RTL of the write queues', the split's and the sibling shift's register stages.
+- mutant ``72``: proved equivalent in two parts with SymbiYosys. ``mutants/equiv/72.sby`` proves the clean and the changed join equal under the assumption that the five span sources from the sibling shift hold from J_SPAN through J_TRIM, and ``mutants/equiv/72_hold.sby`` proves that hold as an assertion of the clean bf_build_tree. The registers of the join proof that equiv_simple leaves start at zero, as in the proof of mutant 58, and both proofs passed again on the RTL of the split's and the sibling shift's register stages.
+- mutant ``75``: proved equivalent with abc's cec (``mutants/equiv/75.ys``), because the extra pass of the sibling shift's loop over the receiver's keys writes only key place WIDE_KEYS, past the end of the array, and the source place it computes is assigned again before it is read. The check compares the rotation block of both copies with every register that feeds it as a cut point matched by name, so it holds in every state, and it passed again on the sibling shift with its kept control copies.
 - mutant ``95``: proved equivalent by eqy (``mutants/equiv/95.eqy``) at every data width the design uses, because the extra step of the encoder's position function only counts from position 256 on.
 - mutant ``97``: proved equivalent by eqy (``mutants/equiv/97.eqy``), because the leaf merge's changed bound on the right node's places can only differ at a place that the unsigned index never takes.
 - mutant ``100``: proved equivalent by eqy (``mutants/equiv/100.eqy``), because bf_csr takes the four uncorrectable sources into interrupt 6 itself beside the top's event, so the top's term only repeats them. ``top_ecc`` injects double-bit errors into the next-hop, group, host and ACL tables one at a time and checks interrupt 6 for each, and passes with this row applied.
@@ -49,103 +147,12 @@ Rows 109 to 115 were written by hand for the ACL record copy and the installers'
 - mutant ``102``: proved equivalent by eqy (``mutants/equiv/102.eqy``), because the two added elements of the top's write array between the route engine and bf_build are neither driven nor read.
 - mutant ``103``: proved equivalent by eqy (``mutants/equiv/103.eqy``), for the same reason as mutant 102, on the top's write array into bf_mem.
 
-Targets not met
----------------
+CI and test runner
+------------------
 
-- bf_mem meets 1.739 ns on the synthesis estimate, by 1.8 ps at the reduced size (``make synth UNIT=bf_mem``) and by 15.5 ps at the full size (``make synth UNIT=bf_mem SIZE=full``). Its netlist slack with ideal clocks and unbuffered nets is still negative on the widest nets, which the estimate buffers: the read strobe and the scrubber enable into the enables of every macro of a bank (−1,773.5 ps reduced, −4,958 ps full) and the syndrome of the read-and-correct stage (−75 ps reduced).
-- Two attempts to shorten these nets inside bf_mem were synthesized and not kept. Both registered the SCRUB bit for the node scrubber, settled the slot's choice between builder and scrubber from registers before the read strobe, and took the reported read address from the tree's and the scrubber's addresses instead of the macro address. The second reached −485.1 ps of netlist slack and +13.7 ps on the estimate at the reduced size, with the read-and-correct stage at −37.1 ps. At the full size it missed the estimate by 33.5 ps, on the pool's path from the builder's replace request into the credit count of level 1, and its netlist slack fell to −9,418 ps, where the unchanged design gave +15.5 ps and −4,957.7 ps in the same run (``make synth UNIT=bf_mem`` and ``make synth UNIT=bf_mem SIZE=full``, on the changed and on the unchanged RTL). What is left in both is the tree's read strobe, which arrives with the read cycle and must reach the chip enable, write enable and address of every macro of its bank within that cycle. Registering it in bf_mem would add a cycle to every level. It can start from registers only if the tree computes each level's strobe and address a cycle early, in the level above, with a copy for each group of macros, and synthesis is kept from joining the copies. Neither the RTL nor the synthesis script marks registers to be kept yet.
-- The ACL stage meets 1.739 ns on the synthesis estimate by 2.7 ps with its 16 tuples (``make synth UNIT=bf_acl``, 563,361 cells, 32,547 registers), but its netlist slack with ideal clocks and unbuffered nets is −350.9 ps on 1,313 endpoints. The stage is built from groups of four tuples, and each group has its own kept copies of the write code, the reset sweep and the slot and read enable registers, so one register bit reaches at most the 16 macros of one tuple. The worst paths are the read enable of a tuple's banks into the row register of the macro model (−350.9 ps), the compare of a read row into ``half_c7`` (−308.7 ps), the group's best candidate (−227.7 ps), the tuple hashes (−223.6 ps) and the group's error counts from the decoded rows (−203.2 ps). The copies cost about 12,000 registers. The builder's read return and the scrubber's row select still take the rows of all 32 banks at the stage level.
-- The whole block meets 1.739 ns on the synthesis estimate at the reduced size by 48.4 ps (``make synth UNIT=bf_top``), with its worst path in the route engine's leaf-run merge (from ``event_key_q`` to ``merge_le_q`` of bf_build_tree). Its netlist slack with ideal clocks and unbuffered nets is −1,517.6 ps at 76,913 failing endpoints, from the ACL stage's ``init_done_q`` through the read enable of a tuple into the row register of its RAM wrapper.
-- The route engine meets 1.739 ns on the synthesis estimate by 96.6 ps as a whole (``make synth UNIT=bf_build_tree``), at 640,652 cells and 126,660 registers, with the walk's registered key and before the write queues registered their pushes. Its netlist slack with ideal clocks and unbuffered nets is −349.2 ps, in the three-way split from ``tri_cover_q[2]`` into ``tri_lift_q[17]``, which was −181.2 ps on the same run of the engine before the walk key change, for a reason not found. The worst path of the path cache is now −140.1 ps, from ``walk_key_q`` through the locate loop into ``walk_q``, with 86 failing endpoints there against 1,217 before. With the registered pushes, the write queues alone meet the estimate by 6.7 ps with a netlist slack of +142.8 ps (``make synth UNIT=bf_build_tree_wq``, 160,924 cells), one level by 28.3 ps (+176.8 ps, ``make synth UNIT=bf_build_tree_wq_level``), and the sibling shift after its split into three files by 2.4 ps (−145.7 ps, ``make synth UNIT=bf_build_tree_shift``, 141,005 cells). The other parts were last synthesized alone before these changes: the joins and root lowering by 1.6 ps (−188.2 ps), the separator removal by 14.1 ps (−43.8 ps), the path cache by 5.6 ps (−164.3 ps), the slot pass by 27.3 ps (+46.3 ps), the splits by 3.2 ps (−461.9 ps), the three-way split datapath by 2.8 ps (−306.9 ps), the join datapath by 2.9 ps (+94.3 ps) and the record of the nodes allocated in the open batch by 84.2 ps (+151.1 ps, at its default level 1). The whole engine with both changes has not been synthesized.
-- The whole block meets 1.739 ns on the synthesis estimate at the full size by 91.1 ps (``make synth UNIT=bf_top SIZE=full``), with 1,676,088 cells, 231,265 registers and 3,239 RAM macros as black boxes, in 4.82 GB and 398 s on two threads. That run was made on the RTL with the register copies of bf_nh, bf_tree, bf_mem and the host tables, before the grouped ACL stage and the route engine changes of the same landing were merged, and was not repeated after. No register bit reaches more than 32 macros, following nets through buffers and inverters (``fanout.txt``): 32 in bf_nh, 24 in bf_mem, 16 in the ACL stage, 8 in bf_csr, 2 in bf_build and 1 in the route engine. The netlist slack with ideal clocks and unbuffered nets is −5,362.0 ps, and at least 100,000 endpoints fail, the limit of the report. A net of 32 macro pins alone costs about 3.4 ns unbuffered on the driver that synthesis picks, so the netlist slack cannot reach zero with groups of 32, while the estimate, which buffers every net, meets the clock.
-- The worst netlist slack of each unit at the full size with ideal clocks and unbuffered nets (``make synth UNIT=bf_top SIZE=full``), with the cause where it was traced on the run before the last host change: bf_nh −5,362.0 ps, a next-hop write copy that drives the write pins of its 32 macros and the load of the row register on one net; bf_mem −5,218.1 ps, the route engine's write queue count through the builder's unregistered write valid into the write enable of every group of the root bank; the host tables −2,407.4 ps, ``init_done_q`` of table A, which selects the sweep address and enables of every group of both ways (a copy per group did not help); bf_csr −1,889.9 ps, the change queue (bf_fifo), from its half register's flag through the read decision into the address of its 16 macros; bf_tree −1,315.5 ps, the level's count and child select, whose address also loads a copy for every group of the next bank (78 at level 5); the ACL stage −724.8 ps, from ``valid_q[5]`` into the row register of a tuple's RAM wrapper. The causes in bf_csr_frame (−414.8 ps), the rest of bf_build (−352.1 ps), the route engine (−336.2 ps) and bf_tpc (−324.2 ps) were not traced.
-- Two groups of macros are still reached from registers through logic at the full size, because the registers lie in units that hand them on: the root bank of bf_mem (312 macros) takes its read strobe and address from bf_key's token registers through bf_tree, and the group RAM of bf_nh (148 macros) is addressed in cycle 25 by a select of the tree, host and ACL results. ``fanout.txt`` lists the widest gate net of each unit (148 in bf_nh, 182 in the ACL stage). At the reduced size every RAM of bf_nh and bf_mem is one group, so simulation checks the copies of several groups only in ``unit_host_full`` (host table A, 3 groups) and through the assertions of bf_tree_chk on the tree's copies.
-- The reduced-size layouts of bf_nh, bf_mem, bf_tree and bf_host were not run again after their register copies were added (``make pnr``), so their results in the README are those of the RTL before. bf_csr did not change.
-- The full-size synthesis of the whole block (``make synth UNIT=bf_top SIZE=full``) listed two arrays of over 4,096 register bits read by an index outside the route engine's write queues and path cache: the replay's record of the roots already logged (``root_seen_q`` of bf_build_replay, 8,192 bits) and the ACL replay's map of touched rows (``row_touched_q`` of bf_build_acl_rows, 5,120 bits). Both are now RAMs behind the RAM wrapper, and neither ``make synth UNIT=bf_build SIZE=full`` nor the whole block's full-size run (``make synth UNIT=bf_top SIZE=full``) lists them any more. The split's three working nodes ``tri_node_q`` of bf_build_tree_split (5,289 bits) are also read by a two-bit index, but they are written together in one cycle and are not a RAM candidate. The other arrays over 4,096 bits are the path cache (``c_node_q``, 10,578 bits, and its probe returns ``ret_word_q`` and ``raw_word_q``, 7,980 bits each), the six write queues (5,320 bits each), the sorter's keys (5,120 bits, moved between neighbouring cells), and bf_mem's held write codes (8,997 bits) and node words to bf_tree (8,064 bits), which are kept per level and read at fixed places. The scrubber takes one of those node words by a one-hot select of its bank.
-- The units other than bf_mem and bf_build were laid out with one port-clock latency for both corners, which makes their input hold at WC, output hold at BC and port-to-port paths pessimistic by the gap between the two corners' clock trees. The misses of bf_host at BC and of bf_tree at both corners fit that pattern, and neither unit was laid out again under the per-corner port timing of ``pnr/cts_repair.tcl``. That timing takes a port against the unit's own soonest and latest registers, not the neighbouring unit's, and takes the common-path credit between the reference register and the capturing register (1 ps in a test design).
-- The feed-through from bf_mem's word registers through bf_tree to the builder's probe returns is timed in bf_tree against the spread of bf_tree's own clock tree (``make pnr UNIT=bf_tree``), not against the tree that joins bf_mem and the builder in the block, which no layout has built. Its 10 % input budget rests on reading bf_mem's RTL, where the words leave from the read registers, while bf_mem's own layout times that output with 30 % of the cycle beyond it.
-- bf_mem passes on its second attempt (``make pnr UNIT=bf_mem``), with 177,551 cells and 45 RAM macros on its 460 um die. Setup slack is +145.2 ps at WC and +439.2 ps at BC, hold slack +14.9 ps at WC and +6.7 ps at BC, and recovery and removal from ``rst_n`` are met at both corners (removal +51.9 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The first attempt missed hold by 213.2 ps at WC and 130.2 ps at BC, on the builder's write words into ``write_code_q``, because the port clock had one latency for both corners, the soonest register arrival at BC and the latest at WC. At WC a port's data was thus launched by the BC tree (308.7 ps in this run) and captured by the WC tree (535.5 to 560.2 ps, 24.7 ps of skew), and the flow's hold repair stopped once its buffers reached a fifth of the instances. From the clock tree on, bf_mem and bf_build now time their ports from the clock pins of the soonest and latest registers at each corner (``pnr/cts_repair.tcl``) and repair hold without that limit, which took 23,427 hold buffers in bf_mem. The other units were laid out under the single latency, which makes their input hold checks at WC, their output hold checks at BC and their paths from port to port pessimistic by the gap between the two trees. The misses of bf_host at an output at BC and of bf_tree from port to port, equal at both corners, fit that pattern, but neither unit has been laid out again under the new port timing.
-- bf_build passes on its third layout (``make pnr UNIT=bf_build``), on its 680 um die with pins on M4 to M7, 4 RAM macros and 219,897 cells: setup +120.8 ps at WC and +417.7 ps at BC, hold +1.2 ps at WC and +11.2 ps at BC, recovery and removal met at both corners. Every net is routed, the router reports no violation and the routed netlist is proved equal. The first layout missed setup by 260.2 ps from the parser's ``head_q`` into the ACL installer's hash keys, which the copy of an ACL rule and of a host route beside their installers removed. The second missed setup by 59.9 ps at WC from the input ``acl_build_tuples`` into the ACL rule check ``rule_bad_q``, and recovery by 138.9 ps at WC on ``rst_n`` into ``u_replay.set_head_q`` through a chain of about 40 buffers. The third layout was made with every ACL record copied before it is decoded, a rule checked a cycle after it reads its tuple's descriptor, and each installer op keeping the shadow epoch it was accepted in, which is the RTL of the design now. Its hold margin at WC (+1.2 ps) is small.
-- The route engine is laid out only part by part, after one or two attempts each (``make pnr UNIT=bf_build_tree_<part>``), and its op sequencer with the leaf-run merge and the op queue (bf_build_tree_seq) and the multiplexers onto the path cache and the write queues in bf_build_tree.sv are not laid out, nor is bf_build_tree_seq a unit of ``make pnr`` or named in ``pnr/bf_layout.sdc``. bf_build_tree_fresh is laid out at its default level 1 only. The outputs of a part that feed another part's register keep the 30 % budget, because the inputs of the receiving parts were not traced, apart from the write queues' probe match, which the path registers without logic. Every part still takes all six levels of node words from the path cache (``path_units_node``, ``path_units_ret_word``), which the narrowing of those interfaces must remove.
-- bf_build_tree_path misses after two layouts (``make pnr UNIT=bf_build_tree_path``). The best is the first, on the design's RTL: setup misses by 209.3 ps and recovery by 113.0 ps at WC on a 660 um die with 252,005 cells. The setup miss runs from ``seq_path_key[1]``, an input with 30 % of the cycle beyond it (the engine picks the key from four registers, so the budget stands), through the walk's key compare into ``deepest_q[0]`` (1,386 ps of logic and wire), and the recovery miss from ``rst_n`` into ``raw_valid_q[4]`` through a chain of 51 buffers across the die. Every net is routed and the routed netlist is proved equal. The second layout was made on RTL that is not in the design: the walk registered its key and compared it in 16-bit chunks a cycle later, the flags took their reset from local copies of ``rst_n``, the data registers lost their reset, and each key had its own copy of the family. It met recovery and removal at both corners and no path from the key failed, but it missed setup by 230.0 ps at WC on 756 endpoints, from the family copies into the cache registers ``c_node_q`` and from the ports ``units_path_parent``, ``units_path_entry`` and ``alloc_valid``, each selecting among the six cache levels spread over a die set by the part's 40,311 ports. Its equivalence check was undecided, because the reset copies are equal registers, and it took 111 instead of 94 cycles a route, so it was not kept. Since then the walk registers its key at walk start and compares that register, which adds a cycle to every walk, and the probe's fields and the cache tags left the reset, so 67 registers of the path take ``rst_n`` instead of 159. The path has not been laid out again, so whether its setup and recovery misses are gone is not known.
-- bf_build_tree_split passes its second layout (``make pnr UNIT=bf_build_tree_split``, 380 um die, 178,339 cells), setup +135.0 ps at WC. The first missed setup by 80.7 ps on a path from the write queues' full flags through the split back to the queues, which the split now breaks by pushing only on a registered near-full flag.
-- bf_build_tree_wq misses setup by 224.0 ps at WC after its second layout (``make pnr UNIT=bf_build_tree_wq``, 620 um die, 142,537 cells after synthesis), from the level bits of ``units_wq_push`` into a level's entries ``word_q``, on 1,825 endpoints. The push select is decoded from an input that arrives with 30 % of the cycle gone and must reach every bit of the level's four entries, which lie over the whole die because each level's 5,850 ports are spread along its edge, and about 1,100 ps of the path are a chain of some 50 buffers. Hold, setup at BC, recovery and removal are met, every net is routed, the router reports no violation and the routed netlist is proved equal. The first layout, before the probe match, the returned word and the bank write were taken from registers of each level, missed by 316.4 ps after global routing. Each push now waits a cycle in landing registers before it reaches its entry and is counted in the full, near-full and empty flags, and a unit push lands from one register shared by every level. The queues have not been laid out again.
-- bf_build_tree_shift fails its second layout (``make pnr UNIT=bf_build_tree_shift``) on one router short, and has no equivalence result. It now has one kept copy of its level, family, join flag and rotation controls for each group of node bits, and its 32,969 pins one track apart on a 300 um die (139,950 cells after synthesis, 207,757 laid out). It meets WC setup through placement (+117.6 ps), the clock tree (+100.6 ps) and global routing (+168.1 ps), with no hold violation. The router leaves one short on M7 between ``path_units_node[849]`` and ``path_units_ret_word[4335]`` at the top edge, so extraction refuses the layout. Estimated from placement wire models, the routed netlist meets setup, hold, recovery and removal at WC and BC (worst hold +20.7 ps, BC). The equivalence check was stopped undecided at 12.1 GB. The first layout had missed setup by about 1.9 ns, most of it in the buffer tree of the single shift amount across a 570 um die.
-- The whole block has not been laid out, and bf_acl only with 4 of its 16 tuples (``make pnr UNIT=bf_acl``, ``TUPLES=4``, one tuple group with the stage's top). That layout passed on a 480 um die with 64 RAM macros and 234,245 cells, before the stage was built from groups. A layout with 8 tuples on a 680 um die (128 macros, 277,035 cells after synthesis) missed setup by 676.1 ps at WC after the repair that follows global routing, with 42,557 tracks of global-routing overflow between the macros, and was stopped before detailed routing after 76 minutes (5.8 GB). The grouped stage's layout settings give 12 um channels between macro columns on a 500 um die, taken from the macros' pin edge and the earlier run's warning, not from a congestion report of this floorplan. A layout of the grouped stage at ``TUPLES=4`` (162,134 cells after synthesis) was started and stopped at global placement, before the CI run on the same machine, so no layout of the grouped stage has a result. Its macro placement found arrangements with no wires too many between the macros, against the 1,289 warned in the 8-tuple run.
-
-- Line and branch coverage runs in ``make ci`` on the unit rows and the Verilator top-level rows of ``make test``. In the last run of ``.ci/run`` the whole RTL reached 97.5 % of lines (1,068 of 1,095) and 98.1 % of branches (1,877 of 1,914), and every file met 90 % but two, which ``dv/coverage/waivers.txt`` waives: bf_acl_pkg (9 of 20 lines, 1 of 6 branches), whose missed points are in ``port_label``, the default port modes of the key function and the CRC functions, for reasons not traced, and bf_mem_array (4 of 6 lines), whose missed lines are the simulation check of the write data of every row group, which runs only where a RAM has more than one row group, and none has at the reduced size. That run failed on bf_mem_array before its waiver was added, and the report passed on the same data after. All 106 cover bins were hit in 83 logs of that run.
-- Under coverage, in the last run of ``.ci/run``, the default card library took 808 s, the minimal one 989 s, ``unit_acl_capacity`` 1,716 s and ``unit_acl`` 1,372 s with their builds, against 34 s and 25 s of the same unit rows in the simulator. The unit testbenches of ``tb_build`` and ``tb_cuckoo`` keep loop unrolling off, because their inlined tasks unrolled into functions that the compiler could not build within 5 GB.
-- The host unit testbench places a route only where one of its two home rows has a free entry, and otherwise leaves it out without a message. The reference follows the rows as written, so no check is wrong, but a seed may place fewer routes than it drew.
-- The build unit testbench (``unit_build``) ties the builder's ACL inputs to 0 and counts any range write as an error, so it never sends a well-formed ACL record. Its rows for kinds 5 to 9 check only that such records with a wrong word count are rejected and skipped. How the builder applies ACL range, tuple, default and rule records, and the check at batch end for overlapping ranges, are exercised only by the top-level tests. Before its word counts were drawn apart from the record table, it failed at seed 2, where a default set of 2 words with action 0 is well formed.
-- The route engine's unit test alone (``unit_build_tree`` under ``dv/coverage/run.sh`` at -O0) now reaches 98.5 % of the line points (66 of 67) and 92.9 % of the branch points (78 of 84) of bf_build_tree_split, and every point of bf_build_tree_fresh. Its new cases split a root leaf whose new leaf is refused and then granted, split a leaf in two below a root with no key (a parent with no sibling to shift into), and refuse a three-way split the copy of its sibling after the first new node took the last free leaf. The point of the split still never hit there is the refused root split at height 5, which the reduced size cannot build because levels 1 and 2 hold 8 nodes. A case of ``unit_build_tree`` now holds the leaf bank's writes for 3,000 cycles so that the split and the three-way split wait on a write queue one entry from full (16 wait cycles of each on seed 1), and deliberate test bug 116, the near-full flag weakened to the full flag, is killed by it. The bank hold is a testbench condition, and whether bf_mem can hold the engine's writes that long was not checked. The write state of bf_build_tree_fresh, where a set waits because a probe lookup took the port in its modify cycle, is reached only by a case that drives a second instance of the record on its own. No case of the engine was seen to enter it.
-- Under coverage, ``unit_build`` alone reaches 7 of 8 lines and 20 of 22 branches of ``bf_build_host_log``. The missed line is the state machine's default, although its two-bit state names all four encodings. One missed branch is the wait in the next-row state for a log that shows empty while it still counts entries, which only the RAM form of ``bf_fifo`` (above 4,096 bits, the default size only) can show, and only a few cycles after a push, while the replay starts only after the batch has drained and been retired. The other is an issued sync that finds the installer not ready, which the installer, idle through the replay, never gives. Neither is reachable from ``bf_build``.
-- After a host log overflow the batch fails, and the writes that the log lost are only the overflowing one and at most the route held behind it, so only those rows differ before the restore. The sweep over the other rows is checked only by the build unit testbench's record of the rows synced at the bank ports.
-- A row that fails, or stops before its report, leaves no coverage data, and ``make coverage`` then fails.
-
-Weaknesses
-----------
-
-- ``.ci/run`` misses the requirements' aim of half an hour. Its last run on this machine took 78.0 minutes, against 67.0 minutes for the run of the previous landing, although the table tests moved to the one-card testbench. The unit rows now run under Verilator with coverage, where each is compiled on its own and ``unit_acl_capacity`` and ``unit_acl`` take 1,716 s and 1,372 s, and the chain of the default card library, its five-card testbench and ``top_commit_chassis_verilator`` takes about 45 minutes. The five-card rows still peak at up to 7.6 GB in the simulator, so two or three run at once. The rows of ``dv/regress.list`` run only in ``make regress``.
-- The covergroups and the stimulus classes are built under Verilator 5.052 only in the rows of ``dv/verilator.list``, whose eight top-level rows passed in one run of ``make ci`` with them in. No other top-level row has run under Verilator with them.
-- The corner bins of the kick bound and of the leaf-boundary delete are sampled in the code of ``host_kick_bound``, ``acl_kick_bound``, ``leaf_join`` and the route engine's unit test, not by a general watch of the ports, so another test that meets those cases does not count.
-- A change item of a random batch draws its new routes with the plain length profile, also from the host-route stimulus, whose own profile applies only to single routes. No test draws random batches from the host-route stimulus today.
-- Since the write queues, the split and the sibling shift took their register stages, the route engine builds slightly different trees from the same routes (154 instead of 152 leaves after the rate case of ``unit_build_tree``). Every result still matches the model, and the specification does not fix the tree's shape, but which change alters the engine's placement was not traced.
-- The walk compares a key register loaded at walk start and locates the deepest cached node a cycle later, so every walk takes one cycle more. ``top_update_rate`` rose from 98,565 to 105,557 cycles and ``top_update_rate_loaded`` from 107,973 to 118,826, both within the requirement's 150,000 (``make test``). The loaded case's preload now reaches height 2 in every tree after 960 routes instead of 880, and the two effects were not separated. A write from the queues also takes one cycle more, and the queues hold about 4,300 more register bits.
-- The probe's key, VRF, family and epoch registers of the path cache have no reset and start unknown, qualified by the probe's valid flag. ``make gls`` has not been run since, so the netlist has not shown that no unknown value reaches bf_mem from them.
-- Units are laid out alone, with budgets at their ports. A data port leaves 30 % of the cycle to the logic beyond it, and a port that the block joins straight to a register of another unit leaves 10 %. A path that crosses two units with logic at both ends can therefore take up to 70 % of the cycle in each, and only a layout of the whole block can show that it meets the clock. The registered ports are listed by hand in ``pnr/bf_layout.sdc``, for bf_key, bf_tree, bf_host, bf_nh, bf_tpc, bf_mem, bf_build and bf_acl, and every other port has the 30 % budget. For bf_tpc, bf_mem, bf_build and bf_acl the list holds only the inputs whose driver in the other unit was read in the RTL and found to be a register (the CSR fields, the key unit's tokens and match vectors, the builder's batch number, reason and retirement pulses, the frame unit's received frame and the epoch), and for bf_tree the node words and uncorrectable flags from bf_mem. The other ports of those units were not traced, so some of them may be registered in the block and are timed more tightly than they need to be.
-- The layout of bf_key times the range-overlap check from ``tpc_key_epoch`` as a data input with 30 % of the cycle beyond it. In the block that input is ``epoch_q ^ flip`` of the commit participant, so the path from the flip logic through the overlap compares into the builder's row register is only checked in part.
-- The ACL stage is large: 563,361 cells at the reduced size (``make synth UNIT=bf_acl``), about half of them in the 832 granule decoders of its 32 banks, which every lookup reads.
-- A sync in the ACL replay that meets a double-bit error leaves that row's shadow halves as they were, and the replay goes on. Only the error counters show it.
-- ACL adds and deletes go through the installer one at a time, and the parser waits for each. Adds follow each other every three or four frames in ``top_acl_capacity`` (``make test``), and route records wait behind them.
-- Each op of the host and ACL installers keeps the shadow epoch of its accept cycle. That the epoch never flips while an op is open rests on the builder taking no record before the replay ends, and on the bound checker's ``a_epoch_held`` in simulation. It is not proved.
-
-- An allocation sets its bit in the route engine's new-node RAM a few cycles after the pool answers, through a queue of eight. A probe that returned the node before then would take it as old and copy it once more. That cannot happen, because a node is reached by a probe only through a parent word written to its bank after the allocation, but it rests on that reasoning and on the engine checker, which compares every probe return's answer with its own record of the batch's allocations in every simulation. Retirement clears whole words of that RAM, which the fresh unit's checker guards by asserting that no set is pending or queued when a clear arrives.
-- Every simulation runs at the reduced table size. The full size is linted and read by the synthesis checker, and only the route engine's unit test, the capacity runs of the route engine, the host installer and the next-hop unit (``make capacity``) and the ACL capacity test (``unit_acl_capacity``) have been run at full size. Host table B has no capacity case.
-- ``make test`` runs nine top-level rows (``dv/verilator.list``) and every unit row under Verilator with coverage, and the other top-level rows only in the simulator.
-- A touched-log overflow (2,048 entries at the default size) fails the batch, so one batch cannot set more than about 2,000 next hops and groups.
-- The replay copies one touched entry at a time, two slots each, and copies an uncorrectable word as read without reporting it.
-- A new root of the touched log waits for a cycle without a root lookup before its seen word is written, in one of four registers. A fifth new root with no such cycle would fail its batch with reason 5, which the interface specification does not list for a log of one entry per root. That the route engine cannot produce it rests on reading the engine (it changes its root only between operations) and on the bound checker's ``a_set_room``, which no test has fired. It is not proved.
-- The touched ACL rows are written by a read and a write of the bank's word, which relies on touches coming at most once a frame from the slot. The bound checker asserts the spacing in simulation, and it is not proved. At the full size, where that RAM and the seen roots are macros, only synthesis reads them, and the replay's unit testbench (``unit_replay``) runs the behavioural array.
-- One VRF holding all 64K IPv6 routes needs a seventh level if every node falls to half fill.
-- A separator above the leaves is kept when the probe of its left side is still stale after one repeat, or when the leaf to its right holds no key. Neither happened in the 499 separator removals of ``unit_build_tree``. It is also kept when the longest result on its left side is longer than the one on its right, although neither has the key as a boundary, because the left side's nodes would take over the leaf's first interval with a result that need not cover it. This happens when the key is the first address of a deleted route and a longer container of that route, which a later operation of the same batch deletes, is stored left of it. Such a key goes only when a later delete of a route with that endpoint finds it in a leaf, or when a join brings it down into one. No directed test builds this case.
-- The child of a lowered root is still written once by the flush of its operation, which costs one write slot of its bank.
-- With COORD_ACK_WAIT at 0, its reset value, a card that never acknowledges a decision still keeps the coordinator deciding.
-- Coordinator recovery waits without end for a card in the mask that never reports, until software clears the card's bit in COORD_MASK. Software that takes out a card holding the COMMIT makes recovery abort a batch that card activated.
-- A card that voted YES on a batch, missed its decision and then learns from the finished record that the coordinator has moved past it discards the batch out of sync (interrupt 10), also when the batch was aborted, because the record names only the last finished batch. Software must then reload the card.
-- A card left out of every later mask keeps a batch that it built while it lagged until it is next in a mask or is reset, because only a frame that reaches it settles the batch.
-- The rule that a held batch earlier than the finished record is finished needs software to start batches in rising serial order, to write a batch only to the cards of its mask, and to reload a reset card under a batch number that the coordinator had not started before the card left reset. Nothing in the RTL checks any of them. The message model's down_reset run with the last rule broken ends with a card that aborts a batch another card activated.
-- The testbench's participant model arms a batch named by a refused COMMIT only when the test settles it, and takes that batch as prepared. A refused COMMIT whose rewritten batch fails is therefore checked by ``unit_tpc`` alone. ``top_refused_commit`` arms the rewritten batch well before its time, so the cycle of an arming after the time is not checked at the top level.
-- bf_tpc meets 1.739 ns on the synthesis estimate at the reduced size by 23.2 ps (``make synth UNIT=bf_tpc``, 21,241 cells), with its worst path from ``csr_tpc_link_timeout`` into the link's ``tx_frame``. Its netlist slack with ideal clocks and unbuffered nets is −178.5 ps at 27 failing endpoints, in the coordinator's ``timer_q`` increment, and no endpoint of the participant fails.
-- That a stale ABORT must be ignored rests on reasoning about a second recovery. ``lag_reset`` delivers stale ABORTs (its probe run), and with the ABORT held it finds no error (22,870,834 states, 290 s on two threads, ``make model``), because its one coordinator reset leaves no later recovery to which the card could report the older batch. The lag_reset runs take close to the five-minute limit on two threads of a loaded machine.
-- ``make pnr UNIT=bf_tpc`` synthesized the unit under the layout's port budgets, where the estimate met 1.739 ns by 11.3 ps and the netlist slack with ideal clocks was −197.0 ps, and the routed unit meets setup by 198.3 ps at WC.
-- An ABORT lost on every link followed by a coordinator reset lets the same batch number commit later. Cards never disagree, but software must not take an ABORT as final before COORD_STATUS shows the decision finished and COORD_UNACKED is clear.
-- The message model checks for stuck states instead of liveness and runs two participants and two batches. Only its down_reset configuration combines a coordinator reset with a participant reset, and only with the cuts listed in the Commit protocol document. Its recovery timeout asks again only a card with nothing in flight, which is the only card that a second request can wake, and its lag runs lose no frame, because the acknowledgement wait alone makes a live card lag.
-- The card agent takes the supervisor's own COMMIT from its first COMMIT frame or from PART_STATUS, not from the internal path, so it checks the supervisor's flip only against the activation time and fails a test whose lead leaves less than 16 cycles between the two. The k + 10 cycle of a commit armed from the finished record is checked only where the card holds the batch when the frame arrives, and a held batch is taken as prepared.
-- The fabric model's link cut lets a frame that is already entering the card finish, and loses every other frame in flight on the link.
-- The guaranteed delete batch of the reduced build is 4 route deletes, not one sorter chunk of 64, because a chunk can need 256 copies at level 5 and the reduced level 5 would then keep half of its 512 nodes in reserve and leave 256 leaves for trees such as those of ``top_update_rate_loaded``, which hold about 2,000 routes after its timed batch. The default size keeps the full guarantee.
-- The bound of four copies a level for each route delete rests on reading the route engine (two boundary paths, one rebalanced sibling for each removed endpoint, joins that allocate nothing) and on a random search. ``unit_build_tree_reserve`` (seed 1, 24 trees or pairs of trees) builds trees of both families and heights 1 to 3 at the reduced size and cuts them down with 8,295 batches of 1 to 4 route deletes. No batch allocated more than four nodes a level for each delete or more than the level had in use, and none asked for a node before a replaced node of its level was logged. The worst was 3 a delete at level 5 on seed 1, and 4 in one single-delete batch each on seeds 2 and 3. Levels 1 and 2 are not reached at the reduced size, level 3 holds at most two nodes of these trees, the full size was not searched, and the batches of 24 deletes that thin large trees first are not held to the bound. ``unit_mem`` checks the reserve rule at the bound in the pool alone, and ``top_pool_exhaust`` (seed 1) commits the guaranteed batch of 4 deletes under distinct level-4 nodes of a line card whose level 4 has only its reserve of 16 free. There no batch of 64 deletes was refused, so its fallback to guaranteed batches did not run.
-
-- The testbench's participant model settles a held batch from the finished record only when a PREPARE or STATUS request arrives. A batch written after its record, as in ``top_lagging_recovery``, is settled in the model by the test once PART_STATUS shows the decision.
-- Dropped receive frames are counted only by the simulation checker, not in a register.
-- The route engine's write queues drain from the leaves up, so the root of a changed path reaches its bank a frame or more after its leaf, and a walk that probes right after an operation meets a stale path and repeats its probe more often. With the testbench of ``unit_build_tree`` before this order was added (seed 1), the sorted rate went from 90 to 95 cycles a route and the rate one route at a time from 94 to 95.
-- The leaf-run merge saves work only where a chunk puts several endpoints into one leaf. The 1,024 random routes of ``top_update_rate`` are spread over 16 trees, so a chunk of 64 seldom does, and there the engine's handling of every endpoint event costs about as much as the merge saves.
-- Routes are sorted only within a chunk of 64, and a next-hop or group record between routes ends the chunk and waits until the sorter is empty, so batches that interleave the two gain little from sorting.
-- The update sorter's ordering is proved only to a bound (``make formal``), 24 cycles in the default build and 20 in the minimal build, with chunks of two routes. That covers one whole chunk and the start of the next. Keys vary in four bits and VRFs in one, and that each event carries its route's record unaltered is checked in simulation only. Longer bounds and the record check did not finish within 5 minutes.
-- The FIFO wrapper's RAM structure is proved only to 16 cycles (``make formal``). Runs of PDR and of k-induction on it did not end within 5 minutes. The structure in flops is proved without a bound.
-- The node pool is proved at one level of 8 nodes, with the memory unit's use of it as assumptions (``make formal``). The proof assumes that a replaced node was handed out in an older batch, while a join and a root lowering also replace a node of the open batch, which leaves through the replaced log on a commit and through the new log on an abort. That case is checked by the pool's checker in simulation only, and the proof's helper assertions would have to let a node be in both sets of the batch to cover it.
-- A lookup is flagged uncorrectable when any host row it reads holds a double-bit error, even a row that cannot hold its route.
-- The host and ACL scrubbers read one row in a frame, and only in frames whose slot the installer leaves free on that way. An idle pass over host table A takes 10,240 frames (163,840 cycles) at the default size and one over the ACL rows 5,120 frames, so SCRUB_PASSES rises far less often than the node scrubber alone finishes its passes.
-- Each host installer takes one route at a time: two frames for a route whose buckets have room, and up to about 95 frames at the search bound. The next route's reads do not overlap the previous route's write.
-- A host route that the parser holds when its batch fails is still taken by the installer during the discard, and the restore waits for it, which at the search bound adds up to about 95 frames. The route is undone by the replay.
-- The installer's search is a random walk with one victim per bucket read, not a breadth-first search, and a bucket whose four entries are all on the path ends the search as a bound failure.
-- The replay copies each logged host row with one read and one write, and a row written several times in a batch is logged and copied that many times. The host log holds 2,048 rows a table at the default size (256 reduced), and an overflow fails the batch with reason 5.
-- The top-level tests that preload tables by hierarchical reference place host routes without moves, and such a load fails when both buckets of a route are full.
-- The five-card top-level rows peak at 2 GB to 3 GB in some runs and at 6 GB to 8.4 GB in others with the same seed, and the memory is taken by the simulator's code builder, not by the testbench. The simulator runs a second thread that builds faster code for the running simulation. In a run of the whole suite sampled every 5 s, the five-card rows gained 65.9 GB of resident memory in the 645 samples in which that thread ran, against 1.2 GB in the 551 samples in which it was idle. ``top_churn`` swung between 4.7 GB and 7.0 GB for six minutes while the thread ran and fell to 1.7 GB when it stopped, and ``top_acl_churn`` reached 7.6 GB, against at most 2.6 GB while the thread was idle. With the builder thread turned off the builds run on the simulation thread, and ``top_duplicate_commit`` held 3.2 GB after 76 s, still at the start of its first batch, which the default run reached in 10 s at 1.7 GB. A default run of ``top_duplicate_commit`` peaked at 3,137 MB and held 2,014 MB through its end-of-test checks and reports, so the late rise seen before follows the builder's timing, which changes with the machine's load. The simulator's self-check and cache options changed neither. The cause inside the builder, and any simulator setting that bounds it, are not found. ``dv/tests.figures`` keeps the largest peak measured for each row.
+- ``.ci/run`` misses the requirements' aim of half an hour. Its last run on this machine took 78.0 minutes, with the longest rows ``unit_acl_capacity`` (1,716 s), ``unit_acl`` (1,372 s), ``top_commit_chassis_verilator`` (1,068 s), ``card_library_minimal`` (989 s) and ``unit_build_tree_tall_height`` (930 s), all under Verilator with coverage, and the chain of the default card library (808 s), its five-card testbench and ``top_commit_chassis_verilator`` took about 45 minutes. The unit rows are each compiled on their own under coverage (``unit_acl_capacity`` and ``unit_acl`` run in 34 s and 25 s in the simulator), and the five-card rows peak at up to 7.6 GB in the simulator, so only two or three of them run at once.
+- The unit testbenches ``tb_build`` and ``tb_cuckoo`` keep loop unrolling off under Verilator, because their inlined tasks unrolled into functions that the compiler could not build within 5 GB.
+- The five-card top-level rows peak at 2 GB to 3 GB in some runs and at 6 GB to 8.4 GB in others with the same seed, and the memory is taken by the simulator's code builder, a second thread that builds faster code for the running simulation, not by the testbench. In a run of the whole suite sampled every 5 s, the five-card rows gained 65.9 GB of resident memory in the 645 samples in which that thread ran against 1.2 GB in the 551 in which it was idle (``top_acl_churn`` reached 7.6 GB, against at most 2.6 GB while the thread was idle), and with the thread turned off ``top_duplicate_commit`` held 3.2 GB after 76 s, still in its first batch, which the default run reached in 10 s at 1.7 GB. The cause inside the builder and any simulator setting that bounds it are not found, so ``dv/tests.figures`` keeps the largest peak measured for each row.
 - Each simulation takes a second core while its code builder runs, but ``dv/run_tests.sh`` counts one core a row, so the machine is oversubscribed when rows run side by side.
-- ``dv/tests.figures`` does not hold a figure for every row, because the rows were measured on the shared machine one at a time as its memory ledger allowed. The runner counts a row without a figure as the largest row of the file, so such rows run with fewer others beside them than they need. ``unit_acl_capacity`` has no figure under coverage, because its first run under coverage was stopped while it was building.
-- The table tests run on the one-card testbench, where the supervisor decides alone and no frame crosses the fabric, so their fabric loss settings do nothing there. ``leaf_join``, ``nested_routes``, ``equal_neighbours``, ``adjacent_batch``, ``churn``, ``host_churn``, ``acl_churn``, ``mixed_churn``, ``pool_exhaust``, ``steady_churn`` and the ``sorted_*`` tests now exercise the supervisor's tables only, and that the table path does not depend on the card's role was not checked. Of the converted rows, ``top_nested_routes``, ``top_adjacent_batch``, ``top_churn`` and ``top_pool_exhaust`` also passed seed 2, and the others ran on seed 1 only.
-- The parts of those tests that need several cards keep shorter five-card rows: ``top_churn_lossy`` (three cards, 3 batches, 5 % loss), ``top_nested_routes_abort`` (a malformed record on line card 1 alone, so the supervisor aborts a batch it prepared) and ``top_mixed_churn_chassis`` (the lost vote and the line card reset). ``host_churn`` and ``acl_churn`` kept no five-card row, so a line card's commit under frame loss is left to ``top_churn_lossy`` and the ``+fabric_loss`` rows.
-- ``top_churn_lossy`` checks that at least one frame was dropped and one duplicated, over only about 50 frames, so by estimate (not measured) about one seed in seven will fail that check with no fault in the design. Five batches would make that rare.
-- ``pool_exhaust`` and ``sorted_pool`` now run a pool out on the supervisor, which checks its own NACK in COORD_VOTES. A line card's NACK frame with reason 1 for an exhausted pool, and the abort on every card, are checked only by ``top_nack_pool``, where the pool runs out inside one growing batch rather than at the reserve, and at no chosen level.
-- ``top_mixed_churn_lossy`` (``make regress``) runs every round of the one-card and the chassis rows on five cards, and has not been run since its task was changed. ``top_nested_routes_abort`` ran before its result floor was set to 30,000 (it checked 80,623 results) and not after.
-- ``make regress`` has not been run as a whole, so the rows of ``dv/regress.list`` and the full lengths have not run together, nor the five-card rows on seeds 2 and 3. ``top_steady_churn`` was measured at its full length of 40 batches on one card with the runner at ``TEST_LENGTH=full`` (400 s, 1,425 MB), and ``top_long_churn`` was measured at its full length before the CI lengths were added and not since.
+- ``dv/tests.figures`` holds no figure for ``top_churn_lossy``, ``top_mixed_churn_chassis`` and ``top_nested_routes_abort``, because the rows were measured on the shared machine one at a time as its memory ledger allowed. The runner counts a row without a figure as the largest row of the file, so these rows run with fewer others beside them than they need.
+- A row that fails, or stops before its report, leaves no coverage data, and ``make coverage`` then fails.
