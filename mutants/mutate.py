@@ -48,6 +48,40 @@ def apply(text, name):
     return new_code + sep + comment
 
 
+def stale_rows(table):
+    """Rows whose line no longer holds their text, or whose operator gives other text."""
+    problems = []
+    rows = open(table).read().split("\n")[1:]
+    for row in rows:
+        if not row.strip():
+            continue
+        fields = row.split("\t")
+        if len(fields) != 7:
+            problems.append(f"row {fields[0]}: {len(fields)} fields instead of 7")
+            continue
+        number, path, line, name, old, new, _ = fields
+        try:
+            lines = open(path).read().split("\n")
+        except OSError:
+            problems.append(f"row {number}: no file {path}")
+            continue
+        if not line.isdigit() or not 1 <= int(line) <= len(lines):
+            problems.append(f"row {number}: {path} has no line {line}")
+            continue
+        text = lines[int(line) - 1]
+        if text.strip() != old.strip():
+            problems.append(f"row {number}: {path}:{line} no longer holds the row's text")
+            continue
+        try:
+            changed = apply(text, name)
+        except (KeyError, SystemExit):
+            problems.append(f"row {number}: operator {name} does not apply to {path}:{line}")
+            continue
+        if changed.strip() != new.strip():
+            problems.append(f"row {number}: operator {name} on {path}:{line} does not give the row's new text")
+    return problems
+
+
 if __name__ == "__main__":
     command = sys.argv[1]
     if command == "candidates":
@@ -55,13 +89,15 @@ if __name__ == "__main__":
     elif command == "apply":
         path, line, name, old = sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[5]
         lines = open(path).read().split("\n")
-        # the drawn line may have moved; it is gone only if its text is no longer unique in the file
         if line > len(lines) or lines[line - 1].strip() != old.strip():
-            places = [i + 1 for i, text in enumerate(lines) if text.strip() == old.strip()]
-            if len(places) != 1:
-                raise SystemExit(f"{path}:{line} the drawn line is gone")
-            line = places[0]
+            raise SystemExit(f"{path}:{line} no longer holds the row's text")
         lines[line - 1] = apply(lines[line - 1], name)
         open(path, "w").write("\n".join(lines))
+    elif command == "check":
+        problems = stale_rows(sys.argv[2])
+        for problem in problems:
+            print(problem)
+        if problems:
+            raise SystemExit(f"{sys.argv[2]}: {len(problems)} rows do not match the RTL")
     else:
-        raise SystemExit("usage: mutate.py candidates TEXT | apply FILE LINE OPERATOR OLD")
+        raise SystemExit("usage: mutate.py candidates TEXT | apply FILE LINE OPERATOR OLD | check TABLE")

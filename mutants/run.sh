@@ -2,11 +2,22 @@
 # applies each deliberate test bug of the table to a copy and runs its test
 # a row counts as killed only when its test fails; a build error or a time-out is no kill
 set -u
-table="$1"
+table=$(realpath "$1")
 out="$2"
 mkdir -p "$out"
 root=$(pwd)
 export root out
+
+# every row must name the committed line that holds its text and gives its new text, so that a
+# moved line stops the run here instead of being taken as gone
+clean="$out/clean"
+rm -rf "$clean"
+mkdir -p "$clean"
+git archive HEAD rtl | tar -x -C "$clean"
+if ! (cd "$clean" && python3 "$root/mutants/mutate.py" check "$table"); then
+  echo "mutants: the table is stale"
+  exit 1
+fi
 
 run_row() {
   local id file line op old new test unit copy row
@@ -21,7 +32,7 @@ run_row() {
   mkdir -p "$copy"
   (cd "$root" && git archive HEAD rtl dv tools doc) | tar -x -C "$copy"
   if ! (cd "$copy" && python3 "$root/mutants/mutate.py" apply "$file" "$line" "$op" "$old"); then
-    echo "GONE $id: the drawn line is gone, so the row must leave the table"
+    echo "NOAPPLY $id: the fault does not apply to the committed line"
     return
   fi
   row=$(grep -E "^$test\s" "$root/dv/tests.list")
