@@ -5,6 +5,12 @@ export PLACE_DENSITY = 0.60
 export DIE_AREA = 0 0 460 460
 export CORE_AREA = 2 2 458 458
 
+# With 2 um halos the banks' macros were packed against the die edges, and global routing left
+# 9,578 tracks of overflow between them and the pins, most at the right edge. A 6 um side halo
+# gives 12 um channels beside the macros' pin edges and a 4 um top and bottom halo gives 8 um
+# passages between stacked macros, in the room that the 460 um die has to spare.
+export MACRO_PLACE_HALO = 6 4
+
 # Hold is repaired to 10 ps, because the routed wires move a few picoseconds at BC from what the
 # repair saw.
 export HOLD_SLACK_MARGIN = 10
