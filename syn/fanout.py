@@ -6,7 +6,9 @@ usage: fanout.py NETLIST MACRO_DIR FAILING [LIMIT]
 A register bit reaches a macro where its output net, or a net that buffers and inverters
 drive from it, ends on an input pin of that macro other than its clock. Other logic ends the
 walk, so the net of a gate that reaches the most macros is listed apart, under the unit of
-those macros. The macro list is the set of module names in MACRO_DIR. The unit is the
+those macros. The macro list is the set of module names in MACRO_DIR, and every other cell
+must be a cell of the platform's library, so a unit without RAM macros is told from a netlist
+that was not understood. The unit is the
 first instance name along the path that begins with u_, else the top. FAILING lists the
 endpoints of negative netlist slack, which give each unit's worst slack and the start of
 that path.
@@ -18,6 +20,7 @@ import sys
 CLOCK_PINS = {"clk", "CLK"}
 OUTPUT_PINS = {"Y", "Q", "QN", "CON", "SN", "H", "L", "rd_out"}
 FOLLOWED = re.compile(r"^(INV|BUF|HB)\w*_ASAP7_")
+LIBRARY_CELL = re.compile(r"^\w+_ASAP7_\w+$")
 REGISTER = re.compile(r"^(DFF|SDF|ASYNC_DFF)\w*")
 
 header = re.compile(r"^\s*(\S+)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($")
@@ -141,6 +144,8 @@ def main():
                 if stripped == ");":
                     kind, name, outputs, inputs = current
                     cells += 1
+                    if kind not in macro_kinds and not LIBRARY_CELL.match(kind):
+                        fail(f"{netlist}:{number}: cell {kind} is neither a macro nor a library cell")
                     if kind in macro_kinds:
                         macros += 1
                         for net in set(inputs) - clocks:
@@ -169,8 +174,6 @@ def main():
         fail("netlist ends inside a cell")
     if cells == 0:
         fail("no cell found")
-    if macros == 0:
-        fail("no macro found")
     if registers == 0:
         fail("no register found")
 
@@ -226,6 +229,8 @@ def main():
         if isinstance(entry[3], int):
             entry[3] = "net " + net_names[entry[3]].lstrip("\\")
 
+    if macros == 0:
+        print("no RAM macro in the netlist")
     print(f"macros reached through buffers and inverters, of {macros}, limit {limit} a register bit")
     print(f"{'unit':24} {'register':>8}  {'register bit':60} {'gate':>6}  gate or port")
     for unit in sorted(units, key=lambda u: (-units[u][0], u)):
