@@ -49,6 +49,7 @@ def main():
     if not os.path.isfile(failing):
         fail(f"no list of failing endpoints {failing}")
     slacks = {}
+    least = None
     endpoint = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+), from (\S+)$")
     with open(failing) as handle:
         for number, line in enumerate(handle, 1):
@@ -59,6 +60,7 @@ def main():
                 fail(f"{failing}:{number}: line not understood: {line.strip()[:80]}")
             unit = unit_of(found.group(1))
             slack = float(found.group(2))
+            least = slack if least is None else max(least, slack)
             if unit not in slacks or slack < slacks[unit][0]:
                 slacks[unit] = (slack, found.group(3), found.group(1))
     if not os.path.isfile(netlist) or os.path.getsize(netlist) == 0:
@@ -244,7 +246,11 @@ def main():
     for unit in sorted(slacks, key=lambda u: slacks[u][0]):
         slack, start, end = slacks[unit]
         print(f"{unit:24} {slack:10.1f}  {start} -> {end}")
-    print("units not listed have no endpoint of negative netlist slack")
+    if least is None:
+        print("no endpoint has negative netlist slack")
+    else:
+        # synthesis stops the list at its own limit, worst first, so a unit may fail above it
+        print(f"units not listed have no endpoint in the list, whose least negative slack is {least:.1f} ps")
 
 
 if __name__ == "__main__":
