@@ -22,6 +22,7 @@ OUTPUT_PINS = {"Y", "Q", "QN", "CON", "SN", "H", "L", "rd_out"}
 FOLLOWED = re.compile(r"^(INV|BUF|HB)\w*_ASAP7_")
 LIBRARY_CELL = re.compile(r"^\w+_ASAP7_\w+$")
 REGISTER = re.compile(r"^(DFF|SDF|ASYNC_DFF)\w*")
+CONSTANT = re.compile(r"^TIE(HI|LO)\w*_ASAP7_")
 
 header = re.compile(r"^\s*(\S+)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($")
 pin = re.compile(r"^\s*\.(\w+)\((.*)\),?$")
@@ -152,6 +153,9 @@ def main():
                         macros += 1
                         for net in set(inputs) - clocks:
                             macro_loads.setdefault(net, []).append(name)
+                    elif CONSTANT.match(kind):
+                        # tie cells hold unused pins, and a constant net is never timed
+                        pass
                     elif FOLLOWED.match(kind):
                         for net in inputs:
                             followers.setdefault(net, []).extend(outputs)
