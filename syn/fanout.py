@@ -6,7 +6,9 @@ usage: fanout.py NETLIST MACRO_DIR FAILING [LIMIT]
 A register bit reaches a macro where its output net, or a net that buffers and inverters
 drive from it, ends on an input pin of that macro other than its clock. Other logic ends the
 walk, so the net of a gate that reaches the most macros is listed apart, under the unit of
-those macros. The macro list is the set of module names in MACRO_DIR. The unit is the
+those macros. The macro list is the set of module names in MACRO_DIR, and every other cell
+must be a cell of the platform's library, so a unit without RAM macros is told from a netlist
+that was not understood. The unit is the
 first instance name along the path that begins with u_, else the top. FAILING lists the
 endpoints of negative netlist slack, which give each unit's worst slack and the start of
 that path.
@@ -18,7 +20,9 @@ import sys
 CLOCK_PINS = {"clk", "CLK"}
 OUTPUT_PINS = {"Y", "Q", "QN", "CON", "SN", "H", "L", "rd_out"}
 FOLLOWED = re.compile(r"^(INV|BUF|HB)\w*_ASAP7_")
+LIBRARY_CELL = re.compile(r"^\w+_ASAP7_\w+$")
 REGISTER = re.compile(r"^(DFF|SDF|ASYNC_DFF)\w*")
+CONSTANT = re.compile(r"^TIE(HI|LO)\w*_ASAP7_")
 
 header = re.compile(r"^\s*(\S+)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($")
 pin = re.compile(r"^\s*\.(\w+)\((.*)\),?$")
@@ -46,6 +50,7 @@ def main():
     if not os.path.isfile(failing):
         fail(f"no list of failing endpoints {failing}")
     slacks = {}
+    least = None
     endpoint = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+), from (\S+)$")
     with open(failing) as handle:
         for number, line in enumerate(handle, 1):
@@ -56,6 +61,7 @@ def main():
                 fail(f"{failing}:{number}: line not understood: {line.strip()[:80]}")
             unit = unit_of(found.group(1))
             slack = float(found.group(2))
+            least = slack if least is None else max(least, slack)
             if unit not in slacks or slack < slacks[unit][0]:
                 slacks[unit] = (slack, found.group(3), found.group(1))
     if not os.path.isfile(netlist) or os.path.getsize(netlist) == 0:
@@ -141,10 +147,15 @@ def main():
                 if stripped == ");":
                     kind, name, outputs, inputs = current
                     cells += 1
+                    if kind not in macro_kinds and not LIBRARY_CELL.match(kind):
+                        fail(f"{netlist}:{number}: cell {kind} is neither a macro nor a library cell")
                     if kind in macro_kinds:
                         macros += 1
                         for net in set(inputs) - clocks:
                             macro_loads.setdefault(net, []).append(name)
+                    elif CONSTANT.match(kind):
+                        # tie cells hold unused pins, and a constant net is never timed
+                        pass
                     elif FOLLOWED.match(kind):
                         for net in inputs:
                             followers.setdefault(net, []).extend(outputs)
@@ -169,8 +180,6 @@ def main():
         fail("netlist ends inside a cell")
     if cells == 0:
         fail("no cell found")
-    if macros == 0:
-        fail("no macro found")
     if registers == 0:
         fail("no register found")
 
@@ -226,6 +235,8 @@ def main():
         if isinstance(entry[3], int):
             entry[3] = "net " + net_names[entry[3]].lstrip("\\")
 
+    if macros == 0:
+        print("no RAM macro in the netlist")
     print(f"macros reached through buffers and inverters, of {macros}, limit {limit} a register bit")
     print(f"{'unit':24} {'register':>8}  {'register bit':60} {'gate':>6}  gate or port")
     for unit in sorted(units, key=lambda u: (-units[u][0], u)):
@@ -239,7 +250,11 @@ def main():
     for unit in sorted(slacks, key=lambda u: slacks[u][0]):
         slack, start, end = slacks[unit]
         print(f"{unit:24} {slack:10.1f}  {start} -> {end}")
-    print("units not listed have no endpoint of negative netlist slack")
+    if least is None:
+        print("no endpoint has negative netlist slack")
+    else:
+        # synthesis stops the list at its own limit, worst first, so a unit may fail above it
+        print(f"units not listed have no endpoint in the list, whose least negative slack is {least:.1f} ps")
 
 
 if __name__ == "__main__":
