@@ -13,26 +13,32 @@ Timing
 
 - bf_mem meets 1.739 ns on the synthesis estimate by 1.8 ps at the reduced size (``make synth UNIT=bf_mem``) and by 15.5 ps at the full size (``make synth UNIT=bf_mem SIZE=full``), but its netlist slack with ideal clocks and unbuffered nets is −1,773.5 ps reduced and −4,958 ps full on the read strobe and scrubber enable into the enables of every macro of a bank, and −75 ps (reduced) on the syndrome of the read-and-correct stage. The tree's read strobe arrives with the read cycle and must reach the chip enable, write enable and address of every macro of its bank within that cycle, and registering it in bf_mem would add a cycle to every level. It can start from registers only if bf_tree computes each level's strobe and address a cycle early, in the level above, with a copy for each group of macros that synthesis is kept from joining, and neither the RTL nor the synthesis script marks such copies yet.
 - The ACL stage meets 1.739 ns on the synthesis estimate by 2.7 ps (``make synth UNIT=bf_acl``, 563,361 cells, 32,547 registers), but its netlist slack is −350.9 ps on 1,313 endpoints: the read enable of a tuple's banks into the row register of the macro model (−350.9 ps), the compare of a read row into ``half_c7`` (−308.7 ps), the group's best candidate (−227.7 ps), the tuple hashes (−223.6 ps) and the group's error counts from the decoded rows (−203.2 ps). Each group of four tuples has its own kept copies of the write code, the reset sweep and the slot and read enable registers (about 12,000 registers in all), so one register bit reaches at most the 16 macros of one tuple, but the builder's read return and the scrubber's row select still take the rows of all 32 banks at the stage level.
-- The whole block meets 1.739 ns on the synthesis estimate at the reduced size by 48.4 ps (``make synth UNIT=bf_top``), with its worst path in the route engine's leaf-run merge (``event_key_q`` to ``merge_le_q`` of bf_build_tree). Its netlist slack is −1,517.6 ps at 76,913 failing endpoints, from the ACL stage's ``init_done_q`` through the read enable of a tuple into the row register of its RAM wrapper.
-- The route engine meets 1.739 ns on the synthesis estimate by 96.6 ps (``make synth UNIT=bf_build_tree``, 640,652 cells, 126,660 registers) in a run made with the walk's registered key and before the write queues registered their pushes, and the whole engine has not been synthesized since. Its netlist slack is −349.2 ps in the three-way split (``tri_cover_q[2]`` to ``tri_lift_q[17]``), which was −181.2 ps before the walk key change for a reason not found, and −140.1 ps in the path cache (``walk_key_q`` through the locate loop into ``walk_q``, 86 failing endpoints).
+- The whole block meets 1.739 ns on the synthesis estimate at the reduced size by 74.5 ps (``make synth UNIT=bf_top``), with 1,645,715 cells, 243,312 registers and 330 RAM macros, and its worst estimate path from the ACL group's ``epoch_q`` into a tuple's ``half_c7``. Its netlist slack with ideal clocks and unbuffered nets is −684.8 ps at 24,543 failing endpoints, from the sibling shift's direction ``right_q`` into the three-way split's merged node.
+- The route engine meets 1.739 ns on the synthesis estimate by 99.9 ps as a whole (``make synth UNIT=bf_build_tree``), at 660,469 cells and 136,132 registers. Its netlist slack with ideal clocks and unbuffered nets is −506.9 ps on 2,380 endpoints, in the three-way split's lift from ``tri_cover_q`` into ``tri_lift_q``: the 17 masked results go through five levels of the longest-result compare, 31 cells in series with no net over 17 loads. The slot pass is at −363.2 ps and the path cache at −258.9 ps.
 - Alone, the write queues with their registered pushes meet the synthesis estimate by 6.7 ps with a netlist slack of +142.8 ps (``make synth UNIT=bf_build_tree_wq``), one level by 28.3 ps (+176.8 ps), and the sibling shift, split into three files, by 2.4 ps (−145.7 ps). The other parts were last synthesized before those changes: joins and root lowering 1.6 ps (−188.2 ps), separator removal 14.1 ps (−43.8 ps), path cache 5.6 ps (−164.3 ps), slot pass 27.3 ps (+46.3 ps), splits 3.2 ps (−461.9 ps), three-way split datapath 2.8 ps (−306.9 ps), join datapath 2.9 ps (+94.3 ps) and the record of the nodes allocated in the open batch 84.2 ps (+151.1 ps, at its default level 1).
-- The whole block meets 1.739 ns on the synthesis estimate at the full size by 91.1 ps (``make synth UNIT=bf_top SIZE=full``, 1,676,088 cells, 231,265 registers, 3,239 RAM macros as black boxes, 4.82 GB and 398 s on two threads), on the RTL with the register copies of bf_nh, bf_tree, bf_mem and the host tables but before the grouped ACL stage and the route engine changes, and was not run again. Its netlist slack is −5,362.0 ps with at least 100,000 failing endpoints (the report's limit), because a net of 32 macro pins alone costs about 3.4 ns unbuffered on the driver that synthesis picks, while the estimate, which buffers every net, meets the clock. No register bit reaches more than 32 macros through buffers and inverters (``fanout.txt``): 32 in bf_nh, 24 in bf_mem, 16 in the ACL stage, 8 in bf_csr, 2 in bf_build and 1 in the route engine.
-- The worst netlist slack of each unit at the full size (``make synth UNIT=bf_top SIZE=full``, causes traced on the run before the last host change) is −5,362.0 ps in bf_nh (a next-hop write copy that drives the write pins of its 32 macros and the load of the row register on one net), −5,218.1 ps in bf_mem (the route engine's write queue count through the builder's unregistered write valid into the write enable of every group of the root bank), −2,407.4 ps in the host tables (``init_done_q`` of table A, which selects the sweep address and enables of every group of both ways, where a copy per group did not help), −1,889.9 ps in bf_csr (the change queue's half register flag through the read decision into the address of its 16 macros), −1,315.5 ps in bf_tree (the level's count and child select, whose address also loads a copy for every group of the next bank, 78 at level 5) and −724.8 ps in the ACL stage (``valid_q[5]`` into the row register of a tuple's RAM wrapper). The causes in bf_csr_frame (−414.8 ps), the rest of bf_build (−352.1 ps), the route engine (−336.2 ps) and bf_tpc (−324.2 ps) were not traced.
-- Two groups of macros are still reached from registers through logic at the full size, because the registers lie in units that hand them on. The root bank of bf_mem (312 macros) takes its read strobe and address from bf_key's token registers through bf_tree, and the group RAM of bf_nh (148 macros) is addressed in cycle 25 by a select of the tree, host and ACL results (``fanout.txt`` gives the widest gate net of each unit, 148 in bf_nh and 182 in the ACL stage).
+- The whole block meets 1.739 ns on the synthesis estimate at the full size by 71.7 ps (``make synth UNIT=bf_top SIZE=full``), with 1,758,935 cells, 252,863 registers and 3,239 RAM macros, in 6.07 GB and 328 s on four threads. No register bit reaches more than 32 macros through buffers and inverters (``fanout.txt``): 32 in bf_nh, 24 in bf_mem, 8 in the ACL stage and in bf_csr, 2 in bf_build and 1 in the route engine. The netlist slack with ideal clocks and unbuffered nets is −5,775.7 ps, and at least 100,000 endpoints fail, the limit of the report, which lists them down to −88.4 ps.
+- The worst netlist slack of each unit at the full size, with ideal clocks and unbuffered nets (``make synth UNIT=bf_top SIZE=full``): bf_mem −5,775.7 ps, bf_nh −5,353.6 ps, the host tables −2,420.5 ps, bf_tree −1,279.5 ps, bf_csr −1,264.0 ps, the ACL stage −822.2 ps, bf_build −453.4 ps, the route engine −377.6 ps and bf_tpc −307.9 ps. bf_csr_frame has no endpoint below −88.4 ps.
+- In the RAM form of bf_fifo the read or write decision is made from ``out_count_q`` and ``in_flight_q`` in the cycle of the access and selects the RAM address between the two pointers, so one select reaches every address pin of the FIFO's macros. At the full size this is the worst netlist path of the block, −5,775.7 ps into the 24 macros of level 5's returned-node FIFO in bf_mem, and −1,264.0 ps into the 16 macros of bf_csr's change queue. The same decision into the FIFO's own pointers and counts gives −331 ps to −505 ps in the node logs of bf_mem, the host logs and the replay log (``make synth UNIT=bf_top SIZE=full`` and ``make synth UNIT=bf_top``).
+- The write valid of a bank in bf_mem reaches the chip and write enables of every group of that bank unregistered, from the replay's state through ``replay_busy`` in bf_build (−4,849.5 ps, 222 loads on that select) and from the route engine's write queue count (−4,823.7 ps), at the full size (``make synth UNIT=bf_top SIZE=full``). The scrubber's ready terms are decoded once per bank and reach every group in the same way (−3,437.1 ps from ``scrub_q``, −1,251.3 ps from ``scrub_bank_q``). The tree's read copy per group is kept, but the gate that joins it with the slot and scrubber terms drives the group's 32 macros unbuffered (−4,347.1 ps on 2,335 endpoints).
+- bf_nh at the full size (``make synth UNIT=bf_top SIZE=full``): a write copy drives the write pins of its 32 macros and the load of the read-row register on one net (−5,353.6 ps). ``replay_busy`` selects the builder's next-hop access between the replay and the parser, and the chosen write data and strobes reach the group RAM's 148 macros, 37 to a column, because that RAM has no group copies (−3,166.9 ps on 1,464 endpoints). The member select of an ECMP lookup (final add, 64:1 select and address mux, 21 cells) ends on an address gate of 32 macros (−3,028.5 ps).
+- Single register bits on the write data of 24 to 32 macro pins make up most failing endpoints at the full size: bf_mem's write code copies (−892.6 ps on 72,576 endpoints), bf_nh's write data copies (−1,725.6 ps) and the push and half registers of level 5's returned-node FIFO (−1,948.0 ps and −917.3 ps) (``make synth UNIT=bf_top SIZE=full``). Each is within the bound of 32 macros, and the estimate buffers them.
+- Other netlist paths below −300 ps at the full size (``make synth UNIT=bf_top SIZE=full``): host table A's group copy of ``init_done_q`` through the sweep address select onto 30 macro pins (−2,420.5 ps); bf_tree's count and child select into the next bank's group address copies, 20 cells and 79 loads (−1,279.5 ps), and a control bit of the level on the 81 loads of the payload select (−388.7 ps); the ACL group's slot enable through the address select of a way's 8 macros and its row register (−822.2 ps); the host installer B's kick position into its row register, 22 cells (−453.4 ps); bf_key's token valid into the root bank's read address (−450.6 ps); the shift direction into the join's merged node, 29 cells (−377.6 ps); table B's read-row select and SECDED decode in one cycle (−365.9 ps); the host's ``epoch_c2_q``, merged by synthesis with the ACL's equal register, into the ACL hash input of all 16 tuples (−334.5 ps); the ACL group's epoch through the descriptor and compare into ``half_c7`` (−314.0 ps); bf_tpc's received frame into ``tx_seq_q`` (−307.9 ps).
+- At the reduced size (``make synth UNIT=bf_top``) the paths below −300 ps lie in the route engine, bf_tpc and bf_build: the shift direction into the three-way split's merged node (−684.8 ps, 30 cells) and its level into the path cache's level enables (−555.9 ps, 153 loads), the rotate's index arithmetic (−471.6 ps), the split's longest-result tree (−321.2 ps); the participant's decode of a delivered frame into its batch registers (−555.0 ps), the link's ``tx_seq_q`` select (−425.5 ps), the coordinator's ``timer_q`` increment (−397.7 ps); the parser's ``records_q`` increment (−427.8 ps), its header decode into the builder state (−416.8 ps), ``cycles_q`` (−313.2 ps), the sorter's direction into every key cell (−308.3 ps), and the pool's retire pulse into the engine's record of fresh nodes (−350.7 ps). bf_csr_frame is at −133.9 ps.
+- Two groups of macros are still reached from registers through logic at the full size, because the registers lie in units that hand them on. The root bank of bf_mem (312 macros) takes its read strobe and address from bf_key's token registers through bf_tree, and the group RAM of bf_nh (148 macros) is addressed in cycle 25 by a select of the tree, host and ACL results. ``fanout.txt`` lists the widest gate net of each unit at the full size (``make synth UNIT=bf_top SIZE=full``): 148 macros in bf_nh (the group RAM), 32 in bf_mem, 30 in the host tables, 16 in bf_csr and 8 in the ACL stage. The ACL figure of 182 given before was a tie cell on unused write data bits, which the report now leaves out.
 - bf_tpc meets 1.739 ns on the synthesis estimate at the reduced size by 23.2 ps (``make synth UNIT=bf_tpc``, 21,241 cells), with its worst path from ``csr_tpc_link_timeout`` into the link's ``tx_frame``, and its netlist slack is −178.5 ps at 27 failing endpoints in the coordinator's ``timer_q`` increment. Under the layout's port budgets (``make pnr UNIT=bf_tpc``) the estimate met the clock by 11.3 ps with a netlist slack of −197.0 ps, and the routed unit meets setup by 198.3 ps at WC.
 - Register arrays of over 4,096 bits remain in the full-size netlist (``make synth UNIT=bf_top SIZE=full``): the split's three working nodes ``tri_node_q`` (5,289 bits, read by a two-bit index but written together in one cycle), the path cache ``c_node_q`` (10,578 bits) and its probe returns ``ret_word_q`` and ``raw_word_q`` (7,980 bits each), the six write queues (5,320 bits each), the sorter's keys (5,120 bits, moved between neighbouring cells), and bf_mem's held write codes (8,997 bits) and node words to bf_tree (8,064 bits), which are kept per level and read at fixed places. The scrubber takes one of those node words by a one-hot select of its bank.
 
 Layout
 ------
 
-- The whole block has not been laid out, and the ACL stage only with 4 of its 16 tuples (``make pnr UNIT=bf_acl``, ``TUPLES=4``), which passed on a 480 um die with 64 RAM macros and 234,245 cells before the stage was built from tuple groups. A layout with 8 tuples on a 680 um die (128 macros, 277,035 cells after synthesis) missed setup by 676.1 ps at WC after the repair that follows global routing, with 42,557 tracks of global-routing overflow between the macros, and was stopped before detailed routing after 76 minutes (5.8 GB). The grouped stage has no layout result, because its run at ``TUPLES=4`` (162,134 cells after synthesis) was stopped at global placement, and its 12 um channels between macro columns on a 500 um die are taken from the macros' pin edge and that warning, not from a congestion report of its floorplan.
+- The whole block has not been laid out, and bf_acl only with 4 of its 16 tuples (``make pnr UNIT=bf_acl``, ``TUPLES=4``, one tuple group with the stage's top). That layout passes on its 500 um die with 6 um side halos, 64 RAM macros and 225,318 cells: setup +101.3 ps at WC and +630.5 ps at BC, hold +41.1 ps at WC and +13.4 ps at BC, recovery and removal met at both corners (removal +98.9 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The macro placer found arrangements with no wires too many between the macros, and global routing ended with 1,893 tracks of overflow, against 42,557 in the stopped 8-tuple run on a 680 um die with 2 um halos (128 macros, 277,035 cells after synthesis, setup missed by 676.1 ps at WC after the repair that follows global routing). The full stage of four groups has not been laid out, so the stage-level logic that grows with the group count (the bank choice of the scrubber and of the builder's read return, the error count over every bank and the second cycle of the reduction) is timed at a quarter of its size.
 - The route engine is laid out only part by part (``make pnr UNIT=bf_build_tree_<part>``). Its op sequencer with the leaf-run merge and the op queue (bf_build_tree_seq) and the multiplexers of bf_build_tree.sv onto the path cache and the write queues are not laid out, nor named in ``make pnr`` or ``pnr/bf_layout.sdc``, and bf_build_tree_fresh is laid out at its default level 1 only. Every part still takes all six levels of node words from the path cache (``path_units_node``, ``path_units_ret_word``), which narrower interfaces must remove.
 - bf_build_tree_path misses setup by 209.3 ps and recovery by 113.0 ps at WC (``make pnr UNIT=bf_build_tree_path``, 660 um die, 252,005 cells). The setup path runs from ``seq_path_key[1]``, an input with 30 % of the cycle beyond it, through the walk's key compare into ``deepest_q[0]`` (1,386 ps of logic and wire), and the recovery path from ``rst_n`` into ``raw_valid_q[4]`` through a chain of 51 buffers across the die. Since that layout the walk registers its key at walk start and compares that register, and 67 registers of the path take ``rst_n`` instead of 159, but the part has not been laid out again.
 - bf_build_tree_wq misses setup by 224.0 ps at WC on 1,825 endpoints (``make pnr UNIT=bf_build_tree_wq``, 620 um die, 142,537 cells after synthesis), from the level bits of ``units_wq_push`` into a level's entries ``word_q``. The push select arrives with 30 % of the cycle gone and must reach every bit of the level's four entries, which lie over the whole die because each level's 5,850 ports are spread along its edge, and about 1,100 ps of the path is a chain of some 50 buffers. Each push now waits a cycle in landing registers before it reaches its entry, and the queues have not been laid out again.
 - bf_build_tree_shift fails its layout on one router short on M7 between ``path_units_node[849]`` and ``path_units_ret_word[4335]`` at the top edge, so extraction refuses the layout and it has no equivalence result (``make pnr UNIT=bf_build_tree_shift``, 300 um die, 32,969 pins one track apart, 139,950 cells after synthesis, 207,757 laid out). It meets WC setup through placement (+117.6 ps), the clock tree (+100.6 ps) and global routing (+168.1 ps) with no hold violation, and by the placement wire models the routed netlist meets setup, hold, recovery and removal at both corners (worst hold +20.7 ps, BC). The equivalence check was stopped undecided at 12.1 GB.
-- The reduced-size layouts of bf_nh, bf_mem, bf_tree and bf_host were made before their register copies were added and were not run again (``make pnr``), so their results in the README are those of the earlier RTL. bf_mem passed on a 460 um die with 177,551 cells and 45 RAM macros, setup +145.2 ps at WC and +439.2 ps at BC, hold +14.9 ps at WC and +6.7 ps at BC and removal +51.9 ps at BC, with 23,427 hold buffers.
+- bf_mem passes on the design's RTL with its register copies and RAM wrapper (``make pnr UNIT=bf_mem``), with 181,376 cells and 45 RAM macros on its 460 um die. Setup slack is +117.0 ps at WC and +515.2 ps at BC, hold slack +27.5 ps at WC and +9.2 ps at BC, and recovery and removal from ``rst_n`` are met at both corners (removal +169.1 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. With the 2 um macro halos of the earlier layouts the macro placer put bank macros against the die edges, and global routing stopped with 9,578 tracks of overflow, most of it between those macros and the pins at the right edge. The macros now have 6 um side and 4 um top and bottom halos, which left 1,238 tracks of overflow after global routing, all of it within tracks that detailed routing could still use. An earlier layout, before the port clock followed each corner's clock tree, missed hold by 213.2 ps at WC on the builder's write words into ``write_code_q``, which did not recur once its ports were timed against each corner's own clock tree (``pnr/cts_repair.tcl``).
 - bf_build passes its layout (``make pnr UNIT=bf_build``, 680 um die, pins on M4 to M7, 4 RAM macros, 219,897 cells) with setup +120.8 ps at WC and +417.7 ps at BC and hold +11.2 ps at BC, but its hold margin at WC is only +1.2 ps.
-- bf_key, bf_nh, bf_csr, bf_csr_frame, bf_sort and bf_tpc are laid out with one port-clock latency for both corners, which makes their input hold checks at WC, their output hold checks at BC and their paths from port to port pessimistic by the gap between the two corners' clock trees. The per-corner port timing of the other units (``pnr/cts_repair.tcl``) takes a port against the unit's own soonest and latest registers, not the neighbouring unit's, and takes the common-path credit between the reference register and the capturing register (1 ps in a test design).
+- bf_key, bf_nh, bf_csr, bf_csr_frame, bf_sort, bf_tpc and the route engine's merge part are laid out with one port-clock latency for both corners, which makes their input hold at WC, output hold at BC and port-to-port paths pessimistic by the gap between the two corners' clock trees. The other units time their ports against each corner's soonest and latest registers after the clock tree (``pnr/cts_repair.tcl``). That timing takes a port against the unit's own registers, not the neighbouring unit's, and takes the common-path credit between the reference register and the capturing register (1 ps in a test design).
 - Units are laid out alone with budgets at their ports, so a path that crosses two units with logic at both ends can take up to 70 % of the cycle in each, and only a layout of the whole block can show that it meets the clock. The registered ports of bf_tpc, bf_mem, bf_build and bf_acl in ``pnr/bf_layout.sdc`` are only the inputs whose driver in the other unit was read in the RTL and found to be a register (the CSR fields, the key unit's tokens and match vectors, the builder's batch number, reason and retirement pulses, the frame unit's received frame and the epoch), and for bf_tree the node words and uncorrectable flags from bf_mem. The other ports, and the outputs of a route engine part that feed another part's register, keep the 30 % budget because they were not traced, so some of them are timed more tightly than they need to be.
 - The feed-through from bf_mem's word registers through bf_tree to the builder's probe returns is timed in bf_tree against the spread of bf_tree's own clock tree (``make pnr UNIT=bf_tree``), not against the tree that joins bf_mem and the builder in the block, which no layout has built. Its 10 % input budget rests on reading bf_mem's RTL, where the words leave from the read registers, while bf_mem's own layout times that output with 30 % of the cycle beyond it.
 - The layout of bf_key times the range-overlap check from ``tpc_key_epoch`` as a data input with 30 % of the cycle beyond it. In the block that input is ``epoch_q ^ flip`` of the commit participant, so the path from the flip logic through the overlap compares into the builder's row register is only checked in part.
@@ -91,13 +97,14 @@ Proofs and models
 - An allocation sets its bit in the route engine's new-node RAM a few cycles after the pool answers, through a queue of eight, and a probe that returned the node before then would take it as old and copy it once more. That this cannot happen, because a node is reached by a probe only through a parent word written to its bank after the allocation, rests on that reasoning and on the engine checker, which compares every probe return with its own record of the batch's allocations in every simulation. Retirement clears whole words of that RAM, and the fresh unit's checker asserts that no set is pending or queued when a clear arrives.
 - That a stale ABORT must be ignored rests on reasoning about a second recovery. ``lag_reset`` delivers stale ABORTs (its probe run), and with the ABORT held it finds no error (22,870,834 states, 290 s on two threads, ``make model``), because its one coordinator reset leaves no later recovery to which the card could report the older batch. The lag_reset runs take close to the five-minute limit on two threads of a loaded machine.
 - The message model checks for stuck states instead of liveness and runs two participants and two batches, and only its down_reset configuration combines a coordinator reset with a participant reset, with the cuts listed in the Commit protocol document. Its recovery timeout asks again only a card with nothing in flight, which is the only card that a second request can wake, and its lag runs lose no frame, because the acknowledgement wait alone makes a live card lag.
+- ``make model`` needs rumur, which neither ``.ci/run`` nor the README installs (Debian's package ``rumur``), and with ``MODEL_THREADS`` unset each model takes as many threads as the machine has.
 
 Testbenches
 -----------
 
 - Every simulation runs at the reduced table size except the full-size route engine rows (``unit_build_tree_tall``, ``unit_build_tree_tall_height``), the capacity runs of the route engine, the host installer and the next-hop unit (``make capacity``) and the ACL capacity test (``unit_acl_capacity``). The full size is otherwise only linted and read by the synthesis checker, and host table B has no capacity case.
 - At the reduced size every RAM of bf_nh and bf_mem is one group of macros, so simulation checks the register copies of several groups only in ``unit_host_full`` (host table A, 3 groups) and through the assertions of bf_tree_chk on the tree's copies.
-- The probe's key, VRF, family and epoch registers of the path cache have no reset and start unknown, qualified by the probe's valid flag. ``make gls`` has not been run since, so no netlist run shows that no unknown value reaches bf_mem from them.
+- The probe's key, VRF, family and epoch registers of the path cache have no reset and start unknown, qualified by the probe's valid flag. ``make gls`` passes on the netlist of the current RTL (8,000 results, 0 errors). Its test loads the tables through the backdoor, so the route engine never probes and the path cache's unreset probe fields are not exercised. The same netlist in ``top_churn`` with two batches (34 adds and 6 deletes through the engine, 44,364 results, 0 errors, every control output known) was run by hand, not by a make target. No check looks at the RAM pins, so that no unknown value reaches bf_mem from those fields is still not shown.
 - Only the unit rows and the nine rows of ``dv/verilator.list`` (the model self-test and eight top-level tests) run under Verilator with coverage and with the covergroups and stimulus classes built by Verilator 5.052. The other top-level rows run only in the simulator.
 - The table tests (``leaf_join``, ``nested_routes``, ``equal_neighbours``, ``adjacent_batch``, ``churn``, ``host_churn``, ``acl_churn``, ``mixed_churn``, ``pool_exhaust``, ``steady_churn`` and the ``sorted_*`` tests) run on the one-card testbench, where the supervisor decides alone and no frame crosses the fabric, so they exercise the supervisor's tables only and their fabric loss settings do nothing. That the table path does not depend on the card's role was not checked, and of these rows ``top_nested_routes``, ``top_adjacent_batch``, ``top_churn`` and ``top_pool_exhaust`` also passed seed 2 and the others ran on seed 1 only.
 - The parts of those tests that need several cards keep shorter five-card rows: ``top_churn_lossy`` (three cards, 3 batches, 5 % loss), ``top_nested_routes_abort`` (a malformed record on line card 1 alone, so the supervisor aborts a batch it prepared) and ``top_mixed_churn_chassis`` (the lost vote and the line card reset). ``host_churn`` and ``acl_churn`` kept no five-card row, so a line card's commit under frame loss is left to ``top_churn_lossy`` and the ``+fabric_loss`` rows.
@@ -128,6 +135,8 @@ Deliberate test bugs that survive
 ---------------------------------
 
 Two survivors are neither killed nor proved equivalent (59 and 70), which the requirements allow to be waived, because both change only what the specification leaves free (the installer's victim order and the route engine's cycles a route), so no test on stated behaviour can kill them. Rows 109 to 115 were written by hand for the ACL record copy and the installers' held epoch, which no drawn row reaches, and each was killed on a copy by the test in its row before it was added.
+
+``make mutants`` fails on a row whose line no longer holds its text, or whose operator does not give its new text, and names the row. Rows 5, 8, 9, 11, 13, 15, 22, 26, 31 to 35, 38, 41, 42, 88, 89 and 100 to 103 were moved to the lines their text had moved to, with the same fault, and run again on a table of those rows: 26, 33 and 100 to 103 survive as before and the others are killed. The proofs of mutants 48 and 100 to 103 could not read the RTL after the node bank array was split out until their file lists named the array and its package, and they pass again. The equivalence configs list their files by hand and no CI row runs them.
 
 - mutant ``26``: proved equivalent with SymbiYosys (``mutants/equiv/26.sby``). Its ``guarantee`` task proves of bf_build, with bf_sort, bf_build_replay, bf_build_host and bf_build_acl cut to free outputs, that the discard never falls while the parser is in a record body, and its ``equivalence`` task proves the clean and the changed parser equal in a miter under that assumption, because the drop flag is read only at a record's last word together with the discard. Without the assumption the miter finds a difference at ``batch_closed``.
 - mutant ``27``: proved equivalent by eqy (``mutants/equiv/27.eqy``), because the widened part-select is truncated to the root index width.
