@@ -78,6 +78,20 @@ module bf_build_tree
   node_t path_units_ret_word [LEVELS];
   logic [LEVELS-1:0] seq_units_ret_fresh;
   logic [LEVELS-1:0] path_seq_ret_take;
+  logic shift_path_level_load;
+  logic [LEVEL_W-1:0] shift_path_level;
+  wide_node_t path_shift_node;
+  logic [PTR_W-1:0] path_shift_addr;
+  logic [SPAN_W-1:0] path_shift_lo;
+  logic [SPAN_W-1:0] path_shift_hi;
+  logic [LEVEL_W-1:0] path_shift_parent_level;
+  wide_node_t path_shift_parent;
+  logic [SLOT_IDX_W-1:0] path_shift_parent_idx;
+  logic [SPAN_W-1:0] path_shift_parent_lo;
+  logic [SPAN_W-1:0] path_shift_parent_hi;
+  logic path_shift_ret_valid;
+  logic [PTR_W-1:0] path_shift_ret_addr;
+  node_t path_shift_ret_word;
   logic [LEVELS-1:0] path_seq_alloc;
   logic [LEVELS-1:0] path_seq_replace;
   logic [LEVELS-1:0][PTR_W-1:0] path_seq_replace_index;
@@ -267,6 +281,20 @@ module bf_build_tree
     .path_units_ret_word(path_units_ret_word),
     .seq_path_ret_fresh(seq_units_ret_fresh),
     .path_seq_ret_take(path_seq_ret_take),
+    .shift_path_level_load(shift_path_level_load),
+    .shift_path_level(shift_path_level),
+    .path_shift_node(path_shift_node),
+    .path_shift_addr(path_shift_addr),
+    .path_shift_lo(path_shift_lo),
+    .path_shift_hi(path_shift_hi),
+    .path_shift_parent_level(path_shift_parent_level),
+    .path_shift_parent(path_shift_parent),
+    .path_shift_parent_idx(path_shift_parent_idx),
+    .path_shift_parent_lo(path_shift_parent_lo),
+    .path_shift_parent_hi(path_shift_parent_hi),
+    .path_shift_ret_valid(path_shift_ret_valid),
+    .path_shift_ret_addr(path_shift_ret_addr),
+    .path_shift_ret_word(path_shift_ret_word),
     .path_seq_alloc(path_seq_alloc),
     .path_seq_replace(path_seq_replace),
     .path_seq_replace_index(path_seq_replace_index),
@@ -412,10 +440,21 @@ module bf_build_tree
     .shift_path_drain(shift_path_drain),
     .shift_path_probe_key(shift_path_probe_key),
     .path_shift_probe_done(path_shift_probe_done),
-    .path_units_ret_valid(path_units_ret_valid),
-    .path_units_ret_addr(path_units_ret_addr),
-    .path_units_ret_word(path_units_ret_word),
     .seq_units_ret_fresh(seq_units_ret_fresh),
+    .shift_path_level_load(shift_path_level_load),
+    .shift_path_level(shift_path_level),
+    .path_shift_node(path_shift_node),
+    .path_shift_addr(path_shift_addr),
+    .path_shift_lo(path_shift_lo),
+    .path_shift_hi(path_shift_hi),
+    .path_shift_parent_level(path_shift_parent_level),
+    .path_shift_parent(path_shift_parent),
+    .path_shift_parent_idx(path_shift_parent_idx),
+    .path_shift_parent_lo(path_shift_parent_lo),
+    .path_shift_parent_hi(path_shift_parent_hi),
+    .path_shift_ret_valid(path_shift_ret_valid),
+    .path_shift_ret_addr(path_shift_ret_addr),
+    .path_shift_ret_word(path_shift_ret_word),
     .shift_seq_alloc(shift_seq_alloc),
     .shift_seq_replace(shift_seq_replace),
     .shift_seq_replace_index(shift_seq_replace_index),
@@ -423,11 +462,6 @@ module bf_build_tree
     .alloc_valid(alloc_valid),
     .alloc_ok(alloc_ok),
     .alloc_index(alloc_index),
-    .path_units_node(path_units_node),
-    .path_units_addr(path_units_addr),
-    .path_units_lo(path_units_lo),
-    .path_units_hi(path_units_hi),
-    .path_units_idx(path_units_idx),
     .shift_path_entry(shift_path_entry),
     .shift_path_parent(shift_path_parent),
     .shift_wq_push(shift_wq_push),

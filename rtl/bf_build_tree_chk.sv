@@ -42,7 +42,9 @@ module bf_build_tree_chk
   input logic sep_done,
   input logic sep_awaited,
   input logic cow_done,
-  input logic cow_awaited
+  input logic cow_awaited,
+  input logic shift_levels_agree,
+  input logic shift_level_matches
 );
 
 `ifndef SYNTHESIS
@@ -79,6 +81,11 @@ module bf_build_tree_chk
   a_join_done_awaited: assert property (@(posedge clk) disable iff (!rst_n) join_done |-> join_awaited);
   a_sep_done_awaited: assert property (@(posedge clk) disable iff (!rst_n) sep_done |-> sep_awaited);
   a_cow_done_awaited: assert property (@(posedge clk) disable iff (!rst_n) cow_done |-> cow_awaited);
+
+  // The path cache's level copies for the shift agree, and hold the shift's level, while the shift
+  // runs. The random start state of the unit tests parts them until their first load.
+  a_shift_levels_agree: assert property (@(posedge clk) disable iff (!rst_n) shift_levels_agree);
+  a_shift_level_matches: assert property (@(posedge clk) disable iff (!rst_n) shift_level_matches);
 
   // Nodes allocated in the open batch, kept apart from the engine's own record. Pool nodes are
   // written only when allocated in this batch and replaced only when allocated before it, and a
@@ -164,5 +171,8 @@ bind bf_build_tree bf_build_tree_chk u_chk (
   .sep_done(sep_seq_done),
   .sep_awaited(u_seq.state_q == u_seq.ST_SEPARATOR),
   .cow_done(path_seq_cow_done),
-  .cow_awaited(u_seq.state_q == u_seq.ST_COW)
+  .cow_awaited(u_seq.state_q == u_seq.ST_COW),
+  .shift_levels_agree((u_shift.state_q == u_shift.H_IDLE)
+    || (u_path.shift_level_q === {(bf_build_tree_pkg::WIDE_KEYS + bf_build_tree_pkg::WIDE_SLOTS){u_path.shift_level_q[0]}})),
+  .shift_level_matches((u_shift.state_q == u_shift.H_IDLE) || (u_path.shift_level_q[0] === u_shift.level_q))
 );

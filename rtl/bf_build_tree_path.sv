@@ -57,6 +57,22 @@ module bf_build_tree_path
   output logic [LEVELS-1:0] path_seq_ret_take,
   input  logic [LEVELS-1:0] seq_path_ret_fresh,
 
+  // the shifted level, its parent and its sibling's return, a cycle behind the cache
+  input  logic shift_path_level_load,
+  input  logic [LEVEL_W-1:0] shift_path_level,
+  output wide_node_t path_shift_node,
+  output logic [PTR_W-1:0] path_shift_addr,
+  output logic [SPAN_W-1:0] path_shift_lo,
+  output logic [SPAN_W-1:0] path_shift_hi,
+  output logic [LEVEL_W-1:0] path_shift_parent_level,
+  output wide_node_t path_shift_parent,
+  output logic [SLOT_IDX_W-1:0] path_shift_parent_idx,
+  output logic [SPAN_W-1:0] path_shift_parent_lo,
+  output logic [SPAN_W-1:0] path_shift_parent_hi,
+  output logic path_shift_ret_valid,
+  output logic [PTR_W-1:0] path_shift_ret_addr,
+  output node_t path_shift_ret_word,
+
   // pool requests of the copy on write
   output logic [LEVELS-1:0] path_seq_alloc,
   output logic [LEVELS-1:0] path_seq_replace,
@@ -536,6 +552,82 @@ module bf_build_tree_path
   assign path_units_ret_valid = ret_valid_q;
   assign path_units_ret_addr = ret_addr_q;
   assign path_units_ret_word = ret_word_q;
+
+  // Views for the shift. Every key place and every slot selects its level with its own copy, so
+  // that each copy drives a few dozen bits, and the keep stops synthesis from joining the copies.
+  // The return word is cut into as many parts as there are places.
+  localparam int PLACES = WIDE_KEYS + WIDE_SLOTS;
+  localparam int RET_PART = ($bits(node_t) + PLACES - 1) / PLACES;
+
+  (* keep *) logic [PLACES-1:0][LEVEL_W-1:0] shift_level_q;
+  wide_node_t shift_node_q;
+  wide_node_t shift_parent_q;
+  logic [PTR_W-1:0] shift_addr_q;
+  logic [SPAN_W-1:0] shift_lo_q;
+  logic [SPAN_W-1:0] shift_hi_q;
+  logic [LEVEL_W-1:0] shift_parent_level_q;
+  logic [SLOT_IDX_W-1:0] shift_parent_idx_q;
+  logic [SPAN_W-1:0] shift_parent_lo_q;
+  logic [SPAN_W-1:0] shift_parent_hi_q;
+  logic shift_ret_valid_q;
+  logic [PTR_W-1:0] shift_ret_addr_q;
+  node_t shift_ret_q;
+
+  wide_node_t shift_node;
+  wide_node_t shift_parent;
+  node_t shift_ret;
+  always_comb begin
+    logic [LEVEL_W-1:0] level;
+    logic [LEVEL_W-1:0] up;
+    level = shift_level_q[0];
+    up = parent_level(level, height);
+    shift_node = c_node_q[level_index(level)];
+    shift_parent = c_node_q[level_index(up)];
+    for (int i = 0; i < WIDE_KEYS; i++) begin
+      level = shift_level_q[i];
+      up = parent_level(level, height);
+      shift_node.key[i] = c_node_q[level_index(level)].key[i];
+      shift_parent.key[i] = c_node_q[level_index(up)].key[i];
+    end
+    for (int i = 0; i < WIDE_SLOTS; i++) begin
+      level = shift_level_q[WIDE_KEYS+i];
+      up = parent_level(level, height);
+      shift_node.child[i] = c_node_q[level_index(level)].child[i];
+      shift_node.result[i] = c_node_q[level_index(level)].result[i];
+      shift_parent.child[i] = c_node_q[level_index(up)].child[i];
+      shift_parent.result[i] = c_node_q[level_index(up)].result[i];
+    end
+    for (int b = 0; b < $bits(node_t); b++) shift_ret[b] = ret_word_q[level_index(shift_level_q[b/RET_PART])][b];
+  end
+
+  always_ff @(posedge clk) begin
+    if (shift_path_level_load) shift_level_q <= {PLACES{shift_path_level}};
+    shift_node_q <= shift_node;
+    shift_parent_q <= shift_parent;
+    shift_addr_q <= c_addr_q[level_index(shift_level_q[0])];
+    shift_lo_q <= c_lo_q[level_index(shift_level_q[0])];
+    shift_hi_q <= c_hi_q[level_index(shift_level_q[0])];
+    shift_parent_level_q <= parent_level(shift_level_q[0], height);
+    shift_parent_idx_q <= c_idx_q[level_index(parent_level(shift_level_q[0], height))];
+    shift_parent_lo_q <= c_lo_q[level_index(parent_level(shift_level_q[0], height))];
+    shift_parent_hi_q <= c_hi_q[level_index(parent_level(shift_level_q[0], height))];
+    shift_ret_valid_q <= ret_valid_q[level_index(shift_level_q[0])];
+    shift_ret_addr_q <= ret_addr_q[level_index(shift_level_q[0])];
+    shift_ret_q <= shift_ret;
+  end
+
+  assign path_shift_node = shift_node_q;
+  assign path_shift_addr = shift_addr_q;
+  assign path_shift_lo = shift_lo_q;
+  assign path_shift_hi = shift_hi_q;
+  assign path_shift_parent_level = shift_parent_level_q;
+  assign path_shift_parent = shift_parent_q;
+  assign path_shift_parent_idx = shift_parent_idx_q;
+  assign path_shift_parent_lo = shift_parent_lo_q;
+  assign path_shift_parent_hi = shift_parent_hi_q;
+  assign path_shift_ret_valid = shift_ret_valid_q;
+  assign path_shift_ret_addr = shift_ret_addr_q;
+  assign path_shift_ret_word = shift_ret_q;
 
   // copy-on-write sequencer
   always_ff @(posedge clk or negedge rst_n) begin

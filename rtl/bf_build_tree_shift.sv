@@ -39,10 +39,23 @@ module bf_build_tree_shift
   output logic shift_path_drain,
   output logic [KEY_W-1:0] shift_path_probe_key,
   input  logic path_shift_probe_done,
-  input  logic [LEVELS-1:0] path_units_ret_valid,
-  input  logic [LEVELS-1:0][PTR_W-1:0] path_units_ret_addr,
-  input  node_t path_units_ret_word [LEVELS],
   input  logic [LEVELS-1:0] seq_units_ret_fresh,
+
+  // the shifted level, its parent and the sibling's return, as the path cache selects them
+  output logic shift_path_level_load,
+  output logic [LEVEL_W-1:0] shift_path_level,
+  input  wide_node_t path_shift_node,
+  input  logic [PTR_W-1:0] path_shift_addr,
+  input  logic [SPAN_W-1:0] path_shift_lo,
+  input  logic [SPAN_W-1:0] path_shift_hi,
+  input  logic [LEVEL_W-1:0] path_shift_parent_level,
+  input  wide_node_t path_shift_parent,
+  input  logic [SLOT_IDX_W-1:0] path_shift_parent_idx,
+  input  logic [SPAN_W-1:0] path_shift_parent_lo,
+  input  logic [SPAN_W-1:0] path_shift_parent_hi,
+  input  logic path_shift_ret_valid,
+  input  logic [PTR_W-1:0] path_shift_ret_addr,
+  input  node_t path_shift_ret_word,
 
   // pool, cache and write queues
   output logic [LEVELS-1:0] shift_seq_alloc,
@@ -52,23 +65,20 @@ module bf_build_tree_shift
   input  logic [LEVELS-1:0] alloc_valid,
   input  logic [LEVELS-1:0] alloc_ok,
   input  logic [LEVELS-1:0][PTR_W-1:0] alloc_index,
-  input  wide_node_t path_units_node [LEVELS],
-  input  logic [LEVELS-1:0][PTR_W-1:0] path_units_addr,
-  input  logic [LEVELS-1:0][SPAN_W-1:0] path_units_lo,
-  input  logic [LEVELS-1:0][SPAN_W-1:0] path_units_hi,
-  input  logic [LEVELS-1:0][SLOT_IDX_W-1:0] path_units_idx,
   output path_write_t shift_path_entry,
   output path_parent_t shift_path_parent,
   output node_push_t shift_wq_push,
   input  logic [LEVELS-1:0] wq_units_full
 );
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     H_IDLE,
     H_START,
+    H_TAKE,
     H_SELECT,
     H_ASK,
     H_PROBE,
+    H_RETURN,
     H_CHECK,
     H_DECIDE,
     H_REPLACE,
@@ -147,41 +157,25 @@ module bf_build_tree_shift
   (* keep *) span_cpl_t [WIDE_SLOTS-1:0] push_cpl_q;
 
   logic family;
-  logic [HEIGHT_W-1:0] height;
-  logic [LEVEL_W-1:0] parent;
-
   assign family = seq_shift_family;
-  assign height = path_units_node[0].height;
-  assign parent = parent_level(level_q, height);
 
-  // entries of the shifted level and its parent
-  logic level_ret_valid;
-  logic [PTR_W-1:0] level_ret_addr;
+  // The path cache takes the level when the unit starts, and its views of the level follow a
+  // cycle later, so the unit reads them a state after it asks.
+  assign shift_path_level_load = (state_q == H_IDLE) && (split_shift_start || join_shift_start);
+  assign shift_path_level = join_shift_start ? join_shift_level : split_shift_level;
+
+  // entries of the shifted level
   logic level_ret_fresh;
   logic level_wq_full;
   logic level_alloc_valid;
   logic level_alloc_ok;
   logic [PTR_W-1:0] level_alloc_index;
-  logic [PTR_W-1:0] level_addr;
-  logic [SPAN_W-1:0] level_lo;
-  logic [SPAN_W-1:0] level_hi;
-  logic [SLOT_IDX_W-1:0] parent_idx;
-  logic [SPAN_W-1:0] parent_lo;
-  logic [SPAN_W-1:0] parent_hi;
   always_comb begin
-    level_ret_valid = path_units_ret_valid[level_index(level_q)];
-    level_ret_addr = path_units_ret_addr[level_index(level_q)];
     level_ret_fresh = seq_units_ret_fresh[level_index(level_q)];
     level_wq_full = wq_units_full[level_index(level_q)];
     level_alloc_valid = alloc_valid[level_index(level_q)];
     level_alloc_ok = alloc_ok[level_index(level_q)];
     level_alloc_index = alloc_index[level_index(level_q)];
-    level_addr = path_units_addr[level_index(level_q)];
-    level_lo = path_units_lo[level_index(level_q)];
-    level_hi = path_units_hi[level_index(level_q)];
-    parent_idx = path_units_idx[level_index(parent)];
-    parent_lo = path_units_lo[level_index(parent)];
-    parent_hi = path_units_hi[level_index(parent)];
   end
 
   // whether the pass key's entry moved to the sibling, and its slot afterwards
@@ -193,27 +187,18 @@ module bf_build_tree_shift
     else moved_idx = right_q ? over_idx_q : over_idx_q - amount_q;
   end
 
-  // path node, parent and sibling, each place chosen by its own level copy, and the donor and the
-  // node that takes the entries, swapped for a join
-  wide_node_t level_node;
-  wide_node_t parent_node;
+  // the sibling, and the donor and the node that takes the entries, swapped for a join
   wide_node_t sibling;
   wide_node_t donor_source;
   wide_node_t base_source;
   bf_build_tree_shift_select u_select (
     .clk(clk),
-    .level_load((state_q == H_IDLE) && (split_shift_start || join_shift_start)),
-    .start_level(join_shift_start ? join_shift_level : split_shift_level),
     .op_load(state_q == H_START),
     .family(family),
     .under(underflow_q),
-    .height(height),
-    .path_units_node(path_units_node),
-    .path_units_ret_word(path_units_ret_word),
+    .ret_word(path_shift_ret_word),
     .over(over_q),
     .path_node(path_node_q),
-    .level_node(level_node),
-    .parent_node(parent_node),
     .sibling(sibling),
     .donor_source(donor_source),
     .base_source(base_source)
@@ -293,7 +278,7 @@ module bf_build_tree_shift
   endfunction
 
   logic sibling_stale;
-  assign sibling_stale = !level_ret_valid || (level_ret_addr != sib_expect_q);
+  assign sibling_stale = !path_shift_ret_valid || (path_shift_ret_addr != sib_expect_q);
 
   // a right sibling first, else the left one
   logic has_right;
@@ -375,6 +360,10 @@ module bf_build_tree_shift
 
           H_START: begin
             drained_q <= 1'b0;
+            state_q <= H_TAKE;
+          end
+
+          H_TAKE: begin
             state_q <= H_SELECT;
           end
 
@@ -387,7 +376,11 @@ module bf_build_tree_shift
           end
 
           H_PROBE: begin
-            if (path_shift_probe_done) state_q <= H_CHECK;
+            if (path_shift_probe_done) state_q <= H_RETURN;
+          end
+
+          H_RETURN: begin
+            state_q <= H_CHECK;
           end
 
           H_CHECK: begin
@@ -461,14 +454,17 @@ module bf_build_tree_shift
       H_START: begin
         over_q <= split_shift_over;
         over_idx_q <= split_shift_over_idx;
-        path_node_q <= level_node;
-        path_addr_q <= level_addr;
-        path_lo_q <= level_lo;
-        path_hi_q <= level_hi;
-        parent_q <= parent_node;
-        slot_q <= parent_idx;
-        parent_lo_q <= parent_lo;
-        parent_hi_q <= parent_hi;
+      end
+
+      H_TAKE: begin
+        path_node_q <= path_shift_node;
+        path_addr_q <= path_shift_addr;
+        path_lo_q <= path_shift_lo;
+        path_hi_q <= path_shift_hi;
+        parent_q <= path_shift_parent;
+        slot_q <= path_shift_parent_idx;
+        parent_lo_q <= path_shift_parent_lo;
+        parent_hi_q <= path_shift_parent_hi;
       end
 
       H_SELECT: begin
@@ -499,7 +495,7 @@ module bf_build_tree_shift
         sib_q <= sibling;
         over_q <= donor_source;
         base_q <= base_source;
-        sib_addr_q <= level_ret_addr;
+        sib_addr_q <= path_shift_ret_addr;
         stale_q <= sibling_stale;
         joinable_q <= joinable;
         full_q <= sibling_full;
@@ -615,7 +611,7 @@ module bf_build_tree_shift
   // valid bit, and the full flag would otherwise reach every bit of the three nodes.
   always_comb begin
     shift_path_parent.valid = link_go;
-    shift_path_parent.level = parent;
+    shift_path_parent.level = path_shift_parent_level;
     shift_path_parent.idx_en = !underflow_q && moved_q;
     shift_path_parent.node = link_parent_q;
     shift_path_parent.idx = sib_idx_q;

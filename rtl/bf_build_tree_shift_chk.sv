@@ -56,8 +56,7 @@ bind bf_build_tree_shift bf_build_tree_shift_chk u_chk (
     && ((state_q != H_LIFT) || ((entry_cpl_q === {WIDE_SLOTS{entry_cpl_q[0]}})
     && (push_cpl_q === {WIDE_SLOTS{push_cpl_q[0]}})))),
   .copies_match(((state_q != H_CHECK) || (u_select.place_ctl_q[0].family === seq_shift_family))
-    && ((state_q != H_ROTATE) || ((u_select.place_ctl_q[0].level === level_q)
-    && (u_select.place_ctl_q[0].under === underflow_q) && (u_rotate.rotate_ctl_q[0].amount === amount_q)
+    && ((state_q != H_ROTATE) || ((u_select.place_ctl_q[0].under === underflow_q) && (u_rotate.rotate_ctl_q[0].amount === amount_q)
     && (u_rotate.rotate_ctl_q[0].swap === (underflow_q || moved))
     && (u_rotate.rotate_ctl_q[0].to_right === (underflow_q ^ right_q)))))
 );

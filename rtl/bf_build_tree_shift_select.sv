@@ -3,30 +3,23 @@ module bf_build_tree_shift_select
   import bf_build_tree_pkg::*;
 (
   input  logic clk,
-  input  logic level_load,
-  input  logic [LEVEL_W-1:0] start_level,
   input  logic op_load,
   input  logic family,
   input  logic under,
-  input  logic [HEIGHT_W-1:0] height,
-  input  wide_node_t path_units_node [LEVELS],
-  input  node_t path_units_ret_word [LEVELS],
+  input  node_t ret_word,
   input  wide_node_t over,
   input  wide_node_t path_node,
-  output wide_node_t level_node,
-  output wide_node_t parent_node,
   output wide_node_t sibling,
   output wide_node_t donor_source,
   output wide_node_t base_source
 );
 
-  // Every key place and every slot has its own copy of the level, the join flag and the family,
-  // which holds through the op because it comes from the engine's op register. The keep stops
-  // synthesis from joining the copies again. The header fields read the first copy.
+  // Every key place and every slot has its own copy of the join flag and the family, which holds
+  // through the op because it comes from the engine's op register. The keep stops synthesis from
+  // joining the copies again. The header fields read the first copy.
   localparam int PLACES = WIDE_KEYS + WIDE_SLOTS;
 
   typedef struct packed {
-    logic [LEVEL_W-1:0] level;
     logic family;
     logic under;
   } place_ctl_t;
@@ -35,7 +28,6 @@ module bf_build_tree_shift_select
 
   always_ff @(posedge clk) begin
     for (int g = 0; g < PLACES; g++) begin
-      if (level_load) place_ctl_q[g].level <= start_level;
       if (op_load) begin
         place_ctl_q[g].family <= family;
         place_ctl_q[g].under <= under;
@@ -43,18 +35,12 @@ module bf_build_tree_shift_select
     end
   end
 
-  // path node, parent and sibling, each place chosen by its own level copy
+  // sibling, each place unpacked under its own family copy
   always_comb begin
-    logic [LEVEL_W-1:0] level;
     wide_node_t word;
-    level_node = path_units_node[level_index(place_ctl_q[0].level)];
-    parent_node = path_units_node[level_index(parent_level(place_ctl_q[0].level, height))];
     sibling = '0;
     for (int i = 0; i < WIDE_KEYS; i++) begin
-      level = place_ctl_q[i].level;
-      level_node.key[i] = path_units_node[level_index(level)].key[i];
-      parent_node.key[i] = path_units_node[level_index(parent_level(level, height))].key[i];
-      word = unpack_node(path_units_ret_word[level_index(level)], place_ctl_q[i].family);
+      word = unpack_node(ret_word, place_ctl_q[i].family);
       sibling.key[i] = word.key[i];
       if (i == 0) begin
         sibling.leaf = word.leaf;
@@ -63,12 +49,7 @@ module bf_build_tree_shift_select
       end
     end
     for (int i = 0; i < WIDE_SLOTS; i++) begin
-      level = place_ctl_q[WIDE_KEYS+i].level;
-      level_node.child[i] = path_units_node[level_index(level)].child[i];
-      level_node.result[i] = path_units_node[level_index(level)].result[i];
-      parent_node.child[i] = path_units_node[level_index(parent_level(level, height))].child[i];
-      parent_node.result[i] = path_units_node[level_index(parent_level(level, height))].result[i];
-      word = unpack_node(path_units_ret_word[level_index(level)], place_ctl_q[WIDE_KEYS+i].family);
+      word = unpack_node(ret_word, place_ctl_q[WIDE_KEYS+i].family);
       sibling.child[i] = word.child[i];
       sibling.result[i] = word.result[i];
     end

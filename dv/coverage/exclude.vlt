@@ -25,11 +25,11 @@ coverage_off -file "*rtl/bf_secded_dec.sv" -lines 13-22
 coverage_off -file "*rtl/bf_mem.sv" -lines 569
 coverage_off -file "*rtl/bf_build_tree_seq.sv" -lines 469
 coverage_off -file "*rtl/bf_build_tree_join.sv" -lines 247
-coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 383
-coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 490
-coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 579
+coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 399
+coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 506
+coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 671
 coverage_off -file "*rtl/bf_build_tree_sep.sv" -lines 273
-coverage_off -file "*rtl/bf_build_tree_shift.sv" -lines 447
+coverage_off -file "*rtl/bf_build_tree_shift.sv" -lines 440
 coverage_off -file "*rtl/bf_build_tree_slot.sv" -lines 246
 coverage_off -file "*rtl/bf_build_tree_split.sv" -lines 435
 coverage_off -file "*rtl/bf_tpc_coord.sv" -lines 341
