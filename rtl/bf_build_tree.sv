@@ -92,6 +92,14 @@ module bf_build_tree
   logic path_shift_ret_valid;
   logic [PTR_W-1:0] path_shift_ret_addr;
   node_t path_shift_ret_word;
+  logic [HEIGHT_W-1:0] path_units_height;
+  logic [WIDE_COUNT_W-1:0] path_join_root_count;
+  route_t path_join_root_result;
+  logic [LEVEL_W-1:0] join_path_level;
+  logic [WIDE_COUNT_W-1:0] path_join_count;
+  wide_node_t path_join_child;
+  logic [PTR_W-1:0] path_join_child_addr;
+  logic [SLOT_IDX_W-1:0] path_join_child_idx;
   logic [LEVELS-1:0] path_seq_alloc;
   logic [LEVELS-1:0] path_seq_replace;
   logic [LEVELS-1:0][PTR_W-1:0] path_seq_replace_index;
@@ -295,6 +303,14 @@ module bf_build_tree
     .path_shift_ret_valid(path_shift_ret_valid),
     .path_shift_ret_addr(path_shift_ret_addr),
     .path_shift_ret_word(path_shift_ret_word),
+    .path_units_height(path_units_height),
+    .path_join_root_count(path_join_root_count),
+    .path_join_root_result(path_join_root_result),
+    .join_path_level(join_path_level),
+    .path_join_count(path_join_count),
+    .path_join_child(path_join_child),
+    .path_join_child_addr(path_join_child_addr),
+    .path_join_child_idx(path_join_child_idx),
     .path_seq_alloc(path_seq_alloc),
     .path_seq_replace(path_seq_replace),
     .path_seq_replace_index(path_seq_replace_index),
@@ -476,9 +492,14 @@ module bf_build_tree
     .seq_join_abort(abort),
     .seq_join_start(seq_join_start),
     .join_seq_done(join_seq_done),
-    .path_units_node(path_units_node),
-    .path_units_addr(path_units_addr),
-    .path_units_idx(path_units_idx),
+    .path_units_height(path_units_height),
+    .path_join_root_count(path_join_root_count),
+    .path_join_root_result(path_join_root_result),
+    .join_path_level(join_path_level),
+    .path_join_count(path_join_count),
+    .path_join_child(path_join_child),
+    .path_join_child_addr(path_join_child_addr),
+    .path_join_child_idx(path_join_child_idx),
     .join_shift_start(join_shift_start),
     .join_shift_level(join_shift_level),
     .shift_units_done(shift_units_done),

@@ -8,9 +8,17 @@ module bf_build_tree_join
   input  logic seq_join_abort,
   input  logic seq_join_start,
   output logic join_seq_done,
-  input  wide_node_t path_units_node [LEVELS],
-  input  logic [LEVELS-1:0][PTR_W-1:0] path_units_addr,
-  input  logic [LEVELS-1:0][SLOT_IDX_W-1:0] path_units_idx,
+
+  // the root's count and first result, and the count at the level and the node below the root a
+  // cycle behind the cache
+  input  logic [HEIGHT_W-1:0] path_units_height,
+  input  logic [WIDE_COUNT_W-1:0] path_join_root_count,
+  input  route_t path_join_root_result,
+  output logic [LEVEL_W-1:0] join_path_level,
+  input  logic [WIDE_COUNT_W-1:0] path_join_count,
+  input  wide_node_t path_join_child,
+  input  logic [PTR_W-1:0] path_join_child_addr,
+  input  logic [SLOT_IDX_W-1:0] path_join_child_idx,
 
   // sibling shift
   output logic join_shift_start,
@@ -46,6 +54,7 @@ module bf_build_tree_join
 
   typedef enum logic [3:0] {
     J_IDLE,
+    J_READ,
     J_CHECK,
     J_SHIFT,
     J_SPAN,
@@ -81,7 +90,7 @@ module bf_build_tree_join
   logic [LEVEL_W-1:0] parent;
 
   assign family = seq_join_family;
-  assign height = path_units_node[0].height;
+  assign height = path_units_height;
   assign leaf_level = leaf_level_of(height);
   assign parent = parent_level(level_q, height);
 
@@ -131,7 +140,7 @@ module bf_build_tree_join
 
   logic underfull;
   assign underfull = (level_q != '0)
-      && (int'(path_units_node[level_index(level_q)].count) < max_keys(family) / 2);
+      && (int'(path_join_count) < max_keys(family) / 2);
 
   // a root left with one child hands its slot to that child
   logic lower;
@@ -141,16 +150,16 @@ module bf_build_tree_join
   wide_node_t lowered_root_q;
   logic [LEVEL_W-1:0] lowered_level_q;
   logic [SLOT_IDX_W-1:0] lowered_idx_q;
-  assign lower = (level_q == '0) && (height != '0) && (path_units_node[0].count == '0);
+  assign lower = (level_q == '0) && (height != '0) && (path_join_root_count == '0);
   assign lower_go = state_q == J_SEAT;
   assign child_level = walk_child('0, height);
   always_comb begin
-    lowered_root = path_units_node[level_index(child_level)];
+    lowered_root = path_join_child;
     lowered_root.height = height - 1'b1;
     lowered_root.leaf = height == HEIGHT_W'(1);
     for (int i = 0; i < WIDE_SLOTS; i++) begin
       if (i <= int'(lowered_root.count))
-        lowered_root.result[i] = longer(lowered_root.result[i], path_units_node[0].result[0]);
+        lowered_root.result[i] = longer(lowered_root.result[i], path_join_root_result);
     end
   end
 
@@ -173,8 +182,13 @@ module bf_build_tree_join
             if (seq_join_start) begin
               level_q <= leaf_level;
               touched_q <= 1'b0;
-              state_q <= J_CHECK;
+              state_q <= J_READ;
             end
+          end
+
+          // the path cache's view of the level follows a cycle after the level or the cache changes
+          J_READ: begin
+            state_q <= J_CHECK;
           end
 
           // an underfull node joins its sibling or takes entries from it
@@ -223,7 +237,7 @@ module bf_build_tree_join
             abandon_q <= 1'b1;
             touched_q <= 1'b1;
             level_q <= parent;
-            state_q <= J_CHECK;
+            state_q <= J_READ;
           end
 
           J_LOWER: begin
@@ -236,7 +250,7 @@ module bf_build_tree_join
             replace_q[lowered_level_q] <= 1'b1;
             abandon_q <= 1'b1;
             touched_q <= 1'b1;
-            state_q <= J_CHECK;
+            state_q <= J_READ;
           end
 
           // spans below a rebalanced node may have moved, so the path is read again
@@ -270,13 +284,14 @@ module bf_build_tree_join
     if (state_q == J_LOWER) begin
       lowered_root_q <= lowered_root;
       lowered_level_q <= child_level;
-      lowered_idx_q <= path_units_idx[level_index(child_level)];
-      replace_index_q[child_level] <= path_units_addr[level_index(child_level)];
+      lowered_idx_q <= path_join_child_idx;
+      replace_index_q[child_level] <= path_join_child_addr;
     end
   end
 
   assign join_shift_start = (state_q == J_CHECK) && underfull;
   assign join_shift_level = level_q;
+  assign join_path_level = level_q;
   assign join_seq_done = (state_q == J_FLUSH) && path_join_flush_ready;
   assign join_seq_replace = replace_q;
   assign join_seq_replace_index = replace_index_q;

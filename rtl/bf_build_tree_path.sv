@@ -73,6 +73,17 @@ module bf_build_tree_path
   output logic [PTR_W-1:0] path_shift_ret_addr,
   output node_t path_shift_ret_word,
 
+  // the height, and for the join the root's count and first result, the count at its level and
+  // the node below the root
+  output logic [HEIGHT_W-1:0] path_units_height,
+  output logic [WIDE_COUNT_W-1:0] path_join_root_count,
+  output route_t path_join_root_result,
+  input  logic [LEVEL_W-1:0] join_path_level,
+  output logic [WIDE_COUNT_W-1:0] path_join_count,
+  output wide_node_t path_join_child,
+  output logic [PTR_W-1:0] path_join_child_addr,
+  output logic [SLOT_IDX_W-1:0] path_join_child_idx,
+
   // pool requests of the copy on write
   output logic [LEVELS-1:0] path_seq_alloc,
   output logic [LEVELS-1:0] path_seq_replace,
@@ -628,6 +639,27 @@ module bf_build_tree_path
   assign path_shift_ret_valid = shift_ret_valid_q;
   assign path_shift_ret_addr = shift_ret_addr_q;
   assign path_shift_ret_word = shift_ret_q;
+
+  // views for the join, a cycle behind the cache
+  logic [WIDE_COUNT_W-1:0] join_count_q;
+  wide_node_t join_child_q;
+  logic [PTR_W-1:0] join_child_addr_q;
+  logic [SLOT_IDX_W-1:0] join_child_idx_q;
+
+  always_ff @(posedge clk) begin
+    join_count_q <= c_node_q[level_index(join_path_level)].count;
+    join_child_q <= c_node_q[level_index(walk_child('0, height))];
+    join_child_addr_q <= c_addr_q[level_index(walk_child('0, height))];
+    join_child_idx_q <= c_idx_q[level_index(walk_child('0, height))];
+  end
+
+  assign path_units_height = height;
+  assign path_join_root_count = c_node_q[0].count;
+  assign path_join_root_result = c_node_q[0].result[0];
+  assign path_join_count = join_count_q;
+  assign path_join_child = join_child_q;
+  assign path_join_child_addr = join_child_addr_q;
+  assign path_join_child_idx = join_child_idx_q;
 
   // copy-on-write sequencer
   always_ff @(posedge clk or negedge rst_n) begin

@@ -24,10 +24,10 @@ coverage_off -file "*rtl/bf_secded_dec.sv" -lines 13-22
 // defaults of state machines, whose state registers hold only their named states from reset on
 coverage_off -file "*rtl/bf_mem.sv" -lines 569
 coverage_off -file "*rtl/bf_build_tree_seq.sv" -lines 469
-coverage_off -file "*rtl/bf_build_tree_join.sv" -lines 247
-coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 399
-coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 506
-coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 671
+coverage_off -file "*rtl/bf_build_tree_join.sv" -lines 261
+coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 410
+coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 517
+coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 703
 coverage_off -file "*rtl/bf_build_tree_sep.sv" -lines 273
 coverage_off -file "*rtl/bf_build_tree_shift.sv" -lines 440
 coverage_off -file "*rtl/bf_build_tree_slot.sv" -lines 246
