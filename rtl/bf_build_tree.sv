@@ -100,6 +100,14 @@ module bf_build_tree
   wide_node_t path_join_child;
   logic [PTR_W-1:0] path_join_child_addr;
   logic [SLOT_IDX_W-1:0] path_join_child_idx;
+  wide_node_t path_units_leaf;
+  logic [SLOT_IDX_W-1:0] path_units_leaf_idx;
+  logic [LEVEL_W-1:0] split_path_level;
+  logic [PTR_W-1:0] path_split_addr;
+  logic [SPAN_W-1:0] path_split_lo;
+  logic [SPAN_W-1:0] path_split_hi;
+  wide_node_t path_split_parent;
+  logic [SLOT_IDX_W-1:0] path_split_parent_idx;
   logic [LEVELS-1:0] path_seq_alloc;
   logic [LEVELS-1:0] path_seq_replace;
   logic [LEVELS-1:0][PTR_W-1:0] path_seq_replace_index;
@@ -311,6 +319,14 @@ module bf_build_tree
     .path_join_child(path_join_child),
     .path_join_child_addr(path_join_child_addr),
     .path_join_child_idx(path_join_child_idx),
+    .path_units_leaf(path_units_leaf),
+    .path_units_leaf_idx(path_units_leaf_idx),
+    .split_path_level(split_path_level),
+    .path_split_addr(path_split_addr),
+    .path_split_lo(path_split_lo),
+    .path_split_hi(path_split_hi),
+    .path_split_parent(path_split_parent),
+    .path_split_parent_idx(path_split_parent_idx),
     .path_seq_alloc(path_seq_alloc),
     .path_seq_replace(path_seq_replace),
     .path_seq_replace_index(path_seq_replace_index),
@@ -390,11 +406,15 @@ module bf_build_tree
     .split_seq_done(split_seq_done),
     .split_seq_fail(split_seq_fail),
     .split_seq_fail_reason(split_seq_fail_reason),
-    .path_units_node(path_units_node),
-    .path_units_addr(path_units_addr),
-    .path_units_lo(path_units_lo),
-    .path_units_hi(path_units_hi),
-    .path_units_idx(path_units_idx),
+    .path_units_height(path_units_height),
+    .path_units_leaf(path_units_leaf),
+    .path_units_leaf_idx(path_units_leaf_idx),
+    .split_path_level(split_path_level),
+    .path_split_addr(path_split_addr),
+    .path_split_lo(path_split_lo),
+    .path_split_hi(path_split_hi),
+    .path_split_parent(path_split_parent),
+    .path_split_parent_idx(path_split_parent_idx),
     .seq_units_ret_fresh(seq_units_ret_fresh),
     .split_shift_start(split_shift_start),
     .split_shift_level(split_shift_level),

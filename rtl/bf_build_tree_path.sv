@@ -73,9 +73,8 @@ module bf_build_tree_path
   output logic [PTR_W-1:0] path_shift_ret_addr,
   output node_t path_shift_ret_word,
 
-  // the height, and for the join the root's count and first result, the count at its level and
-  // the node below the root
-  output logic [HEIGHT_W-1:0] path_units_height,
+  // for the join the root's count and first result, the count at its level and the node below the
+  // root
   output logic [WIDE_COUNT_W-1:0] path_join_root_count,
   output route_t path_join_root_result,
   input  logic [LEVEL_W-1:0] join_path_level,
@@ -83,6 +82,17 @@ module bf_build_tree_path
   output wide_node_t path_join_child,
   output logic [PTR_W-1:0] path_join_child_addr,
   output logic [SLOT_IDX_W-1:0] path_join_child_idx,
+
+  // the height and the leaf, and for the split its level and that level's parent
+  output logic [HEIGHT_W-1:0] path_units_height,
+  output wide_node_t path_units_leaf,
+  output logic [SLOT_IDX_W-1:0] path_units_leaf_idx,
+  input  logic [LEVEL_W-1:0] split_path_level,
+  output logic [PTR_W-1:0] path_split_addr,
+  output logic [SPAN_W-1:0] path_split_lo,
+  output logic [SPAN_W-1:0] path_split_hi,
+  output wide_node_t path_split_parent,
+  output logic [SLOT_IDX_W-1:0] path_split_parent_idx,
 
   // pool requests of the copy on write
   output logic [LEVELS-1:0] path_seq_alloc,
@@ -653,13 +663,38 @@ module bf_build_tree_path
     join_child_idx_q <= c_idx_q[level_index(walk_child('0, height))];
   end
 
-  assign path_units_height = height;
   assign path_join_root_count = c_node_q[0].count;
   assign path_join_root_result = c_node_q[0].result[0];
   assign path_join_count = join_count_q;
   assign path_join_child = join_child_q;
   assign path_join_child_addr = join_child_addr_q;
   assign path_join_child_idx = join_child_idx_q;
+
+  // the leaf is the root or the last level, so it is picked by constant indexes
+  assign path_units_height = height;
+  assign path_units_leaf = (height == '0) ? c_node_q[0] : c_node_q[LEAF_LEVEL];
+  assign path_units_leaf_idx = (height == '0) ? c_idx_q[0] : c_idx_q[LEAF_LEVEL];
+
+  // views for the split, a cycle behind the cache
+  logic [PTR_W-1:0] split_addr_q;
+  logic [SPAN_W-1:0] split_lo_q;
+  logic [SPAN_W-1:0] split_hi_q;
+  wide_node_t split_parent_q;
+  logic [SLOT_IDX_W-1:0] split_parent_idx_q;
+
+  always_ff @(posedge clk) begin
+    split_addr_q <= c_addr_q[level_index(split_path_level)];
+    split_lo_q <= c_lo_q[level_index(split_path_level)];
+    split_hi_q <= c_hi_q[level_index(split_path_level)];
+    split_parent_q <= c_node_q[level_index(parent_level(split_path_level, height))];
+    split_parent_idx_q <= c_idx_q[level_index(parent_level(split_path_level, height))];
+  end
+
+  assign path_split_addr = split_addr_q;
+  assign path_split_lo = split_lo_q;
+  assign path_split_hi = split_hi_q;
+  assign path_split_parent = split_parent_q;
+  assign path_split_parent_idx = split_parent_idx_q;
 
   // copy-on-write sequencer
   always_ff @(posedge clk or negedge rst_n) begin

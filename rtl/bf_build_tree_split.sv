@@ -11,11 +11,17 @@ module bf_build_tree_split
   output logic split_seq_done,
   output logic split_seq_fail,
   output fail_reason_e split_seq_fail_reason,
-  input  wide_node_t path_units_node [LEVELS],
-  input  logic [LEVELS-1:0][PTR_W-1:0] path_units_addr,
-  input  logic [LEVELS-1:0][SPAN_W-1:0] path_units_lo,
-  input  logic [LEVELS-1:0][SPAN_W-1:0] path_units_hi,
-  input  logic [LEVELS-1:0][SLOT_IDX_W-1:0] path_units_idx,
+
+  // the root and the leaf, and the split level and its parent a cycle behind the cache
+  input  logic [HEIGHT_W-1:0] path_units_height,
+  input  wide_node_t path_units_leaf,
+  input  logic [SLOT_IDX_W-1:0] path_units_leaf_idx,
+  output logic [LEVEL_W-1:0] split_path_level,
+  input  logic [PTR_W-1:0] path_split_addr,
+  input  logic [SPAN_W-1:0] path_split_lo,
+  input  logic [SPAN_W-1:0] path_split_hi,
+  input  wide_node_t path_split_parent,
+  input  logic [SLOT_IDX_W-1:0] path_split_parent_idx,
   input  logic [LEVELS-1:0] seq_units_ret_fresh,
 
   // sibling shift
@@ -133,7 +139,7 @@ module bf_build_tree_split
   logic [LEVEL_W-1:0] parent;
 
   assign family = seq_split_family;
-  assign height = path_units_node[0].height;
+  assign height = path_units_height;
   assign leaf_level = leaf_level_of(height);
   assign top_pool_level = LEVEL_W'(LEVELS) - LEVEL_W'(height);
   assign half_level = (split_level_q == '0) ? top_pool_level - 1'b1 : split_level_q;
@@ -153,37 +159,21 @@ module bf_build_tree_split
   logic level_alloc_ok;
   logic [PTR_W-1:0] level_alloc_index;
   logic level_ret_fresh;
-  logic [SPAN_W-1:0] level_lo;
-  logic [SPAN_W-1:0] level_hi;
-  logic [PTR_W-1:0] level_addr;
   logic half_wq_near_full;
   logic half_alloc_valid;
   logic half_alloc_ok;
   logic [PTR_W-1:0] half_alloc_index;
-  wide_node_t parent_node;
-  logic [SLOT_IDX_W-1:0] parent_idx;
   always_comb begin
     level_wq_near_full = near_full_q[level_index(split_level_q)];
     level_alloc_valid = alloc_valid[level_index(split_level_q)];
     level_alloc_ok = alloc_ok[level_index(split_level_q)];
     level_alloc_index = alloc_index[level_index(split_level_q)];
     level_ret_fresh = seq_units_ret_fresh[level_index(split_level_q)];
-    level_lo = path_units_lo[level_index(split_level_q)];
-    level_hi = path_units_hi[level_index(split_level_q)];
-    level_addr = path_units_addr[level_index(split_level_q)];
     half_wq_near_full = near_full_q[level_index(half_level_q)];
     half_alloc_valid = alloc_valid[level_index(half_level_q)];
     half_alloc_ok = alloc_ok[level_index(half_level_q)];
     half_alloc_index = alloc_index[level_index(half_level_q)];
-    parent_node = path_units_node[level_index(parent)];
-    parent_idx = path_units_idx[level_index(parent)];
   end
-
-  // the leaf is the root or the last level, so its entries are picked by constant indexes
-  wide_node_t leaf_node;
-  logic [SLOT_IDX_W-1:0] leaf_idx;
-  assign leaf_node = (height == '0) ? path_units_node[0] : path_units_node[LEAF_LEVEL];
-  assign leaf_idx = (height == '0) ? path_units_idx[0] : path_units_idx[LEAF_LEVEL];
 
   // the parent with a split's separator and two children
   wide_node_t link_parent;
@@ -442,8 +432,8 @@ module bf_build_tree_split
   always_ff @(posedge clk) begin
     case (state_q)
       I_LEAF: begin
-        over_q <= insert_key(leaf_node, leaf_idx, seq_split_key);
-        over_idx_q <= leaf_idx + 1'b1;
+        over_q <= insert_key(path_units_leaf, path_units_leaf_idx, seq_split_key);
+        over_idx_q <= path_units_leaf_idx + 1'b1;
         split_level_q <= leaf_level;
       end
 
@@ -451,12 +441,12 @@ module bf_build_tree_split
       I_SPLIT_GO, I_TRI_START: begin
         half_level_q <= half_level;
         tri_sib_addr_q <= shift_units_sibling_addr;
-        split_lo_q <= level_lo;
-        split_hi_q <= level_hi;
-        split_addr_q <= level_addr;
+        split_lo_q <= path_split_lo;
+        split_hi_q <= path_split_hi;
+        split_addr_q <= path_split_addr;
         if (split_level_q != '0) begin
-          parent_q <= parent_node;
-          parent_idx_q <= parent_idx;
+          parent_q <= path_split_parent;
+          parent_idx_q <= path_split_parent_idx;
         end
       end
 
@@ -593,6 +583,8 @@ module bf_build_tree_split
       default: ;
     endcase
   end
+
+  assign split_path_level = split_level_q;
 
   // results
   assign split_seq_done = ((state_q == I_FIT) && fits)

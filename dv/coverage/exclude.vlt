@@ -25,13 +25,13 @@ coverage_off -file "*rtl/bf_secded_dec.sv" -lines 13-22
 coverage_off -file "*rtl/bf_mem.sv" -lines 569
 coverage_off -file "*rtl/bf_build_tree_seq.sv" -lines 469
 coverage_off -file "*rtl/bf_build_tree_join.sv" -lines 261
-coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 410
-coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 517
-coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 703
+coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 420
+coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 527
+coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 738
 coverage_off -file "*rtl/bf_build_tree_sep.sv" -lines 273
 coverage_off -file "*rtl/bf_build_tree_shift.sv" -lines 440
 coverage_off -file "*rtl/bf_build_tree_slot.sv" -lines 246
-coverage_off -file "*rtl/bf_build_tree_split.sv" -lines 435
+coverage_off -file "*rtl/bf_build_tree_split.sv" -lines 425
 coverage_off -file "*rtl/bf_tpc_coord.sv" -lines 341
 coverage_off -file "*rtl/bf_build_tree_fresh.sv" -lines 121
 coverage_off -file "*rtl/bf_build_host_log.sv" -lines 110
