@@ -100,8 +100,11 @@ module bf_build_tree
   wide_node_t path_join_child;
   logic [PTR_W-1:0] path_join_child_addr;
   logic [SLOT_IDX_W-1:0] path_join_child_idx;
+  logic [LEVEL_W-1:0] path_units_leaf_level;
   wide_node_t path_units_leaf;
   logic [SLOT_IDX_W-1:0] path_units_leaf_idx;
+  logic [SPAN_W-1:0] path_units_leaf_lo;
+  logic [SPAN_W-1:0] path_units_leaf_hi;
   logic [LEVEL_W-1:0] split_path_level;
   logic [PTR_W-1:0] path_split_addr;
   logic [SPAN_W-1:0] path_split_lo;
@@ -229,9 +232,10 @@ module bf_build_tree
     .path_seq_root_touched(path_seq_root_touched),
     .wq_path_empty(wq_path_empty),
     .seq_path_entry(merge_path_entry),
-    .path_units_node(path_units_node),
-    .path_units_lo(path_units_lo),
-    .path_units_hi(path_units_hi),
+    .path_units_leaf_level(path_units_leaf_level),
+    .path_units_leaf(path_units_leaf),
+    .path_units_leaf_lo(path_units_leaf_lo),
+    .path_units_leaf_hi(path_units_leaf_hi),
     .seq_slot_start(seq_slot_start),
     .seq_slot_remove_start(seq_slot_remove_start),
     .slot_seq_done(slot_seq_done),
@@ -319,8 +323,11 @@ module bf_build_tree
     .path_join_child(path_join_child),
     .path_join_child_addr(path_join_child_addr),
     .path_join_child_idx(path_join_child_idx),
+    .path_units_leaf_level(path_units_leaf_level),
     .path_units_leaf(path_units_leaf),
     .path_units_leaf_idx(path_units_leaf_idx),
+    .path_units_leaf_lo(path_units_leaf_lo),
+    .path_units_leaf_hi(path_units_leaf_hi),
     .split_path_level(split_path_level),
     .path_split_addr(path_split_addr),
     .path_split_lo(path_split_lo),

@@ -85,8 +85,11 @@ module bf_build_tree_path
 
   // the height and the leaf, and for the split its level and that level's parent
   output logic [HEIGHT_W-1:0] path_units_height,
+  output logic [LEVEL_W-1:0] path_units_leaf_level,
   output wide_node_t path_units_leaf,
   output logic [SLOT_IDX_W-1:0] path_units_leaf_idx,
+  output logic [SPAN_W-1:0] path_units_leaf_lo,
+  output logic [SPAN_W-1:0] path_units_leaf_hi,
   input  logic [LEVEL_W-1:0] split_path_level,
   output logic [PTR_W-1:0] path_split_addr,
   output logic [SPAN_W-1:0] path_split_lo,
@@ -672,8 +675,11 @@ module bf_build_tree_path
 
   // the leaf is the root or the last level, so it is picked by constant indexes
   assign path_units_height = height;
+  assign path_units_leaf_level = leaf_level;
   assign path_units_leaf = (height == '0) ? c_node_q[0] : c_node_q[LEAF_LEVEL];
   assign path_units_leaf_idx = (height == '0) ? c_idx_q[0] : c_idx_q[LEAF_LEVEL];
+  assign path_units_leaf_lo = (height == '0) ? c_lo_q[0] : c_lo_q[LEAF_LEVEL];
+  assign path_units_leaf_hi = (height == '0) ? c_hi_q[0] : c_hi_q[LEAF_LEVEL];
 
   // views for the split, a cycle behind the cache
   logic [PTR_W-1:0] split_addr_q;

@@ -37,9 +37,10 @@ module bf_build_tree_seq
   input  logic path_seq_root_touched,
   input  logic [LEVELS-1:0] wq_path_empty,
   output path_write_t seq_path_entry,
-  input  wide_node_t path_units_node [LEVELS],
-  input  logic [LEVELS-1:0][SPAN_W-1:0] path_units_lo,
-  input  logic [LEVELS-1:0][SPAN_W-1:0] path_units_hi,
+  input  logic [LEVEL_W-1:0] path_units_leaf_level,
+  input  wide_node_t path_units_leaf,
+  input  logic [SPAN_W-1:0] path_units_leaf_lo,
+  input  logic [SPAN_W-1:0] path_units_leaf_hi,
 
   // unit starts and answers
   output logic seq_slot_start,
@@ -483,10 +484,10 @@ module bf_build_tree_seq
     if (run_start) op_q <= event_q;
     if ((state_q == ST_PASS) && (pass_q == 2'd0) && !run_pass_q) last_q <= op_q.high - 1'b1;
     if (state_q == ST_RUN_OPEN) begin
-      run_leaf_q <= path_units_node[leaf_level_of(path_units_node[0].height)];
-      run_level_q <= leaf_level_of(path_units_node[0].height);
-      run_lo_q <= path_units_lo[leaf_level_of(path_units_node[0].height)];
-      run_hi_q <= path_units_hi[leaf_level_of(path_units_node[0].height)];
+      run_leaf_q <= path_units_leaf;
+      run_level_q <= path_units_leaf_level;
+      run_lo_q <= path_units_leaf_lo;
+      run_hi_q <= path_units_leaf_hi;
     end
     // the compares are made for every event and used only when it lies in the run
     if (state_q == ST_EVENT) begin

@@ -23,11 +23,11 @@ coverage_off -file "*rtl/bf_secded_dec.sv" -lines 13-22
 
 // defaults of state machines, whose state registers hold only their named states from reset on
 coverage_off -file "*rtl/bf_mem.sv" -lines 569
-coverage_off -file "*rtl/bf_build_tree_seq.sv" -lines 469
+coverage_off -file "*rtl/bf_build_tree_seq.sv" -lines 470
 coverage_off -file "*rtl/bf_build_tree_join.sv" -lines 261
-coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 420
-coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 527
-coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 738
+coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 423
+coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 530
+coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 744
 coverage_off -file "*rtl/bf_build_tree_sep.sv" -lines 273
 coverage_off -file "*rtl/bf_build_tree_shift.sv" -lines 440
 coverage_off -file "*rtl/bf_build_tree_slot.sv" -lines 246
