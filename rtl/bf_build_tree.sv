@@ -122,7 +122,16 @@ module bf_build_tree
   logic [LEVELS-1:0][SPAN_W-1:0] path_units_lo;
   logic [LEVELS-1:0][SPAN_W-1:0] path_units_hi;
   logic [LEVELS-1:0][SLOT_IDX_W-1:0] path_units_idx;
-  span_cpl_t [LEVELS-1:0] path_slot_cpl;
+  logic slot_path_issue;
+  logic [LEVEL_W-1:0] slot_path_level;
+  wide_node_t path_slot_node;
+  logic [SPAN_W-1:0] path_slot_lo;
+  logic [SPAN_W-1:0] path_slot_hi;
+  span_cpl_t path_slot_cpl;
+  logic [LEVEL_W-1:0] slot_path_cover_level;
+  logic [SLOT_IDX_W-1:0] path_slot_cover_idx;
+  logic path_slot_cover_valid;
+  logic [PLEN_W-1:0] path_slot_cover_length;
 
   logic slot_seq_done;
   logic slot_seq_removed;
@@ -348,7 +357,16 @@ module bf_build_tree
     .path_units_lo(path_units_lo),
     .path_units_hi(path_units_hi),
     .path_units_idx(path_units_idx),
-    .path_slot_cpl(path_slot_cpl)
+    .slot_path_issue(slot_path_issue),
+    .slot_path_level(slot_path_level),
+    .path_slot_node(path_slot_node),
+    .path_slot_lo(path_slot_lo),
+    .path_slot_hi(path_slot_hi),
+    .path_slot_cpl(path_slot_cpl),
+    .slot_path_cover_level(slot_path_cover_level),
+    .path_slot_cover_idx(path_slot_cover_idx),
+    .path_slot_cover_valid(path_slot_cover_valid),
+    .path_slot_cover_length(path_slot_cover_length)
   );
 
   // slot pass and endpoint removal
@@ -367,11 +385,19 @@ module bf_build_tree
     .seq_slot_remove_start(seq_slot_remove_start),
     .slot_seq_done(slot_seq_done),
     .slot_seq_removed(slot_seq_removed),
-    .path_units_node(path_units_node),
-    .path_units_lo(path_units_lo),
-    .path_units_hi(path_units_hi),
-    .path_units_idx(path_units_idx),
+    .path_units_height(path_units_height),
+    .path_units_leaf_level(path_units_leaf_level),
+    .path_units_leaf(path_units_leaf),
+    .slot_path_issue(slot_path_issue),
+    .slot_path_level(slot_path_level),
+    .path_slot_node(path_slot_node),
+    .path_slot_lo(path_slot_lo),
+    .path_slot_hi(path_slot_hi),
     .path_slot_cpl(path_slot_cpl),
+    .slot_path_cover_level(slot_path_cover_level),
+    .path_slot_cover_idx(path_slot_cover_idx),
+    .path_slot_cover_valid(path_slot_cover_valid),
+    .path_slot_cover_length(path_slot_cover_length),
     .path_slot_le(path_slot_le),
     .path_slot_eq(path_slot_eq),
     .slot_path_write(slot_path_write),

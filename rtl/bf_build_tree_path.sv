@@ -114,7 +114,18 @@ module bf_build_tree_path
   output logic [LEVELS-1:0][SPAN_W-1:0] path_units_lo,
   output logic [LEVELS-1:0][SPAN_W-1:0] path_units_hi,
   output logic [LEVELS-1:0][SLOT_IDX_W-1:0] path_units_idx,
-  output span_cpl_t [LEVELS-1:0] path_slot_cpl
+
+  // the slot pass's fetch stage, and the cover level a cycle behind the cache
+  input  logic slot_path_issue,
+  input  logic [LEVEL_W-1:0] slot_path_level,
+  output wide_node_t path_slot_node,
+  output logic [SPAN_W-1:0] path_slot_lo,
+  output logic [SPAN_W-1:0] path_slot_hi,
+  output span_cpl_t path_slot_cpl,
+  input  logic [LEVEL_W-1:0] slot_path_cover_level,
+  output logic [SLOT_IDX_W-1:0] path_slot_cover_idx,
+  output logic path_slot_cover_valid,
+  output logic [PLEN_W-1:0] path_slot_cover_length
 );
 
   typedef enum logic [2:0] {
@@ -857,6 +868,34 @@ module bf_build_tree_path
   assign path_units_lo = c_lo_q;
   assign path_units_hi = c_hi_q;
   assign path_units_idx = c_idx_q;
-  assign path_slot_cpl = c_cpl_q;
+
+  // views for the slot pass
+  wide_node_t slot_node_q;
+  logic [SPAN_W-1:0] slot_lo_q;
+  logic [SPAN_W-1:0] slot_hi_q;
+  span_cpl_t slot_cpl_q;
+  logic [SLOT_IDX_W-1:0] slot_cover_idx_q;
+  logic slot_cover_valid_q;
+  logic [PLEN_W-1:0] slot_cover_length_q;
+
+  always_ff @(posedge clk) begin
+    if (slot_path_issue) begin
+      slot_node_q <= c_node_q[level_index(slot_path_level)];
+      slot_lo_q <= c_lo_q[level_index(slot_path_level)];
+      slot_hi_q <= c_hi_q[level_index(slot_path_level)];
+      slot_cpl_q <= c_cpl_q[level_index(slot_path_level)];
+    end
+    slot_cover_idx_q <= c_idx_q[level_index(slot_path_cover_level)];
+    slot_cover_valid_q <= c_node_q[level_index(slot_path_cover_level)].result[slot_index(c_idx_q[level_index(slot_path_cover_level)])].valid;
+    slot_cover_length_q <= c_node_q[level_index(slot_path_cover_level)].result[slot_index(c_idx_q[level_index(slot_path_cover_level)])].length;
+  end
+
+  assign path_slot_node = slot_node_q;
+  assign path_slot_lo = slot_lo_q;
+  assign path_slot_hi = slot_hi_q;
+  assign path_slot_cpl = slot_cpl_q;
+  assign path_slot_cover_idx = slot_cover_idx_q;
+  assign path_slot_cover_valid = slot_cover_valid_q;
+  assign path_slot_cover_length = slot_cover_length_q;
 
 endmodule

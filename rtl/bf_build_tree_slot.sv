@@ -16,11 +16,22 @@ module bf_build_tree_slot
   input  logic seq_slot_remove_start,
   output logic slot_seq_done,
   output logic slot_seq_removed,
-  input  wide_node_t path_units_node [LEVELS],
-  input  logic [LEVELS-1:0][SPAN_W-1:0] path_units_lo,
-  input  logic [LEVELS-1:0][SPAN_W-1:0] path_units_hi,
-  input  logic [LEVELS-1:0][SLOT_IDX_W-1:0] path_units_idx,
-  input  span_cpl_t [LEVELS-1:0] path_slot_cpl,
+  input  logic [HEIGHT_W-1:0] path_units_height,
+  input  logic [LEVEL_W-1:0] path_units_leaf_level,
+  input  wide_node_t path_units_leaf,
+
+  // The path cache registers the issued level's entries as the fetch stage, and the cover level's
+  // slot and result a cycle behind the cache.
+  output logic slot_path_issue,
+  output logic [LEVEL_W-1:0] slot_path_level,
+  input  wide_node_t path_slot_node,
+  input  logic [SPAN_W-1:0] path_slot_lo,
+  input  logic [SPAN_W-1:0] path_slot_hi,
+  input  span_cpl_t path_slot_cpl,
+  output logic [LEVEL_W-1:0] slot_path_cover_level,
+  input  logic [SLOT_IDX_W-1:0] path_slot_cover_idx,
+  input  logic path_slot_cover_valid,
+  input  logic [PLEN_W-1:0] path_slot_cover_length,
   input  logic [WIDE_KEYS-1:0] path_slot_le,
   input  logic [WIDE_KEYS-1:0] path_slot_eq,
   output path_write_t slot_path_write,
@@ -30,6 +41,7 @@ module bf_build_tree_slot
   typedef enum logic [2:0] {
     S_IDLE,
     S_RUN,
+    S_COVER_READ,
     S_COVER,
     S_COVER_WRITE,
     S_REMOVE,
@@ -45,10 +57,6 @@ module bf_build_tree_slot
   logic fetch_valid_q;
   logic fetch_last_q;
   logic [LEVEL_W-1:0] fetch_level_q;
-  wide_node_t fetch_node_q;
-  logic [SPAN_W-1:0] fetch_lo_q;
-  logic [SPAN_W-1:0] fetch_hi_q;
-  span_cpl_t fetch_cpl_q;
   logic cmp_valid_q;
   logic cmp_last_q;
   logic [LEVEL_W-1:0] cmp_level_q;
@@ -78,25 +86,16 @@ module bf_build_tree_slot
   logic issue_last;
 
   assign family = seq_slot_family;
-  assign height = path_units_node[0].height;
-  assign leaf_level = leaf_level_of(height);
+  assign height = path_units_height;
+  assign leaf_level = path_units_leaf_level;
   assign issue_last = walk_last(level_q, height);
 
-  // the leaf is the root or the last level, so its node is picked by constant indexes
   wide_node_t leaf_node;
-  assign leaf_node = (height == '0) ? path_units_node[0] : path_units_node[LEAF_LEVEL];
+  assign leaf_node = path_units_leaf;
 
-  // entries of the issued level
-  wide_node_t issue_node;
-  logic [SPAN_W-1:0] issue_lo;
-  logic [SPAN_W-1:0] issue_hi;
-  span_cpl_t issue_cpl;
-  always_comb begin
-    issue_node = path_units_node[level_index(level_q)];
-    issue_lo = path_units_lo[level_index(level_q)];
-    issue_hi = path_units_hi[level_index(level_q)];
-    issue_cpl = path_slot_cpl[level_index(level_q)];
-  end
+  // the fetch stage, held in the path cache
+  assign slot_path_issue = (state_q == S_RUN) && issuing_q;
+  assign slot_path_level = level_q;
 
   // placement rule on one path node
   wide_node_t slot_node;
@@ -150,11 +149,13 @@ module bf_build_tree_slot
     for (int j = 1; j < LEVELS; j++) begin
       if (level_real(LEVEL_W'(j), height) && allow_cover_q[j]) cover_level = LEVEL_W'(j);
     end
-    cover_slot = path_units_idx[level_index(cover_level)];
-    old_valid = path_units_node[level_index(cover_level)].result[slot_index(cover_slot)].valid;
-    old_length = path_units_node[level_index(cover_level)].result[slot_index(cover_slot)].length;
+    cover_slot = path_slot_cover_idx;
+    old_valid = path_slot_cover_valid;
+    old_length = path_slot_cover_length;
     cover_replaces = !old_valid || (old_length <= seq_slot_cover.length);
   end
+
+  assign slot_path_cover_level = cover_level;
 
   // Endpoint removal in the leaf. The key goes when no result on either side ends or starts at it. The
   // sides may still differ, because a delete writes the cover of the batch's final state while a longer
@@ -223,7 +224,12 @@ module bf_build_tree_slot
             if (issue_last) issuing_q <= 1'b0;
             level_q <= walk_child(level_q, height);
           end
-          if (run_end) state_q <= seq_slot_remove ? S_COVER : S_IDLE;
+          if (run_end) state_q <= seq_slot_remove ? S_COVER_READ : S_IDLE;
+        end
+
+        // the cover level's entries follow a cycle after the leaf's last write
+        S_COVER_READ: begin
+          state_q <= S_COVER;
         end
 
         S_COVER: begin
@@ -253,23 +259,19 @@ module bf_build_tree_slot
     if ((state_q == S_RUN) && issuing_q) begin
       fetch_last_q <= issue_last;
       fetch_level_q <= level_q;
-      fetch_node_q <= issue_node;
-      fetch_lo_q <= issue_lo;
-      fetch_hi_q <= issue_hi;
-      fetch_cpl_q <= issue_cpl;
     end
 
     if (fetch_valid_q) begin
       cmp_last_q <= fetch_last_q;
       cmp_level_q <= fetch_level_q;
-      cmp_node_q <= fetch_node_q;
-      cmp_cpl_q <= fetch_cpl_q;
+      cmp_node_q <= path_slot_node;
+      cmp_cpl_q <= path_slot_cpl;
       for (int i = 0; i < WIDE_KEYS; i++) begin
-        ge_low_q[i] <= fetch_node_q.key[i] >= seq_slot_low;
-        le_high_q[i] <= fetch_node_q.key[i] <= seq_slot_high;
+        ge_low_q[i] <= path_slot_node.key[i] >= seq_slot_low;
+        le_high_q[i] <= path_slot_node.key[i] <= seq_slot_high;
       end
-      span_ge_low_q <= fetch_lo_q >= {1'b0, seq_slot_low};
-      span_le_high_q <= fetch_hi_q <= {1'b0, seq_slot_high};
+      span_ge_low_q <= path_slot_lo >= {1'b0, seq_slot_low};
+      span_le_high_q <= path_slot_hi <= {1'b0, seq_slot_high};
     end
 
     if (cmp_valid_q) begin
