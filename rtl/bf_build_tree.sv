@@ -75,7 +75,8 @@ module bf_build_tree
   node_t wq_path_word [LEVELS];
   logic [LEVELS-1:0] path_units_ret_valid;
   logic [LEVELS-1:0][PTR_W-1:0] path_units_ret_addr;
-  node_t path_units_ret_word [LEVELS];
+  logic [LEVELS-1:1][PTR_W-1:0] path_units_ret_edge_expect;
+  route_t [LEVELS-1:1] path_units_ret_edge_result;
   logic [LEVELS-1:0] seq_units_ret_fresh;
   logic [LEVELS-1:0] path_seq_ret_take;
   logic shift_path_level_load;
@@ -119,8 +120,12 @@ module bf_build_tree
   path_route_t slot_path_route;
   wide_node_t path_units_node [LEVELS];
   logic [LEVELS-1:0][PTR_W-1:0] path_units_addr;
-  logic [LEVELS-1:0][SPAN_W-1:0] path_units_lo;
-  logic [LEVELS-1:0][SPAN_W-1:0] path_units_hi;
+  route_t [LEVELS-1:0] path_units_route;
+  logic [LEVEL_W-1:0] sep_path_level;
+  logic [LEVEL_W-1:0] sep_path_sep_level;
+  wide_node_t path_sep_node;
+  wide_node_t path_sep_level_node;
+  logic [SPAN_W-1:0] path_sep_level_hi;
   logic [LEVELS-1:0][SLOT_IDX_W-1:0] path_units_idx;
   logic slot_path_issue;
   logic [LEVEL_W-1:0] slot_path_level;
@@ -307,7 +312,8 @@ module bf_build_tree
     .wq_path_word(wq_path_word),
     .path_units_ret_valid(path_units_ret_valid),
     .path_units_ret_addr(path_units_ret_addr),
-    .path_units_ret_word(path_units_ret_word),
+    .path_units_ret_edge_expect(path_units_ret_edge_expect),
+    .path_units_ret_edge_result(path_units_ret_edge_result),
     .seq_path_ret_fresh(seq_units_ret_fresh),
     .path_seq_ret_take(path_seq_ret_take),
     .shift_path_level_load(shift_path_level_load),
@@ -354,9 +360,13 @@ module bf_build_tree
     .slot_path_route(slot_path_route),
     .path_units_node(path_units_node),
     .path_units_addr(path_units_addr),
-    .path_units_lo(path_units_lo),
-    .path_units_hi(path_units_hi),
     .path_units_idx(path_units_idx),
+    .path_units_route(path_units_route),
+    .sep_path_level(sep_path_level),
+    .sep_path_sep_level(sep_path_sep_level),
+    .path_sep_node(path_sep_node),
+    .path_sep_level_node(path_sep_level_node),
+    .path_sep_level_hi(path_sep_level_hi),
     .slot_path_issue(slot_path_issue),
     .slot_path_level(slot_path_level),
     .path_slot_node(path_slot_node),
@@ -420,11 +430,19 @@ module bf_build_tree
     .path_sep_probe_done(path_shift_probe_done),
     .path_units_ret_valid(path_units_ret_valid),
     .path_units_ret_addr(path_units_ret_addr),
-    .path_units_ret_word(path_units_ret_word),
-    .path_units_node(path_units_node),
-    .path_units_lo(path_units_lo),
-    .path_units_hi(path_units_hi),
+    .path_units_ret_edge_expect(path_units_ret_edge_expect),
+    .path_units_ret_edge_result(path_units_ret_edge_result),
+    .path_units_height(path_units_height),
+    .path_units_leaf_level(path_units_leaf_level),
+    .path_units_leaf(path_units_leaf),
+    .path_units_leaf_lo(path_units_leaf_lo),
     .path_units_idx(path_units_idx),
+    .path_units_route(path_units_route),
+    .sep_path_level(sep_path_level),
+    .sep_path_sep_level(sep_path_sep_level),
+    .path_sep_node(path_sep_node),
+    .path_sep_level_node(path_sep_level_node),
+    .path_sep_level_hi(path_sep_level_hi),
     .sep_path_entry(sep_path_entry)
   );
 

@@ -53,7 +53,8 @@ module bf_build_tree_path
   input  node_t wq_path_word [LEVELS],
   output logic [LEVELS-1:0] path_units_ret_valid,
   output logic [LEVELS-1:0][PTR_W-1:0] path_units_ret_addr,
-  output node_t path_units_ret_word [LEVELS],
+  output logic [LEVELS-1:1][PTR_W-1:0] path_units_ret_edge_expect,
+  output route_t [LEVELS-1:1] path_units_ret_edge_result,
   output logic [LEVELS-1:0] path_seq_ret_take,
   input  logic [LEVELS-1:0] seq_path_ret_fresh,
 
@@ -111,9 +112,16 @@ module bf_build_tree_path
   input  path_route_t slot_path_route,
   output wide_node_t path_units_node [LEVELS],
   output logic [LEVELS-1:0][PTR_W-1:0] path_units_addr,
-  output logic [LEVELS-1:0][SPAN_W-1:0] path_units_lo,
-  output logic [LEVELS-1:0][SPAN_W-1:0] path_units_hi,
   output logic [LEVELS-1:0][SLOT_IDX_W-1:0] path_units_idx,
+
+  // for the separator removal, every level's result under its index, and the rewritten level and
+  // the separator's level a cycle behind the cache
+  output route_t [LEVELS-1:0] path_units_route,
+  input  logic [LEVEL_W-1:0] sep_path_level,
+  input  logic [LEVEL_W-1:0] sep_path_sep_level,
+  output wide_node_t path_sep_node,
+  output wide_node_t path_sep_level_node,
+  output logic [SPAN_W-1:0] path_sep_level_hi,
 
   // the slot pass's fetch stage, and the cover level a cycle behind the cache
   input  logic slot_path_issue,
@@ -586,7 +594,15 @@ module bf_build_tree_path
   end
   assign path_units_ret_valid = ret_valid_q;
   assign path_units_ret_addr = ret_addr_q;
-  assign path_units_ret_word = ret_word_q;
+
+  // the right edge of each return, the child at the count of the level above and the result at the
+  // count of the level
+  always_comb begin
+    for (int j = 1; j < LEVELS; j++) begin
+      path_units_ret_edge_expect[j] = ret_word_q[j-1].child[ret_word_q[j-1].header.count];
+      path_units_ret_edge_result[j] = ret_word_q[j].result[ret_word_q[j].header.count];
+    end
+  end
 
   // Views for the shift. Every key place and every slot selects its level with its own copy, so
   // that each copy drives a few dozen bits, and the keep stops synthesis from joining the copies.
@@ -865,9 +881,26 @@ module bf_build_tree_path
 
   assign path_units_node = c_node_q;
   assign path_units_addr = c_addr_q;
-  assign path_units_lo = c_lo_q;
-  assign path_units_hi = c_hi_q;
   assign path_units_idx = c_idx_q;
+
+  // views for the separator removal
+  wide_node_t sep_node_q;
+  wide_node_t sep_level_node_q;
+  logic [SPAN_W-1:0] sep_level_hi_q;
+
+  always_comb begin
+    for (int j = 0; j < LEVELS; j++) path_units_route[j] = c_node_q[j].result[slot_index(c_idx_q[j])];
+  end
+
+  always_ff @(posedge clk) begin
+    sep_node_q <= c_node_q[level_index(sep_path_sep_level)];
+    sep_level_node_q <= c_node_q[level_index(sep_path_level)];
+    sep_level_hi_q <= c_hi_q[level_index(sep_path_level)];
+  end
+
+  assign path_sep_node = sep_node_q;
+  assign path_sep_level_node = sep_level_node_q;
+  assign path_sep_level_hi = sep_level_hi_q;
 
   // views for the slot pass
   wide_node_t slot_node_q;

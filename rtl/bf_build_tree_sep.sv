@@ -18,13 +18,21 @@ module bf_build_tree_sep
   input  logic path_sep_probe_done,
   input  logic [LEVELS-1:0] path_units_ret_valid,
   input  logic [LEVELS-1:0][PTR_W-1:0] path_units_ret_addr,
-  input  node_t path_units_ret_word [LEVELS],
+  input  logic [LEVELS-1:1][PTR_W-1:0] path_units_ret_edge_expect,
+  input  route_t [LEVELS-1:1] path_units_ret_edge_result,
 
-  // path cache
-  input  wide_node_t path_units_node [LEVELS],
-  input  logic [LEVELS-1:0][SPAN_W-1:0] path_units_lo,
-  input  logic [LEVELS-1:0][SPAN_W-1:0] path_units_hi,
+  // path cache, with the rewritten level and the separator's level a cycle behind it
+  input  logic [HEIGHT_W-1:0] path_units_height,
+  input  logic [LEVEL_W-1:0] path_units_leaf_level,
+  input  wide_node_t path_units_leaf,
+  input  logic [SPAN_W-1:0] path_units_leaf_lo,
   input  logic [LEVELS-1:0][SLOT_IDX_W-1:0] path_units_idx,
+  input  route_t [LEVELS-1:0] path_units_route,
+  output logic [LEVEL_W-1:0] sep_path_level,
+  output logic [LEVEL_W-1:0] sep_path_sep_level,
+  input  wide_node_t path_sep_node,
+  input  wide_node_t path_sep_level_node,
+  input  logic [SPAN_W-1:0] path_sep_level_hi,
   output path_write_t sep_path_entry
 );
 
@@ -41,6 +49,7 @@ module bf_build_tree_sep
     R_CPL,
     R_LIFT,
     R_WRITE,
+    R_READ,
     R_SEAT,
     R_TOP
   } sep_state_e;
@@ -72,10 +81,12 @@ module bf_build_tree_sep
   logic [LEVEL_W-1:0] parent;
 
   assign family = seq_sep_family;
-  assign height = path_units_node[0].height;
-  assign leaf_level = leaf_level_of(height);
-  assign leaf = (height == '0) ? path_units_node[0] : path_units_node[LEAF_LEVEL];
+  assign height = path_units_height;
+  assign leaf_level = path_units_leaf_level;
+  assign leaf = path_units_leaf;
   assign parent = parent_level(level_q, height);
+  assign sep_path_level = level_q;
+  assign sep_path_sep_level = sep_level_q;
 
   // The walk of a key that is stored above the leaf ends in the leftmost leaf right of it, with the key as
   // the leaf's low bound. The deepest level whose slot is not the first holds the key.
@@ -92,7 +103,7 @@ module bf_build_tree_sep
       end
     end
     candidate = (leaf_level != '0) && (path_units_idx[LEAF_LEVEL] == '0) && (leaf.count != '0)
-        && (path_units_lo[LEAF_LEVEL] == {1'b0, seq_sep_key}) && (find_slot != '0);
+        && (path_units_leaf_lo == {1'b0, seq_sep_key}) && (find_slot != '0);
   end
 
   // entries of the separator's level and of the level being rewritten
@@ -105,12 +116,12 @@ module bf_build_tree_sep
   always_comb begin
     logic [SLOT_IDX_W-1:0] next_slot;
     next_slot = sep_slot_q + 1'b1;
-    sep_node = path_units_node[level_index(sep_level_q)];
+    sep_node = path_sep_node;
     sep_child = sep_node.child[slot_index(sep_slot_q)];
     sep_result = sep_node.result[slot_index(sep_slot_q)];
     sep_next_result = sep_node.result[slot_index(next_slot)];
-    level_entry = path_units_node[level_index(level_q)];
-    level_hi = path_units_hi[level_index(level_q)];
+    level_entry = path_sep_level_node;
+    level_hi = path_sep_level_hi;
   end
 
   // results on the walked path, above the separator's node and in all
@@ -149,9 +160,9 @@ module bf_build_tree_sep
       if (level_real(LEVEL_W'(j), height) && (LEVEL_W'(j) > sep_level_q)) begin
         if (LEVEL_W'(j) == walk_child(sep_level_q, height))
           expect_addr = sep_child;
-        else expect_addr = path_units_ret_word[j-1].child[path_units_ret_word[j-1].header.count];
+        else expect_addr = path_units_ret_edge_expect[j];
         chain_stale[j] = !path_units_ret_valid[j] || (path_units_ret_addr[j] != expect_addr);
-        chain_edge[j] = path_units_ret_word[j].result[path_units_ret_word[j].header.count];
+        chain_edge[j] = path_units_ret_edge_result[j];
       end
     end
   end
@@ -258,7 +269,12 @@ module bf_build_tree_sep
         end
 
         R_WRITE: begin
-          state_q <= (parent == sep_level_q) ? R_SEAT : R_NODE;
+          state_q <= (parent == sep_level_q) ? R_SEAT : R_READ;
+        end
+
+        // the path cache's view of the next level follows a cycle after the write
+        R_READ: begin
+          state_q <= R_NODE;
         end
 
         R_SEAT: begin
@@ -280,7 +296,7 @@ module bf_build_tree_sep
       R_FIND: begin
         sep_level_q <= find_level;
         sep_slot_q <= find_slot - 1'b1;
-        for (int j = 0; j < LEVELS; j++) path_route_q[j] <= path_units_node[j].result[slot_index(path_units_idx[j])];
+        path_route_q <= path_units_route;
         successor_q <= leaf.key[0];
         below_key_q <= seq_sep_key - 1'b1;
         level_q <= leaf_level;
@@ -289,10 +305,11 @@ module bf_build_tree_sep
       R_RIGHT: begin
         shared_q <= shared;
         right_q <= right;
-        sep_left_q <= sep_result;
       end
 
+      // the separator's node is read here, as its view follows a cycle after R_FIND
       R_CHAIN: begin
+        sep_left_q <= sep_result;
         stale_q <= chain_stale;
         edge_q <= chain_edge;
       end

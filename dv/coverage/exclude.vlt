@@ -25,10 +25,10 @@ coverage_off -file "*rtl/bf_secded_dec.sv" -lines 13-22
 coverage_off -file "*rtl/bf_mem.sv" -lines 569
 coverage_off -file "*rtl/bf_build_tree_seq.sv" -lines 470
 coverage_off -file "*rtl/bf_build_tree_join.sv" -lines 261
-coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 434
-coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 541
-coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 755
-coverage_off -file "*rtl/bf_build_tree_sep.sv" -lines 273
+coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 442
+coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 549
+coverage_off -file "*rtl/bf_build_tree_path.sv" -lines 771
+coverage_off -file "*rtl/bf_build_tree_sep.sv" -lines 289
 coverage_off -file "*rtl/bf_build_tree_shift.sv" -lines 440
 coverage_off -file "*rtl/bf_build_tree_slot.sv" -lines 252
 coverage_off -file "*rtl/bf_build_tree_split.sv" -lines 425
