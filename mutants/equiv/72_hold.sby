@@ -22,7 +22,9 @@ rtl/bf_build_tree_path.sv
 rtl/bf_build_tree_slot.sv
 rtl/bf_build_tree_tri.sv
 rtl/bf_build_tree_split.sv
-rtl/bf_build_tree_shift_select.sv rtl/bf_build_tree_shift_rotate.sv rtl/bf_build_tree_shift.sv
+rtl/bf_build_tree_shift_select.sv
+rtl/bf_build_tree_shift_rotate.sv
+rtl/bf_build_tree_shift.sv
 rtl/bf_build_tree_merge.sv
 rtl/bf_build_tree_sep.sv
 rtl/bf_build_tree_join.sv
