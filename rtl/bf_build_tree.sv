@@ -75,9 +75,43 @@ module bf_build_tree
   node_t wq_path_word [LEVELS];
   logic [LEVELS-1:0] path_units_ret_valid;
   logic [LEVELS-1:0][PTR_W-1:0] path_units_ret_addr;
-  node_t path_units_ret_word [LEVELS];
+  logic [LEVELS-1:1][PTR_W-1:0] path_units_ret_edge_expect;
+  route_t [LEVELS-1:1] path_units_ret_edge_result;
   logic [LEVELS-1:0] seq_units_ret_fresh;
   logic [LEVELS-1:0] path_seq_ret_take;
+  logic shift_path_level_load;
+  logic [LEVEL_W-1:0] shift_path_level;
+  wide_node_t path_shift_node;
+  logic [PTR_W-1:0] path_shift_addr;
+  logic [SPAN_W-1:0] path_shift_lo;
+  logic [SPAN_W-1:0] path_shift_hi;
+  logic [LEVEL_W-1:0] path_shift_parent_level;
+  wide_node_t path_shift_parent;
+  logic [SLOT_IDX_W-1:0] path_shift_parent_idx;
+  logic [SPAN_W-1:0] path_shift_parent_lo;
+  logic [SPAN_W-1:0] path_shift_parent_hi;
+  logic path_shift_ret_valid;
+  logic [PTR_W-1:0] path_shift_ret_addr;
+  node_t path_shift_ret_word;
+  logic [HEIGHT_W-1:0] path_units_height;
+  logic [WIDE_COUNT_W-1:0] path_join_root_count;
+  route_t path_join_root_result;
+  logic [LEVEL_W-1:0] join_path_level;
+  logic [WIDE_COUNT_W-1:0] path_join_count;
+  wide_node_t path_join_child;
+  logic [PTR_W-1:0] path_join_child_addr;
+  logic [SLOT_IDX_W-1:0] path_join_child_idx;
+  logic [LEVEL_W-1:0] path_units_leaf_level;
+  wide_node_t path_units_leaf;
+  logic [SLOT_IDX_W-1:0] path_units_leaf_idx;
+  logic [SPAN_W-1:0] path_units_leaf_lo;
+  logic [SPAN_W-1:0] path_units_leaf_hi;
+  logic [LEVEL_W-1:0] split_path_level;
+  logic [PTR_W-1:0] path_split_addr;
+  logic [SPAN_W-1:0] path_split_lo;
+  logic [SPAN_W-1:0] path_split_hi;
+  wide_node_t path_split_parent;
+  logic [SLOT_IDX_W-1:0] path_split_parent_idx;
   logic [LEVELS-1:0] path_seq_alloc;
   logic [LEVELS-1:0] path_seq_replace;
   logic [LEVELS-1:0][PTR_W-1:0] path_seq_replace_index;
@@ -86,10 +120,23 @@ module bf_build_tree
   path_route_t slot_path_route;
   wide_node_t path_units_node [LEVELS];
   logic [LEVELS-1:0][PTR_W-1:0] path_units_addr;
-  logic [LEVELS-1:0][SPAN_W-1:0] path_units_lo;
-  logic [LEVELS-1:0][SPAN_W-1:0] path_units_hi;
+  route_t [LEVELS-1:0] path_units_route;
+  logic [LEVEL_W-1:0] sep_path_level;
+  logic [LEVEL_W-1:0] sep_path_sep_level;
+  wide_node_t path_sep_node;
+  wide_node_t path_sep_level_node;
+  logic [SPAN_W-1:0] path_sep_level_hi;
   logic [LEVELS-1:0][SLOT_IDX_W-1:0] path_units_idx;
-  span_cpl_t [LEVELS-1:0] path_slot_cpl;
+  logic slot_path_issue;
+  logic [LEVEL_W-1:0] slot_path_level;
+  wide_node_t path_slot_node;
+  logic [SPAN_W-1:0] path_slot_lo;
+  logic [SPAN_W-1:0] path_slot_hi;
+  span_cpl_t path_slot_cpl;
+  logic [LEVEL_W-1:0] slot_path_cover_level;
+  logic [SLOT_IDX_W-1:0] path_slot_cover_idx;
+  logic path_slot_cover_valid;
+  logic [PLEN_W-1:0] path_slot_cover_length;
 
   logic slot_seq_done;
   logic slot_seq_removed;
@@ -199,9 +246,10 @@ module bf_build_tree
     .path_seq_root_touched(path_seq_root_touched),
     .wq_path_empty(wq_path_empty),
     .seq_path_entry(merge_path_entry),
-    .path_units_node(path_units_node),
-    .path_units_lo(path_units_lo),
-    .path_units_hi(path_units_hi),
+    .path_units_leaf_level(path_units_leaf_level),
+    .path_units_leaf(path_units_leaf),
+    .path_units_leaf_lo(path_units_leaf_lo),
+    .path_units_leaf_hi(path_units_leaf_hi),
     .seq_slot_start(seq_slot_start),
     .seq_slot_remove_start(seq_slot_remove_start),
     .slot_seq_done(slot_seq_done),
@@ -264,9 +312,43 @@ module bf_build_tree
     .wq_path_word(wq_path_word),
     .path_units_ret_valid(path_units_ret_valid),
     .path_units_ret_addr(path_units_ret_addr),
-    .path_units_ret_word(path_units_ret_word),
+    .path_units_ret_edge_expect(path_units_ret_edge_expect),
+    .path_units_ret_edge_result(path_units_ret_edge_result),
     .seq_path_ret_fresh(seq_units_ret_fresh),
     .path_seq_ret_take(path_seq_ret_take),
+    .shift_path_level_load(shift_path_level_load),
+    .shift_path_level(shift_path_level),
+    .path_shift_node(path_shift_node),
+    .path_shift_addr(path_shift_addr),
+    .path_shift_lo(path_shift_lo),
+    .path_shift_hi(path_shift_hi),
+    .path_shift_parent_level(path_shift_parent_level),
+    .path_shift_parent(path_shift_parent),
+    .path_shift_parent_idx(path_shift_parent_idx),
+    .path_shift_parent_lo(path_shift_parent_lo),
+    .path_shift_parent_hi(path_shift_parent_hi),
+    .path_shift_ret_valid(path_shift_ret_valid),
+    .path_shift_ret_addr(path_shift_ret_addr),
+    .path_shift_ret_word(path_shift_ret_word),
+    .path_units_height(path_units_height),
+    .path_join_root_count(path_join_root_count),
+    .path_join_root_result(path_join_root_result),
+    .join_path_level(join_path_level),
+    .path_join_count(path_join_count),
+    .path_join_child(path_join_child),
+    .path_join_child_addr(path_join_child_addr),
+    .path_join_child_idx(path_join_child_idx),
+    .path_units_leaf_level(path_units_leaf_level),
+    .path_units_leaf(path_units_leaf),
+    .path_units_leaf_idx(path_units_leaf_idx),
+    .path_units_leaf_lo(path_units_leaf_lo),
+    .path_units_leaf_hi(path_units_leaf_hi),
+    .split_path_level(split_path_level),
+    .path_split_addr(path_split_addr),
+    .path_split_lo(path_split_lo),
+    .path_split_hi(path_split_hi),
+    .path_split_parent(path_split_parent),
+    .path_split_parent_idx(path_split_parent_idx),
     .path_seq_alloc(path_seq_alloc),
     .path_seq_replace(path_seq_replace),
     .path_seq_replace_index(path_seq_replace_index),
@@ -278,10 +360,23 @@ module bf_build_tree
     .slot_path_route(slot_path_route),
     .path_units_node(path_units_node),
     .path_units_addr(path_units_addr),
-    .path_units_lo(path_units_lo),
-    .path_units_hi(path_units_hi),
     .path_units_idx(path_units_idx),
-    .path_slot_cpl(path_slot_cpl)
+    .path_units_route(path_units_route),
+    .sep_path_level(sep_path_level),
+    .sep_path_sep_level(sep_path_sep_level),
+    .path_sep_node(path_sep_node),
+    .path_sep_level_node(path_sep_level_node),
+    .path_sep_level_hi(path_sep_level_hi),
+    .slot_path_issue(slot_path_issue),
+    .slot_path_level(slot_path_level),
+    .path_slot_node(path_slot_node),
+    .path_slot_lo(path_slot_lo),
+    .path_slot_hi(path_slot_hi),
+    .path_slot_cpl(path_slot_cpl),
+    .slot_path_cover_level(slot_path_cover_level),
+    .path_slot_cover_idx(path_slot_cover_idx),
+    .path_slot_cover_valid(path_slot_cover_valid),
+    .path_slot_cover_length(path_slot_cover_length)
   );
 
   // slot pass and endpoint removal
@@ -300,11 +395,19 @@ module bf_build_tree
     .seq_slot_remove_start(seq_slot_remove_start),
     .slot_seq_done(slot_seq_done),
     .slot_seq_removed(slot_seq_removed),
-    .path_units_node(path_units_node),
-    .path_units_lo(path_units_lo),
-    .path_units_hi(path_units_hi),
-    .path_units_idx(path_units_idx),
+    .path_units_height(path_units_height),
+    .path_units_leaf_level(path_units_leaf_level),
+    .path_units_leaf(path_units_leaf),
+    .slot_path_issue(slot_path_issue),
+    .slot_path_level(slot_path_level),
+    .path_slot_node(path_slot_node),
+    .path_slot_lo(path_slot_lo),
+    .path_slot_hi(path_slot_hi),
     .path_slot_cpl(path_slot_cpl),
+    .slot_path_cover_level(slot_path_cover_level),
+    .path_slot_cover_idx(path_slot_cover_idx),
+    .path_slot_cover_valid(path_slot_cover_valid),
+    .path_slot_cover_length(path_slot_cover_length),
     .path_slot_le(path_slot_le),
     .path_slot_eq(path_slot_eq),
     .slot_path_write(slot_path_write),
@@ -327,11 +430,19 @@ module bf_build_tree
     .path_sep_probe_done(path_shift_probe_done),
     .path_units_ret_valid(path_units_ret_valid),
     .path_units_ret_addr(path_units_ret_addr),
-    .path_units_ret_word(path_units_ret_word),
-    .path_units_node(path_units_node),
-    .path_units_lo(path_units_lo),
-    .path_units_hi(path_units_hi),
+    .path_units_ret_edge_expect(path_units_ret_edge_expect),
+    .path_units_ret_edge_result(path_units_ret_edge_result),
+    .path_units_height(path_units_height),
+    .path_units_leaf_level(path_units_leaf_level),
+    .path_units_leaf(path_units_leaf),
+    .path_units_leaf_lo(path_units_leaf_lo),
     .path_units_idx(path_units_idx),
+    .path_units_route(path_units_route),
+    .sep_path_level(sep_path_level),
+    .sep_path_sep_level(sep_path_sep_level),
+    .path_sep_node(path_sep_node),
+    .path_sep_level_node(path_sep_level_node),
+    .path_sep_level_hi(path_sep_level_hi),
     .sep_path_entry(sep_path_entry)
   );
 
@@ -346,11 +457,15 @@ module bf_build_tree
     .split_seq_done(split_seq_done),
     .split_seq_fail(split_seq_fail),
     .split_seq_fail_reason(split_seq_fail_reason),
-    .path_units_node(path_units_node),
-    .path_units_addr(path_units_addr),
-    .path_units_lo(path_units_lo),
-    .path_units_hi(path_units_hi),
-    .path_units_idx(path_units_idx),
+    .path_units_height(path_units_height),
+    .path_units_leaf(path_units_leaf),
+    .path_units_leaf_idx(path_units_leaf_idx),
+    .split_path_level(split_path_level),
+    .path_split_addr(path_split_addr),
+    .path_split_lo(path_split_lo),
+    .path_split_hi(path_split_hi),
+    .path_split_parent(path_split_parent),
+    .path_split_parent_idx(path_split_parent_idx),
     .seq_units_ret_fresh(seq_units_ret_fresh),
     .split_shift_start(split_shift_start),
     .split_shift_level(split_shift_level),
@@ -412,10 +527,21 @@ module bf_build_tree
     .shift_path_drain(shift_path_drain),
     .shift_path_probe_key(shift_path_probe_key),
     .path_shift_probe_done(path_shift_probe_done),
-    .path_units_ret_valid(path_units_ret_valid),
-    .path_units_ret_addr(path_units_ret_addr),
-    .path_units_ret_word(path_units_ret_word),
     .seq_units_ret_fresh(seq_units_ret_fresh),
+    .shift_path_level_load(shift_path_level_load),
+    .shift_path_level(shift_path_level),
+    .path_shift_node(path_shift_node),
+    .path_shift_addr(path_shift_addr),
+    .path_shift_lo(path_shift_lo),
+    .path_shift_hi(path_shift_hi),
+    .path_shift_parent_level(path_shift_parent_level),
+    .path_shift_parent(path_shift_parent),
+    .path_shift_parent_idx(path_shift_parent_idx),
+    .path_shift_parent_lo(path_shift_parent_lo),
+    .path_shift_parent_hi(path_shift_parent_hi),
+    .path_shift_ret_valid(path_shift_ret_valid),
+    .path_shift_ret_addr(path_shift_ret_addr),
+    .path_shift_ret_word(path_shift_ret_word),
     .shift_seq_alloc(shift_seq_alloc),
     .shift_seq_replace(shift_seq_replace),
     .shift_seq_replace_index(shift_seq_replace_index),
@@ -423,11 +549,6 @@ module bf_build_tree
     .alloc_valid(alloc_valid),
     .alloc_ok(alloc_ok),
     .alloc_index(alloc_index),
-    .path_units_node(path_units_node),
-    .path_units_addr(path_units_addr),
-    .path_units_lo(path_units_lo),
-    .path_units_hi(path_units_hi),
-    .path_units_idx(path_units_idx),
     .shift_path_entry(shift_path_entry),
     .shift_path_parent(shift_path_parent),
     .shift_wq_push(shift_wq_push),
@@ -442,9 +563,14 @@ module bf_build_tree
     .seq_join_abort(abort),
     .seq_join_start(seq_join_start),
     .join_seq_done(join_seq_done),
-    .path_units_node(path_units_node),
-    .path_units_addr(path_units_addr),
-    .path_units_idx(path_units_idx),
+    .path_units_height(path_units_height),
+    .path_join_root_count(path_join_root_count),
+    .path_join_root_result(path_join_root_result),
+    .join_path_level(join_path_level),
+    .path_join_count(path_join_count),
+    .path_join_child(path_join_child),
+    .path_join_child_addr(path_join_child_addr),
+    .path_join_child_idx(path_join_child_idx),
     .join_shift_start(join_shift_start),
     .join_shift_level(join_shift_level),
     .shift_units_done(shift_units_done),

@@ -53,9 +53,50 @@ module bf_build_tree_path
   input  node_t wq_path_word [LEVELS],
   output logic [LEVELS-1:0] path_units_ret_valid,
   output logic [LEVELS-1:0][PTR_W-1:0] path_units_ret_addr,
-  output node_t path_units_ret_word [LEVELS],
+  output logic [LEVELS-1:1][PTR_W-1:0] path_units_ret_edge_expect,
+  output route_t [LEVELS-1:1] path_units_ret_edge_result,
   output logic [LEVELS-1:0] path_seq_ret_take,
   input  logic [LEVELS-1:0] seq_path_ret_fresh,
+
+  // the shifted level, its parent and its sibling's return, a cycle behind the cache
+  input  logic shift_path_level_load,
+  input  logic [LEVEL_W-1:0] shift_path_level,
+  output wide_node_t path_shift_node,
+  output logic [PTR_W-1:0] path_shift_addr,
+  output logic [SPAN_W-1:0] path_shift_lo,
+  output logic [SPAN_W-1:0] path_shift_hi,
+  output logic [LEVEL_W-1:0] path_shift_parent_level,
+  output wide_node_t path_shift_parent,
+  output logic [SLOT_IDX_W-1:0] path_shift_parent_idx,
+  output logic [SPAN_W-1:0] path_shift_parent_lo,
+  output logic [SPAN_W-1:0] path_shift_parent_hi,
+  output logic path_shift_ret_valid,
+  output logic [PTR_W-1:0] path_shift_ret_addr,
+  output node_t path_shift_ret_word,
+
+  // for the join the root's count and first result, the count at its level and the node below the
+  // root
+  output logic [WIDE_COUNT_W-1:0] path_join_root_count,
+  output route_t path_join_root_result,
+  input  logic [LEVEL_W-1:0] join_path_level,
+  output logic [WIDE_COUNT_W-1:0] path_join_count,
+  output wide_node_t path_join_child,
+  output logic [PTR_W-1:0] path_join_child_addr,
+  output logic [SLOT_IDX_W-1:0] path_join_child_idx,
+
+  // the height and the leaf, and for the split its level and that level's parent
+  output logic [HEIGHT_W-1:0] path_units_height,
+  output logic [LEVEL_W-1:0] path_units_leaf_level,
+  output wide_node_t path_units_leaf,
+  output logic [SLOT_IDX_W-1:0] path_units_leaf_idx,
+  output logic [SPAN_W-1:0] path_units_leaf_lo,
+  output logic [SPAN_W-1:0] path_units_leaf_hi,
+  input  logic [LEVEL_W-1:0] split_path_level,
+  output logic [PTR_W-1:0] path_split_addr,
+  output logic [SPAN_W-1:0] path_split_lo,
+  output logic [SPAN_W-1:0] path_split_hi,
+  output wide_node_t path_split_parent,
+  output logic [SLOT_IDX_W-1:0] path_split_parent_idx,
 
   // pool requests of the copy on write
   output logic [LEVELS-1:0] path_seq_alloc,
@@ -71,10 +112,28 @@ module bf_build_tree_path
   input  path_route_t slot_path_route,
   output wide_node_t path_units_node [LEVELS],
   output logic [LEVELS-1:0][PTR_W-1:0] path_units_addr,
-  output logic [LEVELS-1:0][SPAN_W-1:0] path_units_lo,
-  output logic [LEVELS-1:0][SPAN_W-1:0] path_units_hi,
   output logic [LEVELS-1:0][SLOT_IDX_W-1:0] path_units_idx,
-  output span_cpl_t [LEVELS-1:0] path_slot_cpl
+
+  // for the separator removal, every level's result under its index, and the rewritten level and
+  // the separator's level a cycle behind the cache
+  output route_t [LEVELS-1:0] path_units_route,
+  input  logic [LEVEL_W-1:0] sep_path_level,
+  input  logic [LEVEL_W-1:0] sep_path_sep_level,
+  output wide_node_t path_sep_node,
+  output wide_node_t path_sep_level_node,
+  output logic [SPAN_W-1:0] path_sep_level_hi,
+
+  // the slot pass's fetch stage, and the cover level a cycle behind the cache
+  input  logic slot_path_issue,
+  input  logic [LEVEL_W-1:0] slot_path_level,
+  output wide_node_t path_slot_node,
+  output logic [SPAN_W-1:0] path_slot_lo,
+  output logic [SPAN_W-1:0] path_slot_hi,
+  output span_cpl_t path_slot_cpl,
+  input  logic [LEVEL_W-1:0] slot_path_cover_level,
+  output logic [SLOT_IDX_W-1:0] path_slot_cover_idx,
+  output logic path_slot_cover_valid,
+  output logic [PLEN_W-1:0] path_slot_cover_length
 );
 
   typedef enum logic [2:0] {
@@ -535,7 +594,140 @@ module bf_build_tree_path
   end
   assign path_units_ret_valid = ret_valid_q;
   assign path_units_ret_addr = ret_addr_q;
-  assign path_units_ret_word = ret_word_q;
+
+  // the right edge of each return, the child at the count of the level above and the result at the
+  // count of the level
+  always_comb begin
+    for (int j = 1; j < LEVELS; j++) begin
+      path_units_ret_edge_expect[j] = ret_word_q[j-1].child[ret_word_q[j-1].header.count];
+      path_units_ret_edge_result[j] = ret_word_q[j].result[ret_word_q[j].header.count];
+    end
+  end
+
+  // Views for the shift. Every key place and every slot selects its level with its own copy, so
+  // that each copy drives a few dozen bits, and the keep stops synthesis from joining the copies.
+  // The return word is cut into as many parts as there are places.
+  localparam int PLACES = WIDE_KEYS + WIDE_SLOTS;
+  localparam int RET_PART = ($bits(node_t) + PLACES - 1) / PLACES;
+
+  (* keep *) logic [PLACES-1:0][LEVEL_W-1:0] shift_level_q;
+  wide_node_t shift_node_q;
+  wide_node_t shift_parent_q;
+  logic [PTR_W-1:0] shift_addr_q;
+  logic [SPAN_W-1:0] shift_lo_q;
+  logic [SPAN_W-1:0] shift_hi_q;
+  logic [LEVEL_W-1:0] shift_parent_level_q;
+  logic [SLOT_IDX_W-1:0] shift_parent_idx_q;
+  logic [SPAN_W-1:0] shift_parent_lo_q;
+  logic [SPAN_W-1:0] shift_parent_hi_q;
+  logic shift_ret_valid_q;
+  logic [PTR_W-1:0] shift_ret_addr_q;
+  node_t shift_ret_q;
+
+  wide_node_t shift_node;
+  wide_node_t shift_parent;
+  node_t shift_ret;
+  always_comb begin
+    logic [LEVEL_W-1:0] level;
+    logic [LEVEL_W-1:0] up;
+    level = shift_level_q[0];
+    up = parent_level(level, height);
+    shift_node = c_node_q[level_index(level)];
+    shift_parent = c_node_q[level_index(up)];
+    for (int i = 0; i < WIDE_KEYS; i++) begin
+      level = shift_level_q[i];
+      up = parent_level(level, height);
+      shift_node.key[i] = c_node_q[level_index(level)].key[i];
+      shift_parent.key[i] = c_node_q[level_index(up)].key[i];
+    end
+    for (int i = 0; i < WIDE_SLOTS; i++) begin
+      level = shift_level_q[WIDE_KEYS+i];
+      up = parent_level(level, height);
+      shift_node.child[i] = c_node_q[level_index(level)].child[i];
+      shift_node.result[i] = c_node_q[level_index(level)].result[i];
+      shift_parent.child[i] = c_node_q[level_index(up)].child[i];
+      shift_parent.result[i] = c_node_q[level_index(up)].result[i];
+    end
+    for (int b = 0; b < $bits(node_t); b++) shift_ret[b] = ret_word_q[level_index(shift_level_q[b/RET_PART])][b];
+  end
+
+  always_ff @(posedge clk) begin
+    if (shift_path_level_load) shift_level_q <= {PLACES{shift_path_level}};
+    shift_node_q <= shift_node;
+    shift_parent_q <= shift_parent;
+    shift_addr_q <= c_addr_q[level_index(shift_level_q[0])];
+    shift_lo_q <= c_lo_q[level_index(shift_level_q[0])];
+    shift_hi_q <= c_hi_q[level_index(shift_level_q[0])];
+    shift_parent_level_q <= parent_level(shift_level_q[0], height);
+    shift_parent_idx_q <= c_idx_q[level_index(parent_level(shift_level_q[0], height))];
+    shift_parent_lo_q <= c_lo_q[level_index(parent_level(shift_level_q[0], height))];
+    shift_parent_hi_q <= c_hi_q[level_index(parent_level(shift_level_q[0], height))];
+    shift_ret_valid_q <= ret_valid_q[level_index(shift_level_q[0])];
+    shift_ret_addr_q <= ret_addr_q[level_index(shift_level_q[0])];
+    shift_ret_q <= shift_ret;
+  end
+
+  assign path_shift_node = shift_node_q;
+  assign path_shift_addr = shift_addr_q;
+  assign path_shift_lo = shift_lo_q;
+  assign path_shift_hi = shift_hi_q;
+  assign path_shift_parent_level = shift_parent_level_q;
+  assign path_shift_parent = shift_parent_q;
+  assign path_shift_parent_idx = shift_parent_idx_q;
+  assign path_shift_parent_lo = shift_parent_lo_q;
+  assign path_shift_parent_hi = shift_parent_hi_q;
+  assign path_shift_ret_valid = shift_ret_valid_q;
+  assign path_shift_ret_addr = shift_ret_addr_q;
+  assign path_shift_ret_word = shift_ret_q;
+
+  // views for the join, a cycle behind the cache
+  logic [WIDE_COUNT_W-1:0] join_count_q;
+  wide_node_t join_child_q;
+  logic [PTR_W-1:0] join_child_addr_q;
+  logic [SLOT_IDX_W-1:0] join_child_idx_q;
+
+  always_ff @(posedge clk) begin
+    join_count_q <= c_node_q[level_index(join_path_level)].count;
+    join_child_q <= c_node_q[level_index(walk_child('0, height))];
+    join_child_addr_q <= c_addr_q[level_index(walk_child('0, height))];
+    join_child_idx_q <= c_idx_q[level_index(walk_child('0, height))];
+  end
+
+  assign path_join_root_count = c_node_q[0].count;
+  assign path_join_root_result = c_node_q[0].result[0];
+  assign path_join_count = join_count_q;
+  assign path_join_child = join_child_q;
+  assign path_join_child_addr = join_child_addr_q;
+  assign path_join_child_idx = join_child_idx_q;
+
+  // the leaf is the root or the last level, so it is picked by constant indexes
+  assign path_units_height = height;
+  assign path_units_leaf_level = leaf_level;
+  assign path_units_leaf = (height == '0) ? c_node_q[0] : c_node_q[LEAF_LEVEL];
+  assign path_units_leaf_idx = (height == '0) ? c_idx_q[0] : c_idx_q[LEAF_LEVEL];
+  assign path_units_leaf_lo = (height == '0) ? c_lo_q[0] : c_lo_q[LEAF_LEVEL];
+  assign path_units_leaf_hi = (height == '0) ? c_hi_q[0] : c_hi_q[LEAF_LEVEL];
+
+  // views for the split, a cycle behind the cache
+  logic [PTR_W-1:0] split_addr_q;
+  logic [SPAN_W-1:0] split_lo_q;
+  logic [SPAN_W-1:0] split_hi_q;
+  wide_node_t split_parent_q;
+  logic [SLOT_IDX_W-1:0] split_parent_idx_q;
+
+  always_ff @(posedge clk) begin
+    split_addr_q <= c_addr_q[level_index(split_path_level)];
+    split_lo_q <= c_lo_q[level_index(split_path_level)];
+    split_hi_q <= c_hi_q[level_index(split_path_level)];
+    split_parent_q <= c_node_q[level_index(parent_level(split_path_level, height))];
+    split_parent_idx_q <= c_idx_q[level_index(parent_level(split_path_level, height))];
+  end
+
+  assign path_split_addr = split_addr_q;
+  assign path_split_lo = split_lo_q;
+  assign path_split_hi = split_hi_q;
+  assign path_split_parent = split_parent_q;
+  assign path_split_parent_idx = split_parent_idx_q;
 
   // copy-on-write sequencer
   always_ff @(posedge clk or negedge rst_n) begin
@@ -689,9 +881,54 @@ module bf_build_tree_path
 
   assign path_units_node = c_node_q;
   assign path_units_addr = c_addr_q;
-  assign path_units_lo = c_lo_q;
-  assign path_units_hi = c_hi_q;
   assign path_units_idx = c_idx_q;
-  assign path_slot_cpl = c_cpl_q;
+
+  // views for the separator removal
+  wide_node_t sep_node_q;
+  wide_node_t sep_level_node_q;
+  logic [SPAN_W-1:0] sep_level_hi_q;
+
+  always_comb begin
+    for (int j = 0; j < LEVELS; j++) path_units_route[j] = c_node_q[j].result[slot_index(c_idx_q[j])];
+  end
+
+  always_ff @(posedge clk) begin
+    sep_node_q <= c_node_q[level_index(sep_path_sep_level)];
+    sep_level_node_q <= c_node_q[level_index(sep_path_level)];
+    sep_level_hi_q <= c_hi_q[level_index(sep_path_level)];
+  end
+
+  assign path_sep_node = sep_node_q;
+  assign path_sep_level_node = sep_level_node_q;
+  assign path_sep_level_hi = sep_level_hi_q;
+
+  // views for the slot pass
+  wide_node_t slot_node_q;
+  logic [SPAN_W-1:0] slot_lo_q;
+  logic [SPAN_W-1:0] slot_hi_q;
+  span_cpl_t slot_cpl_q;
+  logic [SLOT_IDX_W-1:0] slot_cover_idx_q;
+  logic slot_cover_valid_q;
+  logic [PLEN_W-1:0] slot_cover_length_q;
+
+  always_ff @(posedge clk) begin
+    if (slot_path_issue) begin
+      slot_node_q <= c_node_q[level_index(slot_path_level)];
+      slot_lo_q <= c_lo_q[level_index(slot_path_level)];
+      slot_hi_q <= c_hi_q[level_index(slot_path_level)];
+      slot_cpl_q <= c_cpl_q[level_index(slot_path_level)];
+    end
+    slot_cover_idx_q <= c_idx_q[level_index(slot_path_cover_level)];
+    slot_cover_valid_q <= c_node_q[level_index(slot_path_cover_level)].result[slot_index(c_idx_q[level_index(slot_path_cover_level)])].valid;
+    slot_cover_length_q <= c_node_q[level_index(slot_path_cover_level)].result[slot_index(c_idx_q[level_index(slot_path_cover_level)])].length;
+  end
+
+  assign path_slot_node = slot_node_q;
+  assign path_slot_lo = slot_lo_q;
+  assign path_slot_hi = slot_hi_q;
+  assign path_slot_cpl = slot_cpl_q;
+  assign path_slot_cover_idx = slot_cover_idx_q;
+  assign path_slot_cover_valid = slot_cover_valid_q;
+  assign path_slot_cover_length = slot_cover_length_q;
 
 endmodule
