@@ -179,7 +179,7 @@ bf_build_tree_join   join of an underfull node with its sibling (datapath bf_bui
 bf_build_tree_wq     one write queue of four nodes for each bank level
 ==================== ==================================================================================
 
-The sequencer starts a unit with a pulse and waits for its done pulse. Units change the path cache through two write ports, one for a node with its bounds and one for its parent, and at most one unit drives each port in a cycle.
+The sequencer starts a unit with a pulse and waits for its done pulse. Units read the path cache through registered views of the level in work (its node, parent, sibling probe return, root and leaf), loaded one cycle behind the cache, and only the write queues take the node words of every level. Units change the path cache through two write ports, one for a node with its bounds and one for its parent, and at most one unit drives each port in a cycle.
 
 Every unit meets the clock with its ports budgeted as the chip's units are, so a unit drives its outputs from registers or from a few gates behind them. The longer steps are spread over cycles:
 

@@ -53,6 +53,9 @@ Route engine
 - Every walk takes one cycle more, because it compares a key register loaded at walk start and locates the deepest cached node a cycle later, and a write from the queues also takes one cycle more, with about 4,300 more register bits in the queues. ``top_update_rate`` rose from 98,565 to 105,557 cycles and ``top_update_rate_loaded`` from 107,973 to 118,826 (``make test``), both within the requirement's 150,000, and the loaded case's preload now reaches height 2 in every tree after 960 routes instead of 880, an effect that was not separated from the first.
 - Since the write queues, the split and the sibling shift took their register stages, the engine builds slightly different trees from the same routes (154 instead of 152 leaves after the rate case of ``unit_build_tree``). Every result still matches the model and the specification does not fix the tree's shape, but which change alters the placement was not traced.
 - A separator above the leaves is kept when the probe of its left side is still stale after one repeat, or when the leaf to its right holds no key, neither of which happened in the 499 separator removals of ``unit_build_tree``. It is also kept when the longest result on its left side is longer than the one on its right, because the left side's nodes would take over the leaf's first interval with a result that need not cover it, which happens when the key is the first address of a deleted route and a longer container of that route, deleted later in the same batch, is stored left of it. Such a key goes only when a later delete of a route with that endpoint finds it in a leaf or a join brings it down into one, and no directed test builds this case.
+- The path cache hands each part of the route engine registered views of the level in work, one cycle behind the cache. The shift reads them a state after it starts and a state after its probe ends, which raised ``top_update_rate_loaded`` from 118,826 to 119,360 cycles in a run of that row alone (``top_update_rate`` stays at 105,557), within the specification's 150,000. A join check, a remove pass's cover read and each rewritten level of a separator removal wait one more cycle.
+- The view registers of the path cache (about 12,000 bits) load in every cycle, without an enable. The split and the shift each keep their own select of the parent node, about 1,100 registers that one shared view would save.
+- After the parts moved to registered views, the route engine has not been synthesized or laid out again, so the timing of the new selects is not known. The port figures of ``bf_build_tree_path`` grew from 40,311 to 48,118 bits, because it still hands the whole node and address arrays to the write queues and now the views as well. The six consumer parts went from 123,508 to 61,451 port bits.
 - The child of a lowered root is still written once by the flush of its operation, which costs one write slot of its bank.
 - One VRF holding all 64K IPv6 routes needs a seventh level if every node falls to half fill.
 - The guaranteed delete batch of the reduced build is 4 route deletes, not one sorter chunk of 64, because a chunk can need 256 copies at level 5, and the reduced level 5 would then keep half of its 512 nodes in reserve and leave 256 leaves for trees such as those of ``top_update_rate_loaded``, which hold about 2,000 routes after its timed batch. The default size keeps the guaranteed batch of 64 deletes that the interface specification gives.
@@ -146,7 +149,7 @@ Two survivors are neither killed nor proved equivalent (59 and 70), which the re
 - mutant ``58``: proved equivalent with the equivalence commands of Yosys (``mutants/equiv/58.ys``) at small parameters, because the walk flags that the installer loads one cycle early are only read in S_WALK_DECIDE, and the row they come from cannot change in the cycle that leaves S_WALK_READ. The proof shows that the two copies never diverge after three equal cycles and that the first three cycles out of reset are equal, and it passed again after each installer op came to hold its accept epoch. eqy cannot prove it, since each of its partitions takes the row registers as free inputs.
 - mutant ``59``: the installer's victim slot advances only after a walk step, not after a placement decision, so the random walk picks other victims, while every check of ``unit_cuckoo`` still passes and the fill case still reaches 80 % with no bound failure. The specification leaves the victim order free, since software sees only whether a route was placed within the search bound (failure reason 7), so no check can fail on it.
 - mutant ``70``: the route engine runs an op's own inserts before the first delete of a batch instead of leaving them out, which leaves the trees, results and engine events of ``unit_build_tree`` unchanged and only costs time (108 instead of 94 cycles a route in the rate case, measured before the write queues and the sibling shift took their register stages, within the 146 cycles a route of the requirement's update rate). This rests on reading the RTL and the test's results. The specification bounds the update rate only for a whole batch (1,024 random routes in 150,000 cycles, ``BATCH_CYCLES``), and a tighter bound could only be taken from the design's own figure, so none was added.
-- mutant ``71``: proved equivalent in four parts (``mutants/equiv/71.sby`` and ``mutants/equiv/71_key.ys``), because the run-pass flag that comes out of reset set only changes the key given to the path, slot, separator and split until the first batch begin. The ``guarantee`` task proves that no op reaches the route engine before then, ``quiet`` that the clean engine stays idle with every unit idle until then, ``71_key.ys`` that those four units ignore their key while idle (with reset tied inactive, which rests on reading the RTL, where no reset value of the four units depends on the key), and ``equivalence`` that the two engines are equal in a miter with every unit cut to shared outputs. All four passed again on the RTL of the write queues', the split's and the sibling shift's register stages.
+- mutant ``71``: proved equivalent in four parts (``mutants/equiv/71.sby`` and ``mutants/equiv/71_key.ys``), because the run-pass flag that comes out of reset set only changes the key given to the path, slot, separator and split until the first batch begin. The ``guarantee`` task proves that no op reaches the route engine before then, ``quiet`` that the clean engine stays idle with every unit idle until then, ``71_key.ys`` that those four units ignore their key while idle (with reset tied inactive, which rests on reading the RTL, where no reset value of the four units depends on the key), and ``equivalence`` that the two engines are equal in a miter with every unit cut to shared outputs. All four passed again on the RTL of the write queues', the split's and the sibling shift's register stages. That proof was made on the RTL before the path cache gained its registered views. A run of ``71_key.ys`` on the current RTL was stopped undecided after 18 minutes at 14.7 GB, so row 71 is not proved on the current RTL.
 - mutant ``72``: proved equivalent in two parts with SymbiYosys. ``mutants/equiv/72.sby`` proves the clean and the changed join equal under the assumption that the five span sources from the sibling shift hold from J_SPAN through J_TRIM, and ``mutants/equiv/72_hold.sby`` proves that hold as an assertion of the clean bf_build_tree. The registers of the join proof that equiv_simple leaves start at zero, as in the proof of mutant 58, and both proofs passed again on the RTL of the split's and the sibling shift's register stages.
 - mutant ``75``: proved equivalent with abc's cec (``mutants/equiv/75.ys``), because the extra pass of the sibling shift's loop over the receiver's keys writes only key place WIDE_KEYS, past the end of the array, and the source place it computes is assigned again before it is read. The check compares the rotation block of both copies with every register that feeds it as a cut point matched by name, so it holds in every state, and it passed again on the sibling shift with its kept control copies.
 - mutant ``95``: proved equivalent by eqy (``mutants/equiv/95.eqy``) at every data width the design uses, because the extra step of the encoder's position function only counts from position 256 on.
