@@ -678,6 +678,7 @@ package bf_tb_pkg;
     // faults
     int drop_percent;
     int duplicate_percent;
+    int loss_period;
     int corrupt_percent;
     int min_delay;
     int max_delay;
@@ -696,6 +697,7 @@ package bf_tb_pkg;
 
     // counts
     int sent;
+    int exposed;
     int dropped;
     int delivered;
     int corrupted_to[CARDS];
@@ -721,6 +723,7 @@ package bf_tb_pkg;
       trace = $test$plusargs("fabric_trace");
       drop_percent = 0;
       duplicate_percent = 0;
+      loss_period = 0;
       corrupt_percent = 0;
       min_delay = 2;
       max_delay = 40;
@@ -737,6 +740,7 @@ package bf_tb_pkg;
       foreach (closed[c]) closed[c] = 1'b0;
       foreach (cut[c]) cut[c] = 1'b0;
       sent = 0;
+      exposed = 0;
       dropped = 0;
       delivered = 0;
       echoes = 0;
@@ -846,6 +850,9 @@ package bf_tb_pkg;
     function void route(bf_frame f, longint now);
       frame_t body;
       int copies;
+      bit drop;
+      bit chosen_drop;
+      bit chosen_copy;
       body = f.body();
       log.push_back(f);
       sent++;
@@ -883,9 +890,17 @@ package bf_tb_pkg;
         cover_hit("frame_cut");
         return;
       end
-      if ($urandom_range(99) < drop_percent) begin
+
+      // with loss_period N set, the last frame of every N that get this far is dropped and the middle
+      // one duplicated besides the random losses, so a short lossy test sees both on every seed
+      exposed++;
+      chosen_drop = loss_period > 0 && exposed % loss_period == 0;
+      chosen_copy = loss_period > 0 && exposed % loss_period == loss_period / 2;
+      drop = $urandom_range(99) < drop_percent;
+      if (drop || chosen_drop) begin
         dropped++;
         cover_hit("frame_dropped");
+        if (chosen_drop) cover_hit("frame_dropped_chosen");
         return;
       end
       f.due = now + $urandom_range(max_delay, min_delay);
@@ -903,7 +918,7 @@ package bf_tb_pkg;
         cover_hit("frame_corrupted");
       end
       enqueue(f);
-      copies = ($urandom_range(99) < duplicate_percent) ? 1 : 0;
+      copies = ($urandom_range(99) < duplicate_percent || chosen_copy) ? 1 : 0;
       if (int'(body.header.kind) == echo_kind) begin
         bf_frame again;
         again = f.clone();
@@ -923,6 +938,7 @@ package bf_tb_pkg;
         again.duplicate = 1'b1;
         enqueue(again);
         cover_hit("frame_duplicated");
+        if (chosen_copy) cover_hit("frame_duplicated_chosen");
       end
     endfunction
 

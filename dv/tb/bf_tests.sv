@@ -879,6 +879,7 @@ package bf_test_pkg;
       stim = front_door_stimulus();
       fabric.drop_percent = 5;
       fabric.duplicate_percent = 5;
+      if (cards > 1) fabric.loss_period = 16;
       fabric.max_delay = 80;
       lead = 40000;
       start_cards(cards, 1'b1);
@@ -892,8 +893,14 @@ package bf_test_pkg;
         for (int c = 0; c < cards; c++) audit_batch(c);
       end
       traffic_off(mask);
-      if (cards > 1)
-        check(cover_count("frame_dropped") > 0 && cover_count("frame_duplicated") > 0, "the fabric dropped or duplicated nothing");
+      if (cards > 1) begin
+        check(cover_count("frame_dropped_chosen") > 0, $sformatf("the fabric dropped no chosen frame of %0d", fabric.exposed));
+        check(cover_count("frame_duplicated_chosen") > 0,
+              $sformatf("the fabric duplicated no chosen frame of %0d", fabric.exposed));
+        note($sformatf("fabric: %0d frames sent, %0d dropped (%0d chosen), %0d duplicated (%0d chosen)", fabric.sent,
+                       fabric.dropped, cover_count("frame_dropped_chosen"), cover_count("frame_duplicated"),
+                       cover_count("frame_duplicated_chosen")));
+      end
     endtask
 
     // walk and free counts after a batch, extended by derived classes
