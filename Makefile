@@ -45,12 +45,30 @@ test:
 	VERILATOR_LOCK=slot VERILATOR_OUT=$(BUILD)/verilator \
 	  dv/run_tests.sh $(test_lists) $(BUILD)/test
 
-# every row of the lists at its full length, outside CI, with the rows of dv/regress.list; rows with a
-# +ci_ plusarg run shorter in make test
+# every row of the lists at its full length, outside CI, with the rows of dv/regress.list (rows with a
+# +ci_ plusarg run shorter in make test), then the five-card rows once more on each of REGRESS_SEEDS,
+# each run in a folder of its own; the target fails on any failed row of any run
+REGRESS_SEEDS ?= 2 3
 regress:
 	@rm -f $(BUILD)/verilator/*/built $(BUILD)/verilator/*/failed; \
-	TEST_LENGTH=full VERILATOR_LOCK=build VERILATOR_OUT=$(BUILD)/verilator \
-	  dv/run_tests.sh dv/tests.list,dv/regress.list,dv/verilator.list=$${VERILATOR_SIM:-dv/verilator.sh} $(BUILD)/regress
+	mkdir -p $(BUILD)/lists; \
+	awk '$$1 !~ /^#/ && $$3 == "tb_top" && $$2 !~ /BF_TB_ONE_CARD/' dv/tests.list dv/regress.list > $(BUILD)/lists/five_card.list; \
+	{ TEST_LENGTH=full VERILATOR_LOCK=build VERILATOR_OUT=$(BUILD)/verilator \
+	    dv/run_tests.sh dv/tests.list,dv/regress.list,dv/verilator.list=$${VERILATOR_SIM:-dv/verilator.sh} $(BUILD)/regress; \
+	  echo $$? > $(BUILD)/regress.rc; } | tee $(BUILD)/regress.txt; \
+	for seed in $(REGRESS_SEEDS); do \
+	  { SEED=$$seed TEST_LENGTH=full dv/run_tests.sh $(BUILD)/lists/five_card.list $(BUILD)/regress_seed$$seed; \
+	    echo $$? > $(BUILD)/regress_seed$$seed.rc; } | tee $(BUILD)/regress_seed$$seed.txt; \
+	done; \
+	passed=0; failed=0; broken=0; \
+	for run in regress $(addprefix regress_seed,$(REGRESS_SEEDS)); do \
+	  set -- $$(tail -1 $(BUILD)/$$run.txt | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$$/\1 \2/p'); \
+	  if [ $$# -ne 2 ]; then echo "$$run: no closing count"; broken=$$((broken + 1)); continue; fi; \
+	  passed=$$((passed + $$1)); failed=$$((failed + $$2)); \
+	  [ "$$(cat $(BUILD)/$$run.rc)" = 0 ] || broken=$$((broken + 1)); \
+	done; \
+	echo "regress: $$passed passed, $$failed failed, seed 1 and the five-card rows on seeds $(REGRESS_SEEDS)"; \
+	[ $$failed -eq 0 ] && [ $$broken -eq 0 ]
 
 # line and branch coverage of the RTL from the data that the rows of a make ci or make test run
 # left (COVERAGE_RUN), merged and reported per file, and the test plan's cover bins in its logs;
