@@ -8,6 +8,9 @@ Failing tests
 
 No test of ``make test`` is known to fail. The rows run seed 1. Every unit row has also passed seeds 2 to 6 in the simulator, and the one-card top-level rows with a figure under 1,500 MB seeds 2 and 3, while the five-card top-level rows have not been run on other seeds.
 
+- test ``top_registers_no_acl``: fails on seed 2 on five cards (``make regress``), passes on seed 1 and on one card. After the test clears the uncorrectable bit of IRQ_STATUS by writing 1, the card reads 0x040, and UNCORR_COUNT went from 4 to 5 across the write. The likely cause is the scrubber, which is on from reset and counts the planted double-bit error again on its next pass, so the test races it. That was not confirmed against UNCORR_WHERE.
+- test ``top_registers_no_ipv6``: the same failure on seed 2 on five cards.
+
 Timing
 ------
 
@@ -111,10 +114,9 @@ Testbenches
 - Only the unit rows and the nine rows of ``dv/verilator.list`` (the model self-test and eight top-level tests) run under Verilator with coverage and with the covergroups and stimulus classes built by Verilator 5.052. The other top-level rows run only in the simulator.
 - The table tests (``leaf_join``, ``nested_routes``, ``equal_neighbours``, ``adjacent_batch``, ``churn``, ``host_churn``, ``acl_churn``, ``mixed_churn``, ``pool_exhaust``, ``steady_churn`` and the ``sorted_*`` tests) run on the one-card testbench, where the supervisor decides alone and no frame crosses the fabric, so they exercise the supervisor's tables only and their fabric loss settings do nothing. That the table path does not depend on the card's role was not checked, and of these rows ``top_nested_routes``, ``top_adjacent_batch``, ``top_churn`` and ``top_pool_exhaust`` also passed seed 2 and the others ran on seed 1 only.
 - The parts of those tests that need several cards keep shorter five-card rows: ``top_churn_lossy`` (three cards, 3 batches, 5 % loss), ``top_nested_routes_abort`` (a malformed record on line card 1 alone, so the supervisor aborts a batch it prepared) and ``top_mixed_churn_chassis`` (the lost vote and the line card reset). ``host_churn`` and ``acl_churn`` kept no five-card row, so a line card's commit under frame loss is left to ``top_churn_lossy`` and the ``+fabric_loss`` rows.
-- ``top_churn_lossy`` checks that at least one frame was dropped and one duplicated, over only about 50 frames, so by estimate (not measured) about one seed in seven will fail that check with no fault in the design. Five batches would make that rare.
 - ``pool_exhaust`` and ``sorted_pool`` run a pool out on the supervisor, which checks its own NACK in COORD_VOTES. A line card's NACK frame with reason 1 for an exhausted pool, and the abort on every card, are checked only by ``top_nack_pool``, where the pool runs out inside one growing batch rather than at the reserve, and at no chosen level.
-- ``top_mixed_churn_lossy`` (``make regress``) runs every round of the one-card and the chassis rows on five cards, and has not been run since its task was changed. ``top_nested_routes_abort`` ran before its result floor was set to 30,000 (it checked 80,623 results) and not after.
-- ``make regress`` has not been run as a whole, so the rows of ``dv/regress.list`` and the full lengths have not run together, nor the five-card rows on seeds 2 and 3. ``top_steady_churn`` was measured at its full length of 40 batches on one card with the runner at ``TEST_LENGTH=full`` (400 s, 1,425 MB), and ``top_long_churn`` at its full length of 60 batches before the CI lengths were added and not since.
+- ``top_mixed_churn_lossy`` (``make regress``) passed on seed 1 (7,681 MB, 518 s, one row at a time) and has not run on another seed. ``top_nested_routes_abort`` passed in the last CI run.
+- ``make regress`` has not been run as a whole. It runs the five-card rows again on seeds 2 and 3 (``REGRESS_SEEDS``). Run row by row: ``top_steady_churn`` and ``top_long_churn`` at their full lengths, ``top_sorted_pool_level4``, ``top_sorted_pool_level5``, ``top_sorted_same_prefix`` and ``top_mixed_churn_lossy`` passed on seed 1, ``top_churn_lossy`` on seeds 1 to 3, and 14 of the 36 five-card rows on seed 2, of which the two below failed. ``top_lossy_commit`` has not run, nor the other five-card rows on seeds 2 and 3. ``top_steady_churn`` gave level 5 from 85 to at most 95 leaves over 477 routes in that run, against 84 to 96 over 478 in the README, which was measured on earlier RTL.
 - The testbench's participant model arms a batch named by a refused COMMIT only when the test settles it, and takes that batch as prepared, so a refused COMMIT whose rewritten batch fails is checked by ``unit_tpc`` alone. ``top_refused_commit`` arms the rewritten batch well before its time, so the cycle of an arming after the time is not checked at the top level.
 - The testbench's participant model settles a held batch from the finished record only when a PREPARE or STATUS request arrives. A batch written after its record, as in ``top_lagging_recovery``, is settled in the model by the test once PART_STATUS shows the decision.
 - The card agent takes the supervisor's own COMMIT from its first COMMIT frame or from PART_STATUS, not from the internal path, so it checks the supervisor's flip only against the activation time and fails a test whose lead leaves less than 16 cycles between the two. The k + 10 cycle of a commit armed from the finished record is checked only where the card holds the batch when the frame arrives, and a held batch is taken as prepared.
