@@ -30,12 +30,14 @@ set registered_inputs {
   bf_build_tree_slot {seq_slot_remove seq_slot_family seq_slot_low* seq_slot_high* seq_slot_result*
     seq_slot_cover* path_units_* path_slot_*}
   bf_build_tree_sep {seq_sep_family path_units_*}
-  bf_build_tree_split {seq_split_family path_units_* seq_units_ret_fresh* shift_units_sibling*
-    shift_units_right shift_units_separator* shift_units_path_span_result*}
+  bf_build_tree_split {seq_split_family path_units_* path_split_* seq_units_ret_fresh*
+    shift_units_sibling* shift_units_right shift_units_separator* shift_units_path_span_result*}
   bf_build_tree_shift {seq_shift_family split_shift_level* split_shift_over* join_shift_level*
-    path_units_* seq_units_ret_fresh*}
-  bf_build_tree_join {seq_join_family path_units_* shift_units_sibling* shift_units_right
-    shift_units_separator* shift_units_path_span_result* shift_join_*}
+    path_shift_node* path_shift_addr* path_shift_lo* path_shift_hi* path_shift_parent*
+    path_shift_ret_* seq_units_ret_fresh*}
+  bf_build_tree_join {seq_join_family path_units_* path_join_root_* path_join_count*
+    path_join_child* shift_units_sibling* shift_units_right shift_units_separator*
+    shift_units_path_span_result* shift_join_*}
   bf_build_tree_wq {seq_wq_family path_wq_family path_units_*}
 }
 # bf_build_tree joins the write queues' probe match straight to match_q of bf_build_tree_path,
