@@ -1,15 +1,15 @@
 export PLACE_DENSITY = 0.60
 
-# The path nodes, the sibling and the parent give the part 32,969 ports, so the die is set by the
-# pins that its edge holds on M4 to M7. Pins one track apart fit them on a 300 um die (43,512
-# places), where two tracks apart needed 570 um and left the logic at 5 % utilization with wires
-# across half the die. The pin placer puts each pin beside the cells it drives or is driven by,
-# after a trial placement, so the pins are not grouped by hand.
+# The part's 18,476 ports set the die through the pins that its edge holds on M4 to M7. Pins one
+# track apart left one router short between neighbouring pins at the die edge in two layouts, so
+# they stand two tracks apart, which gives 21,756 places on a 300 um die. The pin placer puts each
+# pin beside the cells it drives or is driven by, after a trial placement, so the pins are not
+# grouped by hand.
 export DIE_AREA = 0 0 300 300
 export CORE_AREA = 2 2 298 298
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
 
 # Hold is repaired to 10 ps, because the routed wires move a few picoseconds at BC from what the
 # repair saw.
