@@ -59,6 +59,7 @@ Route engine
 - The path cache hands each part of the route engine registered views of the level in work, one cycle behind the cache. The shift reads them a state after it starts and a state after its probe ends, which raised ``top_update_rate_loaded`` from 118,826 to 119,360 cycles in a run of that row alone (``top_update_rate`` stays at 105,557), within the specification's 150,000. A join check, a remove pass's cover read and each rewritten level of a separator removal wait one more cycle.
 - The view registers of the path cache (about 12,000 bits) load in every cycle, without an enable. The split and the shift each keep their own select of the parent node, about 1,100 registers that one shared view would save.
 - After the parts moved to registered views, the route engine has not been synthesized or laid out again, so the timing of the new selects is not known. The port figures of ``bf_build_tree_path`` grew from 40,311 to 48,118 bits, because it still hands the whole node and address arrays to the write queues and now the views as well. The six consumer parts went from 123,508 to 61,451 port bits.
+- ``bf_build_tree_path.sv`` holds 796 lines of logic and ``bf_build_tree.sv`` 626, past the team's limit of about 600, since the path cache took the registered views of the parts. The other engine files hold at most 597.
 - The child of a lowered root is still written once by the flush of its operation, which costs one write slot of its bank.
 - One VRF holding all 64K IPv6 routes needs a seventh level if every node falls to half fill.
 - The guaranteed delete batch of the reduced build is 4 route deletes, not one sorter chunk of 64, because a chunk can need 256 copies at level 5, and the reduced level 5 would then keep half of its 512 nodes in reserve and leave 256 leaves for trees such as those of ``top_update_rate_loaded``, which hold about 2,000 routes after its timed batch. The default size keeps the guaranteed batch of 64 deletes that the interface specification gives.
@@ -166,7 +167,6 @@ CI and test runner
 
 - ``.ci/run`` misses the requirements' aim of half an hour. Its last run on this machine took 78.0 minutes, with the longest rows ``unit_acl_capacity`` (1,716 s), ``unit_acl`` (1,372 s), ``top_commit_chassis_verilator`` (1,068 s), ``card_library_minimal`` (989 s) and ``unit_build_tree_tall_height`` (930 s), all under Verilator with coverage, and the chain of the default card library (808 s), its five-card testbench and ``top_commit_chassis_verilator`` took about 45 minutes. The unit rows are each compiled on their own under coverage (``unit_acl_capacity`` and ``unit_acl`` run in 34 s and 25 s in the simulator), and the five-card rows peak at up to 7.6 GB in the simulator, so only two or three of them run at once.
 - The unit testbenches ``tb_build`` and ``tb_cuckoo`` keep loop unrolling off under Verilator, because their inlined tasks unrolled into functions that the compiler could not build within 5 GB.
-- The five-card top-level rows peak at 2 GB to 3 GB in some runs and at 6 GB to 8.4 GB in others with the same seed, and the memory is taken by the simulator's code builder, a second thread that builds faster code for the running simulation, not by the testbench. In a run of the whole suite sampled every 5 s, the five-card rows gained 65.9 GB of resident memory in the 645 samples in which that thread ran against 1.2 GB in the 551 in which it was idle (``top_acl_churn`` reached 7.6 GB, against at most 2.6 GB while the thread was idle), and with the thread turned off ``top_duplicate_commit`` held 3.2 GB after 76 s, still in its first batch, which the default run reached in 10 s at 1.7 GB. The cause inside the builder and any simulator setting that bounds it are not found, so ``dv/tests.figures`` keeps the largest peak measured for each row.
+- The five-card top-level rows peak at 2 GB to 3 GB in some runs and at 6 GB to 8.4 GB in others with the same seed, and the memory is taken by the simulator's code builder, a second thread that builds faster code for the running simulation, not by the testbench. In a run of the whole suite sampled every 5 s, the five-card rows gained 65.9 GB of resident memory in the 645 samples in which that thread ran against 1.2 GB in the 551 in which it was idle (``top_acl_churn`` reached 7.6 GB, against at most 2.6 GB while the thread was idle), and with the thread turned off ``top_duplicate_commit`` held 3.2 GB after 76 s, still in its first batch, which the default run reached in 10 s at 1.7 GB. The cause inside the builder and any simulator setting that bounds it are not found, so ``dv/tests.figures`` keeps the largest peak measured for each row. In single runs of ``top_silent_card_lossy`` on the loaded machine, the peak was 7.8 GB and 7.3 GB with one builder thread, 5.3 GB with two and 6.5 GB with four, too few runs to choose a setting. ``dv/run_tests.sh`` therefore starts a row only when the machine has the row's memory free at that moment as well as within its budget, and ``dv/tests.figures`` keeps the largest peak of each row, so that one five-card row counts as about 8 GB.
 - Each simulation takes a second core while its code builder runs, but ``dv/run_tests.sh`` counts one core a row, so the machine is oversubscribed when rows run side by side.
-- ``dv/tests.figures`` holds no figure for ``top_churn_lossy``, ``top_mixed_churn_chassis`` and ``top_nested_routes_abort``, because the rows were measured on the shared machine one at a time as its memory ledger allowed. The runner counts a row without a figure as the largest row of the file, so these rows run with fewer others beside them than they need.
 - A row that fails, or stops before its report, leaves no coverage data, and ``make coverage`` then fails.
