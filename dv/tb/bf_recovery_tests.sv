@@ -659,10 +659,11 @@ package bf_recovery_pkg;
       for (int c = 1; c < card_count; c++)
         check(agents[c].model.link.stale_drops > 0, $sformatf("model: card %0d dropped no frame of an old incarnation", c));
       settle(lines, 100000);
+      // the outcome shows once every card acknowledged the ABORT, which a lossy fabric delays
+      wait_coordinator_idle();
       agents[SUPERVISOR].reg_read(REG_COORD_STATUS, status);
       check(status[6] && status[5:4] == DECISION_ABORT && status[31:16] == 16'd4,
             $sformatf("COORD_STATUS %h after recovery and the abort of batch 4", status));
-      wait_coordinator_idle();
       clear_irqs(all_cards);
 
       note("batch 4 aborted, stale COMMITs replayed again");
