@@ -132,8 +132,8 @@ Testbenches
 Coverage
 --------
 
-- The last run of ``.ci/run`` reached 97.5 % of lines (1,068 of 1,095) and 98.1 % of branches (1,877 of 1,914) over the whole RTL (``make ci``, row ``ci_coverage``), and every file met 90 % but two, which ``dv/coverage/waivers.txt`` waives. bf_acl_pkg (9 of 20 lines, 1 of 6 branches) misses points in ``port_label``, the default port modes of the key function and the CRC functions, for reasons not traced. bf_mem_array (4 of 6 lines) misses the simulation check of the write data of every row group, which runs only where a RAM has more than one row group, and none has at the reduced size.
-- Every cover bin is hit. ``dv/coverage/bins.py`` found every log of that run complete and all 106 bins hit in the 79 logs of rows that sample the covergroups, where ``reason.2_height``, ``engine.separator.level_1`` and the shape bins of splits and joins at levels 1 and 2 and of root changes at heights 4 and 5 are hit only by the full-size rows ``unit_build_tree_tall`` and ``unit_build_tree_tall_height``.
+- The last run of ``.ci/run`` reached 97.3 % of lines (1,082 of 1,112) and 97.8 % of branches (1,875 of 1,918) over the whole RTL (``make ci``, row ``ci_coverage``, 23 rows with coverage data), and every file met 90 % but two, which ``dv/coverage/waivers.txt`` waives. bf_acl_pkg (9 of 20 lines, 1 of 6 branches) misses points in ``port_label``, the default port modes of the key function and the CRC functions, for reasons not traced. bf_mem_array (4 of 6 lines) misses the simulation check of the write data of every row group, which runs only where a RAM has more than one row group, and none has at the reduced size.
+- Every cover bin is hit. ``dv/coverage/bins.py`` found every log of that run complete and all 106 bins hit in the 83 logs of rows that sample the covergroups, where ``reason.2_height``, ``engine.separator.level_1`` and the shape bins of splits and joins at levels 1 and 2 and of root changes at heights 4 and 5 are hit only by the full-size rows ``unit_build_tree_tall`` and ``unit_build_tree_tall_height``, which now run in the simulator.
 - The route engine's unit test alone (``unit_build_tree`` under ``dv/coverage/run.sh`` at -O0) reaches 98.5 % of the line points (66 of 67) and 92.9 % of the branch points (78 of 84) of bf_build_tree_split and every point of bf_build_tree_fresh. The point of the split never hit there is the refused root split at height 5, which the reduced size cannot build because levels 1 and 2 hold 8 nodes, and the write state of bf_build_tree_fresh where a set waits because a probe lookup took the port in its modify cycle is reached only by a case that drives a second instance of the record on its own. The case that holds the leaf bank's writes for 3,000 cycles, so that the split and the three-way split wait on a write queue one entry from full (16 wait cycles of each on seed 1) and deliberate test bug 116 is killed, is a testbench condition, and whether bf_mem can hold the engine's writes that long was not checked.
 - Under coverage, ``unit_build`` alone reaches 7 of 8 lines and 20 of 22 branches of ``bf_build_host_log``, and none of the three missed points is reachable from ``bf_build``. They are the state machine's default, although its two-bit state names all four encodings, the wait in the next-row state for a log that shows empty while it still counts entries, which only the RAM form of ``bf_fifo`` (above 4,096 bits, the default size only) shows a few cycles after a push while the replay starts only after the batch has drained and been retired, and an issued sync that finds the installer not ready, which the installer, idle through the replay, never gives.
 
@@ -165,7 +165,7 @@ Two survivors are neither killed nor proved equivalent (59 and 70), which the re
 CI and test runner
 ------------------
 
-- ``.ci/run`` misses the requirements' aim of half an hour. Its last run on this machine took 78.0 minutes, with the longest rows ``unit_acl_capacity`` (1,716 s), ``unit_acl`` (1,372 s), ``top_commit_chassis_verilator`` (1,068 s), ``card_library_minimal`` (989 s) and ``unit_build_tree_tall_height`` (930 s), all under Verilator with coverage, and the chain of the default card library (808 s), its five-card testbench and ``top_commit_chassis_verilator`` took about 45 minutes. The unit rows are each compiled on their own under coverage (``unit_acl_capacity`` and ``unit_acl`` run in 34 s and 25 s in the simulator), and the five-card rows peak at up to 7.6 GB in the simulator, so only two or three of them run at once.
+- ``.ci/run`` misses the requirements' aim of half an hour. Its last run on this machine took 53.5 minutes (3,209 s), against 78.0 minutes for the run before, with the machine's memory in use reaching 22.3 GB of 23 GB in samples every 10 s. The longest rows were ``card_library_default`` (879 s on four cores), ``unit_mem`` (875 s), ``ci_lint`` (674 s), ``ci_mutants`` (596 s) and ``unit_build_tree_reserve`` (563 s). The work of the run is about 25,000 core-seconds, and the 36 five-card rows take about 7.5 GB each in the simulator, so at most two of them run at once and they alone hold the machine's memory for about 45 minutes of memory-time, which sets the run's length more than its cores do.
 - The unit testbenches ``tb_build`` and ``tb_cuckoo`` keep loop unrolling off under Verilator, because their inlined tasks unrolled into functions that the compiler could not build within 5 GB.
 - The five-card top-level rows peak at 2 GB to 3 GB in some runs and at 6 GB to 8.4 GB in others with the same seed, and the memory is taken by the simulator's code builder, a second thread that builds faster code for the running simulation, not by the testbench. In a run of the whole suite sampled every 5 s, the five-card rows gained 65.9 GB of resident memory in the 645 samples in which that thread ran against 1.2 GB in the 551 in which it was idle (``top_acl_churn`` reached 7.6 GB, against at most 2.6 GB while the thread was idle), and with the thread turned off ``top_duplicate_commit`` held 3.2 GB after 76 s, still in its first batch, which the default run reached in 10 s at 1.7 GB. The cause inside the builder and any simulator setting that bounds it are not found, so ``dv/tests.figures`` keeps the largest peak measured for each row. In single runs of ``top_silent_card_lossy`` on the loaded machine, the peak was 7.8 GB and 7.3 GB with one builder thread, 5.3 GB with two and 6.5 GB with four, too few runs to choose a setting. ``dv/run_tests.sh`` therefore starts a row only when the machine has the row's memory free at that moment as well as within its budget, and ``dv/tests.figures`` keeps the largest peak of each row, so that one five-card row counts as about 8 GB.
 - Each simulation takes a second core while its code builder runs, but ``dv/run_tests.sh`` counts one core a row, so the machine is oversubscribed when rows run side by side.
