@@ -160,7 +160,7 @@ PNR_UNITS ?= bf_key bf_nh bf_tree bf_csr bf_csr_frame bf_host bf_sort bf_tpc bf_
 # The whole stage at the reduced size (563,361 cells, 256 RAM macros) has not been laid out.
 PNR_PARAMETERS_bf_acl ?= TUPLES=4
 
-pnr:
+pnr: | $(BUILD)
 	@passed=0; failed=0; \
 	$(foreach unit,$(or $(UNIT),$(PNR_UNITS)), \
 	  $(if $(PNR_PARAMETERS_$(unit)),echo "$(unit) with $(PNR_PARAMETERS_$(unit))";) \
