@@ -1,9 +1,10 @@
 export PLACE_DENSITY = 0.60
 
-# The node words of every level, in and out, give the part 40,311 ports, so the die is set by the
-# pins that its edge must hold on M4 to M7, as for bf_tree.
-export DIE_AREA = 0 0 660 660
-export CORE_AREA = 2 2 658 658
+# The node words of every level for the write queues and the registered views of the other parts
+# give the path cache 48,118 ports, so the die is set by the pins that its edge must hold on M4 to
+# M7, as for bf_tree. A 660 um edge holds 48,000.
+export DIE_AREA = 0 0 700 700
+export CORE_AREA = 2 2 698 698
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 
