@@ -36,7 +36,7 @@ Layout
 
 - The whole block has not been laid out, and bf_acl only with 4 of its 16 tuples (``make pnr UNIT=bf_acl``, ``TUPLES=4``, one tuple group with the stage's top). That layout passes on its 500 um die with 6 um side halos, 64 RAM macros and 225,318 cells: setup +101.3 ps at WC and +630.5 ps at BC, hold +41.1 ps at WC and +13.4 ps at BC, recovery and removal met at both corners (removal +98.9 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The macro placer found arrangements with no wires too many between the macros, and global routing ended with 1,893 tracks of overflow, against 42,557 in the stopped 8-tuple run on a 680 um die with 2 um halos (128 macros, 277,035 cells after synthesis, setup missed by 676.1 ps at WC after the repair that follows global routing). The full stage of four groups has not been laid out, so the stage-level logic that grows with the group count (the bank choice of the scrubber and of the builder's read return, the error count over every bank and the second cycle of the reduction) is timed at a quarter of its size.
 - The route engine is laid out only part by part (``make pnr UNIT=bf_build_tree_<part>``). Its op sequencer with the leaf-run merge and the op queue (bf_build_tree_seq) and the multiplexers of bf_build_tree.sv onto the path cache and the write queues are not laid out, nor named in ``make pnr`` or ``pnr/bf_layout.sdc``, and bf_build_tree_fresh is laid out at its default level 1 only. Of the parts, only the write queues still take all six levels of node words from the path cache (``path_units_node``).
-- bf_build_tree_path misses setup by 209.3 ps and recovery by 113.0 ps at WC (``make pnr UNIT=bf_build_tree_path``, 660 um die, 252,005 cells). The setup path runs from ``seq_path_key[1]``, an input with 30 % of the cycle beyond it, through the walk's key compare into ``deepest_q[0]`` (1,386 ps of logic and wire), and the recovery path from ``rst_n`` into ``raw_valid_q[4]`` through a chain of 51 buffers across the die. Since that layout the walk registers its key at walk start and compares that register, and 67 registers of the path take ``rst_n`` instead of 159, but the part has not been laid out again. It has not been laid out since the path cache took the registered views of the shift, join, split, slot and separator, and the join, split, slot and separator parts were not laid out again after they moved onto those views.
+- bf_build_tree_path misses WC setup by 775.5 ps in its third layout, the first on the registered views (``make pnr UNIT=bf_build_tree_path``, 700 um die for 48,118 pins, 608 s and 6.0 GB for the layout on seven cores). The path runs from a level's probe return ``ret_word_q`` through the right-edge facts that the path cache computes for the separator removal into the output ``path_units_ret_edge_result``, which the layout gives 70 % of the cycle, so those facts must be registered in the path cache. Every net is routed with no router violation, BC setup is +90.6 ps, hold is +10.9 ps at WC and +5.2 ps at BC, and the recovery and removal checks from ``rst_n`` now pass (recovery +500.1 ps at WC, removal +23.2 ps at BC), where the second layout, before the probe fields left the reset, missed WC recovery by 113.0 ps into ``raw_valid_q[4]`` and WC setup by 209.3 ps from ``seq_path_key[1]``, which the walk now registers. The first run of the third layout stopped at pin placement, because 48,118 pins exceed the 48,000 places of a 660 um die. The routed netlist of 366,038 cells is proved equal to the RTL (578 s, 15.8 GB).
 - bf_build_tree_wq passes its third layout (``make pnr UNIT=bf_build_tree_wq``), with 227,062 cells on its 620 um die. Setup slack is +232.1 ps at WC and +635.7 ps at BC, hold slack +16.6 ps at WC and +7.5 ps at BC, and recovery and removal are met at both corners (removal +25.4 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The worst setup path now runs from ``units_wq_push`` into the unit push's landing register ``unit_word_q``. The second layout, before each push waited a cycle in landing registers, missed setup by 224.0 ps at WC from the level bits of ``units_wq_push`` into the entries' ``word_q``.
 - bf_build_tree_shift passes its fourth layout (``make pnr UNIT=bf_build_tree_shift``), with 165,119 cells on its 300 um die. Setup slack is +137.3 ps at WC and +536.8 ps at BC, hold slack +15.8 ps at WC and +11.9 ps at BC, and recovery and removal from ``rst_n`` are met at both corners (removal +48.5 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. Since the path cache hands the shift registered views of its level, its ports fell from 32,969 to 18,476, and its pins now stand two tracks apart. The third layout, on the same RTL with the pins one track apart, again ended on one router short between neighbouring pins at the die edge (``path_shift_node[970]`` and ``shift_path_entry[1706]`` on M6), which extraction refused.
 - bf_mem passes on the design's RTL with its register copies and RAM wrapper (``make pnr UNIT=bf_mem``), with 181,376 cells and 45 RAM macros on its 460 um die. Setup slack is +117.0 ps at WC and +515.2 ps at BC, hold slack +27.5 ps at WC and +9.2 ps at BC, and recovery and removal from ``rst_n`` are met at both corners (removal +169.1 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. With the 2 um macro halos of the earlier layouts the macro placer put bank macros against the die edges, and global routing stopped with 9,578 tracks of overflow, most of it between those macros and the pins at the right edge. The macros now have 6 um side and 4 um top and bottom halos, which left 1,238 tracks of overflow after global routing, all of it within tracks that detailed routing could still use. An earlier layout, before the port clock followed each corner's clock tree, missed hold by 213.2 ps at WC on the builder's write words into ``write_code_q``, which did not recur once its ports were timed against each corner's own clock tree (``pnr/cts_repair.tcl``).
