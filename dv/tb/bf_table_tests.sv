@@ -899,6 +899,9 @@ package bf_table_test_pkg;
     task test_log_overflow();
       bf_batch b;
       int number;
+      int restore_start;
+      int restore_end;
+      bit [31:0] status;
       min_results = 4000;
       start(1);
       mixed_traffic_on(1);
@@ -914,7 +917,28 @@ package bf_table_test_pkg;
         r.nh_data = $urandom;
         b.records.push_back(r);
       end
-      failing_round(1, b, REASON_LOG_OVERFLOW);
+
+      // the overflow makes the restore copy every next hop, so its length is measured from the
+      // first read of state replaying to the first read of state failed
+      note_counts(1);
+      agents[0].send_batch(b);
+      restore_start = -1;
+      restore_end = -1;
+      for (int n = 0; n < 800000; n += 8) begin
+        agents[0].reg_read(REG_BATCH_STATUS, status);
+        if (status[2:0] == BATCH_REPLAY && restore_start < 0) restore_start = agents[0].cycle();
+        if (status[2:0] == BATCH_FAILED) begin
+          restore_end = agents[0].cycle();
+          break;
+        end
+        agents[0].wait_cycles(8);
+      end
+      check(restore_start >= 0 && restore_end > restore_start,
+            $sformatf("restore after the overflow not seen (replaying from %0d, failed from %0d)", restore_start, restore_end));
+      check(status[31:16] == b.number, $sformatf("batch status names batch %0d, expected %0d", status[31:16], b.number));
+      $display("MEASURE log_overflow: restore after the touched-log overflow %0d cycles for %0d next hops", restore_end - restore_start,
+               NH_ENTRIES);
+      failed_batch_done(1, b, REASON_LOG_OVERFLOW);
       hold_traffic(2000);
 
       b = new(16'(number++));
