@@ -27,8 +27,8 @@ set_input_delay -clock clk_io -max [expr {0.30 * $period}] [get_ports rst_n]
 set_input_delay -clock clk_io -min 20 [get_ports rst_n]
 set_false_path -from [get_ports rst_n]
 
-# The synchronized reset reaches every register unbuffered until placement, so recovery and
-# removal are left out then. The layout sets BF_RESETS_BUFFERED once its reset tree is built.
+# The synchronized reset reaches every register unbuffered in synthesis, so recovery and removal
+# are left out here. The layout times them with its own constraints once its reset nets are buffered.
 if {![info exists ::env(BF_RESETS_BUFFERED)]} {
   set_false_path -to [all_registers -async_pins]
 }
