@@ -17,7 +17,7 @@ COMMIT (3)   coordinator                    info.batch, time_ns = activation tim
 ABORT (4)    coordinator                    info.batch
 STATUS_REQ   coordinator                    the finished record
 STATUS (6)   participant                    as VOTE, with the open batch in info.batch
-ACK (7)      both                           header.ack_seq, 0 for an incarnation reply
+ACK (7)      both                           header.ack_seq, 0 for an incarnation reply. The sequence field, the information beat and the time beat are 0 and are ignored on receipt
 ============ ============================== ===========================================================
 
 The finished record is the last batch that the coordinator finished since its own reset and the outcome it finished with. It travels in info.last_batch and info.last_decision, with the batch's activation time in time_ns when the outcome is a commit and 0 otherwise. A coordinator that has finished no batch since its reset sends last decision 0. A participant's last decision is 1 (commit), 2 (abort) or 3 (discarded out of sync, see Participant).
@@ -65,11 +65,11 @@ ABORT, the card holds a batch earlier than B                        held, as in 
 any other                                                           protocol-error interrupt, nothing changes
 =================================================================== ==============================================================
 
-The fourth row takes a decision for a batch that the card has passed as a duplicate. B is earlier, in 16-bit serial order, than the batch in PART_STATUS bits 31:16, and the builder shows B neither prepared nor failed. The row applies whatever the last decision is, also 3 (discarded out of sync), but never to a card without a last decision (PART_STATUS bits 1:0 at 0, as after a reset), whose last decided batch reads 0 and is no batch. Such a decision is only a copy of one the coordinator sent before. The card decided a later batch, which the coordinator started only after it finished B, and under the rules for software in Finished batches the card is never written B again. Recovery can still send it. A card can report batch B as committed, settle a later batch from the finished record it already holds, and then receive the COMMIT of B that recovery sends for a card which lagged on it (the model's lag_reset run). A stale ABORT is ignored as well, because holding it would record B as the last decision in place of the later batch, and the card would then report the older batch to the next recovery. A COMMIT for a batch that the builder shows failed, or shows prepared while another commit is armed, is refused as before.
+The fourth row takes a decision for a batch that the card has passed as a duplicate. B is earlier, in 16-bit serial order, than the batch in PART_STATUS bits 31:16, and the builder shows B neither prepared nor failed. The row applies whatever the last decision is, also 3 (discarded out of sync), but never to a card without a last decision (PART_STATUS bits 1:0 at 0, as after a reset), whose last decided batch reads 0 and is no batch. Such a decision is only a copy of one the coordinator sent before. The card decided a later batch, which the coordinator started only after it finished B, and under the rules for software in Finished batches the card is never written B again. Recovery can still send it. A card can report batch B as committed, settle a later batch from the finished record it already holds, and then receive the COMMIT of B that recovery sends for a card which lagged on it (the model's lag_reset run). A stale ABORT is ignored as well, because holding it would record B as the last decision in place of the later batch, and the card would then report the older batch to the next recovery. A COMMIT for a batch that the builder shows prepared while another commit is armed is refused as before. A COMMIT for a batch that the builder shows failed is refused with the protocol-error interrupt and remembered like any other refused COMMIT that is neither for the last decided batch nor for an earlier one (see below). The row of the settling table under Finished batches for a refused COMMIT that names a failed batch then discards that batch out of sync at once: last decision 3, PART_STATUS bit 7 and interrupt 10.
 
-A held ABORT is recorded as the last decision at once and is replaced by the next decision. The card holds no batch while its builder is idle, building, discarding or replaying, which covers a card that was reset and lost the batch, and while a commit is armed, so an ABORT that reaches a card without a batch never raises the protocol-error interrupt. An ABORT of the next batch that arrives before the flip, after that batch's vote has timed out, is therefore held and taken once the builder shows the batch. An ABORT of B that reaches a card still holding an earlier batch, which happens to a card that lagged (see Coordinator), is held and also replaces the card's copy of the finished record with B and outcome abort, because the coordinator finished the earlier batch before it started B. The earlier batch is then settled from that record (see Finished batches). A COMMIT for a batch the card does not show as prepared, an ABORT of the last committed batch, and an ABORT for an earlier batch while the card holds another all raise the interrupt, unless the fourth row takes them.
+A held ABORT is recorded as the last decision at once and is replaced by the next decision. Settling an earlier batch from the finished record does not replace a held ABORT. PART_STATUS keeps the ABORT's batch as the last decision, with bit 6 set, until the builder shows that batch. The card holds no batch while its builder is idle, building, discarding or replaying, which covers a card that was reset and lost the batch, and while a commit is armed, so an ABORT that reaches a card without a batch never raises the protocol-error interrupt. An ABORT of the next batch that arrives before the flip, after that batch's vote has timed out, is therefore held and taken once the builder shows the batch. An ABORT of B that reaches a card still holding an earlier batch, which happens to a card that lagged (see Coordinator), is held and also replaces the card's copy of the finished record with B and outcome abort, because the coordinator finished the earlier batch before it started B. The earlier batch is then settled from that record (see Finished batches). A COMMIT for a batch the card does not show as prepared, an ABORT of the last committed batch, and an ABORT for an earlier batch while the card holds another all raise the interrupt, unless the fourth row takes them.
 
-A COMMIT refused because the card does not hold its batch, and which is neither for the card's last decided batch nor for an earlier one, is still remembered with its batch number and activation time, and a reset clears it. When the builder later shows that batch, the card settles it by the refused COMMIT as the next section describes. This matters only where software breaks the reload rule under Finished batches and writes a reset card a batch that it had voted YES on before the reset. The card lost that vote with the reset, and without the refused COMMIT it could abort the batch on the finished record of a later batch while the other cards activated it.
+A COMMIT refused because the card does not hold its batch, or because the builder shows its batch failed, and which is neither for the card's last decided batch nor for an earlier one, is still remembered with its batch number and activation time, and a reset clears it. When the builder later shows that batch, the card settles it by the refused COMMIT as the next section describes. This matters only where software breaks the reload rule under Finished batches and writes a reset card a batch that it had voted YES on before the reset. The card lost that vote with the reset, and without the refused COMMIT it could abort the batch on the finished record of a later batch while the other cards activated it.
 
 Finished batches
 ~~~~~~~~~~~~~~~~
@@ -102,11 +102,11 @@ Let k be the cycle in which the last beat of a COMMIT frame is transferred on th
 
    A = max(k + 9, c_T)
 
-The late-activation interrupt is raised with the flip exactly when A is later than c_T, that is when the registered chassis time of cycle A − 1 is already at or past T. A COMMIT whose time has passed before it arrives therefore activates in cycle k + 9, and one that arrives early activates in cycle c_T. In the commit unit alone, where ``frame_tpc_rx_valid`` rises in cycle k + 2, that is A = max(r + 7, c_T) for a frame offered in cycle r.
+The late-activation interrupt is raised in cycle A + 2, exactly when A is later than c_T, that is when the registered chassis time of cycle A − 1 is already at or past T. IRQ_STATUS bit 4 and ``irq`` show it from cycle A + 2, and a clearing write that takes effect in cycle A + 2 or earlier leaves the bit set. A COMMIT whose time has passed before it arrives therefore activates in cycle k + 9, and one that arrives early activates in cycle c_T. In the commit unit alone, where ``frame_tpc_rx_valid`` rises in cycle k + 2, that is A = max(r + 7, c_T) for a frame offered in cycle r.
 
-A commit armed from the finished record of a PREPARE or STATUS_REQ whose last beat is transferred in cycle k flips in cycle max(k + 10, h + 3, c_T), where h is the first cycle from k + 7 on in which the card holds the batch. The late-activation interrupt follows the same rule.
+A commit armed from the finished record of a PREPARE or STATUS_REQ whose last beat is transferred in cycle k flips in cycle max(k + 10, h + 3, c_T), where h is the first cycle from k + 7 on in which the card holds the batch. The late-activation interrupt follows the same rule, in cycle A + 2 of that flip A.
 
-On the coordinator's own card the COMMIT takes the internal path and reaches the participant in the first cycle in which COORD_STATUS shows state 4, or one cycle later when a fabric frame for the participant is delivered in that cycle. With d that cycle, the card flips in cycle max(d + 3, c_T).
+On the coordinator's own card the COMMIT takes the internal path and reaches the participant in the first cycle in which COORD_STATUS shows state 4, or one cycle later when a fabric frame for the participant is delivered in that cycle. With d that cycle, the card flips in cycle max(d + 3, c_T), and the late-activation interrupt follows the same rule.
 
 Coordinator
 -----------

@@ -206,7 +206,7 @@ Route records: words 1 to 4 hold address bits 31:0, 63:32, 95:64 and 127:96. An 
 
 Next-hop set: word 1 is the next-hop data. Group set: words 1 to 32 hold the 64 members, two per word, member 2k in bits 15:0 and member 2k+1 in bits 31:16 of word k+1. Members past the size are stored but never chosen.
 
-Batch end: word 1 is the number of records in the batch, batch end excluded.
+Batch end: word 1 is the number of records in the batch, batch end excluded. Batch number 0 is not used. Software numbers batches from 1 and skips 0 when the 16-bit numbers wrap.
 
 ACL add and delete: words 1 to 10 hold the rule's key, as the request's key in the tuple.
 
@@ -276,7 +276,7 @@ Records of a batch are taken by the builder from the change queue and applied to
 
 Records that are rejected or discarded are skipped by the word count of their own head word (a count of 0 is taken as 1), and a batch-end head always ends the batch. While a failed batch is being discarded its state is discarding, until its batch end is consumed. The shadow copy is then restored (state replaying), and the state stays failed until the decision for that batch. BATCH_CYCLES counts from the cycle the batch's first record is taken to the first cycle it is prepared.
 
-The touched log holds 2,048 entries (512 in the reduced build). Every root slot, next hop and group that a batch changes takes an entry. A root slot takes one entry per batch however often it changes, and a next hop or group takes a further entry only when four other entries have been logged since its last one. A batch that needs more entries fails with reason 5. Each host table has a log of its own that takes one entry for every row write of the batch, 2,048 entries (256 in the reduced build), and a batch that writes more rows of one host table also fails with reason 5.
+The touched log holds 2,048 entries (512 in the reduced build). Every root slot, next hop and group that a batch changes takes an entry. A root slot takes one entry per batch however often it changes, and a next hop or group takes a further entry only when four other entries have been logged since its last one. A batch that needs more entries fails with reason 5. Its restore then copies every root slot, next hop or group of each kind that overflowed, one at a time, and the builder takes no record meanwhile. All 256 next hops of the reduced size take 24,565 cycles (``make test``, top_log_overflow), about 96 cycles an entry, so the 65,536 next hops of the default size take about 6.3 million cycles (11 ms). Each host table has a log of its own that takes one entry for every row write of the batch, 2,048 entries (256 in the reduced build), and a batch that writes more rows of one host table also fails with reason 5.
 
 The builder takes no record of the next batch until the current batch has been committed or aborted and the shadow copy has been brought back to equal the active copy. The queue holds what software writes meanwhile.
 
@@ -312,7 +312,7 @@ After the flip, nodes replaced by the batch are freed only after every lookup an
 Registers
 ---------
 
-All registers are 32 bits. Each channel takes one transaction at a time. A write takes effect in the cycle its response is raised, and a read is answered two cycles after its address is taken. Writes with ``s_axil_wstrb`` other than ``4'hf`` are answered with SLVERR and change nothing. Unmapped addresses answer SLVERR, and a read of one returns 0. A write to a read-only register answers OKAY and changes nothing. Reserved bits read 0.
+All registers are 32 bits. Each channel takes one transaction at a time. A write is taken in the cycle in which the later of its address and data is transferred, and its response is raised two cycles later. A write takes effect in the cycle its response is raised, and a read is answered two cycles after its address is taken. Writes with ``s_axil_wstrb`` other than ``4'hf`` are answered with SLVERR and change nothing. Unmapped addresses answer SLVERR, and a read of one returns 0. An address that is not a multiple of four is unmapped. A write to a read-only register answers OKAY and changes nothing. Reserved bits read 0, and write-only registers read 0.
 
 ======= ================ ==== ===================================================
 Address Name             Type Meaning
@@ -320,11 +320,11 @@ Address Name             Type Meaning
 0x0000  ID               RO   0x42464942
 0x0004  BUILD            RO   0 IPv6, 1 ACL, 2 coordinator, 3 reduced, 4 host tables
 0x0008  CARD             RW   3:0 card number, reset 0
-0x000C  STATUS           RO   0 initialization done, 1 active epoch
+0x000C  STATUS           RO   0 initialization done, set from the cycle in which ``s_req_tready`` first rises after reset, 1 active epoch
 0x0020  CQ_WINDOW        WO   change-queue window, reads 0
 0x0024  CQ_FREE          RO   free words in the change queue
 0x0030  BATCH_STATUS     RO   2:0 state, 7:4 failure reason, 31:16 batch number
-0x0034  BATCH_RECORDS    RO   records consumed in the current batch
+0x0034  BATCH_RECORDS    RO   records consumed in the current batch, batch end excluded
 0x0038  BATCH_CYCLES     RO   cycles from the batch's first record taken to prepared
 0x0040  POOL_FREE1       RO   free nodes at pool level 1, reserve included
 0x0044  POOL_FREE2       RO   level 2
@@ -364,7 +364,7 @@ Address Name             Type Meaning
 0x0128  COORD_UNACKED    RO   15:0 cards that have not acknowledged the last decision sent to them
 0x012C  COORD_SILENT     RO   15:0 cards that the coordinator's recovery still waits for, see Commit protocol
 0x0140  PART_STATUS      RO   participant state, see Commit protocol
-0x0144  PART_TIME_LO     RO   activation time of the last decided batch, 31:0
+0x0144  PART_TIME_LO     RO   activation time of the last decided batch, 0 when the last decision is an abort or a discard out of sync, 31:0
 0x0148  PART_TIME_HI     RO   bits 63:32
 ======= ================ ==== ===================================================
 
@@ -372,7 +372,7 @@ Table codes in CORR_WHERE and UNCORR_WHERE: 0 to 5 node bank of that level (0 is
 
 ACL_ENTRIES0 to ACL_ENTRIES7 (0x00A0 to 0x00BC) hold the entry count of tuple 2k in bits 15:0 and of tuple 2k+1 in bits 31:16 of ACL_ENTRIESk. An entry counts while its rule is valid in either epoch, so once the replay after a commit or an abort has ended, the count is the number of the tuple's rules in the active epoch. These registers answer SLVERR in the build without the ACL stage.
 
-Batch states: 0 idle, 1 building, 2 prepared, 3 failed, 4 discarding, 5 replaying. Failure reasons: 1 pool level exhausted, 2 height, 3 malformed record, 4 count mismatch, 5 log overflow, 6 uncorrectable error, 7 no free host entry within the search bound, 8 host table B full for the route's VRF and /64. The batch number in BATCH_STATUS bits 31:16 is taken from the batch end, so while a batch is building or being discarded it still shows the number of the previous batch whose batch end was consumed (0 after reset).
+Batch states: 0 idle, 1 building, 2 prepared, 3 failed, 4 discarding, 5 replaying. Failure reasons: 1 pool level exhausted, 2 height, 3 malformed record, 4 count mismatch, 5 log overflow, 6 uncorrectable error, 7 no free host entry within the search bound, 8 host table B full for the route's VRF and /64. BATCH_STATUS bits 31:16 hold the number of the last batch whose batch end was consumed (0 after reset). A batch shows the previous number until its batch end is taken, also while it is being discarded. From then on it shows its own number, also while its routes are still being applied (state 1).
 
 The coordinator registers (0x0100 to 0x011C and 0x0124 to 0x012C) answer SLVERR in the build without the coordinator, and HOST_COUNT_A and HOST_COUNT_B in the build without host tables. LINK_TIMEOUT exists in every build. COORD_TIMEOUT, the activation lead and LINK_TIMEOUT reset to 0, so software must set them before the first commit. COORD_ACK_WAIT also resets to 0, which leaves the coordinator waiting for every acknowledgement.
 
@@ -452,7 +452,7 @@ A write whose address and data are offered in cycle 1, or a read offered in cycl
 Commit protocol
 ---------------
 
-Every frame is six 64-bit beats with ``tlast`` on the sixth: a header, the sender's incarnation, the receiver's incarnation as last known by the sender, an information beat, a time beat and a CRC beat. Bits 31:0 of the CRC beat hold the CRC-32 of IEEE 802.3 (reflected polynomial 0xEDB88320, initial value and final XOR 0xFFFFFFFF) over the 40 bytes of the first five beats, each beat taken least significant byte first, and bits 63:32 are 0. The transmit port honours ``m_fab_tready`` and leaves at least one idle cycle between frames. The receive port is ready from cycle 3 out of reset, as given under Reset and initialization. A frame whose CRC is wrong, whose CRC beat has a bit set in 63:32 or whose ``tlast`` is not on the sixth beat is dropped and counted in CRC_COUNT.
+Every frame is six 64-bit beats with ``tlast`` on the sixth: a header, the sender's incarnation, the receiver's incarnation as last known by the sender, an information beat, a time beat and a CRC beat. Bits 31:0 of the CRC beat hold the CRC-32 of IEEE 802.3 (reflected polynomial 0xEDB88320, initial value and final XOR 0xFFFFFFFF) over the 40 bytes of the first five beats, each beat taken least significant byte first, and bits 63:32 are 0. The transmit port honours ``m_fab_tready`` and leaves at least one idle cycle between frames. The receive port is ready from cycle 3 out of reset, as given under Reset and initialization. Frames are delimited by ``tlast``. The beats up to and including a beat with ``tlast`` form one frame, and a frame of any length other than six beats is dropped and counted once in CRC_COUNT. A frame whose CRC is wrong or whose CRC beat has a bit set in 63:32 is dropped and counted in CRC_COUNT as well.
 
 Header beat:
 
@@ -481,11 +481,11 @@ Bits    Field          Meaning
 63:48   batch          batch number of the frame
 ======= ============== ===========================================
 
-The time beat holds the activation time of a COMMIT, in a STATUS or VOTE frame the activation time of the last decided batch, and in a PREPARE or STATUS request the activation time of the coordinator's last finished batch when that batch committed (0 otherwise). The receive side hands at most one frame in any six cycles to the commit unit.
+The time beat holds the activation time of a COMMIT, in a STATUS or VOTE frame the activation time of the last decided batch (0 when the last decision is an abort or a discard out of sync), and in a PREPARE or STATUS request the activation time of the coordinator's last finished batch when that batch committed (0 otherwise). The receive side hands at most one frame in any six cycles to the commit unit.
 
 Sequence numbers, acknowledgements, retransmission, incarnations, the participant's and the coordinator's rules, their recovery after a reset, the exact activation cycle, the COORD_STATUS, COORD_VOTES, COORD_SILENT and PART_STATUS layouts and the protocol models are specified in the Commit protocol document of this folder.
 
-A card that takes a COMMIT frame whose last beat is transferred in cycle k flips its epoch in cycle max(k + 9, c_T), where c_T is the first cycle whose registered chassis time is at or past the activation time, and raises the late-activation interrupt exactly when that cycle is later than c_T.
+A card that takes a COMMIT frame whose last beat is transferred in cycle k flips its epoch in cycle A = max(k + 9, c_T), where c_T is the first cycle whose registered chassis time is at or past the activation time. The late-activation interrupt is raised in cycle A + 2, exactly when A is later than c_T.
 
 COORD_TIMEOUT bounds the vote. In the coordinator's recovery after its own reset it does not end recovery: recovery decides only once every card in the mask has reported, and each COORD_TIMEOUT without every report raises interrupt 9, shows the cards still silent in COORD_SILENT and asks them again. Software may clear a silent card's bit in COORD_MASK to take it out of recovery. The coordinator then stops retransmitting its request to that card and sends it nothing more, while frames from the card are still acknowledged.
 
