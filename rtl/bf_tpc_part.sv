@@ -89,7 +89,9 @@ module bf_tpc_part
   wire open_known = build_prepared || build_failed;
   wire [BATCH_W-1:0] open_batch = open_known ? build_batch : '0;
   // the builder keeps showing a decided batch for a few cycles, and an armed one until the flip
-  wire shown_decided = build_batch == last_batch_q && last_decision_q != DECISION_NONE;
+  // a batch settled behind a held ABORT is not the last decided batch, so the done batch is compared as well
+  wire shown_done = done_valid_q && build_batch == done_batch_q;
+  wire shown_decided = (build_batch == last_batch_q && last_decision_q != DECISION_NONE) || shown_done;
 
   // activation compare, split in halves, against the raw time (next cycle's
   // registered time) and the registered time (this cycle's)
@@ -132,7 +134,7 @@ module bf_tpc_part
   wire commit_refused = is_commit && !commit_dup && !commit_new && !same_last && !passed;
 
   // a batch shown without a decision, which the finished record can settle
-  wire held = open_known && !shown_decided && !act_q && !(done_valid_q && build_batch == done_batch_q);
+  wire held = open_known && !shown_decided && !act_q;
   wire abort_defer = is_abort && !abort_dup && !abort_bad && !passed
                      && (!open_known || shown_decided || (held && later(msg_batch, build_batch)));
   wire deferred_hit = defer_q && open_known && build_batch == last_batch_q;
@@ -148,6 +150,8 @@ module bf_tpc_part
                       && ((fin_same && fin_decision_q == DECISION_ABORT) || (fin_past && !voted_yes_held));
   wire [TIME_W-1:0] settle_time = refused_same ? refused_time_q : fin_time_q;
   wire settle_lost = settle && !settle_commit && !settle_abort;
+  // a held ABORT of a later batch stays the last decision, except over a discard out of sync
+  wire settle_last = settle && (settle_lost || !(defer_q && later(last_batch_q, build_batch)));
   wire protocol = (is_commit && !commit_dup && !commit_new && !passed)
                   || (is_abort && !abort_dup && !abort_now && !abort_defer && !passed)
                   || (msg_valid && (msg_kind == FRM_VOTE || msg_kind == FRM_STATUS || msg_kind == FRM_ACK));
@@ -191,19 +195,18 @@ module bf_tpc_part
       if (settle_commit) begin
         act_q <= 1'b1;
         arm_q <= '0;
-        last_time_q <= settle_time;
       end
       if (settle_abort || settle_lost) begin
         build_decide <= 1'b1;
         build_commit <= 1'b0;
-        last_time_q <= '0;
       end
-      if (settle) begin
+      if (settle_last) begin
         last_batch_q <= build_batch;
+        last_time_q <= settle_commit ? settle_time : '0;
         defer_q <= 1'b0;
       end
-      if (settle_commit) last_decision_q <= DECISION_COMMIT;
-      if (settle_abort) last_decision_q <= DECISION_ABORT;
+      if (settle_last && settle_commit) last_decision_q <= DECISION_COMMIT;
+      if (settle_last && settle_abort) last_decision_q <= DECISION_ABORT;
       if (settle_lost) last_decision_q <= DECISION_LOST;
       event_abort <= settle_abort;
       event_out_of_sync <= settle_lost;
