@@ -67,7 +67,7 @@ any other                                                           protocol-err
 
 The fourth row takes a decision for a batch that the card has passed as a duplicate. B is earlier, in 16-bit serial order, than the batch in PART_STATUS bits 31:16, and the builder shows B neither prepared nor failed. The row applies whatever the last decision is, also 3 (discarded out of sync), but never to a card without a last decision (PART_STATUS bits 1:0 at 0, as after a reset), whose last decided batch reads 0 and is no batch. Such a decision is only a copy of one the coordinator sent before. The card decided a later batch, which the coordinator started only after it finished B, and under the rules for software in Finished batches the card is never written B again. Recovery can still send it. A card can report batch B as committed, settle a later batch from the finished record it already holds, and then receive the COMMIT of B that recovery sends for a card which lagged on it (the model's lag_reset run). A stale ABORT is ignored as well, because holding it would record B as the last decision in place of the later batch, and the card would then report the older batch to the next recovery. A COMMIT for a batch that the builder shows failed, or shows prepared while another commit is armed, is refused as before.
 
-A held ABORT is recorded as the last decision at once and is replaced by the next decision. The card holds no batch while its builder is idle, building, discarding or replaying, which covers a card that was reset and lost the batch, and while a commit is armed, so an ABORT that reaches a card without a batch never raises the protocol-error interrupt. An ABORT of the next batch that arrives before the flip, after that batch's vote has timed out, is therefore held and taken once the builder shows the batch. An ABORT of B that reaches a card still holding an earlier batch, which happens to a card that lagged (see Coordinator), is held and also replaces the card's copy of the finished record with B and outcome abort, because the coordinator finished the earlier batch before it started B. The earlier batch is then settled from that record (see Finished batches). A COMMIT for a batch the card does not show as prepared, an ABORT of the last committed batch, and an ABORT for an earlier batch while the card holds another all raise the interrupt, unless the fourth row takes them.
+A held ABORT is recorded as the last decision at once and is replaced by the next decision. The card holds no batch while its builder is idle, building, discarding or replaying, which covers a card that was reset and lost the batch, and while a commit is armed, so an ABORT that reaches a card without a batch never raises the protocol-error interrupt. An ABORT of the next batch that arrives before the flip, after that batch's vote has timed out, is therefore held and taken once the builder shows the batch. An ABORT of B that reaches a card still holding an earlier batch, which happens to a card that lagged (see Coordinator), is held and also replaces the card's copy of the finished record with B and outcome abort, because the coordinator finished the earlier batch before it started B. The earlier batch is then settled from that record (see Finished batches). Settling an earlier batch, from the finished record or from a refused COMMIT, does not replace a held ABORT. The settled batch gets its decision pulse or its activation, while PART_STATUS keeps the ABORT's batch as the last decision with bit 6 set, and PART_TIME reads 0, until the builder shows that batch. A discard out of sync is the exception and records the discarded batch as the settling table gives. A COMMIT for a batch the card does not show as prepared, an ABORT of the last committed batch, and an ABORT for an earlier batch while the card holds another all raise the interrupt, unless the fourth row takes them.
 
 A COMMIT refused because the card does not hold its batch, and which is neither for the card's last decided batch nor for an earlier one, is still remembered with its batch number and activation time, and a reset clears it. When the builder later shows that batch, the card settles it by the refused COMMIT as the next section describes. This matters only where software breaks the reload rule under Finished batches and writes a reset card a batch that it had voted YES on before the reset. The card lost that vote with the reset, and without the refused COMMIT it could abort the batch on the finished record of a later batch while the other cards activated it.
 
@@ -336,6 +336,11 @@ ABORT 1 on the internal path after card 0    recovery sends ABORT 2 again, 1 abo
 aborted 2                                    holds no ABORT and raises no interrupt, then 3 commits
 COMMIT with a lead of 0 to 30 ns, in steps   every flip in cycle max(r + 7, c_T) for the frame offered in cycle r, and the late-activation
 of 2 ns                                      interrupt exactly when that cycle is later than c_T
+ABORT 4 to a card holding 3 without a vote   3 aborts, and PART_STATUS reads 0x00040042 and a STATUS reports 4 aborted until the builder
+                                             shows 4, which then aborts (0x00040002)
+ABORT 6 held while building 5, then a        5 activates at the recorded time while PART_STATUS reads 0x00060046 and then 0x00060042 with
+record of 5 committed                        PART_TIME 0, and 6 aborts once the builder shows it
+ABORT 8 to a card that voted YES on 7        7 is discarded out of sync and becomes the last decision, and 8 aborts from the record once shown
 ============================================ ==============================================================================
 
 Between some of these groups every card is reset, because a group starts its batch numbers lower than the last batch finished before it.

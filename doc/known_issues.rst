@@ -91,6 +91,7 @@ Commit protocol
 - The rule that a held batch earlier than the finished record is finished needs software to start batches in rising serial order, to write a batch only to the cards of its mask, and to reload a reset card under a batch number that the coordinator had not started before the card left reset. Nothing in the RTL checks any of them, and the message model's down_reset run with the last rule broken ends with a card that aborts a batch another card activated.
 - An ABORT lost on every link followed by a coordinator reset lets the same batch number commit later. Cards never disagree, but software must not take an ABORT as final before COORD_STATUS shows the decision finished and COORD_UNACKED is clear.
 - Dropped receive frames are counted only by the simulation checker, not in a register.
+- A COMMIT or ABORT for a batch that arrives in the one cycle in which the builder still shows that batch after the card decided it, while PART_STATUS names a later held ABORT, is taken as new. A COMMIT then arms the batch again after its flip, and an ABORT gives a second decision pulse. This follows an ABORT held while a commit is armed, and a batch settled from the finished record behind a held ABORT. By reasoning on the links only a copy that recovery sends after a coordinator reset can arrive in that cycle, and no test sends one.
 
 Proofs and models
 -----------------

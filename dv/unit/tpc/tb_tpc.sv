@@ -1787,6 +1787,114 @@ module tb_tpc;
     max_delay = 30;
   endtask
 
+  // PART_STATUS by its register fields, bits 15:8 reading 0
+  function automatic logic [31:0] part_word(logic [BATCH_W-1:0] batch, decision_e decision, bit armed, bit held, bit lost);
+    logic [31:0] w;
+    w = '0;
+    w[31:16] = batch;
+    w[7] = lost;
+    w[6] = held;
+    w[2] = armed;
+    w[1:0] = decision;
+    return w;
+  endfunction
+
+  // a STATUS reports the ABORT held
+  task automatic check_status_report(int c, logic [BATCH_W-1:0] batch, string what);
+    bit got;
+    tbc_replied[c] = 0;
+    tbc_send(c, FRM_STATUS_REQ, '0, '0);
+    tbc_wait_reply(c, 2000, got);
+    check(got && tbc_reply_kind[c] == FRM_STATUS && tbc_reply[c].last_batch == batch
+          && tbc_reply[c].last_decision == DECISION_ABORT && tbc_reply_time[c] == '0,
+          $sformatf("card %0d: %s reported last %0d/%0d time %0d, expected %0d aborted", c, what, tbc_reply[c].last_batch,
+                    tbc_reply[c].last_decision, tbc_reply_time[c], batch));
+  endtask
+
+  // an earlier batch settled from the finished record leaves the held ABORT of a later one in PART_STATUS
+  task automatic held_abort_tests();
+    logic [TIME_W-1:0] t;
+    int protocol_before;
+    int sync_before;
+    bit earlier_shown;
+
+    reset_all();
+    loss_pct = 0;
+    dup_pct = 0;
+    max_delay = 4;
+    protocol_before = protocol_count[2];
+
+    // card 2 holds 3 without a vote when ABORT 4 arrives: 3 aborts from the record, 4 stays held until it is shown
+    forget(16'd3);
+    forget(16'd4);
+    set_builder(2, B_PREPARED, 16'd3);
+    set_next(2, B_IDLE, 16'd0);
+    tbc_send(2, FRM_ABORT, 16'd4, '0);
+    tbc_wait_acked(4'b0100, 2000);
+    earlier_shown = 0;
+    repeat (100) begin
+      @(posedge clk);
+      if (part_status[2][31:16] == 16'd3) earlier_shown = 1;
+    end
+    check(card_decision[2][3] == 2 && !earlier_shown, "card 2: 3 not aborted behind ABORT 4, or shown as the last decision");
+    check(part_status[2] == part_word(16'd4, DECISION_ABORT, 0, 1, 0) && part_time[2] == '0,
+          $sformatf("card 2: status %h time %0d after 3 settled, expected ABORT 4 held", part_status[2], part_time[2]));
+    check_status_report(2, 16'd4, "after 3 settled");
+    set_builder(2, B_PREPARED, 16'd4);
+    repeat (40) @(posedge clk);
+    check(card_decision[2][4] == 2 && part_status[2] == part_word(16'd4, DECISION_ABORT, 0, 0, 0),
+          $sformatf("card 2: status %h, held ABORT 4 not taken once 4 was shown", part_status[2]));
+
+    // card 2 rebuilds 5 after a reset that broke the reload rule, so ABORT 6 is held first and the record then says 5
+    // committed
+    forget(16'd5);
+    forget(16'd6);
+    set_builder(2, B_BUILDING, 16'd5);
+    tbc_send(2, FRM_ABORT, 16'd6, '0);
+    tbc_wait_acked(4'b0100, 2000);
+    repeat (40) @(posedge clk);
+    check(card_decision[2][6] == 0 && part_status[2] == part_word(16'd6, DECISION_ABORT, 0, 1, 0),
+          $sformatf("card 2: status %h, ABORT 6 not held while building 5", part_status[2]));
+    t = reg_time + 64'd400;
+    tbc_send_record(2, FRM_STATUS_REQ, '0, 16'd5, DECISION_COMMIT, t);
+    tbc_wait_acked(4'b0100, 2000);
+    set_builder(2, B_PREPARED, 16'd5);
+    repeat (20) @(posedge clk);
+    check(part_status[2] == part_word(16'd6, DECISION_ABORT, 1, 1, 0) && part_time[2] == '0,
+          $sformatf("card 2: status %h time %0d with 5 armed, expected ABORT 6 held", part_status[2], part_time[2]));
+    wait_time(t);
+    check(card_decision[2][5] == 1 && card_time[2][5] >= t && card_time[2][5] < t + 2,
+          $sformatf("card 2: 5 decided %0d at %0d, expected activated at %0d", card_decision[2][5], card_time[2][5], t));
+    check(part_status[2] == part_word(16'd6, DECISION_ABORT, 0, 1, 0) && part_time[2] == '0,
+          $sformatf("card 2: status %h time %0d after 5 activated, expected ABORT 6 held", part_status[2], part_time[2]));
+    check_status_report(2, 16'd6, "after 5 activated");
+    set_builder(2, B_FAILED, 16'd6);
+    repeat (40) @(posedge clk);
+    check(card_decision[2][6] == 2 && part_status[2] == part_word(16'd6, DECISION_ABORT, 0, 0, 0),
+          $sformatf("card 2: status %h, held ABORT 6 not taken once 6 was shown", part_status[2]));
+
+    // card 2 voted YES on 7 when ABORT 8 arrives: 7 is discarded out of sync as its own last decision
+    sync_before = out_of_sync_count[2];
+    forget(16'd7);
+    forget(16'd8);
+    set_builder(2, B_PREPARED, 16'd7);
+    tbc_vote(2, 16'd7);
+    tbc_send(2, FRM_ABORT, 16'd8, '0);
+    tbc_wait_acked(4'b0100, 2000);
+    repeat (40) @(posedge clk);
+    check(card_decision[2][7] == 3 && out_of_sync_count[2] == sync_before + 1 && part_status[2][31:16] == 16'd7
+          && part_status[2][7] && part_status[2][1:0] == DECISION_LOST,
+          $sformatf("card 2: status %h, 7 not discarded out of sync", part_status[2]));
+    set_builder(2, B_PREPARED, 16'd8);
+    repeat (40) @(posedge clk);
+    check(card_decision[2][8] == 2 && part_status[2] == part_word(16'd8, DECISION_ABORT, 0, 0, 1),
+          $sformatf("card 2: status %h, 8 not aborted from the record after the discard", part_status[2]));
+    check(protocol_count[2] == protocol_before, "card 2: a held ABORT raised the protocol-error interrupt");
+    loss_pct = 10;
+    dup_pct = 10;
+    max_delay = 30;
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -1845,6 +1953,7 @@ module tb_tpc;
     vote_tests();
     burst_tests();
     finished_record_tests();
+    held_abort_tests();
 
     if (errors == 0) $display("RESULT: PASS tb_tpc");
     else $display("RESULT: FAIL tb_tpc (%0d errors)", errors);
