@@ -213,6 +213,8 @@ module bf_build_tree_path
   logic [LEVELS-1:0] ret_valid_q;
   logic [LEVELS-1:0][PTR_W-1:0] ret_addr_q;
   node_t ret_word_q [LEVELS];
+  logic [LEVELS-1:1][PTR_W-1:0] ret_edge_expect_q;
+  route_t [LEVELS-1:1] ret_edge_result_q;
   logic ret_bad_q;
 
   // copy on write
@@ -565,6 +567,11 @@ module bf_build_tree_path
   end
 
   // newest pending write first
+  node_t ret_word [LEVELS];
+  always_comb begin
+    for (int j = 0; j < LEVELS; j++) ret_word[j] = (match_q[j] != '0) ? wq_path_word[j] : raw_word_q[j];
+  end
+
   always_ff @(posedge clk) begin
     for (int j = 0; j < LEVELS; j++) begin
       if ((probe_state_q == P_WAIT) && probe_return[j].valid) begin
@@ -574,8 +581,18 @@ module bf_build_tree_path
       end
       if (raw_valid_q[j]) begin
         ret_addr_q[j] <= raw_addr_q[j];
-        ret_word_q[j] <= (match_q[j] != '0) ? wq_path_word[j] : raw_word_q[j];
+        ret_word_q[j] <= ret_word[j];
       end
+    end
+  end
+
+  // The right edge of each return is the child at the count of the level above and the result at
+  // the count of the level. Each is loaded in the cycles that load the words it is selected from, so
+  // it is valid together with them.
+  always_ff @(posedge clk) begin
+    for (int j = 1; j < LEVELS; j++) begin
+      if (raw_valid_q[j-1]) ret_edge_expect_q[j] <= ret_word[j-1].child[ret_word[j-1].header.count];
+      if (raw_valid_q[j]) ret_edge_result_q[j] <= ret_word[j].result[ret_word[j].header.count];
     end
   end
 
@@ -594,15 +611,8 @@ module bf_build_tree_path
   end
   assign path_units_ret_valid = ret_valid_q;
   assign path_units_ret_addr = ret_addr_q;
-
-  // the right edge of each return, the child at the count of the level above and the result at the
-  // count of the level
-  always_comb begin
-    for (int j = 1; j < LEVELS; j++) begin
-      path_units_ret_edge_expect[j] = ret_word_q[j-1].child[ret_word_q[j-1].header.count];
-      path_units_ret_edge_result[j] = ret_word_q[j].result[ret_word_q[j].header.count];
-    end
-  end
+  assign path_units_ret_edge_expect = ret_edge_expect_q;
+  assign path_units_ret_edge_result = ret_edge_result_q;
 
   // Views for the shift. Every key place and every slot selects its level with its own copy, so
   // that each copy drives a few dozen bits, and the keep stops synthesis from joining the copies.

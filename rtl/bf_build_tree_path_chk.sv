@@ -14,7 +14,11 @@ module bf_build_tree_path_chk
   input logic [LEVELS-1:0] written_levels,
   input logic [LEVELS-1:0] cached_levels,
   input logic [LEVELS-1:0] wq_push,
-  input logic [LEVELS-1:0] wq_full
+  input logic [LEVELS-1:0] wq_full,
+  input logic [LEVELS-1:0] ret_load,
+  input node_t ret_word [LEVELS],
+  input logic [LEVELS-1:1][PTR_W-1:0] ret_edge_expect,
+  input route_t [LEVELS-1:1] ret_edge_result
 );
 
 `ifndef SYNTHESIS
@@ -32,6 +36,20 @@ module bf_build_tree_path_chk
 
   // a queue push never meets a full queue
   a_push_room: assert property (@(posedge clk) disable iff (!rst_n) (wq_push & wq_full) == '0);
+
+  // the registered right edge equals its select from the return words once those are loaded
+  logic [LEVELS-1:0] ret_loaded_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ret_loaded_q <= '0;
+    else ret_loaded_q <= ret_loaded_q | ret_load;
+  end
+
+  for (genvar j = 1; j < LEVELS; j++) begin : g_edge
+    a_edge_expect: assert property (@(posedge clk) disable iff (!rst_n) ret_loaded_q[j-1]
+        |-> (ret_edge_expect[j] === ret_word[j-1].child[ret_word[j-1].header.count]));
+    a_edge_result: assert property (@(posedge clk) disable iff (!rst_n) ret_loaded_q[j]
+        |-> (ret_edge_result[j] === ret_word[j].result[ret_word[j].header.count]));
+  end
 
 `endif
 
@@ -53,5 +71,9 @@ bind bf_build_tree_path bf_build_tree_path_chk u_chk (
       | (slot_path_route.valid ? LEVELS'(1) << slot_path_route.level : '0)),
   .cached_levels(c_valid_q),
   .wq_push(path_wq_push),
-  .wq_full(wq_path_full)
+  .wq_full(wq_path_full),
+  .ret_load(raw_valid_q),
+  .ret_word(ret_word_q),
+  .ret_edge_expect(path_units_ret_edge_expect),
+  .ret_edge_result(path_units_ret_edge_result)
 );
