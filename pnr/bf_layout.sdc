@@ -13,7 +13,9 @@ create_clock -name clk_io -period $period
 # whole block joins straight to a register of another unit leaves only 10%, the clock to output
 # or the setup time and the wire across the block. rst_n comes from the reset synchronizer.
 # The route engine is laid out part by part, and bf_build_tree joins some inputs of a part straight
-# to a register of another part or to its own op register (op_q), so those take 10% as well.
+# to a register of another part or to its own op register (op_q), so those take 10% as well. The
+# path cache's leaf view, leaf level and routes under each level's index are selects behind its
+# registers, so its views are named one by one and those stay at 30%.
 set far_share 0.30
 set registered_share 0.10
 
@@ -28,17 +30,18 @@ set registered_inputs {
   bf_acl {key_tree_token_c1* key_req_c1* key_acl_src_match_c2* key_acl_dst_match_c2* csr_acl_scrub_enable}
   bf_build_tree_path {seq_path_vrf* seq_path_family join_path_touched seq_path_ret_fresh*}
   bf_build_tree_slot {seq_slot_remove seq_slot_family seq_slot_low* seq_slot_high* seq_slot_result*
-    seq_slot_cover* path_units_* path_slot_*}
-  bf_build_tree_sep {seq_sep_family path_units_*}
-  bf_build_tree_split {seq_split_family path_units_* path_split_* seq_units_ret_fresh*
+    seq_slot_cover* path_units_height* path_slot_*}
+  bf_build_tree_sep {seq_sep_family path_units_ret_valid* path_units_ret_addr* path_units_ret_edge_*
+    path_units_height* path_units_idx*}
+  bf_build_tree_split {seq_split_family path_units_height* path_split_* seq_units_ret_fresh*
     shift_units_sibling* shift_units_right shift_units_separator* shift_units_path_span_result*}
   bf_build_tree_shift {seq_shift_family split_shift_level* split_shift_over* join_shift_level*
     path_shift_node* path_shift_addr* path_shift_lo* path_shift_hi* path_shift_parent*
     path_shift_ret_* seq_units_ret_fresh*}
-  bf_build_tree_join {seq_join_family path_units_* path_join_root_* path_join_count*
+  bf_build_tree_join {seq_join_family path_units_height* path_join_root_* path_join_count*
     path_join_child* shift_units_sibling* shift_units_right shift_units_separator*
     shift_units_path_span_result* shift_join_*}
-  bf_build_tree_wq {seq_wq_family path_wq_family path_units_*}
+  bf_build_tree_wq {seq_wq_family path_wq_family path_units_node* path_units_addr*}
 }
 # bf_build_tree joins the write queues' probe match straight to match_q of bf_build_tree_path,
 # which loads it under the probe return's valid.
