@@ -179,7 +179,7 @@ bf_build_tree_join   join of an underfull node with its sibling (datapath bf_bui
 bf_build_tree_wq     one write queue of four nodes for each bank level
 ==================== ==================================================================================
 
-The sequencer starts a unit with a pulse and waits for its done pulse. Units read the path cache through registered views of the level in work (its node, parent, sibling probe return, root and leaf), loaded one cycle behind the cache, and only the write queues take the node words of every level. Units change the path cache through two write ports, one for a node with its bounds and one for its parent, and at most one unit drives each port in a cycle.
+The sequencer starts a unit with a pulse and waits for its done pulse. Units read the path cache through registered views of the level in work (its node, parent and sibling probe return), loaded one cycle behind the cache, and only the write queues take the node words of every level. The height, the root's count and first result, each level's slot index and the probe returns' valids and addresses are read from the cache's own registers. The right edge of each probe return (the child at the count of the level above and the result at the count of the level) has a register that is loaded together with the return words, so it adds no cycle. The leaf with its level, index and bounds, and each level's result under its slot index, are selects from the cache registers with no register of their own. Units change the path cache through two write ports, one for a node with its bounds and one for its parent, and at most one unit drives each port in a cycle.
 
 Every unit meets the clock with its ports budgeted as the chip's units are, so a unit drives its outputs from registers or from a few gates behind them. The longer steps are spread over cycles:
 
@@ -310,7 +310,7 @@ The block is laid out unit by unit at the reduced size (``make pnr``), because t
 
 The units are bf_key, bf_nh, bf_tree, bf_csr, bf_csr_frame, bf_host, bf_sort, bf_tpc, bf_mem, bf_build and bf_acl. The route engine (660,469 cells after synthesis, ``make synth UNIT=bf_build_tree``) is laid out by its parts, bf_build_tree_fresh (at level 1 only), _merge, _wq_level, _wq, _slot, _sep, _join, _tri, _shift, _path and _split. The sequencer (bf_build_tree_seq) and the multiplexers of bf_build_tree.sv onto the path cache and the write queues are not laid out. bf_acl is laid out with 4 of its 16 tuples (``TUPLES=4``, a parameter that bf_top leaves at 16), which is one tuple group with the stage's top, because the whole stage holds 563,361 cells and 256 RAM macros at the reduced size.
 
-A data port leaves 30 % of the cycle to the logic beyond it. A port that the block joins straight to a register of another unit leaves 10 %, and these ports are listed by hand in ``pnr/bf_layout.sdc``. In the route engine a part input that bf_build_tree joins straight to a register of another part, or to its op register, leaves 10 %, and so does the write queues' probe match, which the path cache registers without logic.
+A data port leaves 30 % of the cycle to the logic beyond it. A port that the block joins straight to a register of another unit leaves 10 %, and these ports are listed by hand in ``pnr/bf_layout.sdc``. In the route engine a part input that bf_build_tree joins straight to a register of another part, or to its op register, leaves 10 %, and so does the write queues' probe match, which the path cache registers without logic. The path cache's selects from its cache registers (the leaf with its level, index and bounds, and each level's result under its slot index) are far inputs of the parts that read them, with 30 %.
 
 Recovery and removal are timed from the clock tree on, once the reset nets are buffered (``pnr/reset_timing.tcl``). In every unit with a clock except bf_key, bf_nh, bf_csr, bf_csr_frame, bf_sort and bf_tpc, a hook after the clock tree (``pnr/cts_repair.tcl``) times each port from the clock pins of the soonest and latest registers of each corner instead of one port latency for both corners. It also repairs hold without the flow's cap of hold buffers at a fifth of the instances. The join datapath (bf_build_tree_merge) has no clock.
 

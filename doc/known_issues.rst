@@ -36,13 +36,13 @@ Layout
 
 - The whole block has not been laid out, and bf_acl only with 4 of its 16 tuples (``make pnr UNIT=bf_acl``, ``TUPLES=4``, one tuple group with the stage's top). That layout passes on its 500 um die with 6 um side halos, 64 RAM macros and 225,318 cells: setup +101.3 ps at WC and +630.5 ps at BC, hold +41.1 ps at WC and +13.4 ps at BC, recovery and removal met at both corners (removal +98.9 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The macro placer found arrangements with no wires too many between the macros, and global routing ended with 1,893 tracks of overflow, against 42,557 in the stopped 8-tuple run on a 680 um die with 2 um halos (128 macros, 277,035 cells after synthesis, setup missed by 676.1 ps at WC after the repair that follows global routing). The full stage of four groups has not been laid out, so the stage-level logic that grows with the group count (the bank choice of the scrubber and of the builder's read return, the error count over every bank and the second cycle of the reduction) is timed at a quarter of its size.
 - The route engine is laid out only part by part (``make pnr UNIT=bf_build_tree_<part>``). Its op sequencer with the leaf-run merge and the op queue (bf_build_tree_seq) and the multiplexers of bf_build_tree.sv onto the path cache and the write queues are not laid out, nor named in ``make pnr`` or ``pnr/bf_layout.sdc``, and bf_build_tree_fresh is laid out at its default level 1 only. Of the parts, only the write queues still take all six levels of node words from the path cache (``path_units_node``).
-- bf_build_tree_path misses WC setup by 775.5 ps in its third layout, the first on the registered views (``make pnr UNIT=bf_build_tree_path``, 700 um die for 48,118 pins, 608 s and 6.0 GB for the layout on seven cores). The path runs from a level's probe return ``ret_word_q`` through the right-edge facts that the path cache computes for the separator removal into the output ``path_units_ret_edge_result``, which the layout gives 70 % of the cycle, so those facts must be registered in the path cache. Every net is routed with no router violation, BC setup is +90.6 ps, hold is +10.9 ps at WC and +5.2 ps at BC, and the recovery and removal checks from ``rst_n`` now pass (recovery +500.1 ps at WC, removal +23.2 ps at BC), where the second layout, before the probe fields left the reset, missed WC recovery by 113.0 ps into ``raw_valid_q[4]`` and WC setup by 209.3 ps from ``seq_path_key[1]``, which the walk now registers. The first run of the third layout stopped at pin placement, because 48,118 pins exceed the 48,000 places of a 660 um die. The routed netlist of 366,038 cells is proved equal to the RTL (578 s, 15.8 GB).
+- bf_build_tree_path misses WC setup by 775.5 ps in its third layout, the first on the registered views (``make pnr UNIT=bf_build_tree_path``, 700 um die for 48,118 pins, 608 s and 6.0 GB for the layout on seven cores). The path runs from a level's probe return ``ret_word_q`` through the right-edge facts that the path cache computes for the separator removal into the output ``path_units_ret_edge_result``, which the layout gives 70 % of the cycle. The path cache now registers those facts together with the return words, and it has not been laid out again since. Every net is routed with no router violation, BC setup is +90.6 ps, hold is +10.9 ps at WC and +5.2 ps at BC, and the recovery and removal checks from ``rst_n`` now pass (recovery +500.1 ps at WC, removal +23.2 ps at BC), where the second layout, before the probe fields left the reset, missed WC recovery by 113.0 ps into ``raw_valid_q[4]`` and WC setup by 209.3 ps from ``seq_path_key[1]``, which the walk now registers. The first run of the third layout stopped at pin placement, because 48,118 pins exceed the 48,000 places of a 660 um die. The routed netlist of 366,038 cells is proved equal to the RTL (578 s, 15.8 GB).
 - bf_build_tree_wq passes its third layout (``make pnr UNIT=bf_build_tree_wq``), with 227,062 cells on its 620 um die. Setup slack is +232.1 ps at WC and +635.7 ps at BC, hold slack +16.6 ps at WC and +7.5 ps at BC, and recovery and removal are met at both corners (removal +25.4 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The worst setup path now runs from ``units_wq_push`` into the unit push's landing register ``unit_word_q``. The second layout, before each push waited a cycle in landing registers, missed setup by 224.0 ps at WC from the level bits of ``units_wq_push`` into the entries' ``word_q``.
 - bf_build_tree_shift passes its fourth layout (``make pnr UNIT=bf_build_tree_shift``), with 165,119 cells on its 300 um die. Setup slack is +137.3 ps at WC and +536.8 ps at BC, hold slack +15.8 ps at WC and +11.9 ps at BC, and recovery and removal from ``rst_n`` are met at both corners (removal +48.5 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. Since the path cache hands the shift registered views of its level, its ports fell from 32,969 to 18,476, and its pins now stand two tracks apart. The third layout, on the same RTL with the pins one track apart, again ended on one router short between neighbouring pins at the die edge (``path_shift_node[970]`` and ``shift_path_entry[1706]`` on M6), which extraction refused.
 - bf_mem passes on the design's RTL with its register copies and RAM wrapper (``make pnr UNIT=bf_mem``), with 181,376 cells and 45 RAM macros on its 460 um die. Setup slack is +117.0 ps at WC and +515.2 ps at BC, hold slack +27.5 ps at WC and +9.2 ps at BC, and recovery and removal from ``rst_n`` are met at both corners (removal +169.1 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. With the 2 um macro halos of the earlier layouts the macro placer put bank macros against the die edges, and global routing stopped with 9,578 tracks of overflow, most of it between those macros and the pins at the right edge. The macros now have 6 um side and 4 um top and bottom halos, which left 1,238 tracks of overflow after global routing, all of it within tracks that detailed routing could still use. An earlier layout, before the port clock followed each corner's clock tree, missed hold by 213.2 ps at WC on the builder's write words into ``write_code_q``, which did not recur once its ports were timed against each corner's own clock tree (``pnr/cts_repair.tcl``).
 - bf_build passes its layout (``make pnr UNIT=bf_build``, 680 um die, pins on M4 to M7, 4 RAM macros, 219,897 cells) with setup +120.8 ps at WC and +417.7 ps at BC and hold +11.2 ps at BC, but its hold margin at WC is only +1.2 ps.
 - bf_key, bf_nh, bf_csr, bf_csr_frame, bf_sort, bf_tpc and the route engine's merge part are laid out with one port-clock latency for both corners, which makes their input hold at WC, output hold at BC and port-to-port paths pessimistic by the gap between the two corners' clock trees. The other units time their ports against each corner's soonest and latest registers after the clock tree (``pnr/cts_repair.tcl``). That timing takes a port against the unit's own registers, not the neighbouring unit's, and takes the common-path credit between the reference register and the capturing register (1 ps in a test design).
-- Units are laid out alone with budgets at their ports, so a path that crosses two units with logic at both ends can take up to 70 % of the cycle in each, and only a layout of the whole block can show that it meets the clock. The registered ports of bf_tpc, bf_mem, bf_build and bf_acl in ``pnr/bf_layout.sdc`` are only the inputs whose driver in the other unit was read in the RTL and found to be a register (the CSR fields, the key unit's tokens and match vectors, the builder's batch number, reason and retirement pulses, the frame unit's received frame and the epoch), and for bf_tree the node words and uncorrectable flags from bf_mem. The other ports, and the outputs of a route engine part that feed another part's register, keep the 30 % budget because they were not traced, so some of them are timed more tightly than they need to be.
+- Units are laid out alone with budgets at their ports, so a path that crosses two units with logic at both ends can take up to 70 % of the cycle in each, and only a layout of the whole block can show that it meets the clock. The registered ports of bf_tpc, bf_mem, bf_build and bf_acl in ``pnr/bf_layout.sdc`` are only the inputs whose driver in the other unit was read in the RTL and found to be a register (the CSR fields, the key unit's tokens and match vectors, the builder's batch number, reason and retirement pulses, the frame unit's received frame and the epoch), and for bf_tree the node words and uncorrectable flags from bf_mem. Each registered input of a route engine part was read in the RTL of the part that drives it and in bf_build_tree.sv. The other ports, and the outputs of a route engine part that feed another part's register, keep the 30 % budget because they were not traced, so some of them are timed more tightly than they need to be.
 - The feed-through from bf_mem's word registers through bf_tree to the builder's probe returns is timed in bf_tree against the spread of bf_tree's own clock tree (``make pnr UNIT=bf_tree``), not against the tree that joins bf_mem and the builder in the block, which no layout has built. Its 10 % input budget rests on reading bf_mem's RTL, where the words leave from the read registers, while bf_mem's own layout times that output with 30 % of the cycle beyond it.
 - The layout of bf_key times the range-overlap check from ``tpc_key_epoch`` as a data input with 30 % of the cycle beyond it. In the block that input is ``epoch_q ^ flip`` of the commit participant, so the path from the flip logic through the overlap compares into the builder's row register is only checked in part.
 
@@ -58,8 +58,9 @@ Route engine
 - A separator above the leaves is kept when the probe of its left side is still stale after one repeat, or when the leaf to its right holds no key, neither of which happened in the 499 separator removals of ``unit_build_tree``. It is also kept when the longest result on its left side is longer than the one on its right, because the left side's nodes would take over the leaf's first interval with a result that need not cover it, which happens when the key is the first address of a deleted route and a longer container of that route, deleted later in the same batch, is stored left of it. Such a key goes only when a later delete of a route with that endpoint finds it in a leaf or a join brings it down into one, and no directed test builds this case.
 - The path cache hands each part of the route engine registered views of the level in work, one cycle behind the cache. The shift reads them a state after it starts and a state after its probe ends, which raised ``top_update_rate_loaded`` from 118,826 to 119,360 cycles in a run of that row alone (``top_update_rate`` stays at 105,557), within the specification's 150,000. A join check, a remove pass's cover read and each rewritten level of a separator removal wait one more cycle.
 - The view registers of the path cache (about 12,000 bits) load in every cycle, without an enable. The split and the shift each keep their own select of the parent node, about 1,100 registers that one shared view would save.
-- After the parts moved to registered views, the route engine has not been synthesized or laid out again, so the timing of the new selects is not known. The port figures of ``bf_build_tree_path`` grew from 40,311 to 48,118 bits, because it still hands the whole node and address arrays to the write queues and now the views as well. The six consumer parts went from 123,508 to 61,451 port bits.
-- ``bf_build_tree_path.sv`` holds 796 lines of logic and ``bf_build_tree.sv`` 626, past the team's limit of about 600, since the path cache took the registered views of the parts. The other engine files hold at most 597.
+- After the parts moved to registered views, the route engine has not been laid out again, so the timing of the new selects is not known. Of its parts only the path cache has been synthesized again, under the constraints of its layout, and its estimate meets 1.739 ns by 112.5 ps with a netlist slack of −10.9 ps from ``walk_key_q`` into ``deepest_q[0]``. The port figures of ``bf_build_tree_path`` grew from 40,311 to 48,118 bits, because it still hands the whole node and address arrays to the write queues and now the views as well. The six consumer parts went from 123,508 to 61,451 port bits.
+- The slot, separator and split parts read the leaf view, its level, index and bounds, and each level's result under its slot index, which are selects from the path cache's registers and take 30 % of the cycle in ``pnr/bf_layout.sdc``. Those three parts have not been laid out under that budget.
+- ``bf_build_tree_path.sv`` holds 804 lines of logic and ``bf_build_tree.sv`` 626, past the team's limit of about 600, since the path cache took the registered views of the parts. The other engine files hold at most 597.
 - The child of a lowered root is still written once by the flush of its operation, which costs one write slot of its bank.
 - One VRF holding all 64K IPv6 routes needs a seventh level if every node falls to half fill.
 - The guaranteed delete batch of the reduced build is 4 route deletes, not one sorter chunk of 64, because a chunk can need 256 copies at level 5, and the reduced level 5 would then keep half of its 512 nodes in reserve and leave 256 leaves for trees such as those of ``top_update_rate_loaded``, which hold about 2,000 routes after its timed batch. The default size keeps the guaranteed batch of 64 deletes that the interface specification gives.
