@@ -106,7 +106,6 @@ module bf_build import bf_pkg::*; (
   control_state_e state_q;
   logic failed_q;
   logic closed_q;
-  logic decided_q;
   logic commit_q;
   logic retire_pulse_q;
   logic replay_start_q;
@@ -353,7 +352,6 @@ module bf_build import bf_pkg::*; (
       state_q <= S_IDLE;
       failed_q <= 1'b0;
       closed_q <= 1'b0;
-      decided_q <= 1'b0;
       commit_q <= 1'b0;
       retire_pulse_q <= 1'b0;
       replay_start_q <= 1'b0;
@@ -373,7 +371,6 @@ module bf_build import bf_pkg::*; (
       if (batch_start) begin
         failed_q <= 1'b0;
         closed_q <= 1'b0;
-        decided_q <= 1'b0;
         reason_q <= FAIL_NONE;
         cycles_q <= 32'd1;
       end else if (state_q == S_BUILD || state_q == S_CLOSE) begin
@@ -388,10 +385,6 @@ module bf_build import bf_pkg::*; (
       if (fail_now) begin
         failed_q <= 1'b1;
         reason_q <= fail_reason;
-      end
-
-      if (tpc_build_decide && failed_q && closed_q) begin
-        decided_q <= 1'b1;
       end
 
       case (state_q)
@@ -441,7 +434,7 @@ module bf_build import bf_pkg::*; (
           end
         end
         S_DECISION: begin
-          if (closed_q && (decided_q || tpc_build_decide)) begin
+          if (closed_q && tpc_build_decide) begin
             state_q <= S_IDLE;
             failed_q <= 1'b0;
           end
@@ -546,13 +539,13 @@ module bf_build import bf_pkg::*; (
     assign build_csr_acl_entries = '0;
   end
 
-  // commit side
-  assign build_tpc_prepared = state_q == S_PREPARED;
-  assign build_tpc_failed = failed_q && closed_q && !decided_q;
-  assign build_tpc_batch = batch_q;
-  assign build_tpc_idle = state_q == S_IDLE;
+  // commit side, the participant sees the batch as BATCH_STATUS shows it
+  assign build_tpc_prepared = build_csr_batch_state == BATCH_PREPARED;
+  assign build_tpc_failed = build_csr_batch_state == BATCH_FAILED;
+  assign build_tpc_batch = build_csr_batch;
+  assign build_tpc_idle = build_csr_batch_state == BATCH_IDLE;
   assign build_tpc_state = build_csr_batch_state;
-  assign build_tpc_reason = reason_q;
+  assign build_tpc_reason = build_csr_fail_reason;
 
   // status
   always_comb begin

@@ -17,9 +17,14 @@ module bf_build_chk import bf_pkg::*; (
   input  logic build_tpc_prepared,
   input  logic build_tpc_failed,
   input  logic build_tpc_idle,
+  input  logic [BATCH_W-1:0] build_tpc_batch,
+  input  batch_state_e build_tpc_state,
+  input  fail_reason_e build_tpc_reason,
   input  logic tpc_build_decide,
   input  logic tpc_build_commit,
   input  batch_state_e build_csr_batch_state,
+  input  fail_reason_e build_csr_fail_reason,
+  input  logic [BATCH_W-1:0] build_csr_batch,
   input  logic build_engine_op_valid,
   input  route_op_t build_engine_op,
   input  logic engine_build_op_ready,
@@ -96,6 +101,14 @@ module bf_build_chk import bf_pkg::*; (
   a_idle_state: assert property (build_tpc_idle |-> build_csr_batch_state == BATCH_IDLE && !replay_busy);
   a_discard_failed: assert property (parse_discard |-> failed_q && !closed_q);
 
+  // the participant sees the batch exactly as BATCH_STATUS shows it
+  a_tpc_failed_status: assert property (build_tpc_failed == (build_csr_batch_state == BATCH_FAILED));
+  a_tpc_prepared_status: assert property (build_tpc_prepared == (build_csr_batch_state == BATCH_PREPARED));
+  a_tpc_idle_status: assert property (build_tpc_idle == (build_csr_batch_state == BATCH_IDLE));
+  a_tpc_state_status: assert property (build_tpc_state == build_csr_batch_state);
+  a_tpc_batch_status: assert property (build_tpc_batch == build_csr_batch);
+  a_tpc_reason_status: assert property (build_tpc_reason == build_csr_fail_reason);
+
   // decisions come only for a prepared or failed batch, and a failed batch is never committed
   a_decide_open: assert property (tpc_build_decide |-> build_tpc_prepared || build_tpc_failed);
   a_failed_abort: assert property (tpc_build_decide && build_tpc_failed |-> !tpc_build_commit);
@@ -121,9 +134,14 @@ bind bf_build bf_build_chk u_chk (
   .build_tpc_prepared(build_tpc_prepared),
   .build_tpc_failed(build_tpc_failed),
   .build_tpc_idle(build_tpc_idle),
+  .build_tpc_batch(build_tpc_batch),
+  .build_tpc_state(build_tpc_state),
+  .build_tpc_reason(build_tpc_reason),
   .tpc_build_decide(tpc_build_decide),
   .tpc_build_commit(tpc_build_commit),
   .build_csr_batch_state(build_csr_batch_state),
+  .build_csr_fail_reason(build_csr_fail_reason),
+  .build_csr_batch(build_csr_batch),
   .build_engine_op_valid(build_engine_op_valid),
   .build_engine_op(build_engine_op),
   .engine_build_op_ready(engine_build_op_ready),

@@ -52,6 +52,8 @@ module tb_build;
   logic tpc_build_decide;
   logic tpc_build_commit;
   logic build_tpc_idle;
+  batch_state_e build_tpc_state;
+  fail_reason_e build_tpc_reason;
   batch_state_e build_csr_batch_state;
   fail_reason_e build_csr_fail_reason;
   logic [BATCH_W-1:0] build_csr_batch;
@@ -125,6 +127,8 @@ module tb_build;
     .tpc_build_decide(tpc_build_decide),
     .tpc_build_commit(tpc_build_commit),
     .build_tpc_idle(build_tpc_idle),
+    .build_tpc_state(build_tpc_state),
+    .build_tpc_reason(build_tpc_reason),
     .build_csr_batch_state(build_csr_batch_state),
     .build_csr_fail_reason(build_csr_fail_reason),
     .build_csr_batch(build_csr_batch),
@@ -748,6 +752,7 @@ module tb_build;
   int prepared_cycle = 0;
   bit prepared_seen_q = 1'b0;
   batch_state_e state_seen_q = BATCH_IDLE;
+  int restore_cycles = 0;
   bit host_full_case = 1'b0;
 
   always @(posedge clk) begin
@@ -767,6 +772,26 @@ module tb_build;
         fail_check("failed state shown before the replay");
       end
       state_seen_q <= build_csr_batch_state;
+
+      // the participant sees the batch as BATCH_STATUS shows it
+      if (build_tpc_failed != (build_csr_batch_state == BATCH_FAILED)) begin
+        fail_check($sformatf("failed %0d shown to the participant in state %0d", build_tpc_failed,
+                             build_csr_batch_state));
+      end
+      if (build_tpc_prepared != (build_csr_batch_state == BATCH_PREPARED)) begin
+        fail_check($sformatf("prepared %0d shown to the participant in state %0d", build_tpc_prepared,
+                             build_csr_batch_state));
+      end
+      if (build_tpc_idle != (build_csr_batch_state == BATCH_IDLE)) begin
+        fail_check($sformatf("idle %0d shown to the participant in state %0d", build_tpc_idle, build_csr_batch_state));
+      end
+      if (build_tpc_state != build_csr_batch_state || build_tpc_reason != build_csr_fail_reason
+          || build_tpc_batch != build_csr_batch) begin
+        fail_check($sformatf("participant sees state %0d reason %0d batch %0d, BATCH_STATUS %0d %0d %0d",
+                             build_tpc_state, build_tpc_reason, build_tpc_batch, build_csr_batch_state,
+                             build_csr_fail_reason, build_csr_batch));
+      end
+      if (build_csr_batch_state == BATCH_REPLAY && build_csr_fail_reason != FAIL_NONE) restore_cycles++;
       if (build_key_range_write.valid) begin
         fail_check("range write");
       end
@@ -1288,7 +1313,7 @@ module tb_build;
       if (build_csr_fail_reason != want_reason) begin
         fail_check($sformatf("%s: reason %0d want %0d", name, build_csr_fail_reason, want_reason));
       end
-      if (!(build_csr_batch_state inside {BATCH_FAILED, BATCH_REPLAY})) begin
+      if (build_csr_batch_state != BATCH_FAILED) begin
         fail_check($sformatf("%s: state %0d after failure", name, build_csr_batch_state));
       end
       if (!prefix && expected_ops.size() != 0) fail_check($sformatf("%s: %0d route events missing", name,
@@ -1370,6 +1395,7 @@ module tb_build;
     bit commit;
     follow_e follow;
     int late;
+    bit restore_seen;
     int writes_a[2];
     int writes_b[2];
   } plan_t;
@@ -1388,6 +1414,7 @@ module tb_build;
     plan.commit = 1'($urandom);
     plan.follow = (reason == FAIL_NONE) ? FOLLOW_NONE : FOLLOW_RETRY;
     plan.late = 0;
+    plan.restore_seen = 1'b0;
     plan.writes_a = '{-1, -1};
     plan.writes_b = '{-1, -1};
     return plan;
@@ -1506,6 +1533,7 @@ module tb_build;
         stage_group(4, 0);
         stage_mixed(1);
         plan.name = "group size 0";
+        plan.restore_seen = 1'b1;
       end
       26: begin
         stage_mixed(1);
@@ -1531,6 +1559,7 @@ module tb_build;
         fail_at = 2;
         fail_reason_program = FAIL_POOL;
         plan = plan_default("engine pool", FAIL_POOL, 1'b1);
+        plan.restore_seen = 1'b1;
       end
       31: begin
         stage_mixed(5);
@@ -1692,6 +1721,14 @@ module tb_build;
           plan = plan_default($sformatf("random %0d", id), FAIL_NONE, 1'b0);
         end
       end
+      51: begin
+        int sets;
+        sets = 1 + $urandom % 12;
+        for (int i = 0; i < sets; i++) stage_nh(i + 1, $urandom);
+        stage_group(6, 0);
+        plan.name = "next-hop sets then group size 0";
+        plan.restore_seen = 1'b1;
+      end
       default: begin
         stage_mixed(5 + $urandom % 12);
         plan = plan_default($sformatf("random %0d", id), FAIL_NONE, 1'b0);
@@ -1730,6 +1767,7 @@ module tb_build;
     plan_t plan;
     int tail;
     int late_before;
+    int restore_before;
 
     tpc_build_epoch = 1'b0;
     tpc_build_decide = 1'b0;
@@ -1749,7 +1787,7 @@ module tb_build;
       group_member_mem[1][i] = group_member_mem[0][i];
     end
 
-    for (int id = 0; id < PLANS + 6; id++) begin
+    for (int id = 0; id < PLANS + 7; id++) begin
       plan = make_plan(id);
       mark_batch(main_batch);
       expect_preset = 1'b1;
@@ -1783,6 +1821,7 @@ module tb_build;
       // the replay must wait for read data that comes after the done
       return_late = plan.late;
       late_before = late_returns;
+      restore_before = restore_cycles;
       run_batch(plan.name, main_batch, plan.commit, plan.reason, plan.prefix, follow_batch,
                 plan.follow == FOLLOW_WHILE_WAITING);
       return_late = 0;
@@ -1802,6 +1841,10 @@ module tb_build;
         end
         host_restore();
         host_full_case = 1'b0;
+      end
+      // a failed batch is restored in state 5 first, where the participant must not see it failed
+      if (plan.restore_seen && restore_cycles == restore_before) begin
+        fail_check($sformatf("%s: restore not seen in state 5", plan.name));
       end
       if (plan.late > 0 && late_returns - late_before != 10) begin
         fail_check($sformatf("%s: %0d late reads", plan.name, late_returns - late_before));
