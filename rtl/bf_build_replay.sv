@@ -443,6 +443,7 @@ module bf_build_replay import bf_pkg::*; #(
       access.data = table_q.data;
       access.size = table_q.size;
       access.members = table_q.members;
+      access.poison = table_q.uncorrectable;
     end
   end
 

@@ -29,6 +29,11 @@ module bf_nh
   localparam int NH_GROUPS = array_groups(NH_CODE_W, 2 * NH_ENTRIES);
   localparam int NH_ROW_GROUPS = row_groups(NH_CODE_W, 2 * NH_ENTRIES);
 
+  // Two check bits are inverted on a poisoned write. The word then decodes uncorrectable
+  // and keeps its data bits.
+  localparam logic [SIZE_CODE_W-1:0] SIZE_POISON = SIZE_CODE_W'(3'b110);
+  localparam logic [NH_CODE_W-1:0] NH_POISON = NH_CODE_W'(3'b110);
+
   typedef struct packed {
     logic epoch;
     logic [TAG_W-1:0] tag;
@@ -49,6 +54,7 @@ module bf_nh
     logic epoch;
     logic [NH_W-1:0] index;
     logic [NH_DATA_W-1:0] data;
+    logic poison;
   } access_t;
 
   typedef struct packed {
@@ -56,8 +62,6 @@ module bf_nh
     logic [MEMBER_IDX_W-1:0] member;
     logic group_corrected;
     logic group_uncorrectable;
-    logic word_corrected;
-    logic word_uncorrectable;
   } choice_t;
 
   typedef struct packed {
@@ -88,6 +92,7 @@ module bf_nh
   logic slot_group_op_c25;
   logic group_read_c25;
   logic [GROUP_ADDR_W-1:0] group_addr_c25;
+  logic [GROUP_WORD_W-1:0] group_code_c25;
   logic [GROUP_WORD_W-1:0] group_wdata_c25;
   logic [GROUP_WORD_W-1:0] group_rdata_c26;
 
@@ -151,7 +156,7 @@ module bf_nh
       .DATA_W(SIZE_DATA_W)
   ) u_size_enc (
       .data({1'b0, build_nh_access.size}),
-      .code(group_wdata_c25[SIZE_CODE_W-1:0])
+      .code(group_code_c25[SIZE_CODE_W-1:0])
   );
 
   for (genvar m = 0; m < MEMBERS; m++) begin : g_member_enc
@@ -159,9 +164,13 @@ module bf_nh
         .DATA_W(MEMBER_DATA_W)
     ) u_enc (
         .data(build_nh_access.members[m]),
-        .code(group_wdata_c25[SIZE_CODE_W+MEMBER_CODE_W*m+:MEMBER_CODE_W])
+        .code(group_code_c25[SIZE_CODE_W+MEMBER_CODE_W*m+:MEMBER_CODE_W])
     );
   end
+
+  // a poisoned group fails every lookup through its size word
+  assign group_wdata_c25 = group_code_c25 ^
+      GROUP_WORD_W'(build_nh_access.poison ? SIZE_POISON : '0);
 
   bf_ram_sp #(
       .WIDTH(GROUP_WORD_W),
@@ -197,6 +206,7 @@ module bf_nh
       access_q[26].epoch <= build_nh_access.epoch;
       access_q[26].index <= build_nh_access.index;
       access_q[26].data <= build_nh_access.data;
+      access_q[26].poison <= build_nh_access.poison;
     end
     for (int c = 27; c <= 29; c++) begin
       if (valid_q[c-1] || probe_q[c-1]) begin
@@ -284,7 +294,6 @@ module bf_nh
   logic [SIZE_W-1:0] size_c28;
   logic size_corrected_c28;
   logic size_uncorrectable_c28;
-  logic word_corrected_c28;
   logic word_uncorrectable_c28;
   // the top product bit only matters for sizes above 64
   /* verilator lint_off UNUSEDSIGNAL */
@@ -300,7 +309,6 @@ module bf_nh
       size_c28 <= size_data_c27[SIZE_W-1:0];
       size_corrected_c28 <= size_corrected_c27;
       size_uncorrectable_c28 <= size_uncorrectable_c27;
-      word_corrected_c28 <= size_corrected_c27 || (|member_corrected_c27);
       word_uncorrectable_c28 <= size_uncorrectable_c27 || (|member_uncorrectable_c27);
       product_sum_c28 <= product_sum_c27;
       product_carry_c28 <= product_carry_c27;
@@ -344,8 +352,6 @@ module bf_nh
 
   always_comb begin
     choice_c28 = '0;
-    choice_c28.word_corrected = word_corrected_c28;
-    choice_c28.word_uncorrectable = word_uncorrectable_c28;
     if (lookup_q[28].ecmp) begin
       choice_c28.nh_index = pick_c28[MEMBER_DATA_W-1:0];
       choice_c28.member = member_c28;
@@ -388,7 +394,7 @@ module bf_nh
   // the cycle after access_valid_q[27].
   always_ff @(posedge clk) begin
     nh_access_addr_q <= {NH_GROUPS{access_q[27].epoch, access_q[27].index[NH_IDX_W-1:0]}};
-    nh_wdata_q <= {NH_ROW_GROUPS{nh_wdata_c27}};
+    nh_wdata_q <= {NH_ROW_GROUPS{nh_wdata_c27 ^ (access_q[27].poison ? NH_POISON : '0)}};
   end
 
   assign nh_read_c28 = valid_q[28] && lookup_q[28].hit;
@@ -413,7 +419,7 @@ module bf_nh
   );
 
   always_ff @(posedge clk) begin
-    if (valid_q[28] || access_valid_q[28]) begin
+    if (valid_q[28]) begin
       choice_q <= choice_c28;
     end
   end
@@ -536,10 +542,10 @@ module bf_nh
   end
 
   // error events
+  // Only lookups count. A builder read copies the active entry for the replay, and an entry
+  // never written since power-up holds random bits, so counting it would report false errors.
   // A lookup can correct its member word and its next-hop word in the same cycle. Both are
   // counted at once, and the report names the next-hop word.
-  logic group_read_op_c29;
-  logic nh_read_op_c29;
   logic group_corrected_c29;
   logic group_uncorrectable_c29;
   logic nh_event_corrected_c29;
@@ -552,30 +558,16 @@ module bf_nh
   mem_error_t uncorrectable_d;
   mem_error_t uncorrectable_q;
 
-  assign group_read_op_c29 = access_valid_q[29] && access_q[29].op == NH_OP_READ_GROUP;
-  assign nh_read_op_c29 = access_valid_q[29] && access_q[29].op == NH_OP_READ_NH;
-
-  assign group_uncorrectable_c29 = (group_used_c29 && choice_q.group_uncorrectable) ||
-      (group_read_op_c29 && choice_q.word_uncorrectable);
-  assign group_corrected_c29 = (group_used_c29 && choice_q.group_corrected && !choice_q.group_uncorrectable) ||
-      (group_read_op_c29 && choice_q.word_corrected && !choice_q.word_uncorrectable);
-  assign nh_event_uncorrectable_c29 = (nh_used_c29 || nh_read_op_c29) && nh_uncorrectable_c29;
-  assign nh_event_corrected_c29 = (nh_used_c29 || nh_read_op_c29) && nh_corrected_c29;
+  assign group_uncorrectable_c29 = group_used_c29 && choice_q.group_uncorrectable;
+  assign group_corrected_c29 = group_used_c29 && choice_q.group_corrected && !choice_q.group_uncorrectable;
+  assign nh_event_uncorrectable_c29 = nh_used_c29 && nh_uncorrectable_c29;
+  assign nh_event_corrected_c29 = nh_used_c29 && nh_corrected_c29;
 
   always_comb begin
     group_event_c29.table_id = TABLE_GROUP;
+    group_event_c29.addr = ERROR_ADDR_W'({lookup_q[29].epoch, lookup_q[29].index[GROUP_IDX_W-1:0]});
     nh_event_c29.table_id = TABLE_NH;
-    if (access_valid_q[29]) begin
-      group_event_c29.addr = ERROR_ADDR_W'({
-        access_q[29].epoch, access_q[29].index[GROUP_IDX_W-1:0]
-      });
-      nh_event_c29.addr = ERROR_ADDR_W'({access_q[29].epoch, access_q[29].index[NH_IDX_W-1:0]});
-    end else begin
-      group_event_c29.addr = ERROR_ADDR_W'({
-        lookup_q[29].epoch, lookup_q[29].index[GROUP_IDX_W-1:0]
-      });
-      nh_event_c29.addr = ERROR_ADDR_W'({lookup_q[29].epoch, choice_q.nh_index[NH_IDX_W-1:0]});
-    end
+    nh_event_c29.addr = ERROR_ADDR_W'({lookup_q[29].epoch, choice_q.nh_index[NH_IDX_W-1:0]});
   end
 
   always_comb begin

@@ -86,6 +86,9 @@ module bf_nh_chk
   a_return_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       nh_build_access_done |-> nh_build_return.valid == (group_done_pipe_q[2] ? read_pipe_q[2] : read_pipe_q[DELAY-1]));
+  a_poison_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      build_nh_access.valid && build_nh_access.poison |-> build_nh_access.op[0]);
 
   // result fields
   a_uncorrectable_clears :
@@ -107,6 +110,9 @@ module bf_nh_chk
   a_uncorrectable_table :
   assert property (@(posedge clk) disable iff (!rst_n)
       nh_csr_uncorrectable.valid |-> nh_csr_uncorrectable.table_id inside {4'd6, 4'd7});
+  a_events_from_lookups :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nh_csr_corrected.valid || nh_csr_uncorrectable.valid |-> m_res_tvalid);
 `endif
 
 endmodule

@@ -295,6 +295,8 @@ package bf_pkg;
     logic [NH_DATA_W-1:0] data;
     logic [6:0] size;
     logic [MEMBERS-1:0][MEMBER_DATA_W-1:0] members;
+    // a write stored so that it reads uncorrectable, to copy an uncorrectable word
+    logic poison;
   } nh_access_t;
 
   typedef struct packed {

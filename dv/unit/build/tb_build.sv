@@ -666,7 +666,9 @@ module tb_build;
   nh_access_t last_read;
   bit last_was_read = 1'b0;
   int replay_copies = 0;
+  int poisoned_copies = 0;
   int late_returns = 0;
+  nh_return_t last_return;
 
   // read data a fixed number of cycles after the done, where a row asks for it
   localparam int LATE_MAX = 8;
@@ -691,6 +693,7 @@ module tb_build;
       read_data.data = nh_mem[build_nh_access.epoch][build_nh_access.index[NH_IDX_W-1:0]];
       read_data.size = group_size_mem[build_nh_access.epoch][build_nh_access.index[GROUP_IDX_W-1:0]];
       read_data.members = group_member_mem[build_nh_access.epoch][build_nh_access.index[GROUP_IDX_W-1:0]];
+      read_data.uncorrectable = read_data.valid && ($urandom % 4 == 0);
 
       nh_build_access_done <= give_done;
       for (int i = LATE_MAX - 1; i > 0; i--) late_q[i] <= late_q[i-1];
@@ -700,6 +703,10 @@ module tb_build;
         if (late_q[return_late-1].valid) late_returns++;
       end else begin
         nh_build_return <= slot_access ? read_data : '0;
+      end
+
+      if (nh_build_return.valid) begin
+        last_return = nh_build_return;
       end
 
       if (nh_build_access_done && build_nh_access.valid) begin
@@ -717,7 +724,17 @@ module tb_build;
             end
             if (last_was_read && last_read.index == build_nh_access.index &&
                 (last_read.op == NH_OP_READ_GROUP) == (build_nh_access.op == NH_OP_WRITE_GROUP)) begin
+              // the copy carries the read data, poisoned when the read was uncorrectable
               replay_copies++;
+              if (build_nh_access.poison) poisoned_copies++;
+              if (build_nh_access.poison != last_return.uncorrectable) begin
+                fail_check($sformatf("replay copy of %0h: poison %0d, read uncorrectable %0d", build_nh_access.index,
+                                     build_nh_access.poison, last_return.uncorrectable));
+              end
+              if (build_nh_access.op == NH_OP_WRITE_NH ? build_nh_access.data != last_return.data :
+                  build_nh_access.size != last_return.size || build_nh_access.members != last_return.members) begin
+                fail_check($sformatf("replay copy of %0h: data not as read", build_nh_access.index));
+              end
             end else if (expected_writes.size() == 0) begin
               fail_check("table write not expected");
             end else begin
@@ -1817,6 +1834,8 @@ module tb_build;
 
     wait_cycles(20);
     if (replay_probes == 0 || replay_copies == 0) fail_check("replay never ran");
+    $display("replay copies %0d, %0d of them poisoned", replay_copies, poisoned_copies);
+    if (poisoned_copies == 0 || poisoned_copies == replay_copies) fail_check("replay copies not both clean and poisoned");
     if (errors == 0) begin
       $display("RESULT: PASS tb_build");
     end else begin

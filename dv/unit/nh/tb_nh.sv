@@ -100,6 +100,12 @@ module tb_nh;
   logic [31:0] nh_model[NH_DEPTH];
   logic [NH_CODE_W-1:0] nh_mask[NH_DEPTH];
 
+  // A poisoned write inverts two bits of the size or next-hop codeword. The model does not
+  // know which, so it stands for them with a two-bit mask and checks the stored word by count.
+  localparam logic [71:0] POISON_MASK = 72'b11;
+  bit size_poisoned[GROUP_DEPTH];
+  bit nh_poisoned[NH_DEPTH];
+
   function automatic logic [GROUP_WORD_W-1:0] group_codeword(input int address);
     logic [GROUP_WORD_W-1:0] word;
     logic [71:0] code;
@@ -203,8 +209,12 @@ module tb_nh;
   int acl_errors = 0;
   int host_hits = 0;
   int both_corrected = 0;
+  int corrected_reads = 0;
+  int uncorrectable_reads = 0;
+  int poisoned_writes = 0;
   logic access_seen_done;
   logic quiet = 1'b0;
+  logic directed = 1'b0;
 
   task automatic check(input logic condition, input string what);
     if (!condition) begin
@@ -342,6 +352,7 @@ module tb_nh;
           any_corrected |= popcount(72'(member_mask[group_address][m])) == 1;
           any_uncorrectable |= popcount(72'(member_mask[group_address][m])) == 2;
         end
+        // a builder read counts no error
         expect_at[cycle+3].read = 1'b1;
         expect_at[cycle+3].return_group = 1'b1;
         expect_at[cycle+3].return_uncorrectable = any_uncorrectable;
@@ -350,20 +361,16 @@ module tb_nh;
           expect_at[cycle+3].return_members[m] = member_model[group_address][m];
         end
         if (any_uncorrectable) begin
-          ensure(cycle + 5);
-          expect_at[cycle+5].uncorrectable = '{
-              valid: 1'b1,
-              table_id: 4'd6,
-              addr: 28'(group_address)
-          };
+          uncorrectable_reads++;
         end else if (any_corrected) begin
-          ensure(cycle + 5);
-          expect_at[cycle+5] = add_corrected(expect_at[cycle+5], 4'd6, group_address);
+          corrected_reads++;
         end
       end else begin
         writes++;
         size_model[group_address] = s.op.size;
-        size_mask[group_address]  = '0;
+        size_mask[group_address]  = s.op.poison ? SIZE_CODE_W'(POISON_MASK) : '0;
+        size_poisoned[group_address] = s.op.poison;
+        poisoned_writes += int'(s.op.poison);
         for (int m = 0; m < MEMBERS; m++) begin
           member_model[group_address][m] = s.op.members[m];
           member_mask[group_address][m]  = '0;
@@ -443,14 +450,16 @@ module tb_nh;
         e.return_data = nh_model[nh_address];
         e.return_uncorrectable = nh_flips == 2;
         if (nh_flips == 2) begin
-          e.uncorrectable = '{valid: 1'b1, table_id: 4'd7, addr: 28'(nh_address)};
+          uncorrectable_reads++;
         end else if (nh_flips == 1) begin
-          e = add_corrected(e, 4'd7, nh_address);
+          corrected_reads++;
         end
       end else begin
         writes++;
         nh_model[nh_address] = s.op.data;
-        nh_mask[nh_address]  = '0;
+        nh_mask[nh_address]  = s.op.poison ? NH_CODE_W'(POISON_MASK) : '0;
+        nh_poisoned[nh_address] = s.op.poison;
+        poisoned_writes += int'(s.op.poison);
       end
     end
     expect_at[cycle+2] = e;
@@ -503,9 +512,11 @@ module tb_nh;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      check_outputs();
-      model_c28();
-      model_c25();
+      if (!directed) begin
+        check_outputs();
+        model_c28();
+        model_c25();
+      end
       access_seen_done = nh_build_access_done;
       cycle++;
     end
@@ -554,6 +565,7 @@ module tb_nh;
     for (int m = 0; m < MEMBERS; m++) begin
       access.members[m] = 16'($urandom());
     end
+    access.poison = access.op inside {NH_OP_WRITE_NH, NH_OP_WRITE_GROUP} && $urandom_range(0, 3) == 0;
     return access;
   endfunction
 
@@ -605,10 +617,11 @@ module tb_nh;
       end
       if (quiet) begin
         tree = '0;
+        tree.slot = slot;
         host = '0;
         acl  = '0;
       end
-      if (capacity_mode) begin
+      if (capacity_mode || directed) begin
         tree = fill_lookup(slot);
         host = '0;
         acl  = '0;
@@ -620,7 +633,7 @@ module tb_nh;
       // builder access, held until done
       if (build_nh_access.valid && access_seen_done) begin
         build_nh_access <= '0;
-      end else if (capacity_mode && !build_nh_access.valid && fill_ops.size() > 0) begin
+      end else if ((capacity_mode || directed) && !build_nh_access.valid && fill_ops.size() > 0) begin
         build_nh_access <= fill_ops.pop_front();
       end else if (!capacity_mode && !quiet && !build_nh_access.valid && $urandom_range(0, 3) == 0) begin
         build_nh_access <= random_access();
@@ -726,6 +739,233 @@ module tb_nh;
     wait_fill(2 * FRAME_CYCLES * (GROUP_DEPTH + NH_DEPTH));
   endtask
 
+  // directed copies: events, returns and results seen in each step
+  int directed_events;
+  int directed_corrected_count;
+  mem_error_t directed_uncorrectable;
+  nh_return_t directed_returns[$];
+  result_t directed_results[$];
+
+  always @(posedge clk) begin
+    if (rst_n && directed) begin
+      directed_events += int'(nh_csr_corrected.valid) + int'(nh_csr_uncorrectable.valid);
+      directed_corrected_count += int'(nh_csr_corrected_count);
+      if (nh_csr_uncorrectable.valid) begin
+        directed_uncorrectable = nh_csr_uncorrectable;
+      end
+      if (nh_build_return.valid) begin
+        directed_returns.push_back(nh_build_return);
+      end
+      if (m_res_tvalid) begin
+        directed_results.push_back(result_t'(m_res_tdata));
+      end
+    end
+  end
+
+  task automatic directed_step(input nh_access_t ops[$], input lookup_t lookups[$]);
+    directed_events = 0;
+    directed_corrected_count = 0;
+    directed_uncorrectable = '0;
+    directed_returns.delete();
+    directed_results.delete();
+    foreach (ops[i]) fill_ops.push_back(ops[i]);
+    foreach (lookups[i]) fill_lookups.push_back(lookups[i]);
+    wait_fill(2 * FRAME_CYCLES * (ops.size() + lookups.size() + 2));
+    repeat (2 * FRAME_CYCLES) @(negedge clk);
+  endtask
+
+  function automatic nh_access_t table_op(input nh_op_e kind, input logic epoch, input int index);
+    nh_access_t op;
+    op = '0;
+    op.valid = 1'b1;
+    op.op = kind;
+    op.epoch = epoch;
+    op.index = NH_W'(index);
+    return op;
+  endfunction
+
+  task automatic check_no_events(input string what);
+    check(directed_events == 0 && directed_corrected_count == 0,
+          $sformatf("%s: %0d error events, %0d corrected words counted", what, directed_events,
+                    directed_corrected_count));
+  endtask
+
+  // The replay reads the active copy and writes the shadow copy with what it read, poisoned
+  // when the read was uncorrectable.
+  task automatic check_copies();
+    nh_access_t ops[$];
+    lookup_t lookups[$];
+    nh_access_t op;
+    nh_return_t got;
+    logic [71:0] code;
+    logic [GROUP_WORD_W-1:0] group_word;
+    logic [NH_CODE_W-1:0] nh_word;
+    int group_index;
+    int nh_index;
+    int bad_member;
+    int address;
+    int uncorrectable_returns;
+    directed = 1'b1;
+
+    // group with a double-bit error in one member
+    group_index = $urandom_range(0, GROUP_ENTRIES - 1);
+    size_model[group_index] = 7'($urandom_range(1, 64));
+    size_mask[group_index] = '0;
+    bad_member = $urandom_range(0, MEMBERS - 1);
+    for (int m = 0; m < MEMBERS; m++) begin
+      member_model[group_index][m] = 16'($urandom());
+      member_mask[group_index][m] = (m == bad_member) ? MEMBER_CODE_W'(random_mask(MEMBER_CODE_W, 2)) : '0;
+    end
+    dut.u_group_ram.mem_q[group_index] = group_codeword(group_index);
+    ops.delete();
+    lookups.delete();
+    ops.push_back(table_op(NH_OP_READ_GROUP, 1'b0, group_index));
+    directed_step(ops, lookups);
+    check(directed_returns.size() == 1, "group copy read: no return");
+    check_no_events("group copy read of a double-bit error");
+    got = (directed_returns.size() > 0) ? directed_returns[0] : '0;
+    check(got.uncorrectable, "group copy read of a double-bit error not returned uncorrectable");
+
+    op = table_op(NH_OP_WRITE_GROUP, 1'b1, group_index);
+    op.size = got.size;
+    op.members = got.members;
+    op.poison = got.uncorrectable;
+    ops.delete();
+    ops.push_back(op);
+    directed_step(ops, lookups);
+    check_no_events("group copy write");
+    code = encode(64'({1'b0, got.size}), SIZE_DATA_W);
+    group_word = dut.u_group_ram.mem_q[GROUP_ENTRIES+group_index];
+    check($countones(group_word[SIZE_CODE_W-1:0] ^ code[SIZE_CODE_W-1:0]) == 2,
+          "poisoned group copy: size codeword not two bits off its code");
+
+    ops.delete();
+    lookups.push_back('{epoch: 1'b1, ecmp: 1'b1, index: NH_W'(group_index), hash: HASH_W'($urandom())});
+    directed_step(ops, lookups);
+    check(directed_results.size() == 1 && directed_results[0].uncorrectable && !directed_results[0].route_hit,
+          "lookup through a poisoned group copy not uncorrectable");
+    check(directed_events == 1 && directed_uncorrectable ==
+          mem_error_t'{valid: 1'b1, table_id: 4'd6, addr: 28'(GROUP_ENTRIES + group_index)},
+          $sformatf("lookup through a poisoned group copy: %0d events, uncorrectable %h", directed_events,
+                    directed_uncorrectable));
+
+    // next hop with a double-bit error
+    nh_index = $urandom_range(0, NH_ENTRIES - 1);
+    nh_model[nh_index] = $urandom();
+    nh_mask[nh_index] = NH_CODE_W'(random_mask(NH_CODE_W, 2));
+    dut.u_nh_ram.mem_q[nh_index] = nh_codeword(nh_index);
+    ops.delete();
+    lookups.delete();
+    ops.push_back(table_op(NH_OP_READ_NH, 1'b0, nh_index));
+    directed_step(ops, lookups);
+    check(directed_returns.size() == 1, "next-hop copy read: no return");
+    check_no_events("next-hop copy read of a double-bit error");
+    got = (directed_returns.size() > 0) ? directed_returns[0] : '0;
+    check(got.uncorrectable, "next-hop copy read of a double-bit error not returned uncorrectable");
+
+    op = table_op(NH_OP_WRITE_NH, 1'b1, nh_index);
+    op.data = got.data;
+    op.poison = got.uncorrectable;
+    ops.delete();
+    ops.push_back(op);
+    directed_step(ops, lookups);
+    check_no_events("next-hop copy write");
+    code = encode(64'(got.data), NH_DATA_W);
+    nh_word = dut.u_nh_ram.mem_q[NH_ENTRIES+nh_index];
+    check($countones(nh_word ^ code[NH_CODE_W-1:0]) == 2, "poisoned next-hop copy: codeword not two bits off its code");
+
+    ops.delete();
+    lookups.push_back('{epoch: 1'b1, ecmp: 1'b0, index: NH_W'(nh_index), hash: HASH_W'($urandom())});
+    directed_step(ops, lookups);
+    check(directed_results.size() == 1 && directed_results[0].uncorrectable && !directed_results[0].route_hit,
+          "lookup through a poisoned next-hop copy not uncorrectable");
+    check(directed_events == 1 && directed_uncorrectable ==
+          mem_error_t'{valid: 1'b1, table_id: 4'd7, addr: 28'(NH_ENTRIES + nh_index)},
+          $sformatf("lookup through a poisoned next-hop copy: %0d events, uncorrectable %h", directed_events,
+                    directed_uncorrectable));
+
+    // corrected words are copied as corrected data with a fresh code
+    group_index = $urandom_range(0, GROUP_ENTRIES - 1);
+    size_model[group_index] = 7'($urandom_range(1, 64));
+    size_mask[group_index] = SIZE_CODE_W'(random_mask(SIZE_CODE_W, 1));
+    for (int m = 0; m < MEMBERS; m++) begin
+      member_model[group_index][m] = 16'($urandom());
+      member_mask[group_index][m] = MEMBER_CODE_W'(random_mask(MEMBER_CODE_W, 1));
+    end
+    dut.u_group_ram.mem_q[group_index] = group_codeword(group_index);
+    nh_index = $urandom_range(0, NH_ENTRIES - 1);
+    nh_model[nh_index] = $urandom();
+    nh_mask[nh_index] = NH_CODE_W'(random_mask(NH_CODE_W, 1));
+    dut.u_nh_ram.mem_q[nh_index] = nh_codeword(nh_index);
+    ops.delete();
+    lookups.delete();
+    ops.push_back(table_op(NH_OP_READ_GROUP, 1'b0, group_index));
+    ops.push_back(table_op(NH_OP_READ_NH, 1'b0, nh_index));
+    directed_step(ops, lookups);
+    check(directed_returns.size() == 2, "corrected copy reads: returns missing");
+    check_no_events("copy reads of single-bit errors");
+    if (directed_returns.size() == 2) begin
+      check(!directed_returns[0].uncorrectable && directed_returns[0].size == size_model[group_index],
+            "corrected group copy read");
+      for (int m = 0; m < MEMBERS; m++) begin
+        check(directed_returns[0].members[m] == member_model[group_index][m],
+              $sformatf("corrected group copy read, member %0d", m));
+      end
+      check(!directed_returns[1].uncorrectable && directed_returns[1].data == nh_model[nh_index],
+            "corrected next-hop copy read");
+      ops.delete();
+      op = table_op(NH_OP_WRITE_GROUP, 1'b1, group_index);
+      op.size = directed_returns[0].size;
+      op.members = directed_returns[0].members;
+      op.poison = directed_returns[0].uncorrectable;
+      ops.push_back(op);
+      op = table_op(NH_OP_WRITE_NH, 1'b1, nh_index);
+      op.data = directed_returns[1].data;
+      op.poison = directed_returns[1].uncorrectable;
+      ops.push_back(op);
+      directed_step(ops, lookups);
+      check_no_events("copy writes of corrected words");
+      size_mask[group_index] = '0;
+      for (int m = 0; m < MEMBERS; m++) begin
+        member_mask[group_index][m] = '0;
+      end
+      nh_mask[nh_index] = '0;
+      check(dut.u_group_ram.mem_q[GROUP_ENTRIES+group_index] == group_codeword(group_index),
+            "corrected group copy not stored with a fresh code");
+      check(dut.u_nh_ram.mem_q[NH_ENTRIES+nh_index] == nh_codeword(nh_index),
+            "corrected next-hop copy not stored with a fresh code");
+    end
+
+    // builder reads of words holding random bits, as after power-up
+    ops.delete();
+    lookups.delete();
+    for (int k = 0; k < 64; k++) begin
+      address = $urandom_range(0, GROUP_DEPTH - 1);
+      for (int b = 0; b < GROUP_WORD_W; b++) begin
+        group_word[b] = 1'($urandom());
+      end
+      dut.u_group_ram.mem_q[address] = group_word;
+      ops.push_back(table_op(NH_OP_READ_GROUP, 1'(address / GROUP_ENTRIES), address % GROUP_ENTRIES));
+      address = $urandom_range(0, NH_DEPTH - 1);
+      for (int b = 0; b < NH_CODE_W; b++) begin
+        nh_word[b] = 1'($urandom());
+      end
+      dut.u_nh_ram.mem_q[address] = nh_word;
+      ops.push_back(table_op(NH_OP_READ_NH, 1'(address / NH_ENTRIES), address % NH_ENTRIES));
+    end
+    directed_step(ops, lookups);
+    uncorrectable_returns = 0;
+    foreach (directed_returns[i]) begin
+      uncorrectable_returns += int'(directed_returns[i].uncorrectable);
+    end
+    check(directed_returns.size() == ops.size(), $sformatf("%0d returns of %0d random-word reads",
+                                                           directed_returns.size(), ops.size()));
+    check_no_events("builder reads of random words");
+    check(uncorrectable_returns > 0, "no random word read as uncorrectable");
+    $display("random-word reads %0d, %0d returned uncorrectable", ops.size(), uncorrectable_returns);
+    directed = 1'b0;
+  endtask
+
   initial begin
     int flips;
     rst_n = 1'b0;
@@ -771,12 +1011,28 @@ module tb_nh;
     check(corrected_events == expect_corrected, $sformatf("%0d corrected words counted, expected %0d",
                                                            corrected_events, expect_corrected));
 
-    // stored words equal the model, so builder writes were encoded right
+    // stored words equal the model, so builder writes were encoded right, and a poisoned word is
+    // two bits off its code in the size or next-hop codeword
     for (int a = 0; a < GROUP_DEPTH; a++) begin
-      check(dut.u_group_ram.mem_q[a] == group_codeword(a), $sformatf("group word %0d", a));
+      if (size_poisoned[a]) begin
+        logic [GROUP_WORD_W-1:0] difference;
+        size_mask[a] = '0;
+        difference = dut.u_group_ram.mem_q[a] ^ group_codeword(a);
+        size_mask[a] = SIZE_CODE_W'(POISON_MASK);
+        check(difference[GROUP_WORD_W-1:SIZE_CODE_W] == '0 && $countones(difference[SIZE_CODE_W-1:0]) == 2,
+              $sformatf("poisoned group word %0d", a));
+      end else begin
+        check(dut.u_group_ram.mem_q[a] == group_codeword(a), $sformatf("group word %0d", a));
+      end
     end
     for (int a = 0; a < NH_DEPTH; a++) begin
-      check(dut.u_nh_ram.mem_q[a] == nh_codeword(a), $sformatf("next-hop word %0d", a));
+      if (nh_poisoned[a]) begin
+        nh_mask[a] = '0;
+        check($countones(dut.u_nh_ram.mem_q[a] ^ nh_codeword(a)) == 2, $sformatf("poisoned next-hop word %0d", a));
+        nh_mask[a] = NH_CODE_W'(POISON_MASK);
+      end else begin
+        check(dut.u_nh_ram.mem_q[a] == nh_codeword(a), $sformatf("next-hop word %0d", a));
+      end
     end
 
     $display("results %0d, ECMP hits %0d, uncorrectable %0d, corrected events %0d", results,
@@ -784,6 +1040,8 @@ module tb_nh;
     $display("builder group reads %0d, next-hop reads %0d, writes %0d", group_reads, nh_reads,
              writes);
     $display("lookups with two corrected words %0d", both_corrected);
+    $display("builder reads of corrected words %0d, of uncorrectable words %0d, poisoned writes %0d",
+             corrected_reads, uncorrectable_reads, poisoned_writes);
     if (capacity_mode) begin
       check(writes == GROUP_DEPTH + NH_DEPTH, $sformatf("%0d writes, %0d words", writes, GROUP_DEPTH + NH_DEPTH));
       check(group_reads == GROUP_DEPTH && nh_reads == NH_DEPTH, "not every word read back");
@@ -800,6 +1058,9 @@ module tb_nh;
     check(group_reads > 50 && nh_reads > 50 && writes > 100, "too few builder accesses");
     check(redirects > 100 && host_hits > 100 && acl_errors > 50, "too few redirects, host hits or acl errors");
     check(both_corrected > 2, "too few lookups with two corrected words");
+    check(corrected_reads > 10 && uncorrectable_reads > 10 && poisoned_writes > 50,
+          "too few builder reads of bad words or poisoned writes");
+    check_copies();
     if (errors == 0) begin
       $display("RESULT: PASS tb_nh");
     end else begin

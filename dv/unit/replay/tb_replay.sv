@@ -72,15 +72,25 @@ module tb_replay;
     .access_return(access_return)
   );
 
-  // table side, taking each request after a random wait
+  // table side, taking each request after a random wait, read data random and uncorrectable
+  // one time in four
   logic take_q;
   logic [1:0] return_q;
   logic access_return_q;
+  nh_return_t table_return_q;
 
   always @(posedge clk) begin
     take_q <= $urandom_range(3) != 0;
     return_q <= {return_q[0], probe_taken};
     access_return_q <= access_done && !access.op[0];
+    if (access_done && !access.op[0]) begin
+      table_return_q.data <= $urandom();
+      table_return_q.size <= 7'($urandom_range(1, 64));
+      for (int m = 0; m < MEMBERS; m++) begin
+        table_return_q.members[m] <= MEMBER_DATA_W'($urandom());
+      end
+      table_return_q.uncorrectable <= $urandom_range(3) == 0;
+    end
   end
 
   assign probe_taken = probe.valid && take_q;
@@ -91,7 +101,47 @@ module tb_replay;
     probe_return = '0;
     probe_return.valid = return_q[1];
     access_return = '0;
+    if (access_return_q) begin
+      access_return = table_return_q;
+    end
     access_return.valid = access_return_q;
+  end
+
+  // every copy write carries what its read returned, poisoned when the read was uncorrectable
+  nh_access_t read_q;
+  nh_return_t read_return_q;
+  int copies_poisoned = 0;
+  int copies_clean = 0;
+
+  always @(posedge clk) begin
+    if (busy && access_done && !access.op[0]) begin
+      read_q <= access;
+    end
+    if (access_return.valid) begin
+      read_return_q <= access_return;
+    end
+    if (busy && access_done && access.op[0]) begin
+      if (access.epoch == active_epoch || access.index != read_q.index || access.op[1] != read_q.op[1] ||
+          access.epoch == read_q.epoch) begin
+        $error("copy of %0h written to epoch %0d index %0h", read_q.index, access.epoch, access.index);
+        errors++;
+      end
+      if (access.poison != read_return_q.uncorrectable) begin
+        $error("copy of %0h: poison %0d after a read returned uncorrectable %0d", access.index, access.poison,
+               read_return_q.uncorrectable);
+        errors++;
+      end
+      if (access.op == NH_OP_WRITE_NH ? access.data != read_return_q.data :
+          access.size != read_return_q.size || access.members != read_return_q.members) begin
+        $error("copy of %0h: data not as read", access.index);
+        errors++;
+      end
+      if (access.poison) begin
+        copies_poisoned++;
+      end else begin
+        copies_clean++;
+      end
+    end
   end
 
   // copies seen during the replay
@@ -196,6 +246,11 @@ module tb_replay;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
     for (int b = 0; b < BATCHES; b++) run_batch(b);
+    $display("copies %0d clean, %0d poisoned", copies_clean, copies_poisoned);
+    if (copies_clean < 20 || copies_poisoned < 20) begin
+      $error("too few copies of each kind");
+      errors++;
+    end
     if (errors == 0) $display("RESULT: PASS");
     else $display("RESULT: FAIL (%0d errors)", errors);
     $finish;
