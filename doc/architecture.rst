@@ -281,7 +281,7 @@ Epochs and recovery
 
 The epoch bit selects one copy of every versioned table: root slots, group words, next hops, ACL entry halves, descriptors, default action and range comparators, and the halves of every host entry. Pool nodes are shared, and copy-on-write keeps those reachable from the active roots unchanged.
 
-On activation the bit flips in one cycle and nothing else changes then. bf_mem counts the lookups and probes in flight per epoch. Once the old epoch's count is zero, the replaced nodes are freed and bf_build replays the touched log: every touched root slot is read from the new active copy in one slot and written to the new shadow copy in a later one, and every touched next hop and group is copied the same way. The host installers copy the active halves into the shadow halves of the host rows the batch wrote. On abort or failure the batch's new nodes are freed instead (those taken fresh by lowering the high-water mark again), and the same replay restores the shadow, so every free count returns to its value before the batch. In the replay's first cycle the ACL descriptors, default action and port ranges of the active epoch are copied whole into the shadow copy, and the ACL rows the batch wrote are synced while the route replay runs. No record of the next batch is taken until the replay ends.
+On activation the bit flips in one cycle and nothing else changes then. bf_mem counts the lookups and probes in flight per epoch. Once the old epoch's count is zero, the replaced nodes are freed and bf_build replays the touched log: every touched root slot is read from the new active copy in one slot and written to the new shadow copy in a later one, and every touched next hop and group is copied the same way. The copy read of a next hop or group is not counted as an error. A word it reads uncorrectable is written with the check bits at positions 1 and 2 inverted (of the size code for a group), so the copy decodes uncorrectable with its data bits intact. The host installers copy the active halves into the shadow halves of the host rows the batch wrote. On abort or failure the batch's new nodes are freed instead (those taken fresh by lowering the high-water mark again), and the same replay restores the shadow, so every free count returns to its value before the batch. In the replay's first cycle the ACL descriptors, default action and port ranges of the active epoch are copied whole into the shadow copy, and the ACL rows the batch wrote are synced while the route replay runs. No record of the next batch is taken until the replay ends.
 
 The touched log keeps a root slot to one entry per batch with a seen bit per root index, held in a RAM of 32-bit words with a valid flop per word. A root reads its word in the cycle before it reaches the log, and a word whose flop is clear reads as zero, so the replay's start clears every bit in one cycle and the RAM needs no reset sweep. The updated word of a new root waits in one of four registers until a cycle without a root lookup writes it. Each lookup merges the waiting words and the root of the cycle before into the word it reads. A new root that finds all four registers taken is no longer deduplicated, so it counts as a lost log entry: the batch fails with reason 5 and the replay copies every root slot. The route engine changes its root only between operations, which are frames apart, so this is not expected, and the bound checker flags it. The replay's cycles are the same as with a flop per root index.
 

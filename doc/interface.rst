@@ -141,7 +141,9 @@ The ACL fields give the action of the highest-priority ACL rule that matches the
 
 When a bucket row read by the lookup's ACL search holds a double-bit error, the result has ``uncorrectable`` 1, ``acl_hit`` 0, ``acl_action`` deny and ``acl_count`` 0, and the route fields are 0 as above, so no redirect applies.
 
-Software must set every next hop and group that a route refers to, in the same batch or an earlier one. The next-hop and group tables are not cleared by reset, so a result through an entry that was never set is undefined.
+Software must set every next hop and group that a route refers to, in the same batch or an earlier one. The next-hop and group tables are not cleared by reset. An entry that was never set holds undefined data, which a lookup can read as corrected or uncorrectable and then counts like any other word, so a result through such an entry is undefined.
+
+The replay after a decision copies every touched next hop and group from the active copy into the shadow copy. A word read with a corrected error is copied with a fresh code. A word read with an uncorrectable error is copied with two bits of its code inverted, so the copy reads uncorrectable as the original does. For a group the two bits are in the size code, which every lookup through the group uses. A copy of an entry that was never set can therefore read uncorrectable as well.
 
 ACL
 ---
@@ -390,7 +392,8 @@ lookup                       the root slot {epoch, VRF, family}, then one node a
                              for a route hit the next-hop entry, and beside these one row of each way
                              of host table A and, for IPv6, of host table B
 probe of the route engine    the root slot and the nodes on its path, as for a lookup
-builder table read           a group entry (size and all 64 members) or a next-hop entry
+builder table read           nothing, because group and next-hop entries are counted only by lookups,
+                             so the replay's copy reads add nothing and raise no interrupt
 host installer               one host row of one way for each access it makes in the slot
 scrubber                     every root slot and every pool node below its level's high-water mark
 host and ACL scrubbers       every host row and every ACL bucket row, one row in a slot cycle

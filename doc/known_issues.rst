@@ -68,7 +68,8 @@ Tables and replay
 -----------------
 
 - A touched-log overflow (2,048 entries at the default size) fails the batch, so one batch cannot set more than about 2,000 next hops and groups.
-- The replay copies one touched entry at a time, two slots each, and copies an uncorrectable word as read without reporting it.
+- The replay copies one touched entry at a time, two slots each. Its read of a next hop or group counts no error, and a word read uncorrectable is written so that the copy reads uncorrectable, so the error is counted only when a lookup reads the word or its copy.
+- No top-level test aborts a batch over next hops and groups never set since power-up and checks that the error counters and interrupt 6 stay clear. ``unit_nh``, ``unit_replay`` and ``unit_build`` check the parts, and ``top_ecc``, ``top_ecc_minimal`` and ``top_log_overflow`` pass.
 - A new root of the touched log waits in one of four registers for a cycle without a root lookup before its seen word is written, and a fifth new root with no such cycle would fail its batch with reason 5, which the interface specification does not list for a log of one entry per root. That the route engine cannot produce it rests on reading the engine (it changes its root only between operations) and on the bound checker's ``a_set_room``, which no test has fired. It is not proved.
 - The touched ACL rows are written by a read and a write of the bank's word, which relies on touches coming at most once a frame from the slot, and the bound checker asserts that spacing in simulation without a proof. At the full size, where that RAM and the seen roots are macros, only synthesis reads them, and the replay's unit testbench (``unit_replay``) runs the behavioural array.
 - A lookup is flagged uncorrectable when any host row it reads holds a double-bit error, even a row that cannot hold its route.
