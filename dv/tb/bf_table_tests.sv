@@ -8,9 +8,7 @@ package bf_table_test_pkg;
   import bf_update_test_pkg::*;
   import bf_recovery_pkg::*;
 
-  // registers of the host tables, the acl stage and the scrubber
-  localparam bit [15:0] REG_SCRUB = 16'h0078;
-  localparam bit [15:0] REG_SCRUB_PASSES = 16'h007C;
+  // registers of the host tables and the acl stage
   localparam bit [15:0] REG_HOST_COUNT_A = 16'h0090;
   localparam bit [15:0] REG_HOST_COUNT_B = 16'h0094;
   localparam bit [15:0] REG_ACL_ENTRIES0 = 16'h00A0;

@@ -20,6 +20,8 @@ package bf_tb_pkg;
   localparam bit [15:0] REG_UNCORR_WHERE = 16'h006C;
   localparam bit [15:0] REG_CRC_COUNT = 16'h0070;
   localparam bit [15:0] REG_RETX_COUNT = 16'h0074;
+  localparam bit [15:0] REG_SCRUB = 16'h0078;
+  localparam bit [15:0] REG_SCRUB_PASSES = 16'h007C;
   localparam bit [15:0] REG_IRQ_STATUS = 16'h0080;
   localparam bit [15:0] REG_IRQ_ENABLE = 16'h0084;
   localparam bit [15:0] REG_COORD_BATCH = 16'h0100;

@@ -699,6 +699,7 @@ package bf_test_pkg;
       a.reg_expect(REG_UNCORR_COUNT, 32'h0, 32'hFFFF_FFFF, "UNCORR_COUNT reset");
       a.reg_expect(REG_CRC_COUNT, 32'h0, 32'hFFFF_FFFF, "CRC_COUNT reset");
       a.reg_expect(REG_RETX_COUNT, 32'h0, 32'hFFFF_FFFF, "RETX_COUNT reset");
+      a.reg_expect(REG_SCRUB, 32'h1, 32'hFFFF_FFFF, "SCRUB reset");
       a.reg_expect(REG_IRQ_STATUS, 32'h0, 32'hFFFF_FFFF, "IRQ_STATUS reset");
       a.reg_expect(REG_IRQ_ENABLE, 32'h0, 32'hFFFF_FFFF, "IRQ_ENABLE reset");
       a.reg_expect(REG_LINK_TIMEOUT, 32'h0, 32'hFFFF_FFFF, "LINK_TIMEOUT reset");
@@ -791,6 +792,13 @@ package bf_test_pkg;
         void'(image.build(t));
         load_tables(0, image, t);
         a.model.image = image;
+
+        // The scrubber is stopped before the error is planted, because it counts a double-bit error again on every
+        // pass and sets the status bit while the test clears it. Scrub reads already in flight are counted by then.
+        a.reg_write(REG_SCRUB, 32'h0);
+        a.reg_expect(REG_SCRUB, 32'h0, 32'hFFFF_FFFF, "SCRUB cleared");
+        repeat (64) @(negedge clock_if.clk);
+        a.reg_expect(REG_UNCORR_COUNT, 32'h0, 32'hFFFF_FFFF, "UNCORR_COUNT before the error");
         root = bf_tree_image::root_addr(1'b0, 0, 1'b0);
         backdoor.node(0, 0, root, 1'b0, code);
         code[5] ^= 1'b1;
@@ -806,6 +814,8 @@ package bf_test_pkg;
         end
         a.drain();
         repeat (8) @(negedge clock_if.clk);
+        a.reg_expect(REG_UNCORR_COUNT, 32'd4, 32'hFFFF_FFFF, "UNCORR_COUNT after four lookups through the root slot");
+        a.reg_expect(REG_UNCORR_WHERE, 32'(root), 32'hFFFF_FFFF, "UNCORR_WHERE after four lookups through the root slot");
         check(a.vif.irq === 1'b1, "irq low with the uncorrectable status bit set and enabled");
         a.reg_expect(REG_IRQ_STATUS, 32'(1 << IRQ_UNCORRECTABLE), 32'hFF, "IRQ_STATUS after an uncorrectable word");
         a.reg_write(REG_IRQ_STATUS, 32'h0);
@@ -821,6 +831,7 @@ package bf_test_pkg;
 
         a.reg_write(REG_IRQ_STATUS, 32'hFF);
         a.reg_expect(REG_IRQ_STATUS, 32'h0, 32'hFF, "IRQ_STATUS after the errors stopped");
+        a.reg_expect(REG_UNCORR_COUNT, 32'd4, 32'hFFFF_FFFF, "UNCORR_COUNT with the scrubber stopped");
         a.reg_write(REG_IRQ_ENABLE, 32'h0);
       end
     endtask
