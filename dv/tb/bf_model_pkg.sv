@@ -1482,6 +1482,10 @@ package bf_model_pkg;
     bit bad_host_lookup[string];
     int undefined_count;
 
+    // next hops and groups that the open batch sets, which the restore or replay copies from the active epoch
+    bit touched_nh[int];
+    bit touched_group[int];
+
     // group entry, member and next-hop entry the last answer read, -1 where none
     int read_group;
     int read_member;
@@ -1507,6 +1511,8 @@ package bf_model_pkg;
       tables[1].acl = new();
       active = 1'b0;
       bad_node.delete();
+      touched_nh.delete();
+      touched_group.delete();
       image = null;
       link.reset();
       part.reset();
@@ -1521,17 +1527,61 @@ package bf_model_pkg;
       tables[1] = t.copy();
     endfunction
 
+    // a builder write replaces a damaged shadow word
     function void apply_batch(bf_batch b);
+      foreach (b.records[i]) begin
+        if (b.records[i].kind == REC_NH_SET) begin
+          int index;
+          index = int'(b.records[i].nh_index & NH_MASK);
+          touched_nh[index] = 1'b1;
+          bad_nh.delete((int'(!active) << NH_IDX_W) | index);
+        end
+        if (b.records[i].kind == REC_GROUP_SET) begin
+          int group;
+          group = int'(b.records[i].group & GROUP_MASK);
+          touched_group[group] = 1'b1;
+          forget_group((int'(!active) << GROUP_IDX_W) | group);
+        end
+      end
       b.apply(tables[!active]);
+    endfunction
+
+    function void forget_group(int address);
+      bad_group_size.delete(address);
+      for (int m = 0; m < MEMBERS; m++) bad_member.delete((longint'(address) << 8) | m);
+    endfunction
+
+    // A touched entry copied from an uncorrectable active word reads uncorrectable in the shadow, a group through
+    // its size code.
+    function void copy_touched();
+      foreach (touched_nh[index]) begin
+        if (bad_nh.exists((int'(active) << NH_IDX_W) | index)) bad_nh[(int'(!active) << NH_IDX_W) | index] = 1'b1;
+        else bad_nh.delete((int'(!active) << NH_IDX_W) | index);
+      end
+      foreach (touched_group[group]) begin
+        int from;
+        int to;
+        bit damaged;
+        from = (int'(active) << GROUP_IDX_W) | group;
+        to = (int'(!active) << GROUP_IDX_W) | group;
+        damaged = bad_group_size.exists(from);
+        for (int m = 0; m < MEMBERS; m++) if (bad_member.exists((longint'(from) << 8) | m)) damaged = 1'b1;
+        forget_group(to);
+        if (damaged) bad_group_size[to] = 1'b1;
+      end
+      touched_nh.delete();
+      touched_group.delete();
     endfunction
 
     function void activate();
       active = !active;
       tables[!active] = tables[active].copy();
+      copy_touched();
     endfunction
 
     function void discard();
       tables[!active] = tables[active].copy();
+      copy_touched();
     endfunction
 
     function result_t answer(request_t request, bit epoch);

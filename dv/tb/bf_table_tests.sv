@@ -433,6 +433,7 @@ package bf_table_test_pkg;
         "acl_minimal": test_acl_minimal();
         "acl_capacity": test_acl_capacity();
         "ecc": test_ecc();
+        "restore_errors": test_restore_errors();
         "log_overflow": test_log_overflow();
         default: super.run_more();
       endcase
@@ -1812,6 +1813,291 @@ package bf_table_test_pkg;
       check(now_code == clean, $sformatf("%s: the scrubber did not write the corrected word back", target.name));
       if (now_code == clean) cover_hit($sformatf("ecc_scrub_write_back_table_%0d", target.table_id));
       restore(target, clean);
+    endtask
+
+    // restore after an abort or a failure
+    localparam int ABSENT_CARD = 1;
+
+    // a next hop or group number that no batch of the test commits
+    function int unset_next_hop();
+      return $urandom_range((1 << NH_IDX_W) - 1, table_stim.nh_entries);
+    endfunction
+
+    function int unset_group();
+      return $urandom_range((1 << GROUP_IDX_W) - 1, table_stim.group_entries);
+    endfunction
+
+    function bf_record next_hop_record(int index);
+      bf_record r;
+      r = new(REC_NH_SET);
+      r.nh_index = NH_W'(index);
+      r.nh_data = $urandom;
+      return r;
+    endfunction
+
+    function bf_record group_record(int group, int members[$]);
+      bf_record r;
+      r = new(REC_GROUP_SET);
+      r.group = GROUP_W'(group);
+      r.size = $urandom_range(MEMBERS, 1);
+      for (int m = 0; m < MEMBERS; m++) r.members[m] = 16'(members[$urandom_range(members.size() - 1)]);
+      return r;
+    endfunction
+
+    function bf_record route_through(bit ecmp, int index);
+      prefix_s p;
+      p = table_stim.random_prefix(VRF_W'(route_vrfs[$urandom_range(route_vrfs.size() - 1)]), 1'b0, table_stim.group_entries);
+      p.ecmp = ecmp;
+      p.index = NH_W'(index);
+      return table_stim.route_add(p);
+    endfunction
+
+    // next hops and groups that were never set, with a route through each group
+    function void add_unset(bf_batch b, int next_hops, int groups);
+      int indices[$];
+      for (int i = 0; i < next_hops; i++) begin
+        indices.push_back(unset_next_hop());
+        b.records.push_back(next_hop_record(indices[i]));
+      end
+      for (int g = 0; g < groups; g++) begin
+        int group;
+        group = unset_group();
+        b.records.push_back(group_record(group, indices));
+        b.records.push_back(route_through(1'b1, group));
+      end
+    endfunction
+
+    // interrupt bits of the decision and the error counters once the builder is idle
+    task expect_errors(int irq_bits, int corrected, int uncorrectable, string when);
+      bit [31:0] status;
+      bit [31:0] keep;
+      agents[0].wait_batch_state(BATCH_IDLE, 100000, status);
+      check(status[2:0] == BATCH_IDLE, $sformatf("%s: batch state %0d", when, status[2:0]));
+
+      // the coordinator build also raises the vote and acknowledgement timeouts of the absent card
+      keep = COORD_EN ? 32'h4F : 32'h7FF;
+      agents[0].reg_read(REG_IRQ_STATUS, status);
+      check((status & keep) == 32'(irq_bits), $sformatf("%s: IRQ_STATUS %h, expected %h under %h", when, status, irq_bits, keep));
+      agents[0].reg_expect(REG_CORR_COUNT, 32'(corrected), 32'hFFFF_FFFF, $sformatf("CORR_COUNT %s", when));
+      agents[0].reg_expect(REG_UNCORR_COUNT, 32'(uncorrectable), 32'hFFFF_FFFF, $sformatf("UNCORR_COUNT %s", when));
+      clear_irqs(1);
+    endtask
+
+    task commit_checked(bf_batch b, int uncorrectable, string when);
+      bit [31:0] outcome[CARDS];
+      deliver_batch(1, b, BATCH_PREPARED);
+      coordinate(1, b.number, table_lead, 400000, 600000, outcome);
+      check(outcome[0][IRQ_COMMIT] && !outcome[0][IRQ_ABORT], $sformatf("%s: batch %0d outcome %h, expected commit", when,
+                                                                        b.number, outcome[0]));
+      settle(1, 400000);
+      check_epochs(1);
+      expect_errors((1 << IRQ_PREPARED) | (1 << IRQ_COMMIT), 0, uncorrectable, when);
+    endtask
+
+    // software aborts a batch that the card prepared and voted YES on
+    task abort_checked(bf_batch b, int uncorrectable, string when);
+      bit [31:0] outcome[CARDS];
+      deliver_batch(1, b, BATCH_PREPARED);
+      if (COORD_EN) begin
+        bf_card_agent s;
+        bit [31:0] status;
+        int n;
+        s = agents[SUPERVISOR];
+        fabric.clear_decisions();
+
+        // no card answers to the absent card's number, so the vote times out, or the card lags from an earlier
+        // abort and counts as a NACK
+        s.reg_write(REG_COORD_BATCH, 32'(b.number));
+        s.reg_write(REG_COORD_MASK, 32'((1 << SUPERVISOR) | (1 << ABSENT_CARD)));
+        s.reg_write(REG_COORD_TIMEOUT, 32'd2000);
+        s.reg_write(REG_COORD_ACK_WAIT, 32'd2000);
+        s.reg_write(REG_COORD_LEAD_LO, 32'(table_lead));
+        s.reg_write(REG_COORD_LEAD_HI, 32'd0);
+        s.reg_write(REG_COORD_START, 32'd1);
+        s.wait_irq((1 << IRQ_COMMIT) | (1 << IRQ_ABORT), 100000, outcome[SUPERVISOR]);
+        n = 0;
+        do begin
+          s.wait_cycles(64);
+          s.reg_read(REG_COORD_STATUS, status);
+          n += 64;
+        end while (status[2:0] != 0 && n < 100000);
+        check(status[2:0] == 0, $sformatf("%s: COORD_STATUS %h long after the abort of batch %0d", when, status, b.number));
+      end else begin
+        need_coordinator();
+        fabric.coordinator.force_abort = 1'b1;
+        coordinate(1, b.number, table_lead, 400000, 600000, outcome);
+        fabric.coordinator.force_abort = 1'b0;
+      end
+      check(outcome[0][IRQ_ABORT] && !outcome[0][IRQ_COMMIT], $sformatf("%s: batch %0d outcome %h, expected abort", when,
+                                                                        b.number, outcome[0]));
+      agents[0].abort_delivered(b.number);
+      settle(1, 200000);
+      check_epochs(1);
+      expect_errors((1 << IRQ_PREPARED) | (1 << IRQ_ABORT), 0, uncorrectable, when);
+    endtask
+
+    // lookups through one group or next hop of the active epoch, all of them uncorrectable or none
+    task lookups_through(int table_id, int index, int count, bit damaged, output int counted);
+      bf_card_agent a;
+      int address;
+      int made;
+      a = agents[0];
+      address = (table_id == TABLE_CODE_GROUP) ? ((int'(a.model.active) << GROUP_IDX_W) | index) :
+                                                 ((int'(a.model.active) << NH_IDX_W) | index);
+      counted = 0;
+      made = 0;
+      for (int tries = 0; tries < 20000 && made < count; tries++) begin
+        request_t q;
+        result_t r;
+        q = table_stim.random_request(a.model.tables[a.model.active], route_vrfs, 1'b0);
+        r = a.model.answer(q, a.model.active);
+        if (table_id == TABLE_CODE_GROUP && a.model.read_group != address) continue;
+        if (table_id == TABLE_CODE_NH && (a.model.read_group >= 0 || a.model.read_nh != address)) continue;
+        check(r.uncorrectable == damaged, $sformatf("model: lookup through table %0d entry %h gives uncorrectable %0d",
+                                                    table_id, address, r.uncorrectable));
+        if (r.uncorrectable) counted++;
+        a.requests.push_back(q);
+        made++;
+      end
+      check(made == count, $sformatf("%0d of %0d lookups found through table %0d entry %h", made, count, table_id, address));
+      a.drain();
+      repeat (64) @(negedge clock_if.clk);
+    endtask
+
+    task test_restore_errors();
+      bf_card_agent a;
+      bf_batch b;
+      bit [31:0] outcome[CARDS];
+      bit [31:0] status;
+      bit [31:0] where;
+      bit [ECC_WORD_W-1:0] clean;
+      target_s target;
+      int number;
+      int first_hops[$];
+      int next_hop;
+      int group;
+      int counted;
+      int total;
+      a = agents[0];
+      min_results = 2000;
+      start(1);
+      mixed_traffic_on(1);
+      number = 1;
+
+      // the coordinator's first start runs recovery, which would wait for ever for the absent card
+      if (COORD_EN) commit_checked(quiet_batch(16'(number++)), 0, "after the first commit");
+
+      // the reported case: next hops 100 to 107 and group 9 set and aborted on a fresh card
+      b = new(16'(number++));
+      for (int i = 100; i <= 107; i++) begin
+        first_hops.push_back(i);
+        b.records.push_back(next_hop_record(i));
+      end
+      b.records.push_back(group_record(9, first_hops));
+      b.records.push_back(route_through(1'b1, 9));
+      abort_checked(b, 0, $sformatf("after the abort of batch %0d", b.number));
+
+      b = new(16'(number++));
+      add_unset(b, 6, 3);
+      abort_checked(b, 0, $sformatf("after the abort of batch %0d", b.number));
+
+      // routes of the later steps, through entries that this batch sets
+      next_hop = $urandom_range(table_stim.nh_entries - 1);
+      group = $urandom_range(table_stim.group_entries - 1);
+      b = first_batch(table_stim, 16'(number++));
+      b.records.push_back(route_through(1'b1, group));
+      b.records.push_back(route_through(1'b0, next_hop));
+      for (int n = 0; n < 12; n++)
+        b.records.push_back(table_stim.route_add(table_stim.random_prefix(VRF_W'(route_vrfs[$urandom_range(route_vrfs.size() - 1)]),
+                                                                           IPV6_EN ? 1'($urandom_range(1)) : 1'b0,
+                                                                           table_stim.group_entries)));
+      commit_checked(b, 0, $sformatf("after the commit of batch %0d", b.number));
+
+      // a malformed record fails the batch after unset entries, and more unset entries follow it
+      b = new(16'(number++));
+      add_unset(b, 5, 2);
+      begin
+        bf_record r;
+        r = new(REC_BATCH_END);
+        r.raw_kind = REC_ACL_ADD;
+        r.raw_words = 2;
+        b.records.push_back(r);
+      end
+      add_unset(b, 3, 1);
+      deliver_batch(1, b, BATCH_FAILED);
+      a.reg_read(REG_BATCH_STATUS, status);
+      check(status[7:4] == 4'(REASON_MALFORMED), $sformatf("batch %0d failure reason %0d, expected malformed", b.number, status[7:4]));
+      a.reg_read(REG_IRQ_STATUS, status);
+      check(!status[IRQ_UNCORRECTABLE], $sformatf("IRQ_STATUS %h once failed batch %0d is restored", status, b.number));
+      a.reg_expect(REG_CORR_COUNT, 32'h0, 32'hFFFF_FFFF, "CORR_COUNT once the failed batch is restored");
+      a.reg_expect(REG_UNCORR_COUNT, 32'h0, 32'hFFFF_FFFF, "UNCORR_COUNT once the failed batch is restored");
+      coordinate(1, b.number, table_lead, 400000, 600000, outcome);
+      check(outcome[0][IRQ_ABORT] && !outcome[0][IRQ_COMMIT], $sformatf("batch %0d outcome %h, expected abort", b.number, outcome[0]));
+      a.abort_delivered(b.number);
+      settle(1, 200000);
+      check_epochs(1);
+      expect_errors((1 << IRQ_FAILED) | (1 << IRQ_ABORT), 0, 0, $sformatf("after the abort of failed batch %0d", b.number));
+
+      // set entries and unset ones in one aborted batch
+      b = new(16'(number++));
+      add_unset(b, 4, 2);
+      b.records.push_back(next_hop_record($urandom_range(table_stim.nh_entries - 1)));
+      b.records.push_back(table_stim.random_group($urandom_range(table_stim.group_entries - 1)));
+      b.records.push_back(route_through(1'b0, $urandom_range(table_stim.nh_entries - 1)));
+      abort_checked(b, 0, $sformatf("after the abort of batch %0d", b.number));
+      traffic_off(1);
+
+      // Double-bit errors in the active copies of a next hop and a group. An aborted batch that sets both makes the
+      // restore copy them, and once a batch that leaves them alone commits, lookups through them are uncorrectable.
+      target = '{table_id: TABLE_CODE_NH, level: 0, addr: (int'(a.model.active) << NH_IDX_W) | next_hop, member: -1, way: 0,
+                 bucket: 0, tuple: 0, key: '{default: 0}, name: "next hop"};
+      inject(target, 2, clean);
+      target.table_id = TABLE_CODE_GROUP;
+      target.addr = (int'(a.model.active) << GROUP_IDX_W) | group;
+      target.name = "group";
+      inject(target, 2, clean);
+      b = new(16'(number++));
+      b.records.push_back(next_hop_record(next_hop));
+      b.records.push_back(table_stim.random_group(group));
+      abort_checked(b, 0, $sformatf("after the abort of batch %0d over damaged words", b.number));
+
+      b = new(16'(number++));
+      b.records.push_back(next_hop_record((next_hop + 1) % table_stim.nh_entries));
+      commit_checked(b, 0, $sformatf("after the commit of batch %0d", b.number));
+
+      lookups_through(TABLE_CODE_GROUP, group, 24, 1'b1, counted);
+      check(counted == 24, $sformatf("the model expects %0d of 24 lookups through group %0d uncorrectable", counted, group));
+      total = counted;
+      a.reg_expect(REG_UNCORR_COUNT, 32'(total), 32'hFFFF_FFFF, "UNCORR_COUNT after lookups through the restored group");
+      a.reg_read(REG_UNCORR_WHERE, where);
+      check(where == {4'(TABLE_CODE_GROUP), 28'((int'(a.model.active) << GROUP_IDX_W) | group)},
+            $sformatf("UNCORR_WHERE %h after lookups through group %0d of epoch %0d", where, group, a.model.active));
+      lookups_through(TABLE_CODE_NH, next_hop, 24, 1'b1, counted);
+      check(counted == 24, $sformatf("the model expects %0d of 24 lookups through next hop %0d uncorrectable", counted, next_hop));
+      total += counted;
+      a.reg_expect(REG_UNCORR_COUNT, 32'(total), 32'hFFFF_FFFF, "UNCORR_COUNT after lookups through the restored next hop");
+      a.reg_read(REG_UNCORR_WHERE, where);
+      check(where == {4'(TABLE_CODE_NH), 28'((int'(a.model.active) << NH_IDX_W) | next_hop)},
+            $sformatf("UNCORR_WHERE %h after lookups through next hop %0d of epoch %0d", where, next_hop, a.model.active));
+      a.reg_read(REG_IRQ_STATUS, status);
+      check(status[IRQ_UNCORRECTABLE], $sformatf("IRQ_STATUS %h after uncorrectable lookups", status));
+      a.reg_expect(REG_CORR_COUNT, 32'h0, 32'hFFFF_FFFF, "CORR_COUNT after uncorrectable lookups");
+      clear_irqs(1);
+
+      // a batch that sets both again replaces the damaged words in both epochs
+      b = new(16'(number++));
+      b.records.push_back(next_hop_record(next_hop));
+      b.records.push_back(table_stim.random_group(group));
+      commit_checked(b, total, $sformatf("after the commit of batch %0d", b.number));
+      b = new(16'(number++));
+      b.records.push_back(next_hop_record((next_hop + 1) % table_stim.nh_entries));
+      commit_checked(b, total, $sformatf("after the commit of batch %0d", b.number));
+      lookups_through(TABLE_CODE_GROUP, group, 16, 1'b0, counted);
+      lookups_through(TABLE_CODE_NH, next_hop, 16, 1'b0, counted);
+      mixed_traffic_on(1);
+      hold_traffic(3000);
+      traffic_off(1);
+      expect_errors(0, 0, total, "at the end");
     endtask
 
     // acl tests

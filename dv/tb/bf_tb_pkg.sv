@@ -1071,12 +1071,16 @@ package bf_tb_pkg;
     decision_e decision;
     longint unsigned activation;
 
+    // software's abort of a batch that every card prepared
+    bit force_abort;
+
     function new(bf_fabric network, int card_number);
       fabric = network;
       number = card_number;
       incarnation = 0;
       link_timeout = 1500;
       busy = 1'b0;
+      force_abort = 1'b0;
       for (int c = 0; c < CARDS; c++) begin
         peer_incarnation[c] = 0;
         sent_seq[c] = 0;
@@ -1202,6 +1206,7 @@ package bf_tb_pkg;
           if (mask[c] && votes[c] != VOTE_YES) all_yes = 1'b0;
         end
       end while (!all_voted && clock_agent.now - start < timeout_cycles);
+      if (force_abort) all_yes = 1'b0;
       decision = all_yes ? DECISION_COMMIT : DECISION_ABORT;
       activation = chassis_time_at(clock_agent.now) + lead_ns;
       for (int c = 0; c < CARDS; c++)

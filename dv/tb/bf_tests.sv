@@ -304,13 +304,7 @@ package bf_test_pkg;
       for (int c = 0; c < card_count; c++) outcome[c] = '0;
       if (!COORD_EN) begin
         decision_e decision;
-        if (fabric.coordinator == null) begin
-          fabric.coordinator = new(fabric, CARDS - 1);
-          fabric.coordinator_number = CARDS - 1;
-          fork
-            fabric.coordinator.run(clock_if, agents[0]);
-          join_none
-        end
+        need_coordinator();
         fabric.coordinator.commit(clock_if, agents[0], number, mask, timeout_cycles, lead_ns, limit, decision);
         for (int c = 0; c < card_count; c++) begin
           if (mask[c]) begin
@@ -336,6 +330,16 @@ package bf_test_pkg;
                 $sformatf("card %0d: batch %0d neither committed nor aborted", c, number));
         end
       end
+    endtask
+
+    // the testbench's coordinator, in builds without one
+    task need_coordinator();
+      if (fabric.coordinator != null) return;
+      fabric.coordinator = new(fabric, CARDS - 1);
+      fabric.coordinator_number = CARDS - 1;
+      fork
+        fabric.coordinator.run(clock_if, agents[0]);
+      join_none
     endtask
 
     // the supervisor's own COMMIT never crosses the fabric, so its time is read once armed
