@@ -6,10 +6,7 @@ Every item is a line and a reason. A failing test written here as ``- test ``NAM
 Failing tests
 -------------
 
-The rows run seed 1. Every unit row has also passed seeds 2 to 6 in the simulator, and the one-card top-level rows with a figure under 1,500 MB seeds 2 and 3, while the five-card top-level rows other than ``top_registers_no_acl``, ``top_registers_no_ipv6`` and ``top_registers_no_coord`` (seeds 1 to 4) have not been run on other seeds.
-
-- test ``top_restore_errors``: the restore after an abort or a failed batch reads the active copy of every next hop and group that the batch set. On this RTL those reads are counted, so a batch that sets entries never written since the random start state ends with CORR_COUNT and UNCORR_COUNT above 0 and interrupt 6 raised, and an uncorrectable active word is copied into the shadow copy as data, so that after a later commit lookups through it forward to a wrong next hop instead of carrying the uncorrectable flag. The test checks that only a lookup's reads of group and next-hop entries count, and that the restore writes such an entry so that it reads uncorrectable, a rule that the Error counters section of this branch's interface specification does not give yet (it still counts the builder's table reads).
-- test ``top_restore_errors_minimal``: the same failure in the minimal build.
+No test of ``make test`` is known to fail. The rows run seed 1. Every unit row has also passed seeds 2 to 6 in the simulator, and the one-card top-level rows with a figure under 1,500 MB seeds 2 and 3, while the five-card top-level rows other than ``top_registers_no_acl``, ``top_registers_no_ipv6`` and ``top_registers_no_coord`` (seeds 1 to 4) have not been run on other seeds.
 
 Timing
 ------
@@ -69,7 +66,7 @@ Tables and replay
 
 - A touched-log overflow (2,048 entries at the default size) fails the batch, so one batch cannot set more than about 2,000 next hops and groups.
 - The replay copies one touched entry at a time, two slots each. Its read of a next hop or group counts no error, and a word read uncorrectable is written so that the copy reads uncorrectable, so the error is counted only when a lookup reads the word or its copy.
-- No top-level test aborts a batch over next hops and groups never set since power-up and checks that the error counters and interrupt 6 stay clear. ``unit_nh``, ``unit_replay`` and ``unit_build`` check the parts, and ``top_ecc``, ``top_ecc_minimal`` and ``top_log_overflow`` pass.
+- ``top_restore_errors`` and ``top_restore_errors_minimal`` abort and fail batches over next hops and groups never set since the random start state and check that the error counters and interrupt 6 stay clear, and that an uncorrectable active word copied by the restore makes later lookups uncorrectable. They passed seeds 1 to 5. A corrected word copied with a fresh code is not checked at the top level.
 - A new root of the touched log waits in one of four registers for a cycle without a root lookup before its seen word is written, and a fifth new root with no such cycle would fail its batch with reason 5, which the interface specification does not list for a log of one entry per root. That the route engine cannot produce it rests on reading the engine (it changes its root only between operations) and on the bound checker's ``a_set_room``, which no test has fired. It is not proved.
 - The touched ACL rows are written by a read and a write of the bank's word, which relies on touches coming at most once a frame from the slot, and the bound checker asserts that spacing in simulation without a proof. At the full size, where that RAM and the seen roots are macros, only synthesis reads them, and the replay's unit testbench (``unit_replay``) runs the behavioural array.
 - A lookup is flagged uncorrectable when any host row it reads holds a double-bit error, even a row that cannot hold its route.
@@ -129,7 +126,7 @@ Testbenches
 - After a host log overflow the batch fails, and only the overflowing write and at most the route held behind it differ before the restore. The sweep over the other rows is checked only by the build unit testbench's record of the rows synced at the bank ports.
 - The corner bins of the kick bound and of the leaf-boundary delete are sampled in the code of ``host_kick_bound``, ``acl_kick_bound``, ``leaf_join`` and the route engine's unit test, not by a general watch of the ports, so another test that meets those cases does not count.
 - A change item of a random batch draws its new routes with the plain length profile, also from the host-route stimulus, whose own profile applies only to single routes. No test draws random batches from the host-route stimulus.
-- The card model takes every next-hop and group record of a batch as set for the restore, also those that a failed batch discards after its failing record, so it would mark the shadow copy of such an entry uncorrectable where the active copy is, while the card leaves that shadow word as it was. No test damages an entry that a failed batch names only after its failing record. The model copies an uncorrectable active entry as uncorrectable in the replay after a commit as well, and no test damages an entry between the batch's write and that replay.
+- The card model takes every next-hop and group record of a batch as set for the restore, also those that a failed batch discards after its failing record, so it would mark the shadow copy of such an entry uncorrectable where the active copy is, while the card leaves that shadow word as it was. No test damages an entry that a failed batch names only after its failing record. The replay after a commit copies an uncorrectable active entry in the same way, and no test damages an entry between the batch's write and that replay.
 - ``restore_errors`` aborts a prepared batch in the coordinator build by putting a card number with no card into COORD_MASK, so that the vote times out (or the number counts as a NACK once it lags) and the supervisor sends ABORT for a batch it voted YES on. That number stays in COORD_UNACKED for the rest of the test, and the test's IRQ_STATUS checks leave out bits 4, 5 and 7 to 10 in that build.
 
 Coverage
