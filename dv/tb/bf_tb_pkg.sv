@@ -20,6 +20,8 @@ package bf_tb_pkg;
   localparam bit [15:0] REG_UNCORR_WHERE = 16'h006C;
   localparam bit [15:0] REG_CRC_COUNT = 16'h0070;
   localparam bit [15:0] REG_RETX_COUNT = 16'h0074;
+  localparam bit [15:0] REG_SCRUB = 16'h0078;
+  localparam bit [15:0] REG_SCRUB_PASSES = 16'h007C;
   localparam bit [15:0] REG_IRQ_STATUS = 16'h0080;
   localparam bit [15:0] REG_IRQ_ENABLE = 16'h0084;
   localparam bit [15:0] REG_COORD_BATCH = 16'h0100;
@@ -1069,12 +1071,16 @@ package bf_tb_pkg;
     decision_e decision;
     longint unsigned activation;
 
+    // software's abort of a batch that every card prepared
+    bit force_abort;
+
     function new(bf_fabric network, int card_number);
       fabric = network;
       number = card_number;
       incarnation = 0;
       link_timeout = 1500;
       busy = 1'b0;
+      force_abort = 1'b0;
       for (int c = 0; c < CARDS; c++) begin
         peer_incarnation[c] = 0;
         sent_seq[c] = 0;
@@ -1200,6 +1206,7 @@ package bf_tb_pkg;
           if (mask[c] && votes[c] != VOTE_YES) all_yes = 1'b0;
         end
       end while (!all_voted && clock_agent.now - start < timeout_cycles);
+      if (force_abort) all_yes = 1'b0;
       decision = all_yes ? DECISION_COMMIT : DECISION_ABORT;
       activation = chassis_time_at(clock_agent.now) + lead_ns;
       for (int c = 0; c < CARDS; c++)

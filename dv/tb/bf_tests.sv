@@ -304,13 +304,7 @@ package bf_test_pkg;
       for (int c = 0; c < card_count; c++) outcome[c] = '0;
       if (!COORD_EN) begin
         decision_e decision;
-        if (fabric.coordinator == null) begin
-          fabric.coordinator = new(fabric, CARDS - 1);
-          fabric.coordinator_number = CARDS - 1;
-          fork
-            fabric.coordinator.run(clock_if, agents[0]);
-          join_none
-        end
+        need_coordinator();
         fabric.coordinator.commit(clock_if, agents[0], number, mask, timeout_cycles, lead_ns, limit, decision);
         for (int c = 0; c < card_count; c++) begin
           if (mask[c]) begin
@@ -336,6 +330,16 @@ package bf_test_pkg;
                 $sformatf("card %0d: batch %0d neither committed nor aborted", c, number));
         end
       end
+    endtask
+
+    // the testbench's coordinator, in builds without one
+    task need_coordinator();
+      if (fabric.coordinator != null) return;
+      fabric.coordinator = new(fabric, CARDS - 1);
+      fabric.coordinator_number = CARDS - 1;
+      fork
+        fabric.coordinator.run(clock_if, agents[0]);
+      join_none
     endtask
 
     // the supervisor's own COMMIT never crosses the fabric, so its time is read once armed
@@ -699,6 +703,7 @@ package bf_test_pkg;
       a.reg_expect(REG_UNCORR_COUNT, 32'h0, 32'hFFFF_FFFF, "UNCORR_COUNT reset");
       a.reg_expect(REG_CRC_COUNT, 32'h0, 32'hFFFF_FFFF, "CRC_COUNT reset");
       a.reg_expect(REG_RETX_COUNT, 32'h0, 32'hFFFF_FFFF, "RETX_COUNT reset");
+      a.reg_expect(REG_SCRUB, 32'h1, 32'hFFFF_FFFF, "SCRUB reset");
       a.reg_expect(REG_IRQ_STATUS, 32'h0, 32'hFFFF_FFFF, "IRQ_STATUS reset");
       a.reg_expect(REG_IRQ_ENABLE, 32'h0, 32'hFFFF_FFFF, "IRQ_ENABLE reset");
       a.reg_expect(REG_LINK_TIMEOUT, 32'h0, 32'hFFFF_FFFF, "LINK_TIMEOUT reset");
@@ -791,6 +796,13 @@ package bf_test_pkg;
         void'(image.build(t));
         load_tables(0, image, t);
         a.model.image = image;
+
+        // The scrubber is stopped before the error is planted, because it counts a double-bit error again on every
+        // pass and sets the status bit while the test clears it. Scrub reads already in flight are counted by then.
+        a.reg_write(REG_SCRUB, 32'h0);
+        a.reg_expect(REG_SCRUB, 32'h0, 32'hFFFF_FFFF, "SCRUB cleared");
+        repeat (64) @(negedge clock_if.clk);
+        a.reg_expect(REG_UNCORR_COUNT, 32'h0, 32'hFFFF_FFFF, "UNCORR_COUNT before the error");
         root = bf_tree_image::root_addr(1'b0, 0, 1'b0);
         backdoor.node(0, 0, root, 1'b0, code);
         code[5] ^= 1'b1;
@@ -806,6 +818,8 @@ package bf_test_pkg;
         end
         a.drain();
         repeat (8) @(negedge clock_if.clk);
+        a.reg_expect(REG_UNCORR_COUNT, 32'd4, 32'hFFFF_FFFF, "UNCORR_COUNT after four lookups through the root slot");
+        a.reg_expect(REG_UNCORR_WHERE, 32'(root), 32'hFFFF_FFFF, "UNCORR_WHERE after four lookups through the root slot");
         check(a.vif.irq === 1'b1, "irq low with the uncorrectable status bit set and enabled");
         a.reg_expect(REG_IRQ_STATUS, 32'(1 << IRQ_UNCORRECTABLE), 32'hFF, "IRQ_STATUS after an uncorrectable word");
         a.reg_write(REG_IRQ_STATUS, 32'h0);
@@ -821,6 +835,7 @@ package bf_test_pkg;
 
         a.reg_write(REG_IRQ_STATUS, 32'hFF);
         a.reg_expect(REG_IRQ_STATUS, 32'h0, 32'hFF, "IRQ_STATUS after the errors stopped");
+        a.reg_expect(REG_UNCORR_COUNT, 32'd4, 32'hFFFF_FFFF, "UNCORR_COUNT with the scrubber stopped");
         a.reg_write(REG_IRQ_ENABLE, 32'h0);
       end
     endtask
