@@ -33,11 +33,11 @@ Layout
 
 - The whole block has not been laid out, and bf_acl only with 4 of its 16 tuples (``make pnr UNIT=bf_acl``, ``TUPLES=4``, one tuple group with the stage's top). That layout passes on its 500 um die with 6 um side halos, 64 RAM macros and 225,318 cells: setup +101.3 ps at WC and +630.5 ps at BC, hold +41.1 ps at WC and +13.4 ps at BC, recovery and removal met at both corners (removal +98.9 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The macro placer found arrangements with no wires too many between the macros, and global routing ended with 1,893 tracks of overflow, against 42,557 in the stopped 8-tuple run on a 680 um die with 2 um halos (128 macros, 277,035 cells after synthesis, setup missed by 676.1 ps at WC after the repair that follows global routing). The full stage of four groups has not been laid out, so the stage-level logic that grows with the group count (the bank choice of the scrubber and of the builder's read return, the error count over every bank and the second cycle of the reduction) is timed at a quarter of its size.
 - The route engine is laid out only part by part (``make pnr UNIT=bf_build_tree_<part>``). Its op sequencer with the leaf-run merge and the op queue (bf_build_tree_seq) and the multiplexers of bf_build_tree.sv onto the path cache and the write queues are not laid out, nor named in ``make pnr`` or ``pnr/bf_layout.sdc``, and bf_build_tree_fresh is laid out at its default level 1 only. Of the parts, only the write queues still take all six levels of node words from the path cache (``path_units_node``).
-- bf_build_tree_path misses WC setup by 775.5 ps in its third layout, the first on the registered views (``make pnr UNIT=bf_build_tree_path``, 700 um die for 48,118 pins, 608 s and 6.0 GB for the layout on seven cores). The path runs from a level's probe return ``ret_word_q`` through the right-edge facts that the path cache computes for the separator removal into the output ``path_units_ret_edge_result``, which the layout gives 70 % of the cycle. The path cache now registers those facts together with the return words, and it has not been laid out again since. Every net is routed with no router violation, BC setup is +90.6 ps, hold is +10.9 ps at WC and +5.2 ps at BC, and the recovery and removal checks from ``rst_n`` now pass (recovery +500.1 ps at WC, removal +23.2 ps at BC), where the second layout, before the probe fields left the reset, missed WC recovery by 113.0 ps into ``raw_valid_q[4]`` and WC setup by 209.3 ps from ``seq_path_key[1]``, which the walk now registers. The first run of the third layout stopped at pin placement, because 48,118 pins exceed the 48,000 places of a 660 um die. The routed netlist of 366,038 cells is proved equal to the RTL (578 s, 15.8 GB).
+- bf_build_tree_path misses WC setup by 854.4 ps in its fourth layout, the first with its right-edge facts registered (``make pnr UNIT=bf_build_tree_path``, 700 um die, 352,302 cells, 911 s and 6.2 GB for synthesis and layout on six cores). The facts no longer fail. The worst path now runs from the walk's key register ``walk_key_q`` through the span compares of the cached levels (``c_lo_q`` and ``c_hi_q``, 65 bits each) and the choice of the deepest level into ``deepest_q``, about 30 cells in series after the layout's repair, where synthesis under the same constraints estimated +112.5 ps. Those compares must be registered a cycle earlier, against the key before it is loaded and the spans as they are written, to meet the clock. Every net is routed with no router violation, BC setup is +2.5 ps, hold is +3.9 ps at WC and +2.0 ps at BC, recovery is +265.6 ps at WC and removal +34.6 ps at BC, and the routed netlist is proved equal to the RTL (835 s, 15.6 GB). The third layout, before the facts were registered, missed WC setup by 775.5 ps from ``ret_word_q`` through those facts into ``path_units_ret_edge_result``.
 - bf_build_tree_wq passes its third layout (``make pnr UNIT=bf_build_tree_wq``), with 227,062 cells on its 620 um die. Setup slack is +232.1 ps at WC and +635.7 ps at BC, hold slack +16.6 ps at WC and +7.5 ps at BC, and recovery and removal are met at both corners (removal +25.4 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The worst setup path now runs from ``units_wq_push`` into the unit push's landing register ``unit_word_q``. The second layout, before each push waited a cycle in landing registers, missed setup by 224.0 ps at WC from the level bits of ``units_wq_push`` into the entries' ``word_q``.
 - bf_build_tree_shift passes its fourth layout (``make pnr UNIT=bf_build_tree_shift``), with 165,119 cells on its 300 um die. Setup slack is +137.3 ps at WC and +536.8 ps at BC, hold slack +15.8 ps at WC and +11.9 ps at BC, and recovery and removal from ``rst_n`` are met at both corners (removal +48.5 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. Since the path cache hands the shift registered views of its level, its ports fell from 32,969 to 18,476, and its pins now stand two tracks apart. The third layout, on the same RTL with the pins one track apart, again ended on one router short between neighbouring pins at the die edge (``path_shift_node[970]`` and ``shift_path_entry[1706]`` on M6), which extraction refused.
 - bf_mem passes on the design's RTL with its register copies and RAM wrapper (``make pnr UNIT=bf_mem``), with 181,376 cells and 45 RAM macros on its 460 um die. Setup slack is +117.0 ps at WC and +515.2 ps at BC, hold slack +27.5 ps at WC and +9.2 ps at BC, and recovery and removal from ``rst_n`` are met at both corners (removal +169.1 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. With the 2 um macro halos of the earlier layouts the macro placer put bank macros against the die edges, and global routing stopped with 9,578 tracks of overflow, most of it between those macros and the pins at the right edge. The macros now have 6 um side and 4 um top and bottom halos, which left 1,238 tracks of overflow after global routing, all of it within tracks that detailed routing could still use. An earlier layout, before the port clock followed each corner's clock tree, missed hold by 213.2 ps at WC on the builder's write words into ``write_code_q``, which did not recur once its ports were timed against each corner's own clock tree (``pnr/cts_repair.tcl``).
-- bf_build passes its layout (``make pnr UNIT=bf_build``, 680 um die, pins on M4 to M7, 4 RAM macros, 219,897 cells) with setup +120.8 ps at WC and +417.7 ps at BC and hold +11.2 ps at BC, but its hold margin at WC is only +1.2 ps.
+- bf_build passes its layout (``make pnr UNIT=bf_build``, 680 um die, pins on M4 to M7, 4 RAM macros, 241,141 cells, 939 s and 4.7 GB) with setup +181.8 ps at WC and +437.8 ps at BC, hold +28.8 ps at WC and +10.4 ps at BC, and recovery and removal met at both corners. The routed netlist is proved equal to the RTL.
 - bf_key, bf_nh, bf_csr, bf_csr_frame, bf_sort, bf_tpc and the route engine's merge part are laid out with one port-clock latency for both corners, which makes their input hold at WC, output hold at BC and port-to-port paths pessimistic by the gap between the two corners' clock trees. The other units time their ports against each corner's soonest and latest registers after the clock tree (``pnr/cts_repair.tcl``). That timing takes a port against the unit's own registers, not the neighbouring unit's, and takes the common-path credit between the reference register and the capturing register (1 ps in a test design).
 - Units are laid out alone with budgets at their ports, so a path that crosses two units with logic at both ends can take up to 70 % of the cycle in each, and only a layout of the whole block can show that it meets the clock. The registered ports of bf_tpc, bf_mem, bf_build and bf_acl in ``pnr/bf_layout.sdc`` are only the inputs whose driver in the other unit was read in the RTL and found to be a register (the CSR fields, the key unit's tokens and match vectors, the builder's batch number, reason and retirement pulses, the frame unit's received frame and the epoch), and for bf_tree the node words and uncorrectable flags from bf_mem. Each registered input of a route engine part was read in the RTL of the part that drives it and in bf_build_tree.sv. The other ports, and the outputs of a route engine part that feed another part's register, keep the 30 % budget because they were not traced, so some of them are timed more tightly than they need to be.
 - The feed-through from bf_mem's word registers through bf_tree to the builder's probe returns is timed in bf_tree against the spread of bf_tree's own clock tree (``make pnr UNIT=bf_tree``), not against the tree that joins bf_mem and the builder in the block, which no layout has built. Its 10 % input budget rests on reading bf_mem's RTL, where the words leave from the read registers, while bf_mem's own layout times that output with 30 % of the cycle beyond it.
@@ -52,11 +52,11 @@ Route engine
 - Routes are sorted only within a chunk of 64, and a next-hop or group record between routes ends the chunk and waits until the sorter is empty, so batches that interleave the two gain little from sorting.
 - Every walk takes one cycle more, because it compares a key register loaded at walk start and locates the deepest cached node a cycle later, and a write from the queues also takes one cycle more, with about 4,300 more register bits in the queues. ``top_update_rate`` rose from 98,565 to 105,557 cycles and ``top_update_rate_loaded`` from 107,973 to 118,826 (``make test``), both within the requirement's 150,000, and the loaded case's preload now reaches height 2 in every tree after 960 routes instead of 880, an effect that was not separated from the first.
 - Since the write queues, the split and the sibling shift took their register stages, the engine builds slightly different trees from the same routes (154 instead of 152 leaves after the rate case of ``unit_build_tree``). Every result still matches the model and the specification does not fix the tree's shape, but which change alters the placement was not traced.
-- A separator above the leaves is kept when the probe of its left side is still stale after one repeat, or when the leaf to its right holds no key, neither of which happened in the 499 separator removals of ``unit_build_tree``. It is also kept when the longest result on its left side is longer than the one on its right, because the left side's nodes would take over the leaf's first interval with a result that need not cover it, which happens when the key is the first address of a deleted route and a longer container of that route, deleted later in the same batch, is stored left of it. Such a key goes only when a later delete of a route with that endpoint finds it in a leaf or a join brings it down into one, and no directed test builds this case.
+- A separator above the leaves is kept when the probe of its left side is still stale after one repeat, or when the leaf to its right holds no key, and the first did not happen in the 518 separator removals of ``unit_build_tree`` (seed 1), which does not count the second. It is also kept when the longest result on its left side is longer than the one on its right, because the left side's nodes would take over the leaf's first interval with a result that need not cover it, which happens when the key is the first address of a deleted route and a longer container of that route, deleted later in the same batch, is stored left of it. Such a key goes only when a later delete of a route with that endpoint finds it in a leaf or a join brings it down into one, and no directed test builds this case.
 - The path cache hands each part of the route engine registered views of the level in work, one cycle behind the cache. The shift reads them a state after it starts and a state after its probe ends, which raised ``top_update_rate_loaded`` from 118,826 to 119,360 cycles in a run of that row alone (``top_update_rate`` stays at 105,557), within the specification's 150,000. A join check, a remove pass's cover read and each rewritten level of a separator removal wait one more cycle.
 - The view registers of the path cache (about 12,000 bits) load in every cycle, without an enable. The split and the shift each keep their own select of the parent node, about 1,100 registers that one shared view would save.
 - After the parts moved to registered views, the route engine has not been laid out again, so the timing of the new selects is not known. Of its parts only the path cache has been synthesized again, under the constraints of its layout, and its estimate meets 1.739 ns by 112.5 ps with a netlist slack of −10.9 ps from ``walk_key_q`` into ``deepest_q[0]``. The port figures of ``bf_build_tree_path`` grew from 40,311 to 48,118 bits, because it still hands the whole node and address arrays to the write queues and now the views as well. The six consumer parts went from 123,508 to 61,451 port bits.
-- The slot, separator and split parts read the leaf view, its level, index and bounds, and each level's result under its slot index, which are selects from the path cache's registers and take 30 % of the cycle in ``pnr/bf_layout.sdc``. Those three parts have not been laid out under that budget.
+- The slot, separator, split and join parts read the leaf view, its level, index and bounds, and each level's result under its slot index, which are selects from the path cache's registers and take 30 % of the cycle in ``pnr/bf_layout.sdc``. Under that budget slot (+314.9 ps), sep (+174.8 ps) and join (+197.3 ps) pass their layouts at WC (``make pnr UNIT=bf_build_tree_<part>``), and split and wq are given in the layout table of the README.
 - ``bf_build_tree_path.sv`` holds 804 lines of logic and ``bf_build_tree.sv`` 626, past the team's limit of about 600, since the path cache took the registered views of the parts. The other engine files hold at most 597.
 - The child of a lowered root is still written once by the flush of its operation, which costs one write slot of its bank.
 - One VRF holding all 64K IPv6 routes needs a seventh level if every node falls to half fill.
@@ -99,7 +99,7 @@ Proofs and models
 - The update sorter's ordering is proved only to a bound (``make formal``), 24 cycles in the default build and 20 in the minimal build, with chunks of two routes, which covers one whole chunk and the start of the next. Keys vary in four bits and VRFs in one, and that each event carries its route's record unaltered is checked in simulation only, because longer bounds and the record check did not finish within 5 minutes.
 - The FIFO wrapper's RAM structure is proved only to 16 cycles (``make formal``), because PDR and k-induction on it did not end within 5 minutes. The structure in flops is proved without a bound.
 - The node pool is proved at one level of 8 nodes, with the memory unit's use of it as assumptions (``make formal``), and the proof assumes that a replaced node was handed out in an older batch. A join and a root lowering also replace a node of the open batch, which leaves through the replaced log on a commit and through the new log on an abort, and that case is checked by the pool's checker in simulation only. Covering it would need helper assertions that let a node be in both sets of the batch.
-- The bound of four copies a level for each route delete rests on reading the route engine (two boundary paths, one rebalanced sibling for each removed endpoint, joins that allocate nothing) and on a random search. ``unit_build_tree_reserve`` cut trees of both families and heights 1 to 3 at the reduced size with 8,295 batches of 1 to 4 route deletes, and no batch passed the bound (worst 3 a delete at level 5 on seed 1, and 4 in one single-delete batch each on seeds 2 and 3), but levels 1 and 2 are not reached at the reduced size, level 3 holds at most two nodes of these trees, the full size was not searched, and the batches of 24 deletes that thin large trees first are not held to the bound. ``unit_mem`` checks the reserve rule at the bound in the pool alone, and ``top_pool_exhaust`` commits the guaranteed batch of 4 deletes under distinct level-4 nodes of a card whose level 4 has only its reserve of 16 free, where no batch of 64 deletes was refused, so its fallback to guaranteed batches did not run.
+- The bound of four copies a level for each route delete rests on reading the route engine (two boundary paths, one rebalanced sibling for each removed endpoint, joins that allocate nothing) and on a random search. ``unit_build_tree_reserve`` cut trees of both families and heights 1 to 3 at the reduced size with 6,081 batches of 1 to 4 route deletes on seed 1 (``make test``), and no batch passed the bound (worst 4 a delete at level 5, in four single-delete batches, and 4 in one single-delete batch each on seeds 2 and 3 in an earlier run), but levels 1 and 2 are not reached at the reduced size, level 3 holds at most two nodes of these trees, the full size was not searched, and the batches of 24 deletes that thin large trees first are not held to the bound. ``unit_mem`` checks the reserve rule at the bound in the pool alone, and ``top_pool_exhaust`` commits the guaranteed batch of 4 deletes under distinct level-4 nodes of a card whose level 4 has only its reserve of 16 free, where no batch of 64 deletes was refused, so its fallback to guaranteed batches did not run.
 - Each op of the host and ACL installers keeps the shadow epoch of its accept cycle. That the epoch never flips while an op is open rests on the builder taking no record before the replay ends and on the bound checker's ``a_epoch_held`` in simulation, and it is not proved.
 - An allocation sets its bit in the route engine's new-node RAM a few cycles after the pool answers, through a queue of eight, and a probe that returned the node before then would take it as old and copy it once more. That this cannot happen, because a node is reached by a probe only through a parent word written to its bank after the allocation, rests on that reasoning and on the engine checker, which compares every probe return with its own record of the batch's allocations in every simulation. Retirement clears whole words of that RAM, and the fresh unit's checker asserts that no set is pending or queued when a clear arrives.
 - That a stale ABORT must be ignored rests on reasoning about a second recovery. ``lag_reset`` delivers stale ABORTs (its probe run), and with the ABORT held it finds no error (22,870,834 states, 290 s on two threads, ``make model``), because its one coordinator reset leaves no later recovery to which the card could report the older batch. The lag_reset runs take close to the five-minute limit on two threads of a loaded machine.
