@@ -34,7 +34,7 @@ Layout
 - The whole block has not been laid out, and bf_acl only with 4 of its 16 tuples (``make pnr UNIT=bf_acl``, ``TUPLES=4``, one tuple group with the stage's top). That layout passes on its 500 um die with 6 um side halos, 64 RAM macros and 225,318 cells: setup +101.3 ps at WC and +630.5 ps at BC, hold +41.1 ps at WC and +13.4 ps at BC, recovery and removal met at both corners (removal +98.9 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The macro placer found arrangements with no wires too many between the macros, and global routing ended with 1,893 tracks of overflow, against 42,557 in the stopped 8-tuple run on a 680 um die with 2 um halos (128 macros, 277,035 cells after synthesis, setup missed by 676.1 ps at WC after the repair that follows global routing). The full stage of four groups has not been laid out, so the stage-level logic that grows with the group count (the bank choice of the scrubber and of the builder's read return, the error count over every bank and the second cycle of the reduction) is timed at a quarter of its size.
 - The route engine is laid out only part by part (``make pnr UNIT=bf_build_tree_<part>``). Its op sequencer with the leaf-run merge and the op queue (bf_build_tree_seq) and the multiplexers of bf_build_tree.sv onto the path cache and the write queues are not laid out, nor named in ``make pnr`` or ``pnr/bf_layout.sdc``, and bf_build_tree_fresh is laid out at its default level 1 only. Of the parts, only the write queues still take all six levels of node words from the path cache (``path_units_node``).
 - bf_build_tree_path misses WC setup by 854.4 ps in its fourth layout, the first with its right-edge facts registered (``make pnr UNIT=bf_build_tree_path``, 700 um die, 352,302 cells, 911 s and 6.2 GB for synthesis and layout on six cores). The facts no longer fail. The worst path now runs from the walk's key register ``walk_key_q`` through the span compares of the cached levels (``c_lo_q`` and ``c_hi_q``, 65 bits each) and the choice of the deepest level into ``deepest_q``, about 30 cells in series after the layout's repair, where synthesis under the same constraints estimated +112.5 ps. Those compares must be registered a cycle earlier, against the key before it is loaded and the spans as they are written, to meet the clock. Every net is routed with no router violation, BC setup is +2.5 ps, hold is +3.9 ps at WC and +2.0 ps at BC, recovery is +265.6 ps at WC and removal +34.6 ps at BC, and the routed netlist is proved equal to the RTL (835 s, 15.6 GB). The third layout, before the facts were registered, missed WC setup by 775.5 ps from ``ret_word_q`` through those facts into ``path_units_ret_edge_result``.
-- bf_build_tree_wq passes its third layout (``make pnr UNIT=bf_build_tree_wq``), with 227,062 cells on its 620 um die. Setup slack is +232.1 ps at WC and +635.7 ps at BC, hold slack +16.6 ps at WC and +7.5 ps at BC, and recovery and removal are met at both corners (removal +25.4 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The worst setup path now runs from ``units_wq_push`` into the unit push's landing register ``unit_word_q``. The second layout, before each push waited a cycle in landing registers, missed setup by 224.0 ps at WC from the level bits of ``units_wq_push`` into the entries' ``word_q``.
+- bf_build_tree_wq passes its fourth layout, the first on the path cache's named registered ports, with the figures of its third (``make pnr UNIT=bf_build_tree_wq``, 770 s and 4.0 GB), with 227,062 cells on its 620 um die. Setup slack is +232.1 ps at WC and +635.7 ps at BC, hold slack +16.6 ps at WC and +7.5 ps at BC, and recovery and removal are met at both corners (removal +25.4 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The worst setup path now runs from ``units_wq_push`` into the unit push's landing register ``unit_word_q``. The second layout, before each push waited a cycle in landing registers, missed setup by 224.0 ps at WC from the level bits of ``units_wq_push`` into the entries' ``word_q``.
 - bf_build_tree_shift passes its fourth layout (``make pnr UNIT=bf_build_tree_shift``), with 165,119 cells on its 300 um die. Setup slack is +137.3 ps at WC and +536.8 ps at BC, hold slack +15.8 ps at WC and +11.9 ps at BC, and recovery and removal from ``rst_n`` are met at both corners (removal +48.5 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. Since the path cache hands the shift registered views of its level, its ports fell from 32,969 to 18,476, and its pins now stand two tracks apart. The third layout, on the same RTL with the pins one track apart, again ended on one router short between neighbouring pins at the die edge (``path_shift_node[970]`` and ``shift_path_entry[1706]`` on M6), which extraction refused.
 - bf_mem passes on the design's RTL with its register copies and RAM wrapper (``make pnr UNIT=bf_mem``), with 181,376 cells and 45 RAM macros on its 460 um die. Setup slack is +117.0 ps at WC and +515.2 ps at BC, hold slack +27.5 ps at WC and +9.2 ps at BC, and recovery and removal from ``rst_n`` are met at both corners (removal +169.1 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. With the 2 um macro halos of the earlier layouts the macro placer put bank macros against the die edges, and global routing stopped with 9,578 tracks of overflow, most of it between those macros and the pins at the right edge. The macros now have 6 um side and 4 um top and bottom halos, which left 1,238 tracks of overflow after global routing, all of it within tracks that detailed routing could still use. An earlier layout, before the port clock followed each corner's clock tree, missed hold by 213.2 ps at WC on the builder's write words into ``write_code_q``, which did not recur once its ports were timed against each corner's own clock tree (``pnr/cts_repair.tcl``).
 - bf_build passes its layout (``make pnr UNIT=bf_build``, 680 um die, pins on M4 to M7, 4 RAM macros, 241,141 cells, 939 s and 4.7 GB) with setup +181.8 ps at WC and +437.8 ps at BC, hold +28.8 ps at WC and +10.4 ps at BC, and recovery and removal met at both corners. The routed netlist is proved equal to the RTL.
@@ -56,7 +56,7 @@ Route engine
 - The path cache hands each part of the route engine registered views of the level in work, one cycle behind the cache. The shift reads them a state after it starts and a state after its probe ends, which raised ``top_update_rate_loaded`` from 118,826 to 119,360 cycles in a run of that row alone (``top_update_rate`` stays at 105,557), within the specification's 150,000. A join check, a remove pass's cover read and each rewritten level of a separator removal wait one more cycle.
 - The view registers of the path cache (about 12,000 bits) load in every cycle, without an enable. The split and the shift each keep their own select of the parent node, about 1,100 registers that one shared view would save.
 - After the parts moved to registered views, the route engine has not been laid out again, so the timing of the new selects is not known. Of its parts only the path cache has been synthesized again, under the constraints of its layout, and its estimate meets 1.739 ns by 112.5 ps with a netlist slack of −10.9 ps from ``walk_key_q`` into ``deepest_q[0]``. The port figures of ``bf_build_tree_path`` grew from 40,311 to 48,118 bits, because it still hands the whole node and address arrays to the write queues and now the views as well. The six consumer parts went from 123,508 to 61,451 port bits.
-- The slot, separator, split and join parts read the leaf view, its level, index and bounds, and each level's result under its slot index, which are selects from the path cache's registers and take 30 % of the cycle in ``pnr/bf_layout.sdc``. Under that budget slot, sep, join, split and wq pass their layouts (``make pnr UNIT=bf_build_tree_<part>``), with WC setup slack of +314.9, +174.8, +197.3, +129.0 and +232.1 ps.
+- The slot, separator, split and join parts read the leaf view, its level, index and bounds, and each level's result under its slot index, which are selects from the path cache's registers and take 30 % of the cycle in ``pnr/bf_layout.sdc``. Under that budget slot, sep, join, split and wq pass their layouts (``make pnr UNIT=bf_build_tree_<part>``), with WC setup slack of +314.9, +174.8, +197.3, +129.0 and +232.1 ps, in 128, 155, 398, 827 and 770 s at peaks of 0.8, 1.3, 1.5, 3.1 and 4.0 GB, and every routed netlist is proved equal.
 - ``bf_build_tree_path.sv`` holds 804 lines of logic and ``bf_build_tree.sv`` 626, past the team's limit of about 600, since the path cache took the registered views of the parts. The other engine files hold at most 597.
 - The child of a lowered root is still written once by the flush of its operation, which costs one write slot of its bank.
 - One VRF holding all 64K IPv6 routes needs a seventh level if every node falls to half fill.
