@@ -55,7 +55,7 @@ Route engine
 - A separator above the leaves is kept when the probe of its left side is still stale after one repeat, or when the leaf to its right holds no key, and the first did not happen in the 518 separator removals of ``unit_build_tree`` (seed 1), which does not count the second. It is also kept when the longest result on its left side is longer than the one on its right, because the left side's nodes would take over the leaf's first interval with a result that need not cover it, which happens when the key is the first address of a deleted route and a longer container of that route, deleted later in the same batch, is stored left of it. Such a key goes only when a later delete of a route with that endpoint finds it in a leaf or a join brings it down into one, and no directed test builds this case.
 - The path cache hands each part of the route engine registered views of the level in work, one cycle behind the cache. The shift reads them a state after it starts and a state after its probe ends, which raised ``top_update_rate_loaded`` from 118,826 to 119,360 cycles in a run of that row alone (``top_update_rate`` stays at 105,557), within the specification's 150,000. A join check, a remove pass's cover read and each rewritten level of a separator removal wait one more cycle.
 - The view registers of the path cache (about 12,000 bits) load in every cycle, without an enable. The split and the shift each keep their own select of the parent node, about 1,100 registers that one shared view would save.
-- After the parts moved to registered views, the route engine has not been laid out again, so the timing of the new selects is not known. Of its parts only the path cache has been synthesized again, under the constraints of its layout, and its estimate meets 1.739 ns by 112.5 ps with a netlist slack of −10.9 ps from ``walk_key_q`` into ``deepest_q[0]``. The port figures of ``bf_build_tree_path`` grew from 40,311 to 48,118 bits, because it still hands the whole node and address arrays to the write queues and now the views as well. The six consumer parts went from 123,508 to 61,451 port bits.
+- Since the parts moved to registered views, the route engine as a whole has not been synthesized again, and its parts only under the constraints of their own layouts. The path cache's synthesis estimate there meets 1.739 ns by 112.5 ps with a netlist slack of −10.9 ps from ``walk_key_q`` into ``deepest_q[0]``, the path that its layout misses. The port figures of ``bf_build_tree_path`` grew from 40,311 to 48,118 bits, because it still hands the whole node and address arrays to the write queues and now the views as well. The six consumer parts went from 123,508 to 61,451 port bits.
 - The slot, separator, split and join parts read the leaf view, its level, index and bounds, and each level's result under its slot index, which are selects from the path cache's registers and take 30 % of the cycle in ``pnr/bf_layout.sdc``. Under that budget slot, sep, join, split and wq pass their layouts (``make pnr UNIT=bf_build_tree_<part>``), with WC setup slack of +314.9, +174.8, +197.3, +129.0 and +232.1 ps, in 128, 155, 398, 827 and 770 s at peaks of 0.8, 1.3, 1.5, 3.1 and 4.0 GB, and every routed netlist is proved equal.
 - ``bf_build_tree_path.sv`` holds 804 lines of logic and ``bf_build_tree.sv`` 626, past the team's limit of about 600, since the path cache took the registered views of the parts. The other engine files hold at most 597.
 - The child of a lowered root is still written once by the flush of its operation, which costs one write slot of its bank.
