@@ -1277,8 +1277,9 @@ package bf_model_pkg;
   } take_e;
 
   // participant decision table
-  // a written batch is taken as shown by the builder, because every test decides only once the batch has prepared or
-  // failed, so an ABORT is held only by a card without a batch and is taken when its batch is written
+  // A written batch is taken as shown by the builder, so an ABORT is held only by a card without a batch or behind an
+  // earlier one. A test that decides a failed batch while the builder still restores it checks the hold through
+  // PART_STATUS itself, because the model's discard at once leaves the same tables.
   class bf_participant_model;
     bit open;
     bit [BATCH_W-1:0] open_batch;
@@ -1376,10 +1377,14 @@ package bf_model_pkg;
         return TAKE_ARM;
       end
       if (!finished || earlier(finished_batch, open_batch)) return TAKE_REPEAT;
+
+      // a held ABORT stays the last decision, which only an out-of-sync discard replaces
       if (open_batch == finished_batch) begin
         open = 1'b0;
-        last_batch = open_batch;
-        last_decision = finished_decision;
+        if (!held) begin
+          last_batch = open_batch;
+          last_decision = finished_decision;
+        end
         if (finished_decision == DECISION_ABORT) return TAKE_DISCARD;
         committed = 1'b1;
         committed_batch = open_batch;
@@ -1387,14 +1392,17 @@ package bf_model_pkg;
         return TAKE_ARM;
       end
       open = 1'b0;
-      last_batch = open_batch;
       if (voted_yes && yes_batch == open_batch) begin
         out_of_sync = 1'b1;
         lost_batch = open_batch;
+        last_batch = open_batch;
         last_decision = DECISION_NONE;
         return TAKE_LOST;
       end
-      last_decision = DECISION_ABORT;
+      if (!held) begin
+        last_batch = open_batch;
+        last_decision = DECISION_ABORT;
+      end
       return TAKE_DISCARD;
     endfunction
 

@@ -85,6 +85,7 @@ package bf_tb_pkg;
     longint flip_edge;
     int flips;
     longint stale_edge;
+    longint abort_edge;
 
     // batches written behind the open one
     bf_batch queued[$];
@@ -122,6 +123,7 @@ package bf_tb_pkg;
       flip_edge = -1;
       flips = 0;
       stale_edge = -1;
+      abort_edge = -1;
     endfunction
 
     function bit in_reset();
@@ -164,6 +166,7 @@ package bf_tb_pkg;
       pending = 1'b0;
       delivered_edge = -1;
       flip_due = -1;
+      abort_edge = -1;
       queued.delete();
     endfunction
 
@@ -284,6 +287,14 @@ package bf_tb_pkg;
       take_e take;
       take = model.part.decide(FRM_ABORT, batch);
       if (take == TAKE_STALE) cover_hit("stale_abort_ignored");
+
+      // an ABORT held behind an earlier batch also becomes the finished record, which settles that batch
+      if (take == TAKE_HOLD && model.part.open) begin
+        model.part.learn(batch, DECISION_ABORT, 0);
+        if (batch_open && !pending) settle_finished(now);
+        cover_hit("held_abort_behind_batch");
+        return;
+      end
       if (take != TAKE_DISCARD) return;
       cover_hit("abort_seen");
       discard_open();
@@ -294,7 +305,10 @@ package bf_tb_pkg;
       if (!model.link.receive(f)) return;
       case (f.header.kind)
         FRM_COMMIT: commit_delivered(f.info.batch, f.time_ns, k);
-        FRM_ABORT: abort_delivered(f.info.batch);
+        FRM_ABORT: begin
+          abort_delivered(f.info.batch);
+          abort_edge = k;
+        end
         FRM_PREPARE, FRM_STATUS_REQ: begin
           if (f.info.last_decision != DECISION_NONE) begin
             model.part.learn(f.info.last_batch, f.info.last_decision, f.time_ns);

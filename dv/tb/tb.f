@@ -11,4 +11,5 @@ dv/tb/bf_sorted_tests.sv
 dv/tb/bf_mixed_tests.sv
 dv/tb/bf_protocol_tests.sv
 dv/tb/bf_pool_tests.sv
+dv/tb/bf_participant_tests.sv
 dv/tb/tb_top.sv

@@ -10,6 +10,7 @@ module tb_top;
   import bf_mixed_test_pkg::*;
   import bf_protocol_test_pkg::*;
   import bf_pool_test_pkg::*;
+  import bf_participant_test_pkg::*;
 
   // one card builds faster for the lookup tests
 `ifdef BF_TB_ONE_CARD
@@ -104,7 +105,7 @@ module tb_top;
 
   bf_card_agent agents[$];
   bf_fabric fabric;
-  bf_pool_tests tests;
+  bf_participant_tests tests;
 
 `ifdef BF_TB_CARD_BLOCK
   // backdoor through the functions that each card block exports
