@@ -6,7 +6,9 @@ Every item is a line and a reason. A failing test written here as ``- test ``NAM
 Failing tests
 -------------
 
-No test of ``make test`` is known to fail. The rows run seed 1. Every unit row has also passed seeds 2 to 6 in the simulator, and the one-card top-level rows with a figure under 1,500 MB seeds 2 and 3, while the five-card top-level rows other than ``top_registers_no_acl``, ``top_registers_no_ipv6`` and ``top_registers_no_coord`` (seeds 1 to 4) have not been run on other seeds.
+Apart from ``top_restore_vote`` below, no test of ``make test`` is known to fail. The rows run seed 1. Every unit row has also passed seeds 2 to 6 in the simulator, and the one-card top-level rows with a figure under 1,500 MB seeds 2 and 3, while the five-card top-level rows have not been run on other seeds.
+
+- test ``top_restore_vote``: fails on seed 1. Line card 2 holds the ABORT of batch 4 through the restore (PART_STATUS 0x00040042 in all 59 reads), but once the builder shows batch 4 failed and the held ABORT is taken, the card sends a VOTE on batch 4 at edge 19445 with vote 0, reason 0, state 3 and last decision 4 aborted. The inputs are PREPARE 4 to the idle card, its ABORT after the 3,000-cycle vote timeout kept off the card by the fabric, then batch 4 written whole (30 route changes, 12 next-hop records, a group of size 0 and the batch end), and the ABORT delivered at edge 18874 while BATCH_STATUS read 0x00040035 (edges 18864 to 19432). By the Participant rules of the Commit protocol document no VOTE is due, because the card waits while the builder shows a batch that it has decided, and a VOTE on a failed batch would be a NACK with its reason.
 
 Timing
 ------
@@ -119,7 +121,11 @@ Testbenches
 - ``top_mixed_churn_lossy`` (``make regress``) passed on seed 1 (7,681 MB, 518 s, one row at a time) and has not run on another seed. ``top_nested_routes_abort`` passed in the last CI run.
 - ``make regress`` has not been run as a whole. It runs the five-card rows again on seeds 2 and 3 (``REGRESS_SEEDS``). Run row by row: ``top_steady_churn`` and ``top_long_churn`` at their full lengths, ``top_sorted_pool_level4``, ``top_sorted_pool_level5``, ``top_sorted_same_prefix`` and ``top_mixed_churn_lossy`` passed on seed 1, ``top_churn_lossy`` on seeds 1 to 3, and 14 of the 36 five-card rows on seed 2, of which the two below failed. ``top_lossy_commit`` has not run, nor the other five-card rows on seeds 2 and 3. ``top_steady_churn`` gave level 5 from 85 to at most 95 leaves over 477 routes in that run, against 84 to 96 over 478 in the README, which was measured on earlier RTL.
 - The testbench's participant model arms a batch named by a refused COMMIT only when the test settles it, and takes that batch as prepared, so a refused COMMIT whose rewritten batch fails is checked by ``unit_tpc`` alone. ``top_refused_commit`` arms the rewritten batch well before its time, so the cycle of an arming after the time is not checked at the top level.
-- The testbench's participant model settles a held batch from the finished record only when a PREPARE or STATUS request arrives. A batch written after its record, as in ``top_lagging_recovery``, is settled in the model by the test once PART_STATUS shows the decision.
+- The testbench's participant model settles a held batch from the finished record only when a PREPARE, a STATUS request or an ABORT held behind that batch arrives. A batch written after its record, as in ``top_lagging_recovery``, is settled in the model by the test once PART_STATUS shows the decision.
+- ``top_restore_vote`` and ``top_restore_vote_pool`` can bound the cycle in which a VOTE is built only by the frame's last beat, and they read BATCH_STATUS every 4 to 10 cycles, so a vote built in the last cycles of a restore is caught by its state field and not by the order of the reads.
+- BATCH_STATUS shows state 5 only for the part of a restore that is left when the batch end is taken. On seed 1, batch 4 of ``top_restore_vote`` with its batch end written 3,000 cycles after the malformed record showed it for under 10 cycles, and written whole with the malformed record last, for about 570. The test therefore writes it whole, and ``top_restore_vote_pool`` writes the refused batch again only up to two records past BATCH_RECORDS at the first refusal, which rests on the refusal falling on the same record when the same records meet the same tables. A restore too short to see, or an ABORT that arrives after it, fails these tests rather than passing them.
+- The PART_STATUS reads that ``top_restore_vote`` checks for the held ABORT are those between two reads of BATCH_STATUS that both show the restore. A second restore beginning within the few cycles between two such reads could not be told from the first, and none was seen.
+- ``top_restore_vote`` and ``top_held_later_abort`` leave PART_STATUS bits 5:3 out of their comparisons after a decision, because the Commit protocol document does not say whether a decision closes the PREPARE and clears the vote bits.
 - The card agent takes the supervisor's own COMMIT from its first COMMIT frame or from PART_STATUS, not from the internal path, so it checks the supervisor's flip only against the activation time and fails a test whose lead leaves less than 16 cycles between the two. The k + 10 cycle of a commit armed from the finished record is checked only where the card holds the batch when the frame arrives, and a held batch is taken as prepared.
 - The fabric model's link cut lets a frame that is already entering the card finish, and loses every other frame in flight on the link.
 - The top-level tests that preload tables by hierarchical reference place host routes without moves, and such a load fails when both buckets of a route are full.

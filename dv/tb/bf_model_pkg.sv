@@ -1366,19 +1366,20 @@ package bf_model_pkg;
     // prepared batches
     function take_e settle();
       if (!open) return TAKE_REPEAT;
+      // a held ABORT stays the last decision, which only an out-of-sync discard replaces
       if (refused && refused_batch == open_batch) begin
         refused = 1'b0;
         open = 1'b0;
-        last_batch = open_batch;
-        last_decision = DECISION_COMMIT;
+        if (!held) begin
+          last_batch = open_batch;
+          last_decision = DECISION_COMMIT;
+        end
         committed = 1'b1;
         committed_batch = open_batch;
         settle_time = refused_time;
         return TAKE_ARM;
       end
       if (!finished || earlier(finished_batch, open_batch)) return TAKE_REPEAT;
-
-      // a held ABORT stays the last decision, which only an out-of-sync discard replaces
       if (open_batch == finished_batch) begin
         open = 1'b0;
         if (!held) begin

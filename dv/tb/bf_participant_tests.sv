@@ -112,9 +112,10 @@ package bf_participant_test_pkg;
     // Every VOTE of a card for a failed batch from a place in the fabric log on. A frame is built before its last beat
     // leaves, and until the builder shows the batch failed its states only move on towards failed, so a reading of
     // BATCH_STATUS begun after that beat, ahead of the first reading that shows the batch failed or idle, proves the
-    // vote was built too early.
+    // vote was built too early. Once the card has taken an ABORT of the batch it has decided it, and no VOTE on it is
+    // due any more.
     function int check_votes(int card, bit [BATCH_W-1:0] number, int reason, int log_start, bit [BATCH_W-1:0] last_batch,
-                             decision_e last_decision);
+                             decision_e last_decision, longint decided_edge);
       int failed_at;
       int votes;
       failed_at = -1;
@@ -132,6 +133,12 @@ package bf_participant_test_pkg;
         if (fabric.log[i].source != card || f.header.kind != FRM_VOTE || f.info.batch != number) continue;
         votes++;
         sent = fabric.log[i].sent;
+        if (decided_edge >= 0 && sent > decided_edge + FRAME_HANDLED) begin
+          check(1'b0, $sformatf("card %0d: VOTE on batch %0d at edge %0d (vote %0d reason %0d state %0d last %0d/%0d) after it took the ABORT of the batch at edge %0d",
+                                card, number, sent, f.info.vote, f.info.reason, f.info.state, f.info.last_batch,
+                                f.info.last_decision, decided_edge));
+          continue;
+        end
         check(f.info.vote == VOTE_NACK && int'(f.info.reason) == reason && f.info.state == 3'(BATCH_FAILED),
               $sformatf("card %0d: VOTE on batch %0d at edge %0d gives vote %0d reason %0d state %0d, expected NACK, reason %0d and state %0d",
                         card, number, sent, f.info.vote, f.info.reason, f.info.state, reason, BATCH_FAILED));
@@ -238,7 +245,7 @@ package bf_participant_test_pkg;
               $sformatf("card %0d: BATCH_STATUS never read %h", victim, batch_value(b.number, reason, SPEC_REPLAYING)));
       check(first_reading(batch_value(b.number, reason, BATCH_FAILED)) >= 0,
             $sformatf("card %0d: BATCH_STATUS never read %h", victim, batch_value(b.number, reason, BATCH_FAILED)));
-      votes = check_votes(victim, b.number, reason, log_start, last_batch, last_decision);
+      votes = check_votes(victim, b.number, reason, log_start, last_batch, last_decision, agents[victim].abort_edge);
       check(votes > 0, $sformatf("card %0d sent no VOTE on batch %0d", victim, b.number));
       wait_coordinator_idle();
       agents[SUPERVISOR].reg_read(REG_COORD_STATUS, status);
@@ -412,7 +419,7 @@ package bf_participant_test_pkg;
         note($sformatf("%0d of %0d PART_STATUS reads while batch 4 was restored after its ABORT arrived differ from %h", wrong,
                        bracketed, held_value));
 
-        void'(check_votes(victim, 16'd4, FAIL_MALFORMED, log_start, last_batch, last_decision));
+        void'(check_votes(victim, 16'd4, FAIL_MALFORMED, log_start, last_batch, last_decision, delivered));
         agents[victim].reg_read(REG_PART_STATUS, status);
         check(status[31:16] == 16'd4 && status[1:0] == DECISION_ABORT && !status[6] && !status[2] && !status[7],
               $sformatf("card %0d: PART_STATUS %h after the held ABORT of batch 4, expected batch 4 aborted, nothing held", victim,
@@ -504,6 +511,15 @@ package bf_participant_test_pkg;
       check(agents[holder].model.part.held && agents[holder].model.part.held_batch == 16'd4 && !agents[holder].batch_open,
             $sformatf("model: card %0d does not hold the ABORT of batch 4 with batch 3 settled", holder));
       held_value = part_expected(holder, 1'b0);
+      agents[holder].wait_cycles(FRAME_HANDLED);
+      begin
+        bit [31:0] low;
+        bit [31:0] high;
+        agents[holder].reg_read(REG_PART_TIME_LO, low);
+        agents[holder].reg_read(REG_PART_TIME_HI, high);
+        check({high, low} == 64'd0, $sformatf("card %0d: PART_TIME %0d with the ABORT of batch 4 held, expected 0", holder,
+                                              {high, low}));
+      end
       agents[holder].wait_irq(1 << IRQ_ABORT, 100000, status);
       check(status[IRQ_ABORT] && !status[IRQ_COMMIT], $sformatf("card %0d: IRQ_STATUS %h, expected batch 3 aborted", holder,
                                                                status));
@@ -534,6 +550,8 @@ package bf_participant_test_pkg;
       agents[SUPERVISOR].reg_read(REG_COORD_STATUS, status);
       check(status[5:4] == DECISION_ABORT && status[31:16] == 16'd4 && status[7],
             $sformatf("COORD_STATUS %h, expected batch 4 aborted by the vote timeout", status));
+      agents[holder].reg_expect(REG_PART_TIME_LO, 32'h0, 32'hFFFF_FFFF, "PART_TIME_LO with the ABORT of batch 4 held");
+      agents[holder].reg_expect(REG_PART_TIME_HI, 32'h0, 32'hFFFF_FFFF, "PART_TIME_HI with the ABORT of batch 4 held");
       clear_irqs(1 << holder);
 
       // batch 4 written, and discarded by the held ABORT once the builder shows it

@@ -263,7 +263,7 @@ package bf_tb_pkg;
       by_refusal = model.part.refused && model.part.open && model.part.refused_batch == model.part.open_batch;
       case (model.part.settle())
         TAKE_ARM: begin
-          arm(model.part.last_batch, model.part.settle_time, k, SPEC_FINISHED_FLIP);
+          arm(model.part.committed_batch, model.part.settle_time, k, SPEC_FINISHED_FLIP);
           cover_hit(by_refusal ? "refused_commit_armed" : "finished_record_commit");
         end
         TAKE_DISCARD: begin
