@@ -140,7 +140,7 @@ Testbenches
 Coverage
 --------
 
-- The last run of ``.ci/run`` reached 97.3 % of lines (1,082 of 1,112) and 97.8 % of branches (1,875 of 1,918) over the whole RTL (``make ci``, row ``ci_coverage``, 23 rows with coverage data), and every file met 90 % but two, which ``dv/coverage/waivers.txt`` waives. bf_acl_pkg (9 of 20 lines, 1 of 6 branches) misses points in ``port_label``, the default port modes of the key function and the CRC functions, for reasons not traced. bf_mem_array (4 of 6 lines) misses the simulation check of the write data of every row group, which runs only where a RAM has more than one row group, and none has at the reduced size.
+- The last run of ``.ci/run`` reached 97.0 % of lines (1,084 of 1,117) and 97.7 % of branches (1,876 of 1,920) over the whole RTL (``make ci``, row ``ci_coverage``), and every file met 90 % but two, which ``dv/coverage/waivers.txt`` waives. bf_acl_pkg (9 of 20 lines, 1 of 6 branches) misses points in ``port_label``, the default port modes of the key function and the CRC functions, for reasons not traced. bf_mem_array (2 of 6 lines in that run, 4 of 6 in the run before, a drop that was not traced) misses the simulation check of the write data of every row group, which runs only where a RAM has more than one row group, and none has at the reduced size.
 - Every cover bin is hit. ``dv/coverage/bins.py`` found every log of that run complete and all 106 bins hit in the 83 logs of rows that sample the covergroups, where ``reason.2_height``, ``engine.separator.level_1`` and the shape bins of splits and joins at levels 1 and 2 and of root changes at heights 4 and 5 are hit only by the full-size rows ``unit_build_tree_tall`` and ``unit_build_tree_tall_height``, which now run in the simulator.
 - The route engine's unit test alone (``unit_build_tree`` under ``dv/coverage/run.sh`` at -O0) reaches 98.5 % of the line points (66 of 67) and 92.9 % of the branch points (78 of 84) of bf_build_tree_split and every point of bf_build_tree_fresh. The point of the split never hit there is the refused root split at height 5, which the reduced size cannot build because levels 1 and 2 hold 8 nodes, and the write state of bf_build_tree_fresh where a set waits because a probe lookup took the port in its modify cycle is reached only by a case that drives a second instance of the record on its own. The case that holds the leaf bank's writes for 3,000 cycles, so that the split and the three-way split wait on a write queue one entry from full (16 wait cycles of each on seed 1) and deliberate test bug 116 is killed, is a testbench condition, and whether bf_mem can hold the engine's writes that long was not checked.
 - Under coverage, ``unit_build`` alone reaches 7 of 8 lines and 20 of 22 branches of ``bf_build_host_log``, and none of the three missed points is reachable from ``bf_build``. They are the state machine's default, although its two-bit state names all four encodings, the wait in the next-row state for a log that shows empty while it still counts entries, which only the RAM form of ``bf_fifo`` (above 4,096 bits, the default size only) shows a few cycles after a push while the replay starts only after the batch has drained and been retired, and an issued sync that finds the installer not ready, which the installer, idle through the replay, never gives.
