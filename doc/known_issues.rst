@@ -35,7 +35,7 @@ Layout
 
 - The whole block has not been laid out, and bf_acl only with 4 of its 16 tuples (``make pnr UNIT=bf_acl``, ``TUPLES=4``, one tuple group with the stage's top). That layout passes on its 500 um die with 6 um side halos, 64 RAM macros and 225,318 cells: setup +101.3 ps at WC and +630.5 ps at BC, hold +41.1 ps at WC and +13.4 ps at BC, recovery and removal met at both corners (removal +98.9 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The macro placer found arrangements with no wires too many between the macros, and global routing ended with 1,893 tracks of overflow, against 42,557 in the stopped 8-tuple run on a 680 um die with 2 um halos (128 macros, 277,035 cells after synthesis, setup missed by 676.1 ps at WC after the repair that follows global routing). The full stage of four groups has not been laid out, so the stage-level logic that grows with the group count (the bank choice of the scrubber and of the builder's read return, the error count over every bank and the second cycle of the reduction) is timed at a quarter of its size.
 - The route engine is laid out only part by part (``make pnr UNIT=bf_build_tree_<part>``). Its op sequencer with the leaf-run merge and the op queue (bf_build_tree_seq) and the multiplexers of bf_build_tree.sv onto the path cache and the write queues are not laid out, nor named in ``make pnr`` or ``pnr/bf_layout.sdc``, and bf_build_tree_fresh is laid out at its default level 1 only. Of the parts, only the write queues still take all six levels of node words from the path cache (``path_units_node``).
-- bf_build_tree_path misses WC setup by 854.4 ps in its fourth layout, the first with its right-edge facts registered (``make pnr UNIT=bf_build_tree_path``, 700 um die, 352,302 cells, 911 s and 6.2 GB for synthesis and layout on six cores). The facts no longer fail. The worst path now runs from the walk's key register ``walk_key_q`` through the span compares of the cached levels (``c_lo_q`` and ``c_hi_q``, 65 bits each) and the choice of the deepest level into ``deepest_q``, about 30 cells in series after the layout's repair, where synthesis under the same constraints estimated +112.5 ps. Those compares must be registered a cycle earlier, against the key before it is loaded and the spans as they are written, to meet the clock. Every net is routed with no router violation, BC setup is +2.5 ps, hold is +3.9 ps at WC and +2.0 ps at BC, recovery is +265.6 ps at WC and removal +34.6 ps at BC, and the routed netlist is proved equal to the RTL (835 s, 15.6 GB). The third layout, before the facts were registered, missed WC setup by 775.5 ps from ``ret_word_q`` through those facts into ``path_units_ret_edge_result``.
+- bf_build_tree_path misses WC setup by 854.4 ps (``make pnr UNIT=bf_build_tree_path``, 700 um die, 352,302 cells, 911 s and 6.2 GB for synthesis and layout on six cores). The worst path runs from the walk's key register ``walk_key_q`` through the span compares of the cached levels (``c_lo_q`` and ``c_hi_q``, 65 bits each) and the choice of the deepest level into ``deepest_q``, about 30 cells in series after the layout's repair. Those compares must be registered a cycle earlier, against the key before it is loaded and the spans as they are written, to meet the clock. Every net is routed with no router violation, BC setup is +2.5 ps, hold is +3.9 ps at WC and +2.0 ps at BC, recovery is +265.6 ps at WC and removal +34.6 ps at BC, and the routed netlist is proved equal to the RTL (835 s, 15.6 GB).
 - bf_build_tree_wq passes its fourth layout, the first on the path cache's named registered ports, with the figures of its third (``make pnr UNIT=bf_build_tree_wq``, 770 s and 4.0 GB), with 227,062 cells on its 620 um die. Setup slack is +232.1 ps at WC and +635.7 ps at BC, hold slack +16.6 ps at WC and +7.5 ps at BC, and recovery and removal are met at both corners (removal +25.4 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The worst setup path now runs from ``units_wq_push`` into the unit push's landing register ``unit_word_q``. The second layout, before each push waited a cycle in landing registers, missed setup by 224.0 ps at WC from the level bits of ``units_wq_push`` into the entries' ``word_q``.
 - bf_build_tree_shift passes its fourth layout (``make pnr UNIT=bf_build_tree_shift``), with 165,119 cells on its 300 um die. Setup slack is +137.3 ps at WC and +536.8 ps at BC, hold slack +15.8 ps at WC and +11.9 ps at BC, and recovery and removal from ``rst_n`` are met at both corners (removal +48.5 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. Since the path cache hands the shift registered views of its level, its ports fell from 32,969 to 18,476, and its pins now stand two tracks apart. The third layout, on the same RTL with the pins one track apart, again ended on one router short between neighbouring pins at the die edge (``path_shift_node[970]`` and ``shift_path_entry[1706]`` on M6), which extraction refused.
 - bf_mem passes on the design's RTL with its register copies and RAM wrapper (``make pnr UNIT=bf_mem``), with 181,376 cells and 45 RAM macros on its 460 um die. Setup slack is +117.0 ps at WC and +515.2 ps at BC, hold slack +27.5 ps at WC and +9.2 ps at BC, and recovery and removal from ``rst_n`` are met at both corners (removal +169.1 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. With the 2 um macro halos of the earlier layouts the macro placer put bank macros against the die edges, and global routing stopped with 9,578 tracks of overflow, most of it between those macros and the pins at the right edge. The macros now have 6 um side and 4 um top and bottom halos, which left 1,238 tracks of overflow after global routing, all of it within tracks that detailed routing could still use. An earlier layout, before the port clock followed each corner's clock tree, missed hold by 213.2 ps at WC on the builder's write words into ``write_code_q``, which did not recur once its ports were timed against each corner's own clock tree (``pnr/cts_repair.tcl``).
@@ -52,14 +52,14 @@ Route engine
 - The write queues drain from the leaves up, so the root of a changed path reaches its bank a frame or more after its leaf, and a walk that probes right after an operation meets a stale path and repeats its probe more often. With the testbench of ``unit_build_tree`` before this order was added (seed 1), the sorted rate went from 90 to 95 cycles a route and the rate one route at a time from 94 to 95.
 - The leaf-run merge saves work only where a chunk puts several endpoints into one leaf. The 1,024 random routes of ``top_update_rate`` are spread over 16 trees, so a chunk of 64 seldom does, and there the handling of every endpoint event costs about as much as the merge saves.
 - Routes are sorted only within a chunk of 64, and a next-hop or group record between routes ends the chunk and waits until the sorter is empty, so batches that interleave the two gain little from sorting.
-- Every walk takes one cycle more, because it compares a key register loaded at walk start and locates the deepest cached node a cycle later, and a write from the queues also takes one cycle more, with about 4,300 more register bits in the queues. ``top_update_rate`` rose from 98,565 to 105,557 cycles and ``top_update_rate_loaded`` from 107,973 to 118,826 (``make test``), both within the requirement's 150,000, and the loaded case's preload now reaches height 2 in every tree after 960 routes instead of 880, an effect that was not separated from the first.
+- Every walk takes one cycle more, because it compares a key register loaded at walk start and locates the deepest cached node a cycle later, and a write from the queues also takes one cycle more, with about 4,300 more register bits in the queues. The update-rate figures in the README include both and stay within the requirement's 150,000 cycles.
 - Since the write queues, the split and the sibling shift took their register stages, the engine builds slightly different trees from the same routes (154 instead of 152 leaves after the rate case of ``unit_build_tree``). Every result still matches the model and the specification does not fix the tree's shape, but which change alters the placement was not traced.
 - A separator above the leaves is kept when the probe of its left side is still stale after one repeat, or when the leaf to its right holds no key, and the first did not happen in the 518 separator removals of ``unit_build_tree`` (seed 1), which does not count the second. It is also kept when the longest result on its left side is longer than the one on its right, because the left side's nodes would take over the leaf's first interval with a result that need not cover it, which happens when the key is the first address of a deleted route and a longer container of that route, deleted later in the same batch, is stored left of it. Such a key goes only when a later delete of a route with that endpoint finds it in a leaf or a join brings it down into one, and no directed test builds this case.
-- The path cache hands each part of the route engine registered views of the level in work, one cycle behind the cache. The shift reads them a state after it starts and a state after its probe ends, which raised ``top_update_rate_loaded`` from 118,826 to 119,360 cycles in a run of that row alone (``top_update_rate`` stays at 105,557), within the specification's 150,000. A join check, a remove pass's cover read and each rewritten level of a separator removal wait one more cycle.
+- The parts of the route engine read the path cache's registered views, which are loaded one cycle behind the cache. The shift therefore reads them a state after it starts and a state after its probe ends, and a join check, a remove pass's cover read and each rewritten level of a separator removal wait one cycle for them.
 - The view registers of the path cache (about 12,000 bits) load in every cycle, without an enable. The split and the shift each keep their own select of the parent node, about 1,100 registers that one shared view would save.
-- Since the parts moved to registered views, the route engine as a whole has not been synthesized again, and its parts only under the constraints of their own layouts. The path cache's synthesis estimate there meets 1.739 ns by 112.5 ps with a netlist slack of −10.9 ps from ``walk_key_q`` into ``deepest_q[0]``, the path that its layout misses. The port figures of ``bf_build_tree_path`` grew from 40,311 to 48,118 bits, because it still hands the whole node and address arrays to the write queues and now the views as well. The six consumer parts went from 123,508 to 61,451 port bits.
+- The route engine as a whole has not been synthesized on the RTL with the registered views, and its parts only under the constraints of their own layouts. There the path cache's synthesis estimate meets 1.739 ns by 112.5 ps with a netlist slack of −10.9 ps from ``walk_key_q`` into ``deepest_q[0]``, the path that its layout misses. ``bf_build_tree_path`` has 48,118 port bits, because it hands the whole node and address arrays to the write queues as well as the views, and the six parts that read the views have 61,451 port bits.
 - The slot, separator, split and join parts read the leaf view, its level, index and bounds, and each level's result under its slot index, which are selects from the path cache's registers and take 30 % of the cycle in ``pnr/bf_layout.sdc``. Under that budget slot, sep, join, split and wq pass their layouts (``make pnr UNIT=bf_build_tree_<part>``), with WC setup slack of +314.9, +174.8, +197.3, +129.0 and +232.1 ps, in 128, 155, 398, 827 and 770 s at peaks of 0.8, 1.3, 1.5, 3.1 and 4.0 GB, and every routed netlist is proved equal.
-- ``bf_build_tree_path.sv`` holds 804 lines of logic and ``bf_build_tree.sv`` 626, past the team's limit of about 600, since the path cache took the registered views of the parts. The other engine files hold at most 597.
+- ``bf_build_tree_path.sv`` holds 804 lines of logic and ``bf_build_tree.sv`` 626, past the specification's limit of about 600, because the path cache holds the registered views of the parts. The other engine files hold at most 597.
 - The child of a lowered root is still written once by the flush of its operation, which costs one write slot of its bank.
 - One VRF holding all 64K IPv6 routes needs a seventh level if every node falls to half fill.
 - The guaranteed delete batch of the reduced build is 4 route deletes, not one sorter chunk of 64, because a chunk can need 256 copies at level 5, and the reduced level 5 would then keep half of its 512 nodes in reserve and leave 256 leaves for trees such as those of ``top_update_rate_loaded``, which hold about 2,000 routes after its timed batch. The default size keeps the guaranteed batch of 64 deletes that the interface specification gives.
@@ -123,7 +123,7 @@ Testbenches
 - The testbench's participant model arms a batch named by a refused COMMIT only when the test settles it, and takes that batch as prepared, so a refused COMMIT whose rewritten batch fails is checked by ``unit_tpc`` alone. ``top_refused_commit`` arms the rewritten batch well before its time, so the cycle of an arming after the time is not checked at the top level.
 - The testbench's participant model settles a held batch from the finished record only when a PREPARE, a STATUS request or an ABORT held behind that batch arrives. A batch written after its record, as in ``top_lagging_recovery``, is settled in the model by the test once PART_STATUS shows the decision.
 - ``top_restore_vote`` and ``top_restore_vote_pool`` can bound the cycle in which a VOTE is built only by the frame's last beat, and they read BATCH_STATUS every 4 to 10 cycles, so a vote built in the last cycles of a restore is caught by its state field and not by the order of the reads.
-- BATCH_STATUS shows state 5 only for the part of a restore that is left when the batch end is taken. On seed 1, batch 4 of ``top_restore_vote`` with its batch end written 3,000 cycles after the malformed record showed it for under 10 cycles, and written whole with the malformed record last, for about 570. The test therefore writes it whole, and ``top_restore_vote_pool`` writes the refused batch again only up to two records past BATCH_RECORDS at the first refusal, which rests on the refusal falling on the same record when the same records meet the same tables. A restore too short to see, or an ABORT that arrives after it, fails these tests rather than passing them.
+- BATCH_STATUS shows state 5 only for the part of a restore that is left when the batch end is taken. ``top_restore_vote`` therefore writes batch 4 whole with the malformed record last, which shows the restore for about 570 cycles on seed 1, and ``top_restore_vote_pool`` writes the refused batch again only up to two records past BATCH_RECORDS at the first refusal, which rests on the refusal falling on the same record when the same records meet the same tables. A restore too short to see, or an ABORT that arrives after it, fails these tests rather than passing them.
 - The PART_STATUS reads that ``top_restore_vote`` checks for the held ABORT are those between two reads of BATCH_STATUS that both show the restore. A second restore beginning within the few cycles between two such reads could not be told from the first, and none was seen.
 - ``top_restore_vote`` and ``top_held_later_abort`` leave PART_STATUS bits 5:3 out of their comparisons after a decision, because the Commit protocol document does not say whether a decision closes the PREPARE and clears the vote bits.
 - The card agent takes the supervisor's own COMMIT from its first COMMIT frame or from PART_STATUS, not from the internal path, so it checks the supervisor's flip only against the activation time and fails a test whose lead leaves less than 16 cycles between the two. The k + 10 cycle of a commit armed from the finished record is checked only where the card holds the batch when the frame arrives, and a held batch is taken as prepared.
@@ -173,7 +173,7 @@ Two survivors are neither killed nor proved equivalent (59 and 70), which the re
 CI and test runner
 ------------------
 
-- ``.ci/run`` misses the requirements' aim of half an hour. Its last run on this machine took 66.3 minutes (3,975 s), against 53.5 minutes for the run before. Of the rows added since, ``top_restore_vote_pool`` took 1,554 s at 7.8 GB, because it fills a pool level on a line card of the five-card testbench. The run before reached 22.3 GB of the machine's 23 GB in samples every 10 s. The longest rows were ``card_library_default`` (879 s on four cores), ``unit_mem`` (875 s), ``ci_lint`` (674 s), ``ci_mutants`` (596 s) and ``unit_build_tree_reserve`` (563 s). The work of the run is about 25,000 core-seconds, and the 36 five-card rows take about 7.5 GB each in the simulator, so at most two of them run at once and they alone hold the machine's memory for about 45 minutes of memory-time, which sets the run's length more than its cores do.
+- ``.ci/run`` misses the requirements' aim of half an hour. Its last run on this machine took 66.3 minutes (3,975 s), and ``top_restore_vote_pool`` took 1,554 s at 7.8 GB in that run, because it fills a pool level on a line card of the five-card testbench. The run before reached 22.3 GB of the machine's 23 GB in samples every 10 s. The longest rows were ``card_library_default`` (879 s on four cores), ``unit_mem`` (875 s), ``ci_lint`` (674 s), ``ci_mutants`` (596 s) and ``unit_build_tree_reserve`` (563 s). The work of the run is about 25,000 core-seconds, and the 36 five-card rows take about 7.5 GB each in the simulator, so at most two of them run at once and they alone hold the machine's memory for about 45 minutes of memory-time, which sets the run's length more than its cores do.
 - The unit testbenches ``tb_build`` and ``tb_cuckoo`` keep loop unrolling off under Verilator, because their inlined tasks unrolled into functions that the compiler could not build within 5 GB.
 - The five-card top-level rows peak at 2 GB to 3 GB in some runs and at 6 GB to 8.4 GB in others with the same seed, and the memory is taken by the simulator's code builder, a second thread that builds faster code for the running simulation, not by the testbench. In a run of the whole suite sampled every 5 s, the five-card rows gained 65.9 GB of resident memory in the 645 samples in which that thread ran against 1.2 GB in the 551 in which it was idle (``top_acl_churn`` reached 7.6 GB, against at most 2.6 GB while the thread was idle), and with the thread turned off ``top_duplicate_commit`` held 3.2 GB after 76 s, still in its first batch, which the default run reached in 10 s at 1.7 GB. The cause inside the builder and any simulator setting that bounds it are not found, so ``dv/tests.figures`` keeps the largest peak measured for each row. In single runs of ``top_silent_card_lossy`` on the loaded machine, the peak was 7.8 GB and 7.3 GB with one builder thread, 5.3 GB with two and 6.5 GB with four, too few runs to choose a setting. ``dv/run_tests.sh`` therefore starts a row only when the machine has the row's memory free at that moment as well as within its budget, and ``dv/tests.figures`` keeps the largest peak of each row, so that one five-card row counts as about 8 GB.
 - Each simulation takes a second core while its code builder runs, but ``dv/run_tests.sh`` counts one core a row, so the machine is oversubscribed when rows run side by side.
