@@ -21,6 +21,9 @@ module bf_tpc_chk
   input logic build_prepared,
   input logic build_failed,
   input logic build_idle,
+  input logic [BATCH_W-1:0] build_batch,
+  input logic [BATCH_W-1:0] last_batch,
+  input decision_e last_decision,
   input logic vote_given,
   input logic build_decide
 );
@@ -40,6 +43,33 @@ module bf_tpc_chk
   // a vote needs a batch shown by the builder, so an idle builder is waited for
   a_no_vote_when_idle : assert property (@(posedge clk) disable iff (!rst_n)
     vote_given |-> (build_prepared || build_failed) && !build_idle);
+
+  // no vote while the builder shows a batch the card has decided: the last decided batch, a held ABORT included, an
+  // armed commit, or a batch whose decision pulse the builder has had
+  logic pulsed_q;
+  logic [BATCH_W-1:0] pulsed_batch_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pulsed_q <= 1'b0;
+      pulsed_batch_q <= '0;
+    end else if (build_decide) begin
+      pulsed_q <= 1'b1;
+      pulsed_batch_q <= build_batch;
+    end else if (!build_prepared && !build_failed) begin
+      pulsed_q <= 1'b0;
+    end
+  end
+
+  wire shows_decided = (build_prepared || build_failed)
+                       && ((last_decision != DECISION_NONE && build_batch == last_batch) || act_q
+                           || (pulsed_q && build_batch == pulsed_batch_q));
+
+  a_no_vote_on_decided : assert property (@(posedge clk) disable iff (!rst_n)
+    vote_given |-> !shows_decided);
+
+  // a decision in the vote's own cycle shows as its pulse or an armed commit in the next
+  a_no_vote_with_decision : assert property (@(posedge clk) disable iff (!rst_n)
+    vote_given |=> !build_decide && !act_q);
 
   // frame handshake
   a_tx_hold : assert property (@(posedge clk) disable iff (!rst_n)
@@ -108,6 +138,9 @@ bind bf_tpc bf_tpc_chk u_chk (
   .build_prepared(build_tpc_prepared),
   .build_failed(build_tpc_failed),
   .build_idle(build_tpc_idle),
+  .build_batch(build_tpc_batch),
+  .last_batch(tpc_csr_part_status[31:16]),
+  .last_decision(decision_e'(tpc_csr_part_status[1:0])),
   .vote_given(u_part.vote_ready),
   .build_decide(tpc_build_decide)
 );

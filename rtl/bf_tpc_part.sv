@@ -243,8 +243,8 @@ module bf_tpc_part
 
   // votes
   wire shows_asked = open_known && build_batch == ask_batch_q;
-  wire shows_other = open_known && build_batch != ask_batch_q && !shown_decided;
-  wire vote_ready = ask_q && !voted_q && !msg_valid && !act_q && !settle && (shows_asked || shows_other);
+  wire shows_other = open_known && build_batch != ask_batch_q;
+  wire vote_ready = ask_q && !voted_q && !msg_valid && !act_q && !settle && !shown_decided && (shows_asked || shows_other);
   wire vote_yes = shows_asked && build_prepared;
 
   // finished record from PREPARE and STATUS_REQ, or from an ABORT that finds an earlier batch held

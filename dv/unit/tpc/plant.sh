@@ -70,6 +70,10 @@ plant unacked_kept a_unacked_outstanding "" rtl/bf_tpc_coord.sv \
   "unacked_q <= unacked_q & link_pending;" "unacked_q <= unacked_q;"
 plant abort_not_held_minimal a_decide_when_open BF_MINIMAL rtl/bf_tpc_part.sv \
   "if (abort_now || deferred_hit) begin" "if (abort_now || abort_defer || deferred_hit) begin"
+plant vote_on_decided a_no_vote_on_decided "" rtl/bf_tpc_part.sv \
+  "!settle && !shown_decided &&" "!settle &&"
+plant vote_with_decision a_no_vote_with_decision "" rtl/bf_tpc_part.sv \
+  "!settle && !shown_decided &&" "!settle &&"
 
 # the earlier rules: recovery decides at its timeout, no settling from the finished record, no
 # catch-up for a card that leaves the lag, and an activation one cycle early

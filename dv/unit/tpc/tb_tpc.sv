@@ -108,6 +108,9 @@ module tb_tpc;
   // data frames sent by card 0, kept for replays
   frame_t sent_frame[$];
 
+  // VOTE frames of each card since its last reset, retransmissions included
+  frame_t vote_sent[N][$];
+
   // frames offered to a card ahead of the fabric, as soon as it is ready
   frame_t direct_frame[N][$];
 
@@ -136,9 +139,11 @@ module tb_tpc;
     chassis_time <= chassis_time + 64'd2;
     reg_time <= chassis_time;
     for (int c = 0; c < N; c++) begin
+      if (!rst_n[c]) vote_sent[c].delete();
       if (tx_valid[c] && tx_ready[c]) begin
         automatic frame_t f = tx_frame[c];
         if (c == 0 && f.header.kind != FRM_ACK) sent_frame.push_back(f);
+        if (f.header.kind == FRM_VOTE) vote_sent[c].push_back(f);
         if (c == 0 && f.header.kind == FRM_ACK) begin
           ack_from_0[f.header.dst] = f.header.ack_seq;
           acked_by_0[f.header.dst] = 1'b1;
@@ -1895,6 +1900,150 @@ module tb_tpc;
     max_delay = 30;
   endtask
 
+  // PART_STATUS without bits 5:3, which the Commit protocol document does not define once a decision meets an open PREPARE
+  function automatic logic [31:0] part_fields(int c);
+    return part_status[c] & ~32'h0000_0038;
+  endfunction
+
+  // VOTE frames of a card from an index on, all of them and those for one batch
+  task automatic count_votes(int c, int from, logic [BATCH_W-1:0] batch, output int same, output int all);
+    same = 0;
+    all = 0;
+    for (int i = from; i < vote_sent[c].size(); i++) begin
+      all++;
+      if (vote_sent[c][i].info.batch == batch) same++;
+    end
+  endtask
+
+  // whether the last YES a card sent since its reset was on this batch
+  function automatic bit last_yes_on(int c, logic [BATCH_W-1:0] batch);
+    for (int i = vote_sent[c].size() - 1; i >= 0; i--) begin
+      if (vote_sent[c][i].info.vote == VOTE_YES) return vote_sent[c][i].info.batch == batch;
+    end
+    return 0;
+  endfunction
+
+  // a held ABORT taken once its batch is shown, with no VOTE since the PREPARE
+  task automatic check_held_taken(int c, logic [BATCH_W-1:0] batch, int from, string shown);
+    int same;
+    int all;
+    frame_t f;
+    count_votes(c, from, batch, same, all);
+    f = all > 0 ? vote_sent[c][from] : '0;
+    check(all == 0, $sformatf({"card %0d: %0d VOTE frames (%0d for %0d) after its held ABORT met %0d shown %s, the first ",
+                               "batch %0d vote %0d state %0d reason %0d last %0d/%0d time %0d"}, c, all, same, batch, batch, shown,
+                              f.info.batch, f.info.vote, f.info.state, f.info.reason, f.info.last_batch, f.info.last_decision,
+                              f.time_ns));
+    check(card_decision[c][batch % MAX_BATCH] == 2, $sformatf("card %0d: %0d shown %s decided %0d, expected the held ABORT", c,
+                                                              batch, shown, card_decision[c][batch % MAX_BATCH]));
+    check(part_fields(c) == part_word(batch, DECISION_ABORT, 0, 0, 0) && part_time[c] == '0,
+          $sformatf("card %0d: status %h time %0d after %0d shown %s, expected %0d aborted and no held ABORT", c, part_status[c],
+                    part_time[c], batch, shown, batch));
+  endtask
+
+  // a PREPARE still open when its batch's held ABORT is taken gets no VOTE, for a prepared and for a restored failed batch
+  task automatic held_vote_tests();
+    logic [BATCH_W-1:0] b;
+    int first;
+    int protocol_before[N];
+    int sync_before;
+    int expected;
+
+    reset_all();
+    loss_pct = 0;
+    dup_pct = 0;
+    max_delay = 4;
+    for (int c = 0; c < N; c++) protocol_before[c] = protocol_count[c];
+    linger[1] = 1'b1;
+    linger[3] = 1'b1;
+
+    // card 1: PREPARE fff8 to an idle builder, its ABORT 10 to 400 cycles later, then fff8 written and prepared
+    b = 16'hfff8;
+    forget(b);
+    set_builder(1, B_IDLE, 16'd0);
+    set_next(1, B_IDLE, 16'd0);
+    first = vote_sent[1].size();
+    tbc_send(1, FRM_PREPARE, b, '0);
+    tbc_wait_acked(4'b0010, 2000);
+    repeat ($urandom_range(10, 400)) @(posedge clk);
+    tbc_send(1, FRM_ABORT, b, '0);
+    tbc_wait_acked(4'b0010, 2000);
+    repeat (20) @(posedge clk);
+    check(part_fields(1) == part_word(b, DECISION_ABORT, 0, 1, 0),
+          $sformatf("card 1: status %h, ABORT %0d not held with the builder idle", part_status[1], b));
+    @(negedge clk);
+    set_builder(1, B_BUILDING, b);
+    repeat ($urandom_range(1, 100)) @(posedge clk);
+    @(negedge clk);
+    set_builder(1, B_PREPARED, b);
+    repeat (100) @(posedge clk);
+    check_held_taken(1, b, first, "prepared");
+
+    // fffa aborted, then fff8 written again against the reload rule: the ABORT of fffb settles it by the card's YES
+    // record, which must hold no YES on fff8
+    while (bst[1] != B_IDLE) @(posedge clk);
+    forget(b + 16'd2);
+    @(negedge clk);
+    set_builder(1, B_PREPARED, b + 16'd2);
+    tbc_decide(1, FRM_ABORT, b + 16'd2, '0);
+    check(card_decision[1][(b + 16'd2) % MAX_BATCH] == 2, $sformatf("card 1 did not abort %0d", b + 16'd2));
+    while (bst[1] != B_IDLE) @(posedge clk);
+    forget(b);
+    @(negedge clk);
+    set_builder(1, B_PREPARED, b);
+    repeat (20) @(posedge clk);
+    check(card_decision[1][b % MAX_BATCH] == 0, $sformatf("card 1: %0d written again decided while held", b));
+    sync_before = out_of_sync_count[1];
+    expected = last_yes_on(1, b) ? 3 : 2;
+    tbc_decide(1, FRM_ABORT, b + 16'd3, '0);
+    check(card_decision[1][b % MAX_BATCH] == expected && out_of_sync_count[1] == sync_before + (expected == 3 ? 1 : 0),
+          $sformatf("card 1: %0d written again decided %0d behind ABORT %0d, expected %0d", b, card_decision[1][b % MAX_BATCH],
+                    b + 16'd3, expected));
+    check(part_fields(1) == part_word(b + 16'd3, DECISION_ABORT, 0, 1, 0),
+          $sformatf("card 1: status %h, ABORT %0d not held after %0d settled", part_status[1], b + 16'd3, b));
+    while (bst[1] != B_IDLE) @(posedge clk);
+    @(negedge clk);
+    set_builder(1, B_FAILED, b + 16'd3);
+    repeat (40) @(posedge clk);
+    check(card_decision[1][(b + 16'd3) % MAX_BATCH] == 2 && part_fields(1) == part_word(b + 16'd3, DECISION_ABORT, 0, 0, 0),
+          $sformatf("card 1: status %h, held ABORT %0d not taken", part_status[1], b + 16'd3));
+
+    // card 3: PREPARE fff9 to an idle builder, fff9 written with a group set of size 0, so it fails and its records are
+    // restored, its ABORT held during the restore, then fff9 shown failed
+    b = 16'hfff9;
+    forget(b);
+    set_builder(3, B_IDLE, 16'd0);
+    set_next(3, B_IDLE, 16'd0);
+    first = vote_sent[3].size();
+    tbc_send(3, FRM_PREPARE, b, '0);
+    tbc_wait_acked(4'b1000, 2000);
+    repeat ($urandom_range(10, 200)) @(posedge clk);
+    @(negedge clk);
+    set_builder(3, B_BUILDING, b);
+    repeat ($urandom_range(1, 100)) @(posedge clk);
+    @(negedge clk);
+    set_builder(3, B_REPLAY, b);
+    replay_left[3] = 1000000;
+    tbc_send(3, FRM_ABORT, b, '0);
+    tbc_wait_acked(4'b1000, 2000);
+    repeat (20) @(posedge clk);
+    check(part_fields(3) == part_word(b, DECISION_ABORT, 0, 1, 0),
+          $sformatf("card 3: status %h, ABORT %0d not held during the restore", part_status[3], b));
+    @(negedge clk);
+    fail_reason[3] = FAIL_MALFORMED;
+    set_builder(3, B_FAILED, b);
+    repeat (100) @(posedge clk);
+    check_held_taken(3, b, first, "failed");
+    fail_reason[3] = FAIL_POOL;
+
+    for (int c = 0; c < N; c++) check(protocol_count[c] == protocol_before[c], $sformatf("card %0d: protocol interrupt", c));
+    linger[1] = 1'b0;
+    linger[3] = 1'b0;
+    loss_pct = 10;
+    dup_pct = 10;
+    max_delay = 30;
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -1954,6 +2103,7 @@ module tb_tpc;
     burst_tests();
     finished_record_tests();
     held_abort_tests();
+    held_vote_tests();
 
     if (errors == 0) $display("RESULT: PASS tb_tpc");
     else $display("RESULT: FAIL tb_tpc (%0d errors)", errors);
