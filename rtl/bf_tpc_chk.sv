@@ -25,7 +25,11 @@ module bf_tpc_chk
   input logic [BATCH_W-1:0] last_batch,
   input decision_e last_decision,
   input logic vote_given,
-  input logic build_decide
+  input logic build_decide,
+  input logic prepare_taken,
+  input logic [BATCH_W-1:0] prepare_batch,
+  input logic asked,
+  input logic [BATCH_W-1:0] asked_batch
 );
 `ifndef SYNTHESIS
 
@@ -70,6 +74,29 @@ module bf_tpc_chk
   // a decision in the vote's own cycle shows as its pulse or an armed commit in the next
   a_no_vote_with_decision : assert property (@(posedge clk) disable iff (!rst_n)
     vote_given |=> !build_decide && !act_q);
+
+  // a batch gets one decision, so none is taken while the builder still shows a batch after its pulse
+  wire shows_pulsed = (build_prepared || build_failed) && (build_decide || (pulsed_q && build_batch == pulsed_batch_q));
+
+  a_one_decision : assert property (@(posedge clk) disable iff (!rst_n)
+    (build_decide || $rose(act_q)) |-> !$past(shows_pulsed));
+
+  // a PREPARE is open from the cycle after it is delivered, whatever is decided in that cycle
+  a_prepare_opens : assert property (@(posedge clk) disable iff (!rst_n)
+    prepare_taken |=> asked && asked_batch == $past(prepare_batch));
+
+  // no vote on an asked batch once the card has decided it, also after a held ABORT was replaced
+  logic asked_decided_q;
+  wire asked_decided = asked && ((last_decision != DECISION_NONE && last_batch == asked_batch)
+                                 || ((build_prepared || build_failed) && build_batch == asked_batch && (build_decide || act_q)));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) asked_decided_q <= 1'b0;
+    else if (prepare_taken) asked_decided_q <= 1'b0;
+    else if (asked_decided) asked_decided_q <= 1'b1;
+  end
+
+  a_no_vote_on_asked_decided : assert property (@(posedge clk) disable iff (!rst_n)
+    vote_given |-> !asked_decided && !asked_decided_q);
 
   // frame handshake
   a_tx_hold : assert property (@(posedge clk) disable iff (!rst_n)
@@ -142,5 +169,9 @@ bind bf_tpc bf_tpc_chk u_chk (
   .last_batch(tpc_csr_part_status[31:16]),
   .last_decision(decision_e'(tpc_csr_part_status[1:0])),
   .vote_given(u_part.vote_ready),
-  .build_decide(tpc_build_decide)
+  .build_decide(tpc_build_decide),
+  .prepare_taken(u_part.is_prepare),
+  .prepare_batch(u_part.msg_batch),
+  .asked(u_part.ask_q),
+  .asked_batch(u_part.ask_batch_q)
 );

@@ -113,24 +113,25 @@ module bf_tpc_part
 
   assign key_epoch = epoch_q ^ flip;
 
+  // decisions for a batch the card has passed
+  // each source is compared from its own register and only the results are selected, which keeps this compare
+  // off the path through the source select
+  // a batch decided behind a later held ABORT is passed too while the builder still shows it
+  wire passed_fabric = later(last_batch_q, fabric_batch);
+  wire passed_own = later(last_batch_q, own_batch);
+  wire passed = last_decision_q != DECISION_NONE && (msg_internal ? passed_own : passed_fabric)
+                && !(open_known && build_batch == msg_batch && !shown_done);
+
   // decisions
   wire is_commit = msg_valid && msg_kind == FRM_COMMIT;
   wire is_abort = msg_valid && msg_kind == FRM_ABORT;
   wire same_last = last_batch_q == msg_batch;
   wire commit_dup = is_commit && same_last && last_decision_q == DECISION_COMMIT;
   wire commit_new = is_commit && !commit_dup && !(same_last && last_decision_q == DECISION_ABORT)
-                    && build_prepared && build_batch == msg_batch && !act_q;
+                    && build_prepared && build_batch == msg_batch && !act_q && !passed;
   wire abort_dup = is_abort && same_last && last_decision_q == DECISION_ABORT;
   wire abort_bad = is_abort && same_last && last_decision_q == DECISION_COMMIT;
-  wire abort_now = is_abort && !abort_dup && !abort_bad && open_known && build_batch == msg_batch;
-
-  // decisions for a batch the card has passed
-  // each source is compared from its own register and only the results are selected, which keeps this compare
-  // off the path through the source select
-  wire passed_fabric = later(last_batch_q, fabric_batch);
-  wire passed_own = later(last_batch_q, own_batch);
-  wire passed = last_decision_q != DECISION_NONE && (msg_internal ? passed_own : passed_fabric)
-                && !(open_known && build_batch == msg_batch);
+  wire abort_now = is_abort && !abort_dup && !abort_bad && open_known && build_batch == msg_batch && !passed;
   wire commit_refused = is_commit && !commit_dup && !commit_new && !same_last && !passed;
 
   // a batch shown without a decision, which the finished record can settle
@@ -316,6 +317,16 @@ module bf_tpc_part
         peer_q <= msg_peer;
         peer_internal_q <= msg_internal;
       end
+
+      // a decision closes the PREPARE of its batch, a held ABORT included
+      if (((commit_new || abort_now || abort_defer) && ask_batch_q == msg_batch)
+          || ((flip || deferred_hit) && ask_batch_q == last_batch_q) || (settle && ask_batch_q == build_batch)) begin
+        ask_q <= 1'b0;
+        voted_q <= 1'b0;
+        vote_q <= VOTE_NONE;
+      end
+
+      // set after the clear, so that a PREPARE delivered in the cycle of another batch's decision stays open
       if (is_prepare) begin
         ask_q <= 1'b1;
         ask_batch_q <= msg_batch;
@@ -330,13 +341,6 @@ module bf_tpc_part
       end else if (is_request) begin
         reply_valid <= 1'b1;
         reply_kind <= FRM_STATUS;
-      end
-      // a PREPARE for the next batch can arrive while a commit is armed, and it stays open
-      if (((commit_new || abort_now) && ask_batch_q == msg_batch) || ((flip || deferred_hit) && ask_batch_q == last_batch_q)
-          || ((settle_abort || settle_lost) && ask_batch_q == build_batch)) begin
-        ask_q <= 1'b0;
-        voted_q <= 1'b0;
-        vote_q <= VOTE_NONE;
       end
     end
   end

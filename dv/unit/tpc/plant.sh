@@ -74,6 +74,20 @@ plant vote_on_decided a_no_vote_on_decided "" rtl/bf_tpc_part.sv \
   "!settle && !shown_decided &&" "!settle &&"
 plant vote_with_decision a_no_vote_with_decision "" rtl/bf_tpc_part.sv \
   "!settle && !shown_decided &&" "!settle &&"
+plant prepare_erased_at_flip a_prepare_opens "" rtl/bf_tpc_part.sv \
+  "        reply_kind <= FRM_STATUS;
+      end" "        reply_kind <= FRM_STATUS;
+      end
+      if (flip && ask_batch_q == last_batch_q) ask_q <= 1'b0;"
+plant prepare_erased_at_flip_minimal a_prepare_opens BF_MINIMAL rtl/bf_tpc_part.sv \
+  "        reply_kind <= FRM_STATUS;
+      end" "        reply_kind <= FRM_STATUS;
+      end
+      if (flip && ask_batch_q == last_batch_q) ask_q <= 1'b0;"
+plant commit_copy_taken a_one_decision "" rtl/bf_tpc_part.sv \
+  "build_batch == msg_batch && !act_q && !passed;" "build_batch == msg_batch && !act_q;"
+plant prepare_open_behind_held_abort a_no_vote_on_asked_decided "" rtl/bf_tpc_part.sv \
+  "(commit_new || abort_now || abort_defer) && ask_batch_q == msg_batch" "(commit_new || abort_now) && ask_batch_q == msg_batch"
 
 # the earlier rules: recovery decides at its timeout, no settling from the finished record, no
 # catch-up for a card that leaves the lag, and an activation one cycle early

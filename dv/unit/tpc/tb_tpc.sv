@@ -334,6 +334,7 @@ module tb_tpc;
   bit [N-1:0] card_late[MAX_BATCH];
   int batch_decision[MAX_BATCH];
   int last_flip_cycle[N];
+  int flip_count[N];
   logic [TIME_W-1:0] last_flip_time[N];
   int decide_count[N];
   int protocol_count[N];
@@ -356,6 +357,7 @@ module tb_tpc;
   always @(posedge clk) begin
     for (int c = 0; c < N; c++) begin
       if (rst_n[c] && key_epoch[c] != csr_epoch[c]) begin
+        flip_count[c]++;
         last_flip_cycle[c] = cycle;
         last_flip_time[c] = reg_time;
       end
@@ -1900,11 +1902,6 @@ module tb_tpc;
     max_delay = 30;
   endtask
 
-  // PART_STATUS without bits 5:3, which the Commit protocol document does not define once a decision meets an open PREPARE
-  function automatic logic [31:0] part_fields(int c);
-    return part_status[c] & ~32'h0000_0038;
-  endfunction
-
   // VOTE frames of a card from an index on, all of them and those for one batch
   task automatic count_votes(int c, int from, logic [BATCH_W-1:0] batch, output int same, output int all);
     same = 0;
@@ -1936,12 +1933,12 @@ module tb_tpc;
                               f.time_ns));
     check(card_decision[c][batch % MAX_BATCH] == 2, $sformatf("card %0d: %0d shown %s decided %0d, expected the held ABORT", c,
                                                               batch, shown, card_decision[c][batch % MAX_BATCH]));
-    check(part_fields(c) == part_word(batch, DECISION_ABORT, 0, 0, 0) && part_time[c] == '0,
+    check(part_status[c] == part_word(batch, DECISION_ABORT, 0, 0, 0) && part_time[c] == '0,
           $sformatf("card %0d: status %h time %0d after %0d shown %s, expected %0d aborted and no held ABORT", c, part_status[c],
                     part_time[c], batch, shown, batch));
   endtask
 
-  // a PREPARE still open when its batch's held ABORT is taken gets no VOTE, for a prepared and for a restored failed batch
+  // a PREPARE whose batch's ABORT is held gets no VOTE, for a prepared and for a restored failed batch
   task automatic held_vote_tests();
     logic [BATCH_W-1:0] b;
     int first;
@@ -1969,7 +1966,7 @@ module tb_tpc;
     tbc_send(1, FRM_ABORT, b, '0);
     tbc_wait_acked(4'b0010, 2000);
     repeat (20) @(posedge clk);
-    check(part_fields(1) == part_word(b, DECISION_ABORT, 0, 1, 0),
+    check(part_status[1] == part_word(b, DECISION_ABORT, 0, 1, 0),
           $sformatf("card 1: status %h, ABORT %0d not held with the builder idle", part_status[1], b));
     @(negedge clk);
     set_builder(1, B_BUILDING, b);
@@ -1999,13 +1996,13 @@ module tb_tpc;
     check(card_decision[1][b % MAX_BATCH] == expected && out_of_sync_count[1] == sync_before + (expected == 3 ? 1 : 0),
           $sformatf("card 1: %0d written again decided %0d behind ABORT %0d, expected %0d", b, card_decision[1][b % MAX_BATCH],
                     b + 16'd3, expected));
-    check(part_fields(1) == part_word(b + 16'd3, DECISION_ABORT, 0, 1, 0),
+    check(part_status[1] == part_word(b + 16'd3, DECISION_ABORT, 0, 1, 0),
           $sformatf("card 1: status %h, ABORT %0d not held after %0d settled", part_status[1], b + 16'd3, b));
     while (bst[1] != B_IDLE) @(posedge clk);
     @(negedge clk);
     set_builder(1, B_FAILED, b + 16'd3);
     repeat (40) @(posedge clk);
-    check(card_decision[1][(b + 16'd3) % MAX_BATCH] == 2 && part_fields(1) == part_word(b + 16'd3, DECISION_ABORT, 0, 0, 0),
+    check(card_decision[1][(b + 16'd3) % MAX_BATCH] == 2 && part_status[1] == part_word(b + 16'd3, DECISION_ABORT, 0, 0, 0),
           $sformatf("card 1: status %h, held ABORT %0d not taken", part_status[1], b + 16'd3));
 
     // card 3: PREPARE fff9 to an idle builder, fff9 written with a group set of size 0, so it fails and its records are
@@ -2027,7 +2024,7 @@ module tb_tpc;
     tbc_send(3, FRM_ABORT, b, '0);
     tbc_wait_acked(4'b1000, 2000);
     repeat (20) @(posedge clk);
-    check(part_fields(3) == part_word(b, DECISION_ABORT, 0, 1, 0),
+    check(part_status[3] == part_word(b, DECISION_ABORT, 0, 1, 0),
           $sformatf("card 3: status %h, ABORT %0d not held during the restore", part_status[3], b));
     @(negedge clk);
     fail_reason[3] = FAIL_MALFORMED;
@@ -2039,6 +2036,438 @@ module tb_tpc;
     for (int c = 0; c < N; c++) check(protocol_count[c] == protocol_before[c], $sformatf("card %0d: protocol interrupt", c));
     linger[1] = 1'b0;
     linger[3] = 1'b0;
+    loss_pct = 10;
+    dup_pct = 10;
+    max_delay = 30;
+  endtask
+
+  // a frame of the modelled coordinator offered to the card's port ahead of the fabric, so its cycle is known
+  task automatic tbc_offer(int c, frame_kind_e kind, logic [BATCH_W-1:0] batch, logic [BATCH_W-1:0] last, decision_e decision,
+                           logic [TIME_W-1:0] t);
+    frame_t f;
+    f = '0;
+    f.info.batch = batch;
+    f.info.last_batch = last;
+    f.info.last_decision = decision;
+    f.time_ns = t;
+    tbc_tx_seq[c] = tbc_tx_seq[c] + 1'b1;
+    f.header.kind = kind;
+    tbc_msg[c] = f;
+    tbc_pending[c] = 1;
+    tbc_sent_at[c] = cycle;
+    f.header.src = CARD_W'(TB_CARD);
+    f.header.dst = CARD_W'(c);
+    f.header.seq = tbc_tx_seq[c];
+    f.incarnation = tbc_inc;
+    f.peer_incarnation = tbc_peer_inc[c];
+    direct_frame[c].push_back(f);
+  endtask
+
+  // exactly one VOTE since an index, a YES on the batch
+  task automatic check_one_yes(int c, int from, logic [BATCH_W-1:0] batch, string what);
+    int same;
+    int all;
+    frame_t f;
+    count_votes(c, from, batch, same, all);
+    f = all > 0 ? vote_sent[c][vote_sent[c].size() - 1] : '0;
+    check(same > 0 && same == all && f.info.batch == batch && f.info.vote == VOTE_YES,
+          $sformatf("card %0d: %s, %0d VOTE frames (%0d for %0d), the last batch %0d vote %0d, PART_STATUS %h", c, what, all, same,
+                    batch, f.info.batch, f.info.vote, part_status[c]));
+  endtask
+
+  task automatic check_no_vote(int c, int from, string what);
+    int same;
+    int all;
+    frame_t f;
+    count_votes(c, from, '0, same, all);
+    f = all > 0 ? vote_sent[c][from] : '0;
+    check(all == 0, $sformatf("card %0d: %s, %0d VOTE frames, the first batch %0d vote %0d reason %0d last %0d/%0d", c, what, all,
+                              f.info.batch, f.info.vote, f.info.reason, f.info.last_batch, f.info.last_decision));
+  endtask
+
+  // PREPARE of b + 1 offered d cycles after COMMIT b, so that one offset delivers it in the flip cycle
+  task automatic prepare_at_flip(int c, int d, logic [BATCH_W-1:0] b);
+    logic [TIME_W-1:0] t;
+    int first;
+    forget(b);
+    forget(b + 16'd1);
+    linger[c] = 1'b1;
+    set_builder(c, B_PREPARED, b);
+    set_next(c, B_PREPARED, b + 16'd1);
+    tbc_vote(c, b);
+    tbc_wait_acked(1 << c, 2000);
+    repeat (20) @(posedge clk);
+    first = vote_sent[c].size();
+    #0.1;
+    t = reg_time + 64'd80;
+    tbc_offer(c, FRM_COMMIT, b, '0, DECISION_NONE, t);
+    repeat (d) @(posedge clk);
+    #0.1;
+    tbc_offer(c, FRM_PREPARE, b + 16'd1, b, DECISION_COMMIT, t);
+    repeat (300) @(posedge clk);
+    check(card_decision[c][b % MAX_BATCH] == 1, $sformatf("card %0d: %0d not activated", c, b));
+    check_one_yes(c, first, b + 16'd1, $sformatf("PREPARE %0d offered %0d cycles after COMMIT %0d", b + 16'd1, d, b));
+    tbc_decide(c, FRM_ABORT, b + 16'd1, '0);
+    check(card_decision[c][(b + 16'd1) % MAX_BATCH] == 2, $sformatf("card %0d: ABORT %0d not taken", c, b + 16'd1));
+    linger[c] = 1'b0;
+    repeat (40) @(posedge clk);
+  endtask
+
+  // ABORT b held while b is built, PREPARE of b + 1 offered e cycles before the builder shows b failed
+  task automatic prepare_at_held_abort(int c, int e, logic [BATCH_W-1:0] b);
+    int first;
+    forget(b);
+    forget(b + 16'd1);
+    set_builder(c, B_BUILDING, b);
+    tbc_send(c, FRM_PREPARE, b, '0);
+    tbc_wait_acked(1 << c, 2000);
+    tbc_send(c, FRM_ABORT, b, '0);
+    tbc_wait_acked(1 << c, 2000);
+    repeat (40) @(posedge clk);
+    check(part_status[c] == part_word(b, DECISION_ABORT, 0, 1, 0),
+          $sformatf("card %0d: status %h, ABORT %0d not held or its PREPARE still open", c, part_status[c], b));
+    set_next(c, B_PREPARED, b + 16'd1);
+    first = vote_sent[c].size();
+    #0.1;
+    tbc_offer(c, FRM_PREPARE, b + 16'd1, b, DECISION_ABORT, '0);
+    repeat (e) @(posedge clk);
+    @(negedge clk);
+    set_builder(c, B_FAILED, b);
+    repeat (200) @(posedge clk);
+    check(card_decision[c][b % MAX_BATCH] == 2, $sformatf("card %0d: held ABORT %0d not taken", c, b));
+    check_one_yes(c, first, b + 16'd1, $sformatf("PREPARE %0d offered %0d cycles before %0d was shown", b + 16'd1, e, b));
+    tbc_decide(c, FRM_ABORT, b + 16'd1, '0);
+    check(card_decision[c][(b + 16'd1) % MAX_BATCH] == 2, $sformatf("card %0d: ABORT %0d not taken", c, b + 16'd1));
+    repeat (40) @(posedge clk);
+  endtask
+
+  // PREPARE h open and a record of h aborted, PREPARE of h + 1 offered e cycles before the builder shows h
+  task automatic prepare_at_settle(int c, int e, logic [BATCH_W-1:0] h);
+    int first;
+    forget(h);
+    forget(h + 16'd1);
+    set_builder(c, B_BUILDING, h - 16'd1);
+    tbc_send(c, FRM_PREPARE, h, '0);
+    tbc_wait_acked(1 << c, 2000);
+    tbc_send_record(c, FRM_STATUS_REQ, '0, h, DECISION_ABORT, '0);
+    tbc_wait_acked(1 << c, 2000);
+    repeat (40) @(posedge clk);
+    set_next(c, B_PREPARED, h + 16'd1);
+    first = vote_sent[c].size();
+    #0.1;
+    tbc_offer(c, FRM_PREPARE, h + 16'd1, h, DECISION_ABORT, '0);
+    repeat (e) @(posedge clk);
+    @(negedge clk);
+    set_builder(c, B_PREPARED, h);
+    repeat (200) @(posedge clk);
+    check(card_decision[c][h % MAX_BATCH] == 2, $sformatf("card %0d: %0d not aborted from the record", c, h));
+    check_one_yes(c, first, h + 16'd1, $sformatf("PREPARE %0d offered %0d cycles before %0d was shown", h + 16'd1, e, h));
+    tbc_decide(c, FRM_ABORT, h + 16'd1, '0);
+    repeat (40) @(posedge clk);
+  endtask
+
+  // COMMIT b armed, ABORT b + 1 held, and a copy of COMMIT b offered d cycles before the flip's registered time
+  task automatic commit_copy_at_flip(int c, int d, logic [BATCH_W-1:0] b);
+    logic [TIME_W-1:0] t;
+    int decides;
+    int flips;
+    int protocol_before;
+    forget(b);
+    forget(b + 16'd1);
+    linger[c] = 1'b1;
+    set_builder(c, B_PREPARED, b);
+    tbc_vote(c, b);
+    tbc_wait_acked(1 << c, 2000);
+    t = reg_time + 64'd400;
+    tbc_decide(c, FRM_COMMIT, b, t);
+    tbc_decide(c, FRM_ABORT, b + 16'd1, '0);
+    set_next(c, B_IDLE, 16'd0);
+    decides = decide_count[c];
+    flips = flip_count[c];
+    protocol_before = protocol_count[c];
+    while (reg_time + 64'd2 * 64'(d) < t) @(posedge clk);
+    #0.1;
+    tbc_offer(c, FRM_COMMIT, b, '0, DECISION_NONE, t);
+    repeat (200) @(posedge clk);
+    check(decide_count[c] == decides + 1 && flip_count[c] == flips + 1 && card_decision[c][b % MAX_BATCH] == 1,
+          $sformatf("card %0d: COMMIT %0d again %0d cycles before its time gave %0d decisions and %0d flips", c, b, d,
+                    decide_count[c] - decides, flip_count[c] - flips));
+    check(protocol_count[c] == protocol_before, $sformatf("card %0d: COMMIT %0d again raised the protocol-error interrupt", c, b));
+    check(part_status[c] == part_word(b + 16'd1, DECISION_ABORT, 0, 1, 0) && part_time[c] == '0,
+          $sformatf("card %0d: status %h after COMMIT %0d again, expected ABORT %0d held", c, part_status[c], b, b + 16'd1));
+    linger[c] = 1'b0;
+    @(negedge clk);
+    set_builder(c, B_FAILED, b + 16'd1);
+    repeat (40) @(posedge clk);
+    check(card_decision[c][(b + 16'd1) % MAX_BATCH] == 2, $sformatf("card %0d: held ABORT %0d not taken", c, b + 16'd1));
+    @(negedge clk);
+    set_builder(c, B_IDLE, 16'd0);
+    repeat (40) @(posedge clk);
+  endtask
+
+  // ABORT h + 1 held and a record of h + 1 aborted, a copy of ABORT h offered e cycles before the builder shows h
+  task automatic abort_copy_at_settle(int c, int e, logic [BATCH_W-1:0] h);
+    int decides;
+    int protocol_before;
+    forget(h);
+    forget(h + 16'd1);
+    linger[c] = 1'b1;
+    set_builder(c, B_BUILDING, h);
+    set_next(c, B_IDLE, 16'd0);
+    tbc_decide(c, FRM_ABORT, h + 16'd1, '0);
+    tbc_send_record(c, FRM_STATUS_REQ, '0, h + 16'd1, DECISION_ABORT, '0);
+    tbc_wait_acked(1 << c, 2000);
+    repeat (40) @(posedge clk);
+    decides = decide_count[c];
+    protocol_before = protocol_count[c];
+    #0.1;
+    tbc_offer(c, FRM_ABORT, h, '0, DECISION_NONE, '0);
+    repeat (e) @(posedge clk);
+    @(negedge clk);
+    set_builder(c, B_PREPARED, h);
+    repeat (100) @(posedge clk);
+    check(decide_count[c] == decides + 1 && card_decision[c][h % MAX_BATCH] == 2,
+          $sformatf("card %0d: ABORT %0d offered %0d cycles before %0d was shown gave %0d decisions", c, h, e, h,
+                    decide_count[c] - decides));
+    check(protocol_count[c] == protocol_before, $sformatf("card %0d: ABORT %0d again raised the protocol-error interrupt", c, h));
+    linger[c] = 1'b0;
+    @(negedge clk);
+    set_builder(c, B_IDLE, 16'd0);
+    repeat (40) @(posedge clk);
+  endtask
+
+  // COORD_START of b + 1 timed s cycles before the activation time of b, through the coordinator of card 0
+  task automatic start_at_flip(int s, logic [BATCH_W-1:0] b);
+    logic [TIME_W-1:0] t;
+    for (int c = 0; c < N; c++) begin
+      linger[c] = 1'b1;
+      set_builder(c, B_PREPARED, b);
+      set_next(c, B_PREPARED, b + 16'd1);
+    end
+    forget(b);
+    forget(b + 16'd1);
+    run_start(b);
+    wait_coord_idle(20000);
+    t = commit_time_sent(b);
+    check(coord_status[0][5:4] == DECISION_COMMIT && coord_status[0][31:16] == b, $sformatf("coordinator outcome of %0d", b));
+    while (reg_time + 64'd2 * 64'(s) < t) @(posedge clk);
+    run_start(b + 16'd1);
+    wait_coord_idle(20000);
+    check(coord_status[0][5:4] == DECISION_COMMIT && coord_status[0][31:16] == b + 16'd1,
+          $sformatf("start of %0d %0d cycles before the activation time of %0d: COORD_STATUS %h, COORD_VOTES %h", b + 16'd1, s, b,
+                    coord_status[0], coord_votes[0]));
+    if (coord_status[0][5:4] == DECISION_COMMIT) begin
+      wait_time(commit_time_sent(b + 16'd1));
+      check_decided(b + 16'd1, '1, 1);
+    end
+    for (int c = 0; c < N; c++) linger[c] = 1'b0;
+    repeat (60) @(posedge clk);
+  endtask
+
+  // a decision meets a PREPARE, a vote or a copy of itself in one cycle, or leaves a PREPARE of its batch open
+  task automatic decision_meet_tests();
+    int first;
+    int held_first[N];
+    int protocol_before;
+    int sync_before;
+    int wait_limit;
+    logic [TIME_W-1:0] t;
+
+    loss_pct = 0;
+    dup_pct = 0;
+    max_delay = 4;
+
+    // a PREPARE delivered in the flip cycle, the cycle a held ABORT is taken or the cycle of a settle stays open
+    reset_all();
+    for (int d = 30; d <= 44; d++) prepare_at_flip(1, d, 16'(100 + 2 * (d - 30)));
+    reset_all();
+    for (int e = 0; e <= 10; e++) prepare_at_held_abort(2, e, 16'(2 + 2 * e));
+    reset_all();
+    for (int e = 0; e <= 10; e++) prepare_at_settle(3, e, 16'(30 + 2 * e));
+
+    // a copy of the decision of a batch still shown behind a later held ABORT changes nothing
+    reset_all();
+    for (int d = -4; d <= 12; d++) commit_copy_at_flip(3, d, 16'(2 + 2 * (d + 4)));
+    reset_all();
+    for (int e = 0; e <= 10; e++) abort_copy_at_settle(2, e, 16'(2 + 2 * e));
+
+    // card 3: PREPARE 42 while building, ABORT 42 held, then 40 shown, which no record names yet
+    reset_all();
+    forget(16'd40);
+    forget(16'd42);
+    set_builder(3, B_BUILDING, 16'd39);
+    first = vote_sent[3].size();
+    tbc_send_record(3, FRM_PREPARE, 16'd42, 16'd39, DECISION_ABORT, '0);
+    tbc_wait_acked(4'b1000, 2000);
+    tbc_decide(3, FRM_ABORT, 16'd42, '0);
+    check(part_status[3] == part_word(16'd42, DECISION_ABORT, 0, 1, 0),
+          $sformatf("card 3: status %h, ABORT 42 not held or its PREPARE still open", part_status[3]));
+    @(negedge clk);
+    set_builder(3, B_PREPARED, 16'd40);
+    repeat (100) @(posedge clk);
+    check_no_vote(3, first, "40 shown after ABORT 42 was held");
+    check(card_decision[3][40] == 0 && part_status[3] == part_word(16'd42, DECISION_ABORT, 0, 1, 0),
+          $sformatf("card 3: status %h with 40 shown, 40 decided %0d", part_status[3], card_decision[3][40]));
+
+    // card 2: PREPARE 50 while building, ABORT 50 held and replaced by ABORT 51, then 50 shown, then a PREPARE that
+    // records 51 aborted settles 50 as aborted, because the card never voted YES on it
+    reset_all();
+    forget(16'd50);
+    forget(16'd52);
+    sync_before = out_of_sync_count[2];
+    set_builder(2, B_BUILDING, 16'd49);
+    first = vote_sent[2].size();
+    tbc_send_record(2, FRM_PREPARE, 16'd50, 16'd48, DECISION_COMMIT, reg_time);
+    tbc_wait_acked(4'b0100, 2000);
+    tbc_decide(2, FRM_ABORT, 16'd50, '0);
+    tbc_decide(2, FRM_ABORT, 16'd51, '0);
+    check(part_status[2] == part_word(16'd51, DECISION_ABORT, 0, 1, 0),
+          $sformatf("card 2: status %h, ABORT 51 not held over ABORT 50", part_status[2]));
+    @(negedge clk);
+    set_builder(2, B_PREPARED, 16'd50);
+    repeat (100) @(posedge clk);
+    check_no_vote(2, first, "50 shown after its ABORT was held and replaced");
+    tbc_send_record(2, FRM_PREPARE, 16'd52, 16'd51, DECISION_ABORT, '0);
+    tbc_wait_acked(4'b0100, 2000);
+    repeat (60) @(posedge clk);
+    check(card_decision[2][50] == 2 && out_of_sync_count[2] == sync_before,
+          $sformatf("card 2: 50 decided %0d with %0d out-of-sync interrupts, expected aborted from the record", card_decision[2][50],
+                    out_of_sync_count[2] - sync_before));
+
+    // card 1 rebuilds 5 against the reload rule: PREPARE 5, COMMIT 5 refused, ABORT 6 held, then 5 shown is armed by the
+    // refused COMMIT and activated, and neither 5 nor a later batch shown without a PREPARE gets a VOTE
+    reset_all();
+    forget(16'd5);
+    forget(16'd6);
+    forget(16'd7);
+    protocol_before = protocol_count[1];
+    linger[1] = 1'b1;
+    set_builder(1, B_BUILDING, 16'd4);
+    first = vote_sent[1].size();
+    tbc_send(1, FRM_PREPARE, 16'd5, '0);
+    tbc_wait_acked(4'b0010, 2000);
+    t = reg_time + 64'd300;
+    tbc_decide(1, FRM_COMMIT, 16'd5, t);
+    tbc_decide(1, FRM_ABORT, 16'd6, '0);
+    check(protocol_count[1] == protocol_before + 1, "card 1: COMMIT 5 while building not refused with the protocol-error interrupt");
+    set_next(1, B_FAILED, 16'd6);
+    @(negedge clk);
+    set_builder(1, B_PREPARED, 16'd5);
+    repeat (10) @(posedge clk);
+    check(part_status[1] == part_word(16'd6, DECISION_ABORT, 1, 1, 0),
+          $sformatf("card 1: status %h with 5 armed, expected ABORT 6 held and no PREPARE open", part_status[1]));
+    wait_time(t);
+    repeat (100) @(posedge clk);
+    check(card_decision[1][5] == 1 && card_decision[1][6] == 2,
+          $sformatf("card 1: 5 decided %0d and 6 decided %0d, expected 5 activated and 6 aborted", card_decision[1][5],
+                    card_decision[1][6]));
+    linger[1] = 1'b0;
+    while (bst[1] != B_IDLE) @(posedge clk);
+    @(negedge clk);
+    set_builder(1, B_PREPARED, 16'd7);
+    repeat (100) @(posedge clk);
+    check_no_vote(1, first, "5 armed from its refused COMMIT, then 7 shown without a PREPARE");
+    check(protocol_count[1] == protocol_before + 1, "card 1: a second protocol-error interrupt");
+    tbc_decide(1, FRM_ABORT, 16'd7, '0);
+
+    if (COORD_EN) begin
+      // the next start lands its PREPARE in the flip cycle of a card, the coordinator's own card among them
+      reset_all();
+      for (int s = -4; s <= 40; s++) start_at_flip(s, 16'(200 + 2 * (s + 4)));
+
+      // cards 1 to 3 build 2 slowly, the coordinator's card is reset before any vote, recovery finds nothing of 2, and 3
+      // aborts by the vote timeout while cards 1 to 3 still build, so they hold ABORT 3 when 2 is shown
+      reset_all();
+      for (int b = 1; b <= 4; b++) forget(16'(b));
+      coord_commit(16'd1, 0);
+      repeat (100) @(posedge clk);
+      for (int c = 0; c < N; c++) set_builder(c, B_BUILDING, 16'd1);
+      run_start(16'd2);
+      repeat (600) @(posedge clk);
+      reset_card(0, 3);
+      set_builder(0, B_IDLE, 16'd0);
+      repeat (10) @(posedge clk);
+      run_start(16'd3);
+      wait_coord_idle(40000);
+      repeat (100) @(posedge clk);
+      check(coord_status[0][5:4] == DECISION_ABORT && coord_status[0][31:16] == 16'd3,
+            $sformatf("coordinator status %h, expected 3 aborted", coord_status[0]));
+      for (int c = 1; c < N; c++) begin
+        check(part_status[c] == part_word(16'd3, DECISION_ABORT, 0, 1, 0),
+              $sformatf("card %0d: status %h, ABORT 3 not held or its PREPARE still open", c, part_status[c]));
+        held_first[c] = vote_sent[c].size();
+      end
+      @(negedge clk);
+      for (int c = 1; c < N; c++) set_builder(c, B_PREPARED, 16'd2);
+      repeat (200) @(posedge clk);
+      for (int c = 1; c < N; c++) check_no_vote(c, held_first[c], "2 shown after ABORT 3 was held");
+      for (int c = 0; c < N; c++) set_next(c, B_PREPARED, 16'd4);
+      @(negedge clk);
+      set_builder(0, B_PREPARED, 16'd4);
+      run_start(16'd4);
+      wait_coord_idle(40000);
+      check(coord_status[0][5:4] == DECISION_COMMIT && coord_status[0][31:16] == 16'd4,
+            $sformatf("coordinator status %h, expected 4 committed", coord_status[0]));
+      wait_time(commit_time_sent(16'd4));
+      repeat (50) @(posedge clk);
+      check_decided(16'd2, 4'b1110, 2);
+      check_decided(16'd4, '1, 1);
+
+      // card 3 builds 2 slowly and is cut off, 2 aborts by the vote timeout with card 3 lagging, card 2 is cut off through
+      // batch 3, and card 3 returns while 3 is decided, so its held ABORT 2 is replaced by ABORT 3 before 2 is shown
+      reset_all();
+      ack_wait = 32'd2000;
+      for (int b = 1; b <= 4; b++) forget(16'(b));
+      coord_commit(16'd1, 0);
+      repeat (100) @(posedge clk);
+      for (int c = 0; c < N; c++) set_builder(c, c == 3 ? B_BUILDING : B_PREPARED, c == 3 ? 16'd1 : 16'd2);
+      for (int c = 0; c < 3; c++) set_next(c, B_PREPARED, 16'd3);
+      run_start(16'd2);
+      repeat (600) @(posedge clk);
+      check(part_status[3][3], $sformatf("card 3: status %h, no PREPARE 2 open", part_status[3]));
+      cut = 4'b1000;
+      wait_coord_idle(20000);
+      check(coord_status[0][5:4] == DECISION_ABORT && coord_unacked[0] == 16'h0008,
+            $sformatf("coordinator status %h unacked %h, expected 2 aborted with card 3 lagging", coord_status[0], coord_unacked[0]));
+      while (!(bst[0] == B_PREPARED && bnum[0] == 16'd3 && bst[1] == B_PREPARED && bnum[1] == 16'd3)) @(posedge clk);
+      @(negedge clk);
+      set_builder(2, B_PREPARED, 16'd3);
+      for (int c = 0; c < 3; c++) set_next(c, B_PREPARED, 16'd4);
+      cut = 4'b1100;
+      run_start(16'd3);
+      wait_limit = 0;
+      while (coord_status[0][2:0] != 3'd4 && wait_limit < 20000) begin
+        @(posedge clk);
+        wait_limit++;
+      end
+      repeat (20) @(posedge clk);
+      cut = 4'b0100;
+      wait_limit = 0;
+      while (!(part_status[3][31:16] == 16'd3 && part_status[3][6]) && wait_limit < 3000) begin
+        @(posedge clk);
+        wait_limit++;
+      end
+      check(part_status[3] == part_word(16'd3, DECISION_ABORT, 0, 1, 0),
+            $sformatf("card 3: status %h, ABORT 3 not held or the PREPARE of 2 still open", part_status[3]));
+      first = vote_sent[3].size();
+      sync_before = out_of_sync_count[3];
+      set_next(3, B_PREPARED, 16'd4);
+      @(negedge clk);
+      set_builder(3, B_PREPARED, 16'd2);
+      repeat (100) @(posedge clk);
+      check_no_vote(3, first, "2 shown after its ABORT was held and replaced");
+      cut = '0;
+      wait_coord_idle(20000);
+      repeat (200) @(posedge clk);
+      run_start(16'd4);
+      wait_coord_idle(40000);
+      repeat (100) @(posedge clk);
+      check(card_decision[3][2] == 2 && out_of_sync_count[3] == sync_before,
+            $sformatf("card 3: 2 decided %0d with %0d out-of-sync interrupts, expected aborted", card_decision[3][2],
+                      out_of_sync_count[3] - sync_before));
+      ack_wait = '0;
+    end
+
     loss_pct = 10;
     dup_pct = 10;
     max_delay = 30;
@@ -2086,6 +2515,7 @@ module tb_tpc;
       recovery_wait_count[c] = 0;
       out_of_sync_count[c] = 0;
       last_flip_cycle[c] = -1;
+      flip_count[c] = 0;
       tbc_delivered[c] = 0;
       tbc_retransmits[c] = 0;
       direct_frame[c].delete();
@@ -2104,6 +2534,7 @@ module tb_tpc;
     finished_record_tests();
     held_abort_tests();
     held_vote_tests();
+    decision_meet_tests();
 
     if (errors == 0) $display("RESULT: PASS tb_tpc");
     else $display("RESULT: FAIL tb_tpc (%0d errors)", errors);
