@@ -45,7 +45,9 @@ Participant
 
 The participant answers a PREPARE once its builder shows the asked batch: YES when the batch is prepared, and NACK with the builder's failure reason when it failed. It waits while a commit is armed, because the builder still shows the committed batch until the flip. It also waits while the builder is building, discarding or replaying, because the number of a batch is known only from its batch end, and while the builder still shows a batch that the card has already decided, which lasts a few cycles after a flip or an abort. A PREPARE for the next batch that arrives while a commit is armed therefore stays open across the flip and is answered once the builder shows the next batch.
 
-The participant answers NACK at once, with reason 0, when the builder cannot reach the asked batch. That is the case when the builder shows another batch, earlier or later, as prepared or failed, the card has no decision for it, and the finished record gives no outcome for it (see Finished batches). An idle builder is waited for, whatever its last batch number and whether or not the change queue holds records, because software can still write the asked batch. A card whose batch never arrives is therefore decided by the coordinator's vote timeout.
+A decision for the asked batch closes its PREPARE, whether the COMMIT is armed, the ABORT is taken at once or held, or the batch is settled (see Finished batches), so the card never sends a VOTE for a batch that it has decided. A PREPARE delivered in the cycle of a decision for another batch stays open.
+
+The participant answers an open PREPARE with NACK at once, with reason 0, when the builder cannot reach the asked batch. That is the case when the builder shows another batch, earlier or later, as prepared or failed, the card has no decision for it, and the finished record gives no outcome for it (see Finished batches). An idle builder is waited for, whatever its last batch number and whether or not the change queue holds records, because software can still write the asked batch. A card whose batch never arrives is therefore decided by the coordinator's vote timeout.
 
 Every VOTE and STATUS frame carries the builder's state as BATCH_STATUS bits 2:0 show it in the cycle the frame is built, so a card that is replaying reports state 5 and one that is discarding a failed batch reports 4. While a PREPARE is open the frame carries the asked batch and the vote given (0 until the card has voted). Otherwise it carries the batch that the builder shows as prepared or failed, or 0 while it shows none, and vote 0. The reason field is the failure reason of a NACK for a failed batch, and 0 in every other frame. A card that the coordinator waits for during recovery is taken at its first STATUS or VOTE whatever state it reports. The participant keeps the asked batch and its vote apart from the last decided batch, decision and activation time, and reports all of them in every VOTE and STATUS frame.
 
@@ -59,13 +61,13 @@ Decision for batch B and the card's state                           Effect
 the same kind as the last decision, and B is the last decided batch acknowledged, nothing changes
 COMMIT, B shown prepared and not aborted, no commit armed           the activation is armed
 ABORT, the builder shows B prepared or failed                       the decision pulse is given at once
-COMMIT or ABORT, B earlier than the last decided batch, B not shown acknowledged, nothing changes, no interrupt
+COMMIT or ABORT, B earlier than the last decided batch, B not held  acknowledged, nothing changes, no interrupt
 ABORT, the card holds no batch, B is not the last committed batch   held (PART_STATUS bit 6), the pulse follows when the builder shows B
 ABORT, the card holds a batch earlier than B                        held, as in the row above
 any other                                                           protocol-error interrupt, nothing changes
 =================================================================== ==============================================================
 
-The fourth row takes a decision for a batch that the card has passed as a duplicate. B is earlier, in 16-bit serial order, than the batch in PART_STATUS bits 31:16, and the builder shows B neither prepared nor failed. The row applies whatever the last decision is, also 3 (discarded out of sync), but never to a card without a last decision (PART_STATUS bits 1:0 at 0, as after a reset), whose last decided batch reads 0 and is no batch. Such a decision is only a copy of one the coordinator sent before. The card decided a later batch, which the coordinator started only after it finished B, and under the rules for software in Finished batches the card is never written B again. Recovery can still send it. A card can report batch B as committed, settle a later batch from the finished record it already holds, and then receive the COMMIT of B that recovery sends for a card which lagged on it (the model's lag_reset run). A stale ABORT is ignored as well, because holding it would record B as the last decision in place of the later batch, and the card would then report the older batch to the next recovery. A COMMIT for a batch that the builder shows prepared while another commit is armed is refused as before. A COMMIT for a batch that the builder shows failed is refused with the protocol-error interrupt and remembered like any other refused COMMIT that is neither for the last decided batch nor for an earlier one (see below). The row of the settling table under Finished batches for a refused COMMIT that names a failed batch then discards that batch out of sync at once: last decision 3, PART_STATUS bit 7 and interrupt 10.
+The fourth row takes a decision for a batch that the card has passed as a duplicate. B is earlier, in 16-bit serial order, than the batch in PART_STATUS bits 31:16, and the card does not hold B, because the builder shows B neither prepared nor failed or still shows it after the card decided it. The row applies whatever the last decision is, also 3 (discarded out of sync), but never to a card without a last decision (PART_STATUS bits 1:0 at 0, as after a reset), whose last decided batch reads 0 and is no batch. Such a decision is only a copy of one the coordinator sent before. The card decided a later batch, which the coordinator started only after it finished B, and under the rules for software in Finished batches the card is never written B again. Recovery can still send it. A card can report batch B as committed, settle a later batch from the finished record it already holds, and then receive the COMMIT of B that recovery sends for a card which lagged on it (the model's lag_reset run). A stale ABORT is ignored as well, because holding it would record B as the last decision in place of the later batch, and the card would then report the older batch to the next recovery. A copy can also arrive while the builder still shows B after the card decided it behind a later held ABORT (an ABORT held while the commit of B was armed, or B settled behind a held ABORT), and it gives no second decision pulse or flip and leaves the held ABORT in place. A COMMIT for a batch that the builder shows prepared while another commit is armed is refused as before. A COMMIT for a batch that the builder shows failed is refused with the protocol-error interrupt and remembered like any other refused COMMIT that is neither for the last decided batch nor for an earlier one (see below). The row of the settling table under Finished batches for a refused COMMIT that names a failed batch then discards that batch out of sync at once: last decision 3, PART_STATUS bit 7 and interrupt 10.
 
 A held ABORT is recorded as the last decision at once and is replaced by the next decision. The card holds no batch while its builder is idle, building, discarding or replaying, which covers a card that was reset and lost the batch, and while a commit is armed, so an ABORT that reaches a card without a batch never raises the protocol-error interrupt. An ABORT of the next batch that arrives before the flip, after that batch's vote has timed out, is therefore held and taken once the builder shows the batch. An ABORT of B that reaches a card still holding an earlier batch, which happens to a card that lagged (see Coordinator), is held and also replaces the card's copy of the finished record with B and outcome abort, because the coordinator finished the earlier batch before it started B. The earlier batch is then settled from that record (see Finished batches). Settling an earlier batch, from the finished record or from a refused COMMIT, does not replace a held ABORT. The settled batch gets its decision pulse or its activation, while PART_STATUS keeps the ABORT's batch as the last decision with bit 6 set, and PART_TIME reads 0, until the builder shows that batch. A discard out of sync is the exception and records the discarded batch as the settling table gives. A COMMIT for a batch the card does not show as prepared, an ABORT of the last committed batch, and an ABORT for an earlier batch while the card holds another all raise the interrupt, unless the fourth row takes them.
 
@@ -163,7 +165,7 @@ COORD_UNACKED 15:0    lagging cards, one bit per card
 COORD_SILENT  15:0    cards of the mask that recovery still waits for, while COORD_STATUS bit 9 is set, and 0 otherwise
 PART_STATUS   1:0     last decision: 0 none, 1 commit, 2 abort, 3 discarded out of sync
 PART_STATUS   2       a commit is armed and not yet activated
-PART_STATUS   3       a PREPARE is open
+PART_STATUS   3       a PREPARE is open, until a decision for its batch is taken or held
 PART_STATUS   5:4     vote given (vote_e)
 PART_STATUS   6       an ABORT waits for the builder to show its batch
 PART_STATUS   7       the card has discarded a batch out of sync since its reset
