@@ -70,6 +70,24 @@ plant unacked_kept a_unacked_outstanding "" rtl/bf_tpc_coord.sv \
   "unacked_q <= unacked_q & link_pending;" "unacked_q <= unacked_q;"
 plant abort_not_held_minimal a_decide_when_open BF_MINIMAL rtl/bf_tpc_part.sv \
   "if (abort_now || deferred_hit) begin" "if (abort_now || abort_defer || deferred_hit) begin"
+plant vote_on_decided a_no_vote_on_decided "" rtl/bf_tpc_part.sv \
+  "!settle && !shown_decided &&" "!settle &&"
+plant vote_with_decision a_no_vote_with_decision "" rtl/bf_tpc_part.sv \
+  "!settle && !shown_decided &&" "!settle &&"
+plant prepare_erased_at_flip a_prepare_opens "" rtl/bf_tpc_part.sv \
+  "        reply_kind <= FRM_STATUS;
+      end" "        reply_kind <= FRM_STATUS;
+      end
+      if (flip && ask_batch_q == last_batch_q) ask_q <= 1'b0;"
+plant prepare_erased_at_flip_minimal a_prepare_opens BF_MINIMAL rtl/bf_tpc_part.sv \
+  "        reply_kind <= FRM_STATUS;
+      end" "        reply_kind <= FRM_STATUS;
+      end
+      if (flip && ask_batch_q == last_batch_q) ask_q <= 1'b0;"
+plant commit_copy_taken a_one_decision "" rtl/bf_tpc_part.sv \
+  "build_batch == msg_batch && !act_q && !passed;" "build_batch == msg_batch && !act_q;"
+plant prepare_open_behind_held_abort a_no_vote_on_asked_decided "" rtl/bf_tpc_part.sv \
+  "(commit_new || abort_now || abort_defer) && ask_batch_q == msg_batch" "(commit_new || abort_now) && ask_batch_q == msg_batch"
 
 # the earlier rules: recovery decides at its timeout, no settling from the finished record, no
 # catch-up for a card that leaves the lag, and an activation one cycle early
