@@ -1355,6 +1355,11 @@ package bf_model_pkg;
       yes_batch = batch;
     endfunction
 
+    // a held ABORT counts, because it is the last decision from its arrival
+    function bit decided(bit [BATCH_W-1:0] batch);
+      return last_decision != DECISION_NONE && last_batch == batch;
+    endfunction
+
     function void learn(bit [BATCH_W-1:0] batch, decision_e decision, longint unsigned activation);
       finished = 1'b1;
       finished_batch = batch;

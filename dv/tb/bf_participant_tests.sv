@@ -12,7 +12,8 @@ package bf_participant_test_pkg;
   import bf_protocol_test_pkg::*;
   import bf_pool_test_pkg::*;
 
-  // batch state 5 of BATCH_STATUS, the builder restoring the shadow copy
+  // batch states 1 and 5 of BATCH_STATUS, the builder applying records and restoring the shadow copy
+  localparam int SPEC_BUILDING = 1;
   localparam int SPEC_REPLAYING = 5;
   // edges from the last beat of a frame until PART_STATUS is taken to show it
   localparam int FRAME_HANDLED = 16;
@@ -260,12 +261,122 @@ package bf_participant_test_pkg;
       note($sformatf("batch %0d aborted on %0d VOTE frames", b.number, votes));
     endtask
 
+    // the first VOTE of a card on a batch from a place in the fabric log on, for a message
+    function string first_vote(int card, bit [BATCH_W-1:0] number, int log_start);
+      for (int i = log_start; i < fabric.log.size(); i++) begin
+        frame_t f;
+        f = fabric.log[i].body();
+        if (fabric.log[i].source == card && f.header.kind == FRM_VOTE && f.info.batch == number)
+          return $sformatf("at edge %0d: %s", fabric.log[i].sent, fabric.log[i].text());
+      end
+      return "none";
+    endfunction
+
+    // ABORT 4 reaches the idle card and is held, then batch 4 is written whole and prepares, and the held ABORT
+    // discards it as soon as the builder shows it, so the card never votes on batch 4
+    task held_then_prepared(int victim, bf_batch b, int log_start);
+      int taken_before;
+      int held_reads;
+      int taken_reads;
+      int wrong;
+      int votes;
+      bit [31:0] status;
+      bit [31:0] held_value;
+      bit [31:0] taken_value;
+      longint edge_before;
+      longint delivered;
+
+      edge_before = agents[victim].abort_edge;
+      fabric.closed[victim] = 1'b0;
+      begin
+        int n;
+        n = 0;
+        while (agents[victim].abort_edge == edge_before && n < 4000) begin
+          @(negedge clock_if.clk);
+          n++;
+        end
+      end
+      delivered = agents[victim].abort_edge;
+      check(delivered != edge_before, $sformatf("card %0d took no ABORT of batch %0d", victim, b.number));
+      check(agents[victim].model.part.held && agents[victim].model.part.held_batch == b.number,
+            $sformatf("model: card %0d does not hold the ABORT of batch %0d", victim, b.number));
+      agents[victim].wait_cycles(FRAME_HANDLED);
+      held_value = part_expected(victim, 1'b0);
+      agents[victim].reg_expect(REG_PART_STATUS, held_value, 32'hFFFF_FFC7, "PART_STATUS with the ABORT held on the idle card");
+      agents[victim].reg_read(REG_BATCH_STATUS, status);
+      check(status[2:0] == BATCH_IDLE, $sformatf("card %0d: BATCH_STATUS %h before batch %0d is written, expected idle", victim,
+                                                 status, b.number));
+      check(vote_count(victim, b.number, log_start) == 0,
+            $sformatf("card %0d voted on batch %0d while idle, %s", victim, b.number, first_vote(victim, b.number, log_start)));
+      note($sformatf("ABORT of batch %0d delivered to idle card %0d at edge %0d and held", b.number, victim, delivered));
+
+      // batch 4 written whole under back-to-back reads
+      taken_before = cover_count("held_abort_taken");
+      watch_on(victim, 1'b1);
+      agents[victim].send_batch(b);
+      check(cover_count("held_abort_taken") > taken_before,
+            $sformatf("model: the held ABORT of batch %0d was not taken when the batch was written", b.number));
+      taken_value = part_expected(victim, 1'b0);
+      agents[victim].wait_irq(1 << IRQ_ABORT, 400000, status);
+      check(status[IRQ_ABORT] && status[IRQ_BIT_PREPARED] && !status[IRQ_FAILED] && !status[IRQ_COMMIT],
+            $sformatf("card %0d: IRQ_STATUS %h, expected batch %0d prepared and aborted", victim, status, b.number));
+      agents[victim].wait_batch_state(BATCH_IDLE, 100000, status);
+      check(status[2:0] == BATCH_IDLE && status[31:16] == b.number,
+            $sformatf("card %0d: BATCH_STATUS %h after the held ABORT, expected batch %0d discarded", victim, status, b.number));
+      agents[victim].wait_cycles(200);
+      watch_off();
+      note_readings($sformatf("batch %0d", b.number));
+      note($sformatf("BATCH_STATUS %s %h", first_reading(batch_value(b.number, 0, BATCH_PREPARED)) >= 0 ? "read" : "never read",
+                     batch_value(b.number, 0, BATCH_PREPARED)));
+
+      // held until the builder can show batch 4, taken once it has discarded it
+      held_reads = 0;
+      taken_reads = 0;
+      wrong = 0;
+      foreach (part_log[i]) begin
+        int previous;
+        int next;
+        bit [31:0] expected;
+        previous = -1;
+        next = -1;
+        foreach (batch_log[j]) begin
+          if (batch_log[j].stop <= part_log[i].start) previous = j;
+          if (batch_log[j].start >= part_log[i].stop && next < 0) next = j;
+        end
+        if (next >= 0 && (batch_log[next].value[2:0] == 3'(SPEC_BUILDING) || batch_log[next].value[31:16] != b.number)) begin
+          expected = held_value;
+          held_reads++;
+        end else if (previous >= 0 && batch_log[previous].value[31:16] == b.number &&
+                     batch_log[previous].value[2:0] == 3'(BATCH_IDLE)) begin
+          expected = taken_value;
+          taken_reads++;
+        end else continue;
+        if ((part_log[i].value & 32'hFFFF_FFC7) != (expected & 32'hFFFF_FFC7)) begin
+          if (wrong == 0)
+            check(1'b0, $sformatf("card %0d: PART_STATUS read from edge %0d shows %h, expected %h under FFFF_FFC7", victim,
+                                  part_log[i].start, part_log[i].value, expected));
+          wrong++;
+        end
+      end
+      check(held_reads > 0 && taken_reads > 0,
+            $sformatf("card %0d: %0d PART_STATUS reads before the builder could show batch %0d and %0d after its discard",
+                      victim, held_reads, b.number, taken_reads));
+      note($sformatf("%0d of %0d PART_STATUS reads with the ABORT held and %0d after it was taken differ", wrong, held_reads,
+                     taken_reads));
+
+      votes = vote_count(victim, b.number, log_start);
+      check(votes == 0, $sformatf("card %0d: %0d VOTE frames on batch %0d after its ABORT was held, the first %s", victim,
+                                  votes, b.number, first_vote(victim, b.number, log_start)));
+    endtask
+
     // batch 3 fails on an idle card that was asked for it; then batch 4, whose ABORT must wait while the builder
-    // restores it, or with +pool the first records of batch 3 up to its refusal, so that the restore follows the batch end
+    // restores it, or with +pool the first records of batch 3 up to its refusal, so that the restore follows the batch end,
+    // or with +prepared batch 4 without its group of size 0, whose ABORT the idle card holds before it is written
     task test_restore_vote();
       int victim;
       int flips_before[CARDS];
       bit pool;
+      bit prepared;
       bit [BATCH_W-1:0] last_batch;
       decision_e last_decision;
       bit [31:0] status;
@@ -273,6 +384,7 @@ package bf_participant_test_pkg;
       bit [31:0] pools[POOL_LEVELS+1];
       bf_batch bad;
       bf_batch grown;
+      prefix_s changed[$];
       int log_start;
       if (!COORD_EN) begin
         check(1'b0, "restore_vote needs the coordinator build");
@@ -280,6 +392,7 @@ package bf_participant_test_pkg;
       end
       victim = 2;
       pool = $test$plusargs("pool");
+      prepared = $test$plusargs("prepared");
       min_results = 20000;
       chassis_start();
       for (int c = 0; c < card_count; c++) flips_before[c] = agents[c].flips;
@@ -306,16 +419,6 @@ package bf_participant_test_pkg;
       check(agents[victim].flips == flips_before[victim], $sformatf("card %0d flipped on a failed batch", victim));
 
       if (!pool) begin
-        int restored;
-        int bracketed;
-        int wrong;
-        bit restoring;
-        bit [31:0] restore_value;
-        bit [31:0] held_mask;
-        bit [31:0] held_value;
-        longint edge_before;
-        longint delivered;
-
         // batch 4 is written whole once its vote has timed out, with the ABORT kept off the card
         // The builder restores the shadow from the failure on, so the malformed record comes late and right before
         // the batch end, and the routes and next hops ahead of it leave a long restore once the batch end is taken.
@@ -327,8 +430,12 @@ package bf_participant_test_pkg;
           routes = stim.random_batch(agents[victim].model.shadow(), vrfs, 30, stim.group_entries, IPV6_EN, 16'd4);
           tail = malformed_batch(16'd4, 12);
           bad = new(16'd4);
-          foreach (routes.records[i]) bad.records.push_back(routes.records[i]);
-          foreach (tail.records[i]) bad.records.push_back(tail.records[i]);
+          foreach (routes.records[i]) begin
+            bad.records.push_back(routes.records[i]);
+            if (routes.records[i].kind == REC_ROUTE_ADD || routes.records[i].kind == REC_ROUTE_DEL)
+              changed.push_back(routes.records[i].prefix());
+          end
+          foreach (tail.records[i]) if (!prepared || i < tail.records.size() - 1) bad.records.push_back(tail.records[i]);
         end
         log_start = fabric.log.size();
         start_commit(1 << victim, 16'd4, HOLD_VOTE_TIMEOUT);
@@ -345,81 +452,95 @@ package bf_participant_test_pkg;
         end
         check(decision_count(FRM_ABORT, 16'd4, supervisor_incarnation(), victim) > 0, "no ABORT of batch 4 after its vote timeout");
 
-        // the ABORT is let through once a read shows the restore
-        watch_on(victim, 1'b1);
-        restore_value = batch_value(16'd4, FAIL_MALFORMED, SPEC_REPLAYING);
-        agents[victim].send_batch(bad);
-        restoring = 1'b0;
-        begin
-          int n;
-          n = 0;
-          while (!restoring && n < 20000) begin
-            @(negedge clock_if.clk);
-            n++;
-            if (batch_log.size() > 0) begin
-              if (batch_log[batch_log.size() - 1].value == restore_value) restoring = 1'b1;
-              else if (batch_log[batch_log.size() - 1].value[31:16] == 16'd4) break;
+        if (prepared) held_then_prepared(victim, bad, log_start);
+        else begin
+          int restored;
+          int bracketed;
+          int wrong;
+          bit restoring;
+          bit [31:0] restore_value;
+          bit [31:0] held_mask;
+          bit [31:0] held_value;
+          longint edge_before;
+          longint delivered;
+
+          // the ABORT is let through once a read shows the restore
+          watch_on(victim, 1'b1);
+          restore_value = batch_value(16'd4, FAIL_MALFORMED, SPEC_REPLAYING);
+          agents[victim].send_batch(bad);
+          restoring = 1'b0;
+          begin
+            int n;
+            n = 0;
+            while (!restoring && n < 20000) begin
+              @(negedge clock_if.clk);
+              n++;
+              if (batch_log.size() > 0) begin
+                if (batch_log[batch_log.size() - 1].value == restore_value) restoring = 1'b1;
+                else if (batch_log[batch_log.size() - 1].value[31:16] == 16'd4) break;
+              end
             end
           end
-        end
-        check(restoring, $sformatf("card %0d: BATCH_STATUS never read %h after the batch end of batch 4", victim,
-                                   restore_value));
-        edge_before = agents[victim].abort_edge;
-        fabric.closed[victim] = 1'b0;
-        begin
-          int n;
-          n = 0;
-          while (agents[victim].abort_edge == edge_before && n < 4000) begin
-            @(negedge clock_if.clk);
-            n++;
+          check(restoring, $sformatf("card %0d: BATCH_STATUS never read %h after the batch end of batch 4", victim,
+                                     restore_value));
+          edge_before = agents[victim].abort_edge;
+          fabric.closed[victim] = 1'b0;
+          begin
+            int n;
+            n = 0;
+            while (agents[victim].abort_edge == edge_before && n < 4000) begin
+              @(negedge clock_if.clk);
+              n++;
+            end
           end
-        end
-        delivered = agents[victim].abort_edge;
-        check(delivered != edge_before, $sformatf("card %0d took no ABORT of batch 4", victim));
-        agents[victim].wait_irq(1 << IRQ_ABORT, 100000, status);
-        check(status[IRQ_ABORT] && !status[IRQ_COMMIT], $sformatf("card %0d: IRQ_STATUS %h, expected batch 4 aborted", victim,
-                                                                 status));
-        agents[victim].wait_batch_state(BATCH_IDLE, 100000, status);
-        check(status[2:0] == BATCH_IDLE, $sformatf("card %0d: BATCH_STATUS %h after the abort of batch 4", victim, status));
-        agents[victim].wait_cycles(200);
-        watch_off();
-        note_readings("batch 4");
-        note($sformatf("ABORT of batch 4 delivered to card %0d at edge %0d", victim, delivered));
+          delivered = agents[victim].abort_edge;
+          check(delivered != edge_before, $sformatf("card %0d took no ABORT of batch 4", victim));
+          agents[victim].wait_irq(1 << IRQ_ABORT, 100000, status);
+          check(status[IRQ_ABORT] && !status[IRQ_COMMIT], $sformatf("card %0d: IRQ_STATUS %h, expected batch 4 aborted", victim,
+                                                                   status));
+          agents[victim].wait_batch_state(BATCH_IDLE, 100000, status);
+          check(status[2:0] == BATCH_IDLE, $sformatf("card %0d: BATCH_STATUS %h after the abort of batch 4", victim, status));
+          agents[victim].wait_cycles(200);
+          watch_off();
+          note_readings("batch 4");
+          note($sformatf("ABORT of batch 4 delivered to card %0d at edge %0d", victim, delivered));
 
-        // while the restore goes on after the ABORT's arrival, the ABORT is the last decision and waits
-        restored = 0;
-        foreach (batch_log[i]) if (batch_log[i].start > delivered && batch_log[i].value == restore_value) restored++;
-        check(restored > 0, $sformatf("card %0d: the ABORT of batch 4 arrived at edge %0d, after the builder had restored it",
-                                      victim, delivered));
-        held_mask = 32'hFFFF_00C7;
-        held_value = {16'd4, 8'h0, 1'b0, 1'b1, 3'b000, 1'b0, 2'(DECISION_ABORT)};
-        bracketed = 0;
-        wrong = 0;
-        foreach (part_log[i]) begin
-          int previous;
-          int next;
-          if (part_log[i].start <= delivered + FRAME_HANDLED) continue;
-          previous = -1;
-          next = -1;
-          foreach (batch_log[j]) begin
-            if (batch_log[j].stop <= part_log[i].start) previous = j;
-            if (batch_log[j].start >= part_log[i].stop && next < 0) next = j;
+          // while the restore goes on after the ABORT's arrival, the ABORT is the last decision and waits
+          restored = 0;
+          foreach (batch_log[i]) if (batch_log[i].start > delivered && batch_log[i].value == restore_value) restored++;
+          check(restored > 0, $sformatf("card %0d: the ABORT of batch 4 arrived at edge %0d, after the builder had restored it",
+                                        victim, delivered));
+          held_mask = 32'hFFFF_00C7;
+          held_value = {16'd4, 8'h0, 1'b0, 1'b1, 3'b000, 1'b0, 2'(DECISION_ABORT)};
+          bracketed = 0;
+          wrong = 0;
+          foreach (part_log[i]) begin
+            int previous;
+            int next;
+            if (part_log[i].start <= delivered + FRAME_HANDLED) continue;
+            previous = -1;
+            next = -1;
+            foreach (batch_log[j]) begin
+              if (batch_log[j].stop <= part_log[i].start) previous = j;
+              if (batch_log[j].start >= part_log[i].stop && next < 0) next = j;
+            end
+            if (previous < 0 || next < 0 || batch_log[previous].value != restore_value || batch_log[next].value != restore_value)
+              continue;
+            bracketed++;
+            if ((part_log[i].value & held_mask) != held_value) begin
+              if (wrong == 0)
+                check(1'b0, $sformatf("card %0d: PART_STATUS read from edge %0d shows %h while the builder restores batch 4, expected %h under %h",
+                                      victim, part_log[i].start, part_log[i].value, held_value, held_mask));
+              wrong++;
+            end
           end
-          if (previous < 0 || next < 0 || batch_log[previous].value != restore_value || batch_log[next].value != restore_value)
-            continue;
-          bracketed++;
-          if ((part_log[i].value & held_mask) != held_value) begin
-            if (wrong == 0)
-              check(1'b0, $sformatf("card %0d: PART_STATUS read from edge %0d shows %h while the builder restores batch 4, expected %h under %h",
-                                    victim, part_log[i].start, part_log[i].value, held_value, held_mask));
-            wrong++;
-          end
-        end
-        check(bracketed > 0, $sformatf("card %0d: no PART_STATUS read between the ABORT and the end of the restore", victim));
-        note($sformatf("%0d of %0d PART_STATUS reads while batch 4 was restored after its ABORT arrived differ from %h", wrong,
-                       bracketed, held_value));
+          check(bracketed > 0, $sformatf("card %0d: no PART_STATUS read between the ABORT and the end of the restore", victim));
+          note($sformatf("%0d of %0d PART_STATUS reads while batch 4 was restored after its ABORT arrived differ from %h", wrong,
+                         bracketed, held_value));
 
-        void'(check_votes(victim, 16'd4, FAIL_MALFORMED, log_start, last_batch, last_decision, delivered));
+          void'(check_votes(victim, 16'd4, FAIL_MALFORMED, log_start, last_batch, last_decision, delivered));
+        end
+
         agents[victim].reg_read(REG_PART_STATUS, status);
         check(status[31:16] == 16'd4 && status[1:0] == DECISION_ABORT && !status[6] && !status[2] && !status[7],
               $sformatf("card %0d: PART_STATUS %h after the held ABORT of batch 4, expected batch 4 aborted, nothing held", victim,
@@ -428,6 +549,7 @@ package bf_participant_test_pkg;
         agents[SUPERVISOR].reg_read(REG_COORD_STATUS, status);
         check(status[5:4] == DECISION_ABORT && status[31:16] == 16'd4 && status[7],
               $sformatf("COORD_STATUS %h, expected batch 4 aborted by the vote timeout", status));
+        agents[SUPERVISOR].reg_expect(REG_COORD_VOTES, 32'h0, 32'hFFFF_FFFF, "COORD_VOTES after the vote timeout of batch 4");
         expect_pools(victim, pools, "after the abort of batch 4");
         check(agents[victim].flips == flips_before[victim], $sformatf("card %0d flipped on batch 4", victim));
         check_protocol(1 << victim, "after batch 4");
@@ -435,12 +557,19 @@ package bf_participant_test_pkg;
         clear_irqs(1 << victim);
       end
 
-      // the next batch commits on every card
+      // the next batch commits on every card, and lookups at the routes of batch 4 answer without them
       begin
         bf_batch next;
         next = stim.random_batch(agents[1].model.shadow(), vrfs, 20, stim.group_entries, IPV6_EN, 16'd5);
         commit_round(all_cards, next, lead, 1'b1);
         same_flip_edge(all_cards, next.number);
+      end
+      if (changed.size() > 0) begin
+        // the lookups of look_at draw from the update tests' own stimulus handle, which this class hides
+        bf_update_tests update_view;
+        update_view = this;
+        update_view.stim = stim;
+        look_at(victim, changed);
       end
       check_protocol(all_cards, "after the last batch");
       check_reachable(victim);

@@ -855,7 +855,19 @@ package bf_tb_pkg;
           abort_seen = 1'b1;
         end
         FRM_VOTE: begin
-          if (body.info.vote == VOTE_YES && f.source >= 0) cards[f.source].model.part.voted(body.info.batch);
+          // A VOTE that names its own batch as the last decided one was built after the card decided it, when no
+          // VOTE is due. A YES on a batch the model has decided is not taken as the card's vote, because the model
+          // takes a decision a few cycles before the card does.
+          if (f.source >= 0) begin
+            bit reported_decided;
+            reported_decided = body.info.last_decision != DECISION_NONE && body.info.last_batch == body.info.batch;
+            check(!reported_decided, !reported_decided ? "" :
+                  $sformatf("card %0d edge %0d: VOTE on batch %0d (vote %0d reason %0d state %0d) reports that batch decided (last %0d/%0d)",
+                            f.source, now, body.info.batch, body.info.vote, body.info.reason, body.info.state,
+                            body.info.last_batch, body.info.last_decision));
+            if (body.info.vote == VOTE_YES && !reported_decided && !cards[f.source].model.part.decided(body.info.batch))
+              cards[f.source].model.part.voted(body.info.batch);
+          end
           if (body.info.vote == VOTE_YES) votes_yes[body.header.src]++;
           if (body.info.vote == VOTE_NACK) votes_nack[body.header.src]++;
         end
