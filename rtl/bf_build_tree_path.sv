@@ -231,6 +231,62 @@ module bf_build_tree_path
   assign height = c_node_q[0].height;
   assign leaf_level = leaf_level_of(height);
 
+  // The spans are compared with the pass key in the start cycle, before the key is loaded, in parts
+  // that W_LOCATE joins, so that neither cycle holds a whole compare across the die. A span written
+  // in the start cycle is compared as it is written.
+  localparam int SPAN_PARTS = 4;
+  localparam int PART_W = (SPAN_W + SPAN_PARTS - 1) / SPAN_PARTS;
+
+  typedef struct packed {
+    logic [SPAN_PARTS-1:0] above;
+    logic [SPAN_PARTS-1:0] equal;
+  } span_parts_t;
+
+  function automatic span_parts_t compare_parts(input logic [SPAN_W-1:0] bound, input logic [KEY_W-1:0] key);
+    logic [SPAN_PARTS*PART_W-1:0] wide_bound;
+    logic [SPAN_PARTS*PART_W-1:0] wide_key;
+    span_parts_t parts;
+    wide_bound = (SPAN_PARTS * PART_W)'(bound);
+    wide_key = (SPAN_PARTS * PART_W)'(key);
+    for (int p = 0; p < SPAN_PARTS; p++) begin
+      parts.above[p] = wide_bound[p*PART_W+:PART_W] > wide_key[p*PART_W+:PART_W];
+      parts.equal[p] = wide_bound[p*PART_W+:PART_W] == wide_key[p*PART_W+:PART_W];
+    end
+    return parts;
+  endfunction
+
+  // bound above the key, from its highest unequal part
+  function automatic logic bound_above(input span_parts_t parts);
+    logic above;
+    above = 1'b0;
+    for (int p = 0; p < SPAN_PARTS; p++) above = parts.above[p] || (parts.equal[p] && above);
+    return above;
+  endfunction
+
+  span_parts_t entry_lo_parts;
+  span_parts_t entry_hi_parts;
+  span_parts_t [LEVELS-1:1] lo_parts;
+  span_parts_t [LEVELS-1:1] hi_parts;
+  span_parts_t [LEVELS-1:1] lo_parts_q;
+  span_parts_t [LEVELS-1:1] hi_parts_q;
+  always_comb begin
+    entry_lo_parts = compare_parts(units_path_entry.lo, seq_path_key);
+    entry_hi_parts = compare_parts(units_path_entry.hi, seq_path_key);
+    for (int j = 1; j < LEVELS; j++) begin
+      lo_parts[j] = compare_parts(c_lo_q[j], seq_path_key);
+      hi_parts[j] = compare_parts(c_hi_q[j], seq_path_key);
+      if (units_path_entry.valid && units_path_entry.span_en && (units_path_entry.level == LEVEL_W'(j))) begin
+        lo_parts[j] = entry_lo_parts;
+        hi_parts[j] = entry_hi_parts;
+      end
+    end
+  end
+
+  logic [LEVELS-1:1] in_span;
+  always_comb begin
+    for (int j = 1; j < LEVELS; j++) in_span[j] = !bound_above(lo_parts_q[j]) && bound_above(hi_parts_q[j]);
+  end
+
   // deepest cached node whose span holds the pass key
   logic locate_none;
   logic [LEVEL_W-1:0] locate_level;
@@ -238,9 +294,7 @@ module bf_build_tree_path
     locate_none = !c_valid_q[0] || (tag_vrf_q != seq_path_vrf) || (tag_family_q != seq_path_family);
     locate_level = '0;
     for (int j = 1; j < LEVELS; j++) begin
-      if (level_real(LEVEL_W'(j), height) && c_valid_q[j] && (c_lo_q[j] <= {1'b0, walk_key_q})
-          && (c_hi_q[j] > {1'b0, walk_key_q}))
-        locate_level = LEVEL_W'(j);
+      if (level_real(LEVEL_W'(j), height) && c_valid_q[j] && in_span[j]) locate_level = LEVEL_W'(j);
     end
   end
 
@@ -450,6 +504,8 @@ module bf_build_tree_path
   always_ff @(posedge clk) begin
     if ((walk_state_q == W_IDLE) && seq_path_walk_start) begin
       walk_key_q <= seq_path_key;
+      lo_parts_q <= lo_parts;
+      hi_parts_q <= hi_parts;
       skip_leaf_q <= seq_path_skip_cached_leaf;
     end
     if (walk_state_q == W_SEL) begin

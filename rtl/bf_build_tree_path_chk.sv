@@ -1,5 +1,6 @@
 module bf_build_tree_path_chk
   import bf_pkg::*;
+  import bf_build_tree_pkg::*;
 (
   input logic clk,
   input logic rst_n,
@@ -18,7 +19,12 @@ module bf_build_tree_path_chk
   input logic [LEVELS-1:0] ret_load,
   input node_t ret_word [LEVELS],
   input logic [LEVELS-1:1][PTR_W-1:0] ret_edge_expect,
-  input route_t [LEVELS-1:1] ret_edge_result
+  input route_t [LEVELS-1:1] ret_edge_result,
+  input logic locating,
+  input logic [KEY_W-1:0] walk_key,
+  input logic [LEVELS-1:1][SPAN_W-1:0] span_lo,
+  input logic [LEVELS-1:1][SPAN_W-1:0] span_hi,
+  input logic [LEVELS-1:1] in_span
 );
 
 `ifndef SYNTHESIS
@@ -51,6 +57,12 @@ module bf_build_tree_path_chk
         |-> (ret_edge_result[j] === ret_word[j].result[ret_word[j].header.count]));
   end
 
+  // the span compares taken in the start cycle and joined in W_LOCATE equal the whole compares
+  for (genvar j = 1; j < LEVELS; j++) begin : g_span
+    a_in_span: assert property (@(posedge clk) disable iff (!rst_n) locating
+        |-> (in_span[j] === ((span_lo[j] <= {1'b0, walk_key}) && (span_hi[j] > {1'b0, walk_key}))));
+  end
+
 `endif
 
 endmodule
@@ -75,5 +87,10 @@ bind bf_build_tree_path bf_build_tree_path_chk u_chk (
   .ret_load(raw_valid_q),
   .ret_word(ret_word_q),
   .ret_edge_expect(path_units_ret_edge_expect),
-  .ret_edge_result(path_units_ret_edge_result)
+  .ret_edge_result(path_units_ret_edge_result),
+  .locating(walk_state_q == W_LOCATE),
+  .walk_key(walk_key_q),
+  .span_lo(c_lo_q[LEVELS-1:1]),
+  .span_hi(c_hi_q[LEVELS-1:1]),
+  .in_span(in_span)
 );
