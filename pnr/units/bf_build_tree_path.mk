@@ -8,9 +8,9 @@ export CORE_AREA = 2 2 698 698
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 
-# Hold is repaired to 10 ps, because the routed wires move a few picoseconds at BC from what the
-# repair saw.
-export HOLD_SLACK_MARGIN = 10
+# Hold is repaired to 20 ps, because the routed wires of this unit move the hold slack at BC by 16
+# to 21 ps from what the repair saw.
+export HOLD_SLACK_MARGIN = 20
 
 # Repair after the clock tree runs in the hook, once the ports are timed against each corner's
 # own tree, and without the flow's limit on hold buffers.
