@@ -343,6 +343,26 @@ ABORT 4 to a card holding 3 without a vote   3 aborts, and PART_STATUS reads 0x0
 ABORT 6 held while building 5, then a        5 activates at the recorded time while PART_STATUS reads 0x00060046 and then 0x00060042 with
 record of 5 committed                        PART_TIME 0, and 6 aborts once the builder shows it
 ABORT 8 to a card that voted YES on 7        7 is discarded out of sync and becomes the last decision, and 8 aborts from the record once shown
+PREPARE fff8 to an idle card, ABORT fff8     no VOTE on fff8 and no YES recorded for it, and the ABORT is taken once the builder
+held, then fff8 prepared                     shows fff8 prepared
+PREPARE fff9 to an idle card, ABORT fff9     no VOTE on fff9, and the ABORT is taken once the builder shows fff9 failed after its
+held through the restore of fff9             restore
+PREPARE of b + 1 in the cycle of the flip    the PREPARE stays open and b + 1 gets its VOTE once the builder shows it
+of b, of a taken held ABORT or of a settle
+COORD_START timed 4 cycles after to 40       every batch commits on every card, the coordinator's own card included
+cycles before the activation time
+copy of COMMIT b or ABORT b while the        no second decision pulse or flip, no protocol-error interrupt, and the held ABORT stays
+builder still shows b behind a later held
+ABORT
+ABORT 42 held, then 40 shown                 no VOTE on 42, and 40 stays undecided until a record names it
+ABORT 50 held and replaced by ABORT 51,      no VOTE on 50, and 50 aborts from the record of 51 without a discard out of sync
+then 50 shown
+COMMIT 5 refused, ABORT 6 held, then 5       5 activates, and neither 5 nor a later batch shown without a PREPARE gets a VOTE
+shown prepared
+coordinator reset while cards 1 to 3 build   cards 1 to 3 hold ABORT 3 and send no VOTE on 3 once they show 2, then 4 commits
+2, then 3 aborts by the vote timeout
+card 3 lagging with PREPARE 2 open, its      no VOTE on 2, and 2 aborts from the record without a discard out of sync
+held ABORT 2 replaced by ABORT 3
 ============================================ ==============================================================================
 
 Between some of these groups every card is reset, because a group starts its batch numbers lower than the last batch finished before it.

@@ -6,9 +6,8 @@ Every item is a line and a reason. A failing test written here as ``- test ``NAM
 Failing tests
 -------------
 
-Apart from ``top_restore_vote`` below, no test of ``make test`` is known to fail. The rows run seed 1. Every unit row has also passed seeds 2 to 6 in the simulator, and the one-card top-level rows with a figure under 1,500 MB seeds 2 and 3, while the five-card top-level rows have not been run on other seeds.
+No test of ``make test`` is known to fail. The rows run seed 1. Every unit row has also passed seeds 2 to 6 in the simulator, and the one-card top-level rows with a figure under 1,500 MB seeds 2 and 3, while the five-card top-level rows have not been run on other seeds.
 
-- test ``top_restore_vote``: fails on seed 1. Line card 2 holds the ABORT of batch 4 through the restore (PART_STATUS 0x00040042 in all 59 reads), but once the builder shows batch 4 failed and the held ABORT is taken, the card sends a VOTE on batch 4 at edge 19445 with vote 0, reason 0, state 3 and last decision 4 aborted. The inputs are PREPARE 4 to the idle card, its ABORT after the 3,000-cycle vote timeout kept off the card by the fabric, then batch 4 written whole (30 route changes, 12 next-hop records, a group of size 0 and the batch end), and the ABORT delivered at edge 18874 while BATCH_STATUS read 0x00040035 (edges 18864 to 19432). By the Participant rules of the Commit protocol document no VOTE is due, because the card waits while the builder shows a batch that it has decided, and a VOTE on a failed batch would be a NACK with its reason.
 
 Timing
 ------
@@ -27,7 +26,7 @@ Timing
 - Other netlist paths below −300 ps at the full size (``make synth UNIT=bf_top SIZE=full``): host table A's group copy of ``init_done_q`` through the sweep address select onto 30 macro pins (−2,420.5 ps); bf_tree's count and child select into the next bank's group address copies, 20 cells and 79 loads (−1,279.5 ps), and a control bit of the level on the 81 loads of the payload select (−388.7 ps); the ACL group's slot enable through the address select of a way's 8 macros and its row register (−822.2 ps); the host installer B's kick position into its row register, 22 cells (−453.4 ps); bf_key's token valid into the root bank's read address (−450.6 ps); the shift direction into the join's merged node, 29 cells (−377.6 ps); table B's read-row select and SECDED decode in one cycle (−365.9 ps); the host's ``epoch_c2_q``, merged by synthesis with the ACL's equal register, into the ACL hash input of all 16 tuples (−334.5 ps); the ACL group's epoch through the descriptor and compare into ``half_c7`` (−314.0 ps); bf_tpc's received frame into ``tx_seq_q`` (−307.9 ps).
 - At the reduced size (``make synth UNIT=bf_top``) the paths below −300 ps lie in the route engine, bf_tpc and bf_build: the shift direction into the three-way split's merged node (−684.8 ps, 30 cells) and its level into the path cache's level enables (−555.9 ps, 153 loads), the rotate's index arithmetic (−471.6 ps), the split's longest-result tree (−321.2 ps); the participant's decode of a delivered frame into its batch registers (−555.0 ps), the link's ``tx_seq_q`` select (−425.5 ps), the coordinator's ``timer_q`` increment (−397.7 ps); the parser's ``records_q`` increment (−427.8 ps), its header decode into the builder state (−416.8 ps), ``cycles_q`` (−313.2 ps), the sorter's direction into every key cell (−308.3 ps), and the pool's retire pulse into the engine's record of fresh nodes (−350.7 ps). bf_csr_frame is at −133.9 ps.
 - Two groups of macros are still reached from registers through logic at the full size, because the registers lie in units that hand them on. The root bank of bf_mem (312 macros) takes its read strobe and address from bf_key's token registers through bf_tree, and the group RAM of bf_nh (148 macros) is addressed in cycle 25 by a select of the tree, host and ACL results. ``fanout.txt`` lists the widest gate net of each unit at the full size (``make synth UNIT=bf_top SIZE=full``): 148 macros in bf_nh (the group RAM), 32 in bf_mem, 30 in the host tables, 16 in bf_csr and 8 in the ACL stage. The ACL figure of 182 given before was a tie cell on unused write data bits, which the report now leaves out.
-- bf_tpc meets 1.739 ns on the synthesis estimate at the reduced size by 23.2 ps (``make synth UNIT=bf_tpc``, 21,241 cells), with its worst path from ``csr_tpc_link_timeout`` into the link's ``tx_frame``, and its netlist slack is −178.5 ps at 27 failing endpoints in the coordinator's ``timer_q`` increment. Under the layout's port budgets (``make pnr UNIT=bf_tpc``) the estimate met the clock by 11.3 ps with a netlist slack of −197.0 ps, and the routed unit meets setup by 198.3 ps at WC.
+- bf_tpc meets 1.739 ns on the synthesis estimate at the reduced size by 16.2 ps (``make synth UNIT=bf_tpc``, 21,286 cells), with its worst path from the link's ``rx_q`` into ``tx_seq_q``, and its netlist slack is −241.8 ps in the link's ``now_q`` increment, −165.9 ps in the coordinator's ``timer_q`` increment and −75.3 ps from a delivered frame into the participant's ``last_decision_q``. Under the layout's port budgets (``make pnr UNIT=bf_tpc``) the estimate met the clock by 1.9 ps with a netlist slack of −216.2 ps, and the routed unit meets setup by 305.6 ps at WC and hold by 11.6 ps at BC.
 - Register arrays of over 4,096 bits remain in the full-size netlist (``make synth UNIT=bf_top SIZE=full``): the split's three working nodes ``tri_node_q`` (5,289 bits, read by a two-bit index but written together in one cycle), the path cache ``c_node_q`` (10,578 bits) and its probe returns ``ret_word_q`` and ``raw_word_q`` (7,980 bits each), the six write queues (5,320 bits each), the sorter's keys (5,120 bits, moved between neighbouring cells), and bf_mem's held write codes (8,997 bits) and node words to bf_tree (8,064 bits), which are kept per level and read at fixed places. The scrubber takes one of those node words by a one-hot select of its bank.
 
 Layout
@@ -35,7 +34,8 @@ Layout
 
 - The whole block has not been laid out, and bf_acl only with 4 of its 16 tuples (``make pnr UNIT=bf_acl``, ``TUPLES=4``, one tuple group with the stage's top). That layout passes on its 500 um die with 6 um side halos, 64 RAM macros and 225,318 cells: setup +101.3 ps at WC and +630.5 ps at BC, hold +41.1 ps at WC and +13.4 ps at BC, recovery and removal met at both corners (removal +98.9 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The macro placer found arrangements with no wires too many between the macros, and global routing ended with 1,893 tracks of overflow, against 42,557 in the stopped 8-tuple run on a 680 um die with 2 um halos (128 macros, 277,035 cells after synthesis, setup missed by 676.1 ps at WC after the repair that follows global routing). The full stage of four groups has not been laid out, so the stage-level logic that grows with the group count (the bank choice of the scrubber and of the builder's read return, the error count over every bank and the second cycle of the reduction) is timed at a quarter of its size.
 - The route engine is laid out only part by part (``make pnr UNIT=bf_build_tree_<part>``). Its op sequencer with the leaf-run merge and the op queue (bf_build_tree_seq) and the multiplexers of bf_build_tree.sv onto the path cache and the write queues are not laid out, nor named in ``make pnr`` or ``pnr/bf_layout.sdc``, and bf_build_tree_fresh is laid out at its default level 1 only. Of the parts, only the write queues still take all six levels of node words from the path cache (``path_units_node``).
-- bf_build_tree_path misses WC setup by 854.4 ps (``make pnr UNIT=bf_build_tree_path``, 700 um die, 352,302 cells, 911 s and 6.2 GB for synthesis and layout on six cores). The worst path runs from the walk's key register ``walk_key_q`` through the span compares of the cached levels (``c_lo_q`` and ``c_hi_q``, 65 bits each) and the choice of the deepest level into ``deepest_q``, about 30 cells in series after the layout's repair. Those compares must be registered a cycle earlier, against the key before it is loaded and the spans as they are written, to meet the clock. Every net is routed with no router violation, BC setup is +2.5 ps, hold is +3.9 ps at WC and +2.0 ps at BC, recovery is +265.6 ps at WC and removal +34.6 ps at BC, and the routed netlist is proved equal to the RTL (835 s, 15.6 GB).
+- bf_build_tree_path misses WC setup by 499.0 ps and BC hold by 1.2 ps (``make pnr UNIT=bf_build_tree_path``, 700 um die, 376,242 cells, 917 s and 6.4 GB for synthesis and layout on six cores). The span compares of the cached levels are made in the walk's start cycle against the pass key and registered in parts of 17 bits, so the choice of the deepest level starts from registers. The worst setup path now runs from the walked node ``walk_node_q`` through the key compares into ``le_q``, a select across the pin-limited die with about 875 ps of wire before the compare, and 3,627 endpoints fail at WC, 38 of them by more than 400 ps, among them ``path_units_route``, ``ret_edge_expect_q`` from ``wq_path_word``, ``shift_node_q`` and ``c_node_q[0]``. The hold miss at BC is on 16 endpoints from ``probe_return`` into ``raw_word_q``, with hold repaired to a 20 ps margin (``pnr/units/bf_build_tree_path.mk``). Every net is routed with no router violation, BC setup is +241.0 ps, WC hold +8.7 ps, recovery +423.8 ps at WC and removal +126.1 ps at BC, and the routed netlist is proved equal to the RTL (616 s, 15.6 GB). A layout with a 10 ps hold margin on the same netlist missed WC setup by 562.1 ps and BC hold by 5.9 ps. Meeting the clock needs the node's key compares split over registered parts without slowing the cache writes into ``c_node_q``, which synthesis of such parts did.
+- A span written into the path cache in the walk's start cycle is compared as written, and no test writes a span in that cycle, so that select is not exercised.
 - bf_build_tree_wq passes its fourth layout, the first on the path cache's named registered ports, with the figures of its third (``make pnr UNIT=bf_build_tree_wq``, 770 s and 4.0 GB), with 227,062 cells on its 620 um die. Setup slack is +232.1 ps at WC and +635.7 ps at BC, hold slack +16.6 ps at WC and +7.5 ps at BC, and recovery and removal are met at both corners (removal +25.4 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The worst setup path now runs from ``units_wq_push`` into the unit push's landing register ``unit_word_q``. The second layout, before each push waited a cycle in landing registers, missed setup by 224.0 ps at WC from the level bits of ``units_wq_push`` into the entries' ``word_q``.
 - bf_build_tree_shift passes its fourth layout (``make pnr UNIT=bf_build_tree_shift``), with 165,119 cells on its 300 um die. Setup slack is +137.3 ps at WC and +536.8 ps at BC, hold slack +15.8 ps at WC and +11.9 ps at BC, and recovery and removal from ``rst_n`` are met at both corners (removal +48.5 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. Since the path cache hands the shift registered views of its level, its ports fell from 32,969 to 18,476, and its pins now stand two tracks apart. The third layout, on the same RTL with the pins one track apart, again ended on one router short between neighbouring pins at the die edge (``path_shift_node[970]`` and ``shift_path_entry[1706]`` on M6), which extraction refused.
 - bf_mem passes on the design's RTL with its register copies and RAM wrapper (``make pnr UNIT=bf_mem``), with 181,376 cells and 45 RAM macros on its 460 um die. Setup slack is +117.0 ps at WC and +515.2 ps at BC, hold slack +27.5 ps at WC and +9.2 ps at BC, and recovery and removal from ``rst_n`` are met at both corners (removal +169.1 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. With the 2 um macro halos of the earlier layouts the macro placer put bank macros against the die edges, and global routing stopped with 9,578 tracks of overflow, most of it between those macros and the pins at the right edge. The macros now have 6 um side and 4 um top and bottom halos, which left 1,238 tracks of overflow after global routing, all of it within tracks that detailed routing could still use. An earlier layout, before the port clock followed each corner's clock tree, missed hold by 213.2 ps at WC on the builder's write words into ``write_code_q``, which did not recur once its ports were timed against each corner's own clock tree (``pnr/cts_repair.tcl``).
@@ -57,9 +57,9 @@ Route engine
 - A separator above the leaves is kept when the probe of its left side is still stale after one repeat, or when the leaf to its right holds no key, and the first did not happen in the 518 separator removals of ``unit_build_tree`` (seed 1), which does not count the second. It is also kept when the longest result on its left side is longer than the one on its right, because the left side's nodes would take over the leaf's first interval with a result that need not cover it, which happens when the key is the first address of a deleted route and a longer container of that route, deleted later in the same batch, is stored left of it. Such a key goes only when a later delete of a route with that endpoint finds it in a leaf or a join brings it down into one, and no directed test builds this case.
 - The parts of the route engine read the path cache's registered views, which are loaded one cycle behind the cache. The shift therefore reads them a state after it starts and a state after its probe ends, and a join check, a remove pass's cover read and each rewritten level of a separator removal wait one cycle for them.
 - The view registers of the path cache (about 12,000 bits) load in every cycle, without an enable. The split and the shift each keep their own select of the parent node, about 1,100 registers that one shared view would save.
-- The route engine as a whole has not been synthesized on the RTL with the registered views, and its parts only under the constraints of their own layouts. There the path cache's synthesis estimate meets 1.739 ns by 112.5 ps with a netlist slack of −10.9 ps from ``walk_key_q`` into ``deepest_q[0]``, the path that its layout misses. ``bf_build_tree_path`` has 48,118 port bits, because it hands the whole node and address arrays to the write queues as well as the views, and the six parts that read the views have 61,451 port bits.
+- The route engine as a whole has not been synthesized on the RTL with the registered views, and its parts only under the constraints of their own layouts. There the path cache's synthesis estimate meets 1.739 ns by 76.8 ps from ``walk_key_q`` into ``le_q``, with a netlist slack of −75.3 ps on 69 endpoints from ``walk_node_q`` into ``child_hi_q``. ``bf_build_tree_path`` has 48,118 port bits, because it hands the whole node and address arrays to the write queues as well as the views, and the six parts that read the views have 61,451 port bits.
 - The slot, separator, split and join parts read the leaf view, its level, index and bounds, and each level's result under its slot index, which are selects from the path cache's registers and take 30 % of the cycle in ``pnr/bf_layout.sdc``. Under that budget slot, sep, join, split and wq pass their layouts (``make pnr UNIT=bf_build_tree_<part>``), with WC setup slack of +314.9, +174.8, +197.3, +129.0 and +232.1 ps, in 128, 155, 398, 827 and 770 s at peaks of 0.8, 1.3, 1.5, 3.1 and 4.0 GB, and every routed netlist is proved equal.
-- ``bf_build_tree_path.sv`` holds 804 lines of logic and ``bf_build_tree.sv`` 626, past the specification's limit of about 600, because the path cache holds the registered views of the parts. The other engine files hold at most 597.
+- ``bf_build_tree_path.sv`` holds 850 lines of logic and ``bf_build_tree.sv`` 626, past the specification's limit of about 600, because the path cache holds the registered views of the parts. The other engine files hold at most 597.
 - The child of a lowered root is still written once by the flush of its operation, which costs one write slot of its bank.
 - One VRF holding all 64K IPv6 routes needs a seventh level if every node falls to half fill.
 - The guaranteed delete batch of the reduced build is 4 route deletes, not one sorter chunk of 64, because a chunk can need 256 copies at level 5, and the reduced level 5 would then keep half of its 512 nodes in reserve and leave 256 leaves for trees such as those of ``top_update_rate_loaded``, which hold about 2,000 routes after its timed batch. The default size keeps the guaranteed batch of 64 deletes that the interface specification gives.
@@ -92,7 +92,7 @@ Commit protocol
 - The rule that a held batch earlier than the finished record is finished needs software to start batches in rising serial order, to write a batch only to the cards of its mask, and to reload a reset card under a batch number that the coordinator had not started before the card left reset. Nothing in the RTL checks any of them, and the message model's down_reset run with the last rule broken ends with a card that aborts a batch another card activated.
 - An ABORT lost on every link followed by a coordinator reset lets the same batch number commit later. Cards never disagree, but software must not take an ABORT as final before COORD_STATUS shows the decision finished and COORD_UNACKED is clear.
 - Dropped receive frames are counted only by the simulation checker, not in a register.
-- A COMMIT or ABORT for a batch that arrives in the one cycle in which the builder still shows that batch after the card decided it, while PART_STATUS names a later held ABORT, is taken as new. A COMMIT then arms the batch again after its flip, and an ABORT gives a second decision pulse. This follows an ABORT held while a commit is armed, and a batch settled from the finished record behind a held ABORT. By reasoning on the links only a copy that recovery sends after a coordinator reset can arrive in that cycle, and no test sends one.
+- Batch numbers are compared in 16-bit serial order, and nothing bounds how far a card's last decided batch may fall behind the next batch. A card left out of every mask for 65,536 batches takes a PREPARE of a batch number equal to its last decided batch as already decided and never votes on it. That was run in a bench of bf_tpc outside the suite. That the batch then aborts by the vote timeout, and that every later PREPARE waits while the builder still shows it, rests on reading the RTL.
 
 Proofs and models
 -----------------
@@ -125,7 +125,7 @@ Testbenches
 - ``top_restore_vote`` and ``top_restore_vote_pool`` can bound the cycle in which a VOTE is built only by the frame's last beat, and they read BATCH_STATUS every 4 to 10 cycles, so a vote built in the last cycles of a restore is caught by its state field and not by the order of the reads.
 - BATCH_STATUS shows state 5 only for the part of a restore that is left when the batch end is taken. ``top_restore_vote`` therefore writes batch 4 whole with the malformed record last, which shows the restore for about 570 cycles on seed 1, and ``top_restore_vote_pool`` writes the refused batch again only up to two records past BATCH_RECORDS at the first refusal, which rests on the refusal falling on the same record when the same records meet the same tables. A restore too short to see, or an ABORT that arrives after it, fails these tests rather than passing them.
 - The PART_STATUS reads that ``top_restore_vote`` checks for the held ABORT are those between two reads of BATCH_STATUS that both show the restore. A second restore beginning within the few cycles between two such reads could not be told from the first, and none was seen.
-- ``top_restore_vote`` and ``top_held_later_abort`` leave PART_STATUS bits 5:3 out of their comparisons after a decision, because the Commit protocol document does not say whether a decision closes the PREPARE and clears the vote bits.
+- ``top_restore_vote``, ``top_restore_vote_prepared`` and ``top_held_later_abort`` leave PART_STATUS bits 5:3 out of their comparisons after a decision, so that a decision closes the PREPARE and clears its vote bits is checked by ``unit_tpc`` alone.
 - The card agent takes the supervisor's own COMMIT from its first COMMIT frame or from PART_STATUS, not from the internal path, so it checks the supervisor's flip only against the activation time and fails a test whose lead leaves less than 16 cycles between the two. The k + 10 cycle of a commit armed from the finished record is checked only where the card holds the batch when the frame arrives, and a held batch is taken as prepared.
 - The fabric model's link cut lets a frame that is already entering the card finish, and loses every other frame in flight on the link.
 - The top-level tests that preload tables by hierarchical reference place host routes without moves, and such a load fails when both buckets of a route are full.
