@@ -312,6 +312,6 @@ The units are bf_key, bf_nh, bf_tree, bf_csr, bf_csr_frame, bf_host, bf_sort, bf
 
 A data port leaves 30 % of the cycle to the logic beyond it. A port that the block joins straight to a register of another unit leaves 10 %, and these ports are listed by hand in ``pnr/bf_layout.sdc``. In the route engine a part input that bf_build_tree joins straight to a register of another part, or to its op register, leaves 10 %, and so does the write queues' probe match, which the path cache registers without logic. The path cache's selects from its cache registers (the leaf with its level, index and bounds, and each level's result under its slot index) are far inputs of the parts that read them, with 30 %.
 
-Recovery and removal are timed from the clock tree on, once the reset nets are buffered (``pnr/reset_timing.tcl``). In every unit with a clock except bf_key, bf_nh, bf_csr, bf_csr_frame, bf_sort and bf_tpc, a hook after the clock tree (``pnr/cts_repair.tcl``) times each port from the clock pins of the soonest and latest registers of each corner instead of one port latency for both corners. It also repairs hold without the flow's cap of hold buffers at a fifth of the instances. The join datapath (bf_build_tree_merge) has no clock.
+Recovery and removal are timed from the clock tree on, once the reset nets are buffered (``pnr/reset_timing.tcl``). In every unit with a clock except bf_key, bf_nh, bf_csr, bf_csr_frame, bf_sort and bf_tpc, a hook after the clock tree (``pnr/cts_repair.tcl``) times each port from the clock pins of the soonest and latest registers of each corner instead of one port latency for both corners. It also repairs hold without the flow's cap of hold buffers at a fifth of the instances. The join datapath (bf_build_tree_merge) has no clock. In every unit a hook after detailed routing (``pnr/route_hold.tcl``) times the routed design on extracted parasitics and, where hold slack is negative at either corner, repairs hold again to the unit's margin and routes the changed nets, for up to three rounds, because the routed wires can move hold by more than the margin of the repairs before routing. A unit that meets hold after routing keeps its routed design as it is.
 
 A unit passes when every net is routed, the router reports no DRC violation, setup, hold, recovery and removal slack are not negative at either corner at 1.739 ns, and the routed netlist is proved equal. ``pnr/check.py`` prints one line per unit, and ``make pnr`` ends with ``N passed, N failed``.

@@ -27,6 +27,11 @@ export PLACE_DENSITY = 0.60
 
 # hooks
 export PRE_CTS_TCL = $(LAYOUT_DIR)/reset_timing.tcl
+export POST_DETAIL_ROUTE_TCL = $(LAYOUT_DIR)/route_hold.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/unit_report.tcl
+
+# The route step clears HOLD_SLACK_MARGIN, so the hold repair on the routed design reads it under
+# a name of its own.
+export ROUTE_HOLD_MARGIN = $(HOLD_SLACK_MARGIN)
 
 include $(LAYOUT_DIR)/units/$(UNIT).mk
