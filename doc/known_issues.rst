@@ -14,20 +14,20 @@ Timing
 
 - bf_mem meets 1.739 ns on the synthesis estimate by 1.8 ps at the reduced size (``make synth UNIT=bf_mem``) and by 15.5 ps at the full size (``make synth UNIT=bf_mem SIZE=full``), but its netlist slack with ideal clocks and unbuffered nets is −1,773.5 ps reduced and −4,958 ps full on the read strobe and scrubber enable into the enables of every macro of a bank, and −75 ps (reduced) on the syndrome of the read-and-correct stage. The tree's read strobe arrives with the read cycle and must reach the chip enable, write enable and address of every macro of its bank within that cycle, and registering it in bf_mem would add a cycle to every level. It can start from registers only if bf_tree computes each level's strobe and address a cycle early, in the level above, with a copy for each group of macros that synthesis is kept from joining, and neither the RTL nor the synthesis script marks such copies yet.
 - The ACL stage meets 1.739 ns on the synthesis estimate by 2.7 ps (``make synth UNIT=bf_acl``, 563,361 cells, 32,547 registers), but its netlist slack is −350.9 ps on 1,313 endpoints: the read enable of a tuple's banks into the row register of the macro model (−350.9 ps), the compare of a read row into ``half_c7`` (−308.7 ps), the group's best candidate (−227.7 ps), the tuple hashes (−223.6 ps) and the group's error counts from the decoded rows (−203.2 ps). Each group of four tuples has its own kept copies of the write code, the reset sweep and the slot and read enable registers (about 12,000 registers in all), so one register bit reaches at most the 16 macros of one tuple, but the builder's read return and the scrubber's row select still take the rows of all 32 banks at the stage level.
-- The whole block meets 1.739 ns on the synthesis estimate at the reduced size by 74.5 ps (``make synth UNIT=bf_top``), with 1,645,715 cells, 243,312 registers and 330 RAM macros, and its worst estimate path from the ACL group's ``epoch_q`` into a tuple's ``half_c7``. Its netlist slack with ideal clocks and unbuffered nets is −684.8 ps at 24,543 failing endpoints, from the sibling shift's direction ``right_q`` into the three-way split's merged node.
+- The whole block meets 1.739 ns on the synthesis estimate at the reduced size by 73.7 ps (``make synth UNIT=bf_top``), with 1,659,314 cells, 255,954 registers and 330 RAM macros, in 4.57 GB and 233 s on two threads. Its worst estimate path runs through 34 cells in the sibling shift, from ``push_q`` into ``lift_push_q``. Its netlist slack with ideal clocks and unbuffered nets is −2,329.2 ps at 13,106 failing endpoints, from bf_mem's ``init_done_q`` onto the chip enables of the leaf bank, and no register bit reaches more than 8 macros through buffers and inverters (``fanout.txt``).
 - The route engine meets 1.739 ns on the synthesis estimate by 99.9 ps as a whole (``make synth UNIT=bf_build_tree``), at 660,469 cells and 136,132 registers. Its netlist slack with ideal clocks and unbuffered nets is −506.9 ps on 2,380 endpoints, in the three-way split's lift from ``tri_cover_q`` into ``tri_lift_q``: the 17 masked results go through five levels of the longest-result compare, 31 cells in series with no net over 17 loads. The slot pass is at −363.2 ps and the path cache at −258.9 ps.
 - Alone, the write queues with their registered pushes meet the synthesis estimate by 6.7 ps with a netlist slack of +142.8 ps (``make synth UNIT=bf_build_tree_wq``), one level by 28.3 ps (+176.8 ps), and the sibling shift, split into three files, by 2.4 ps (−145.7 ps). The other parts were last synthesized before those changes: joins and root lowering 1.6 ps (−188.2 ps), separator removal 14.1 ps (−43.8 ps), path cache 5.6 ps (−164.3 ps), slot pass 27.3 ps (+46.3 ps), splits 3.2 ps (−461.9 ps), three-way split datapath 2.8 ps (−306.9 ps), join datapath 2.9 ps (+94.3 ps) and the record of the nodes allocated in the open batch 84.2 ps (+151.1 ps, at its default level 1).
-- The whole block meets 1.739 ns on the synthesis estimate at the full size by 71.7 ps (``make synth UNIT=bf_top SIZE=full``), with 1,758,935 cells, 252,863 registers and 3,239 RAM macros, in 6.07 GB and 328 s on four threads. No register bit reaches more than 32 macros through buffers and inverters (``fanout.txt``): 32 in bf_nh, 24 in bf_mem, 8 in the ACL stage and in bf_csr, 2 in bf_build and 1 in the route engine. The netlist slack with ideal clocks and unbuffered nets is −5,775.7 ps, and at least 100,000 endpoints fail, the limit of the report, which lists them down to −88.4 ps.
-- The worst netlist slack of each unit at the full size, with ideal clocks and unbuffered nets (``make synth UNIT=bf_top SIZE=full``): bf_mem −5,775.7 ps, bf_nh −5,353.6 ps, the host tables −2,420.5 ps, bf_tree −1,279.5 ps, bf_csr −1,264.0 ps, the ACL stage −822.2 ps, bf_build −453.4 ps, the route engine −377.6 ps and bf_tpc −307.9 ps. bf_csr_frame has no endpoint below −88.4 ps.
-- In the RAM form of bf_fifo the read or write decision is made from ``out_count_q`` and ``in_flight_q`` in the cycle of the access and selects the RAM address between the two pointers, so one select reaches every address pin of the FIFO's macros. At the full size this is the worst netlist path of the block, −5,775.7 ps into the 24 macros of level 5's returned-node FIFO in bf_mem, and −1,264.0 ps into the 16 macros of bf_csr's change queue. The same decision into the FIFO's own pointers and counts gives −331 ps to −505 ps in the node logs of bf_mem, the host logs and the replay log (``make synth UNIT=bf_top SIZE=full`` and ``make synth UNIT=bf_top``).
-- The write valid of a bank in bf_mem reaches the chip and write enables of every group of that bank unregistered, from the replay's state through ``replay_busy`` in bf_build (−4,849.5 ps, 222 loads on that select) and from the route engine's write queue count (−4,823.7 ps), at the full size (``make synth UNIT=bf_top SIZE=full``). The scrubber's ready terms are decoded once per bank and reach every group in the same way (−3,437.1 ps from ``scrub_q``, −1,251.3 ps from ``scrub_bank_q``). The tree's read copy per group is kept, but the gate that joins it with the slot and scrubber terms drives the group's 32 macros unbuffered (−4,347.1 ps on 2,335 endpoints).
-- bf_nh at the full size (``make synth UNIT=bf_top SIZE=full``): a write copy drives the write pins of its 32 macros and the load of the read-row register on one net (−5,353.6 ps). ``replay_busy`` selects the builder's next-hop access between the replay and the parser, and the chosen write data and strobes reach the group RAM's 148 macros, 37 to a column, because that RAM has no group copies (−3,166.9 ps on 1,464 endpoints). The member select of an ECMP lookup (final add, 64:1 select and address mux, 21 cells) ends on an address gate of 32 macros (−3,028.5 ps).
-- Single register bits on the write data of 24 to 32 macro pins make up most failing endpoints at the full size: bf_mem's write code copies (−892.6 ps on 72,576 endpoints), bf_nh's write data copies (−1,725.6 ps) and the push and half registers of level 5's returned-node FIFO (−1,948.0 ps and −917.3 ps) (``make synth UNIT=bf_top SIZE=full``). Each is within the bound of 32 macros, and the estimate buffers them.
-- Other netlist paths below −300 ps at the full size (``make synth UNIT=bf_top SIZE=full``): host table A's group copy of ``init_done_q`` through the sweep address select onto 30 macro pins (−2,420.5 ps); bf_tree's count and child select into the next bank's group address copies, 20 cells and 79 loads (−1,279.5 ps), and a control bit of the level on the 81 loads of the payload select (−388.7 ps); the ACL group's slot enable through the address select of a way's 8 macros and its row register (−822.2 ps); the host installer B's kick position into its row register, 22 cells (−453.4 ps); bf_key's token valid into the root bank's read address (−450.6 ps); the shift direction into the join's merged node, 29 cells (−377.6 ps); table B's read-row select and SECDED decode in one cycle (−365.9 ps); the host's ``epoch_c2_q``, merged by synthesis with the ACL's equal register, into the ACL hash input of all 16 tuples (−334.5 ps); the ACL group's epoch through the descriptor and compare into ``half_c7`` (−314.0 ps); bf_tpc's received frame into ``tx_seq_q`` (−307.9 ps).
-- At the reduced size (``make synth UNIT=bf_top``) the paths below −300 ps lie in the route engine, bf_tpc and bf_build: the shift direction into the three-way split's merged node (−684.8 ps, 30 cells) and its level into the path cache's level enables (−555.9 ps, 153 loads), the rotate's index arithmetic (−471.6 ps), the split's longest-result tree (−321.2 ps); the participant's decode of a delivered frame into its batch registers (−555.0 ps), the link's ``tx_seq_q`` select (−425.5 ps), the coordinator's ``timer_q`` increment (−397.7 ps); the parser's ``records_q`` increment (−427.8 ps), its header decode into the builder state (−416.8 ps), ``cycles_q`` (−313.2 ps), the sorter's direction into every key cell (−308.3 ps), and the pool's retire pulse into the engine's record of fresh nodes (−350.7 ps). bf_csr_frame is at −133.9 ps.
-- Two groups of macros are still reached from registers through logic at the full size, because the registers lie in units that hand them on. The root bank of bf_mem (312 macros) takes its read strobe and address from bf_key's token registers through bf_tree, and the group RAM of bf_nh (148 macros) is addressed in cycle 25 by a select of the tree, host and ACL results. ``fanout.txt`` lists the widest gate net of each unit at the full size (``make synth UNIT=bf_top SIZE=full``): 148 macros in bf_nh (the group RAM), 32 in bf_mem, 30 in the host tables, 16 in bf_csr and 8 in the ACL stage. The ACL figure of 182 given before was a tie cell on unused write data bits, which the report now leaves out.
+- The whole block meets 1.739 ns on the synthesis estimate at the full size by 46.6 ps (``make synth UNIT=bf_top SIZE=full``), with 1,781,424 cells, 265,496 registers and 3,239 RAM macros, in 5.03 GB and 246 s on two threads. Its worst estimate path runs through 26 cells in bf_mem's read-and-correct stage, from the row register of the leaf bank's RAM through an inverter with 100 loads and the syndrome into ``mem_tree_uncorrectable``. No register bit reaches more than 32 macros through buffers and inverters (``fanout.txt``): 32 in bf_nh, 24 in bf_mem, 8 in the ACL stage and in bf_csr, 2 in bf_build and 1 in the route engine. The netlist slack with ideal clocks and unbuffered nets is −5,438.5 ps, from a write copy of bf_nh into the row register of its next-hop RAM, and at least 100,000 endpoints fail, the limit of the report, which lists them down to −13.7 ps.
+- The worst netlist slack of each unit, by the unit of the endpoint and with ideal clocks and unbuffered nets, at the full size (``make synth UNIT=bf_top SIZE=full``) is as follows: bf_nh −5,438.5 ps, bf_mem −4,465.5 ps, the host tables −2,359.0 ps, bf_csr −1,605.2 ps, the ACL stage −793.5 ps, bf_tree −762.1 ps, the route engine −536.4 ps, bf_tpc −439.0 ps and bf_build −370.9 ps. bf_key and bf_csr_frame have no endpoint below −13.7 ps. At the reduced size (``make synth UNIT=bf_top``), where the report lists every failing endpoint, it is as follows: bf_mem −2,329.2 ps, the route engine −741.3 ps, bf_build −550.7 ps, bf_csr −499.7 ps, bf_tpc −494.2 ps, the ACL stage −351.4 ps, bf_nh −239.8 ps, the host tables −100.3 ps and bf_tree −88.9 ps. bf_key and bf_csr_frame have no failing endpoint there.
+- In the RAM form of bf_fifo the read or write decision is made from ``out_count_q`` and ``in_flight_q`` in the cycle of the access and selects the RAM address between the two pointers, so one select reaches every address pin of the FIFO's macros. At the full size (``make synth UNIT=bf_top SIZE=full``) ``out_count_q`` reaches the address pins of the 24 macros of level 5's returned-node FIFO in bf_mem at −2,517.5 ps, and those of the 16 macros of bf_csr's change queue at −1,605.2 ps, the worst endpoint of bf_csr. The same decision into the FIFO's own pointers and counts gives −397.1 ps to −1,440.5 ps in the change queue, −368.2 ps to −1,329.5 ps in the returned-node FIFO, −303.5 ps to −401.6 ps in bf_mem's node logs and −325.1 ps to −370.9 ps in host log A of bf_build. At the reduced size (``make synth UNIT=bf_top``) it gives −479.5 ps to −499.7 ps in the change queue, whose macros are at −326.0 ps, −324.7 ps to −422.9 ps in the returned-node FIFOs and −298.8 ps in the replay log.
+- The chip enables of bf_mem's banks hold the unit's worst netlist endpoints at the full size (``make synth UNIT=bf_top SIZE=full``), because the enable of each group joins the tree's read, the builder's write valid and the scrubber's ready terms in logic in front of its macros. The write valid arrives unregistered from the route engine's write queues (−4,465.5 ps from level 5's ``taken_q`` onto all 312 macros of the root bank) and from the replay's ``state_q`` in bf_build (−4,092.8 ps in bank 4). The scrubber's ready terms are decoded once per bank and reach the groups from ``scrub_q`` (−4,042.8 ps) and from ``scrub_bank_q`` (−3,797.3 ps on 888 macros of the leaf bank), and the tree's read copies ``read_q`` of each group reach them at −4,098.6 ps. Of these paths the report gives only the one from ``taken_q`` in full, in which a gate of the smallest size, ten cells after the register, drives 33 loads (175 fF) and takes 3,356 ps alone. The write enables of the same banks are at −1,426.2 ps to −2,295.2 ps.
+- bf_nh holds the worst netlist path of the block at the full size (``make synth UNIT=bf_top SIZE=full``). The write copy ``nh_write_q[0]`` drives the write pins of its 32 macros and the load of the read-row register on one net, an inverter of the smallest size with 33 loads (175 fF) that takes 3,364 ps alone, and ends in the RAM's row register ``row_q`` at −5,438.5 ps. The replay's ``state_q`` in bf_build reaches the chip enables of all 148 macros of the group RAM (−3,286.5 ps) and their write data (−1,728.7 ps on 1,288 endpoints), because the builder's next-hop access is selected between the replay and the parser in front of that RAM, which has no group copies. The member select of an ECMP lookup ends on the address pins of the next-hop RAM's 64 macros, from ``product_carry_c28`` at −2,834.2 ps on 704 endpoints.
+- Single register bits on the write data of 24 to 32 macros make up most failing endpoints at the full size (``make synth UNIT=bf_top SIZE=full``). They are bf_mem's write code copies ``slot_code_q`` (−892.6 ps on 72,576 endpoints), bf_nh's write data copies ``nh_wdata_q`` (−1,725.6 ps on 2,496) and the push and half registers of level 5's returned-node FIFO (−942.2 ps and −917.3 ps on 408 each), whose push register also reaches the FIFO's output buffer at −1,957.5 ps. Each is within the bound of 32 macros, and the estimate buffers them.
+- The other netlist paths below −300 ps at the full size (``make synth UNIT=bf_top SIZE=full``) are not among the 20 that the report gives in full, so only their ends and slack are known. In the host tables, table A's group copies of ``init_done_q`` reach the address pins of 120 macros of its two ways at −2,359.0 ps (1,230 endpoints) and their chip enables at −458.8 ps. In bf_tree the compare result ``less_s3_q`` reaches the level's ``payload_out_q`` at −762.1 ps and the next bank's group address copies at −602.0 ps (1,248 endpoints). In the ACL stage a group's ``slot_enable_q`` reaches a way's row register at −793.5 ps and the tuple's ``read_c6`` and ``addr_c6`` at −741.6 ps and −705.6 ps, and the host's ``epoch_c2_q``, which synthesis shares with the ACL stage's equal register, reaches the hash input ``hash_in_c3`` at −333.4 ps. In the route engine the shift's direction ``right_q`` reaches the join's merged node at −536.4 ps (1,459 endpoints) and its ``parent_q`` reaches ``sib_key_q`` at −372.6 ps. In bf_tpc the link's ``rx_q`` reaches ``tx_seq_q`` at −439.0 ps and ``hi_eq_q`` reaches ``rx_seq_q`` at −394.6 ps. In bf_build host installer B's ``move_q`` reaches its row register at −361.6 ps and the replay's ``candidate_q`` reaches ``recent_valid_q`` at −342.1 ps.
+- At the reduced size (``make synth UNIT=bf_top``) the report gives two groups of paths in full. bf_mem's ``init_done_q`` runs through eight cells onto the chip enables of the 12 macros of the leaf bank (−2,329.2 ps on one row of six, −1,510.9 ps on the other), where a gate of the smallest size drives 13 loads (66 fF) and takes 1,281 ps alone. The shift's direction ``right_q`` runs through 32 cells, with nets of up to 64 loads, into the join's merged node ``merged_node_q`` (−741.3 ps on 1,660 endpoints). Of the other paths below −300 ps only the ends and slack are known. In the route engine they are the three-way split's ``tri_cover_q`` and ``tri_node_q`` into ``tri_lift_q`` (−360.7 ps and −305.7 ps) and the path cache's ``walk_hi_q`` into ``diff_q`` (−340.4 ps). In bf_build they are the host installers' ``match_q``, ``state_q`` and ``move_q`` into their row registers (−550.7 ps on 279 endpoints in installer A, −507.6 ps in installer B) and the sorter's ``step_q`` onto its RAM macros (−301.6 ps). In bf_tpc they are the link's ``tx_seq_q``, ``rx_seq_q``, ``ack_seq_q`` and ``ack_due_q`` from ``hi_eq_q``, ``rx_step_q``, ``rx_q`` and the coordinator's ``send`` (−308.9 ps to −494.2 ps), and the delivered frame ``deliver_frame`` into the coordinator's ``timer_q``, ``send_mask`` and record registers and the participant's ``refused_time_q`` and ``last_batch_q`` (−314.8 ps to −493.7 ps). The ACL stage has one endpoint below −300 ps, from a group's ``slot_enable_q`` into a way's row register (−351.4 ps), and bf_csr and bf_mem have the FIFOs of the item on bf_fifo above.
+- A gate net can reach more macros than a register bit. ``fanout.txt`` lists the widest gate net of each unit at the full size (``make synth UNIT=bf_top SIZE=full``): 148 macros in bf_nh, the whole group RAM, 32 in bf_mem, 30 in the host tables, 16 in bf_csr, 8 in the ACL stage and 2 in bf_build and in the route engine. At the reduced size (``make synth UNIT=bf_top``) the widest are 12 in bf_mem, 8 in the ACL stage, 6 in bf_nh, 4 in the host tables and 2 in bf_build and bf_csr.
 - bf_tpc meets 1.739 ns on the synthesis estimate at the reduced size by 16.2 ps (``make synth UNIT=bf_tpc``, 21,286 cells), with its worst path from the link's ``rx_q`` into ``tx_seq_q``, and its netlist slack is −241.8 ps in the link's ``now_q`` increment, −165.9 ps in the coordinator's ``timer_q`` increment and −75.3 ps from a delivered frame into the participant's ``last_decision_q``. Under the layout's port budgets (``make pnr UNIT=bf_tpc``) the estimate met the clock by 1.9 ps with a netlist slack of −216.2 ps, and the routed unit meets setup by 305.6 ps at WC and hold by 11.6 ps at BC.
-- Register arrays of over 4,096 bits remain in the full-size netlist (``make synth UNIT=bf_top SIZE=full``): the split's three working nodes ``tri_node_q`` (5,289 bits, read by a two-bit index but written together in one cycle), the path cache ``c_node_q`` (10,578 bits) and its probe returns ``ret_word_q`` and ``raw_word_q`` (7,980 bits each), the six write queues (5,320 bits each), the sorter's keys (5,120 bits, moved between neighbouring cells), and bf_mem's held write codes (8,997 bits) and node words to bf_tree (8,064 bits), which are kept per level and read at fixed places. The scrubber takes one of those node words by a one-hot select of its bank.
+- Register arrays of over 4,096 bits remain in the full-size netlist (``make synth UNIT=bf_top SIZE=full``): the split's three working nodes ``tri_node_q`` (5,278 bits, read by a two-bit index but written together in one cycle), the path cache ``c_node_q`` (10,578 bits) and its probe returns ``ret_word_q`` and ``raw_word_q`` (7,980 bits each), the six write queues (5,320 bits each), the sorter's keys (5,120 bits, moved between neighbouring cells) and bf_mem's node words to bf_tree (8,064 bits), which are kept per level and read at fixed places. The scrubber takes one of those node words by a one-hot select of its bank. The reduced netlist (``make synth UNIT=bf_top``) holds the same arrays, with 5,279 bits in ``tri_node_q``.
 
 Layout
 ------
