@@ -82,6 +82,15 @@ report_estimate -path_count 4 > $out/estimate.txt
 report_checks -path_count 20 > $out/paths.txt
 set failing_limit 100000
 report_checks -path_count $failing_limit -slack_max 0 -format end > $out/failing.txt
+# A unit without a failing endpoint gets an empty list, which the fan-out report reads.
+set handle [open $out/failing.txt]
+set failing_text [string trim [read $handle]]
+close $handle
+if {$failing_text eq "no path is found"} {
+  close [open $out/failing.txt w]
+} elseif {![regexp -line {^Endpoint } $failing_text]} {
+  error "list of failing endpoints not understood: [string range $failing_text 0 80]"
+}
 report_cell_usage > $out/cells.txt
 report_memories > $out/memories.txt
 write_netlist $out/$top.v
