@@ -308,7 +308,7 @@ Layout
 
 The block is laid out unit by unit at the reduced size (``make pnr``), because the whole block holds about 1.5 million cells. Each unit is synthesized, placed and routed under the stock OpenROAD-flow-scripts for ASAP7 at the WC and BC corners, and its routed netlist is proved equal to its RTL. The settings common to every unit are in ``pnr/config.mk``, each unit's floorplan is in ``pnr/units/``, and the constraints are in ``pnr/bf_layout.sdc``.
 
-The units are bf_key, bf_nh, bf_tree, bf_csr, bf_csr_frame, bf_host, bf_sort, bf_tpc, bf_mem, bf_build and bf_acl. The route engine (660,469 cells after synthesis, ``make synth UNIT=bf_build_tree``) is laid out by its parts, bf_build_tree_fresh (at level 1 only), _merge, _wq_level, _wq, _slot, _sep, _join, _tri, _shift, _path and _split. The sequencer (bf_build_tree_seq) and the multiplexers of bf_build_tree.sv onto the path cache and the write queues are not laid out. bf_acl is laid out with 4 of its 16 tuples (``TUPLES=4``, a parameter that bf_top leaves at 16), which is one tuple group with the stage's top, because the whole stage holds 563,361 cells and 256 RAM macros at the reduced size.
+The units are bf_key, bf_nh, bf_tree, bf_csr, bf_csr_frame, bf_host, bf_sort, bf_tpc, bf_mem, bf_build and bf_acl. The route engine (685,290 cells after synthesis, ``make synth UNIT=bf_build_tree``) is laid out by its parts, bf_build_tree_fresh (at level 1 only), _merge, _wq_level, _wq, _slot, _sep, _join, _tri, _shift, _path and _split. The sequencer (bf_build_tree_seq) and the multiplexers of bf_build_tree.sv onto the path cache and the write queues are not laid out. bf_acl is laid out with 4 of its 16 tuples (``TUPLES=4``, a parameter that bf_top leaves at 16), which is one tuple group with the stage's top, because the whole stage holds 563,361 cells and 256 RAM macros at the reduced size.
 
 A data port leaves 30 % of the cycle to the logic beyond it. A port that the block joins straight to a register of another unit leaves 10 %, and these ports are listed by hand in ``pnr/bf_layout.sdc``. In the route engine a part input that bf_build_tree joins straight to a register of another part, or to its op register, leaves 10 %, and so does the write queues' probe match, which the path cache registers without logic. The path cache's selects from its cache registers (the leaf with its level, index and bounds, and each level's result under its slot index) are far inputs of the parts that read them, with 30 %.
 

@@ -13,10 +13,10 @@ Timing
 ------
 
 - bf_mem meets 1.739 ns on the synthesis estimate by 1.8 ps at the reduced size (``make synth UNIT=bf_mem``) and by 15.5 ps at the full size (``make synth UNIT=bf_mem SIZE=full``), but its netlist slack with ideal clocks and unbuffered nets is −1,773.5 ps reduced and −4,958 ps full on the read strobe and scrubber enable into the enables of every macro of a bank, and −75 ps (reduced) on the syndrome of the read-and-correct stage. The tree's read strobe arrives with the read cycle and must reach the chip enable, write enable and address of every macro of its bank within that cycle, and registering it in bf_mem would add a cycle to every level. It can start from registers only if bf_tree computes each level's strobe and address a cycle early, in the level above, with a copy for each group of macros that synthesis is kept from joining, and neither the RTL nor the synthesis script marks such copies yet.
-- The ACL stage meets 1.739 ns on the synthesis estimate by 2.7 ps (``make synth UNIT=bf_acl``, 563,361 cells, 32,547 registers), but its netlist slack is −350.9 ps on 1,313 endpoints: the read enable of a tuple's banks into the row register of the macro model (−350.9 ps), the compare of a read row into ``half_c7`` (−308.7 ps), the group's best candidate (−227.7 ps), the tuple hashes (−223.6 ps) and the group's error counts from the decoded rows (−203.2 ps). Each group of four tuples has its own kept copies of the write code, the reset sweep and the slot and read enable registers (about 12,000 registers in all), so one register bit reaches at most the 16 macros of one tuple, but the builder's read return and the scrubber's row select still take the rows of all 32 banks at the stage level.
+- The ACL stage meets 1.739 ns on the synthesis estimate by 2.7 ps (``make synth UNIT=bf_acl``, 563,361 cells, 32,547 registers), but its netlist slack is −350.9 ps on 1,313 endpoints: a group's slot enable ``slot_enable_q`` into the read row register of a bank's RAM wrapper (−350.9 ps), the compare of a read row into ``half_c7`` (−308.7 ps), the group's best candidate (−227.7 ps), the tuple hashes (−223.6 ps) and the group's error counts from the decoded rows (−203.2 ps). Each group of four tuples has its own copies of the write code, the reset sweep and the slot registers (15,188 register bits, 14,976 of them the write code), so no register bit reaches more than the 8 macros of one bank through buffers and inverters (``fanout.txt``), but the builder's read return and the scrubber's row select still take the rows of all 32 banks at the stage level.
 - The whole block meets 1.739 ns on the synthesis estimate at the reduced size by 73.7 ps (``make synth UNIT=bf_top``), with 1,659,314 cells, 255,954 registers and 330 RAM macros, in 4.57 GB and 233 s on two threads. Its worst estimate path runs through 34 cells in the sibling shift, from ``push_q`` into ``lift_push_q``. Its netlist slack with ideal clocks and unbuffered nets is −2,329.2 ps at 13,106 failing endpoints, from bf_mem's ``init_done_q`` onto the chip enables of the leaf bank, and no register bit reaches more than 8 macros through buffers and inverters (``fanout.txt``).
-- The route engine meets 1.739 ns on the synthesis estimate by 99.9 ps as a whole (``make synth UNIT=bf_build_tree``), at 660,469 cells and 136,132 registers. Its netlist slack with ideal clocks and unbuffered nets is −506.9 ps on 2,380 endpoints, in the three-way split's lift from ``tri_cover_q`` into ``tri_lift_q``: the 17 masked results go through five levels of the longest-result compare, 31 cells in series with no net over 17 loads. The slot pass is at −363.2 ps and the path cache at −258.9 ps.
-- Alone, the write queues with their registered pushes meet the synthesis estimate by 6.7 ps with a netlist slack of +142.8 ps (``make synth UNIT=bf_build_tree_wq``), one level by 28.3 ps (+176.8 ps), and the sibling shift, split into three files, by 2.4 ps (−145.7 ps). The other parts were last synthesized before those changes: joins and root lowering 1.6 ps (−188.2 ps), separator removal 14.1 ps (−43.8 ps), path cache 5.6 ps (−164.3 ps), slot pass 27.3 ps (+46.3 ps), splits 3.2 ps (−461.9 ps), three-way split datapath 2.8 ps (−306.9 ps), join datapath 2.9 ps (+94.3 ps) and the record of the nodes allocated in the open batch 84.2 ps (+151.1 ps, at its default level 1).
+- The route engine meets 1.739 ns on the synthesis estimate by 98.5 ps as a whole (``make synth UNIT=bf_build_tree``), at 685,290 cells and 148,799 registers, with its worst estimate path in the sibling shift from ``push_q`` into ``lift_push_q``. Its netlist slack with ideal clocks and unbuffered nets is −252.9 ps on 4,278 endpoints, from the shift's direction ``right_q`` into the join's merged node ``merged_node_q`` (1,660 endpoints). That path runs through 30 cells after the register, with nets of up to 84 loads. Separator removal's ``lifted_q`` follows at −210.3 ps, the three-way split's lift from ``tri_cover_q`` into ``tri_lift_q`` at −181.7 ps and the shift's ``sib_key_q`` at −164.2 ps. The path cache's ``hi_parts_q`` is at −107.1 ps from the split's ``split_level_q``, and the slot pass at −51.6 ps.
+- Alone (``make synth UNIT=bf_build_tree_<part>``), every part of the route engine meets the synthesis estimate. The write queues (wq) with their registered pushes meet it by 6.7 ps with a netlist slack of +142.8 ps, one level (wq_level) by 28.3 ps (+176.8 ps), the join datapath (merge) by 2.9 ps (+94.3 ps), the slot pass (slot) by 34.4 ps (+50.6 ps) and the record of the nodes allocated in the open batch (fresh, at its default level 1) by 84.2 ps (+151.1 ps), and none of them has a failing endpoint. The others have a negative netlist slack: separator removal (sep) meets the estimate by 21.7 ps (−17.7 ps), the sibling shift (shift), split into three files, by 21.4 ps (−140.9 ps), the path cache (path) by 61.4 ps (−139.6 ps), joins and root lowering (join) by 3.7 ps (−147.1 ps), the splits (split) by 4.6 ps (−230.7 ps) and the three-way split datapath (tri) by 2.8 ps (−306.9 ps). The worst of these runs from ``total_q`` to the output ``second`` of the three-way split datapath, and that of the splits from the input ``shift_units_right`` into ``all_result_q``.
 - The whole block meets 1.739 ns on the synthesis estimate at the full size by 46.6 ps (``make synth UNIT=bf_top SIZE=full``), with 1,781,424 cells, 265,496 registers and 3,239 RAM macros, in 5.03 GB and 246 s on two threads. Its worst estimate path runs through 26 cells in bf_mem's read-and-correct stage, from the row register of the leaf bank's RAM through an inverter with 100 loads and the syndrome into ``mem_tree_uncorrectable``. No register bit reaches more than 32 macros through buffers and inverters (``fanout.txt``): 32 in bf_nh, 24 in bf_mem, 8 in the ACL stage and in bf_csr, 2 in bf_build and 1 in the route engine. The netlist slack with ideal clocks and unbuffered nets is −5,438.5 ps, from a write copy of bf_nh into the row register of its next-hop RAM, and at least 100,000 endpoints fail, the limit of the report, which lists them down to −13.7 ps.
 - The worst netlist slack of each unit, by the unit of the endpoint and with ideal clocks and unbuffered nets, at the full size (``make synth UNIT=bf_top SIZE=full``) is as follows: bf_nh −5,438.5 ps, bf_mem −4,465.5 ps, the host tables −2,359.0 ps, bf_csr −1,605.2 ps, the ACL stage −793.5 ps, bf_tree −762.1 ps, the route engine −536.4 ps, bf_tpc −439.0 ps and bf_build −370.9 ps. bf_key and bf_csr_frame have no endpoint below −13.7 ps. At the reduced size (``make synth UNIT=bf_top``), where the report lists every failing endpoint, it is as follows: bf_mem −2,329.2 ps, the route engine −741.3 ps, bf_build −550.7 ps, bf_csr −499.7 ps, bf_tpc −494.2 ps, the ACL stage −351.4 ps, bf_nh −239.8 ps, the host tables −100.3 ps and bf_tree −88.9 ps. bf_key and bf_csr_frame have no failing endpoint there.
 - In the RAM form of bf_fifo the read or write decision is made from ``out_count_q`` and ``in_flight_q`` in the cycle of the access and selects the RAM address between the two pointers, so one select reaches every address pin of the FIFO's macros. At the full size (``make synth UNIT=bf_top SIZE=full``) ``out_count_q`` reaches the address pins of the 24 macros of level 5's returned-node FIFO in bf_mem at −2,517.5 ps, and those of the 16 macros of bf_csr's change queue at −1,605.2 ps, the worst endpoint of bf_csr. The same decision into the FIFO's own pointers and counts gives −397.1 ps to −1,440.5 ps in the change queue, −368.2 ps to −1,329.5 ps in the returned-node FIFO, −303.5 ps to −401.6 ps in bf_mem's node logs and −325.1 ps to −370.9 ps in host log A of bf_build. At the reduced size (``make synth UNIT=bf_top``) it gives −479.5 ps to −499.7 ps in the change queue, whose macros are at −326.0 ps, −324.7 ps to −422.9 ps in the returned-node FIFOs and −298.8 ps in the replay log.
