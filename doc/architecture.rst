@@ -306,7 +306,7 @@ Memory at default size is about 202 Mbit of node banks, 17 Mbit of group and nex
 Layout
 ------
 
-The block is laid out unit by unit at the reduced size (``make pnr``), because the whole block holds about 1.5 million cells. Each unit is synthesized, placed and routed under the stock OpenROAD-flow-scripts for ASAP7 at the WC and BC corners, and its routed netlist is proved equal to its RTL. The settings common to every unit are in ``pnr/config.mk``, each unit's floorplan is in ``pnr/units/``, and the constraints are in ``pnr/bf_layout.sdc``.
+The block is laid out unit by unit at the reduced size (``make pnr``), because the whole block holds about 1.7 million cells. Each unit is synthesized, placed and routed under the stock OpenROAD-flow-scripts for ASAP7 at the WC and BC corners, and its routed netlist is proved equal to its RTL. The settings common to every unit are in ``pnr/config.mk``, each unit's floorplan is in ``pnr/units/``, and the constraints are in ``pnr/bf_layout.sdc``.
 
 The units are bf_key, bf_nh, bf_tree, bf_csr, bf_csr_frame, bf_host, bf_sort, bf_tpc, bf_mem, bf_build and bf_acl. The route engine (685,290 cells after synthesis, ``make synth UNIT=bf_build_tree``) is laid out by its parts, bf_build_tree_fresh (at level 1 only), _merge, _wq_level, _wq, _slot, _sep, _join, _tri, _shift, _path and _split. The sequencer (bf_build_tree_seq) and the multiplexers of bf_build_tree.sv onto the path cache and the write queues are not laid out. bf_acl is laid out with 4 of its 16 tuples (``TUPLES=4``, a parameter that bf_top leaves at 16), which is one tuple group with the stage's top, because the whole stage holds 563,361 cells and 256 RAM macros at the reduced size.
 
