@@ -12,7 +12,8 @@ No test of ``make test`` is known to fail. The rows run seed 1. Every unit row h
 Timing
 ------
 
-- bf_mem meets 1.739 ns on the synthesis estimate by 1.8 ps at the reduced size (``make synth UNIT=bf_mem``) and by 15.5 ps at the full size (``make synth UNIT=bf_mem SIZE=full``), but its netlist slack with ideal clocks and unbuffered nets is −1,773.5 ps reduced and −4,958 ps full on the read strobe and scrubber enable into the enables of every macro of a bank, and −75 ps (reduced) on the syndrome of the read-and-correct stage. The tree's read strobe arrives with the read cycle and must reach the chip enable, write enable and address of every macro of its bank within that cycle, and registering it in bf_mem would add a cycle to every level. It can start from registers only if bf_tree computes each level's strobe and address a cycle early, in the level above, with a copy for each group of macros that synthesis is kept from joining, and neither the RTL nor the synthesis script marks such copies yet.
+- bf_mem misses 1.739 ns on the synthesis estimate by 4.1 ps at the reduced size (``make synth UNIT=bf_mem``, 129,712 cells, 21,706 registers, 45 RAM macros), on the path from the builder's ``build_mem_replace`` input through 14 full adders into the batch credit ``credit_q`` of level 2's pool. At the full size (``make synth UNIT=bf_mem SIZE=full``, 218,542 cells, 27,653 registers, 2,591 RAM macros) it meets the estimate by 10.5 ps, from the leaf bank's row register through an inverter with 98 loads and the syndrome into ``mem_tree_uncorrectable``. At the reduced size every bank is one group of macros, and the netlist slack with ideal clocks and unbuffered nets is −551.3 ps at 176 failing endpoints, from the leaf bank's read strobe input onto the chip enables of its 12 macros, where a gate of the smallest size drives 6 loads (33 fF) and takes 689 ps alone. At the full size it is −5,719.1 ps at 87,139 failing endpoints, from ``out_count_q`` of level 5's returned-node FIFO onto the address pins of its 24 macros (the item on bf_fifo below), where an inverter of the smallest size drives 44 loads (147 fF) and takes 2,886 ps alone. Of the other paths at the full size only the ends and slack are known. The read strobe input of each group reaches the chip enables of its own macros at down to −5,148.7 ps (the first group of the root bank), and the scrubber enable ``csr_mem_scrub_enable``, which goes into one ready term a bank, reaches the chip enables of the root bank, bank 4 and the leaf bank at down to −4,659.6 ps and their write enables at down to −2,515.1 ps.
+- The tree's read strobe arrives with the read cycle and must reach the chip enable, write enable and address of the bank's macros within that cycle, and registering it in bf_mem would add a cycle to every level. bf_tree computes the strobe, slot and address of levels 1 to 5 a cycle early, in the level above, and loads a copy for each group of at most 32 macros of the bank (``read_q``, ``slot_q`` and ``addr_q`` in bf_tree_level), which carry keep so that synthesis does not join them. bf_mem forms the enables and address of each group from that group's copy. The root bank takes one strobe, slot and address for all its groups (10 at the full size), gated from the key unit's token registers. In ``make synth UNIT=bf_mem`` the copies are input ports with the budget of 30 % of the cycle, so those runs time each group's strobe from a port, and only the whole block (``make synth UNIT=bf_top``) times it from the copies' registers.
 - The ACL stage meets 1.739 ns on the synthesis estimate by 2.7 ps (``make synth UNIT=bf_acl``, 563,361 cells, 32,547 registers), but its netlist slack is −350.9 ps on 1,313 endpoints: the read enable of a tuple's banks into the row register of the macro model (−350.9 ps), the compare of a read row into ``half_c7`` (−308.7 ps), the group's best candidate (−227.7 ps), the tuple hashes (−223.6 ps) and the group's error counts from the decoded rows (−203.2 ps). Each group of four tuples has its own kept copies of the write code, the reset sweep and the slot and read enable registers (about 12,000 registers in all), so one register bit reaches at most the 16 macros of one tuple, but the builder's read return and the scrubber's row select still take the rows of all 32 banks at the stage level.
 - The whole block meets 1.739 ns on the synthesis estimate at the reduced size by 73.7 ps (``make synth UNIT=bf_top``), with 1,659,314 cells, 255,954 registers and 330 RAM macros, in 4.57 GB and 233 s on two threads. Its worst estimate path runs through 34 cells in the sibling shift, from ``push_q`` into ``lift_push_q``. Its netlist slack with ideal clocks and unbuffered nets is −2,329.2 ps at 13,106 failing endpoints, from bf_mem's ``init_done_q`` onto the chip enables of the leaf bank, and no register bit reaches more than 8 macros through buffers and inverters (``fanout.txt``).
 - The route engine meets 1.739 ns on the synthesis estimate by 99.9 ps as a whole (``make synth UNIT=bf_build_tree``), at 660,469 cells and 136,132 registers. Its netlist slack with ideal clocks and unbuffered nets is −506.9 ps on 2,380 endpoints, in the three-way split's lift from ``tri_cover_q`` into ``tri_lift_q``: the 17 masked results go through five levels of the longest-result compare, 31 cells in series with no net over 17 loads. The slot pass is at −363.2 ps and the path cache at −258.9 ps.
@@ -26,7 +27,9 @@ Timing
 - The other netlist paths below −300 ps at the full size (``make synth UNIT=bf_top SIZE=full``) are not among the 20 that the report gives in full, so only their ends and slack are known. In the host tables, table A's group copies of ``init_done_q`` reach the address pins of 120 macros of its two ways at −2,359.0 ps (1,230 endpoints) and their chip enables at −458.8 ps. In bf_tree the compare result ``less_s3_q`` reaches the level's ``payload_out_q`` at −762.1 ps and the next bank's group address copies at −602.0 ps (1,248 endpoints). In the ACL stage a group's ``slot_enable_q`` reaches a way's row register at −793.5 ps and the tuple's ``read_c6`` and ``addr_c6`` at −741.6 ps and −705.6 ps, and the host's ``epoch_c2_q``, which synthesis shares with the ACL stage's equal register, reaches the hash input ``hash_in_c3`` at −333.4 ps. In the route engine the shift's direction ``right_q`` reaches the join's merged node at −536.4 ps (1,459 endpoints) and its ``parent_q`` reaches ``sib_key_q`` at −372.6 ps. In bf_tpc the link's ``rx_q`` reaches ``tx_seq_q`` at −439.0 ps and ``hi_eq_q`` reaches ``rx_seq_q`` at −394.6 ps. In bf_build host installer B's ``move_q`` reaches its row register at −361.6 ps and the replay's ``candidate_q`` reaches ``recent_valid_q`` at −342.1 ps.
 - At the reduced size (``make synth UNIT=bf_top``) the report gives two groups of paths in full. bf_mem's ``init_done_q`` runs through eight cells onto the chip enables of the 12 macros of the leaf bank (−2,329.2 ps on one row of six, −1,510.9 ps on the other), where a gate of the smallest size drives 13 loads (66 fF) and takes 1,281 ps alone. The shift's direction ``right_q`` runs through 32 cells, with nets of up to 64 loads, into the join's merged node ``merged_node_q`` (−741.3 ps on 1,660 endpoints). Of the other paths below −300 ps only the ends and slack are known. In the route engine they are the three-way split's ``tri_cover_q`` and ``tri_node_q`` into ``tri_lift_q`` (−360.7 ps and −305.7 ps) and the path cache's ``walk_hi_q`` into ``diff_q`` (−340.4 ps). In bf_build they are the host installers' ``match_q``, ``state_q`` and ``move_q`` into their row registers (−550.7 ps on 279 endpoints in installer A, −507.6 ps in installer B) and the sorter's ``step_q`` onto its RAM macros (−301.6 ps). In bf_tpc they are the link's ``tx_seq_q``, ``rx_seq_q``, ``ack_seq_q`` and ``ack_due_q`` from ``hi_eq_q``, ``rx_step_q``, ``rx_q`` and the coordinator's ``send`` (−308.9 ps to −494.2 ps), and the delivered frame ``deliver_frame`` into the coordinator's ``timer_q``, ``send_mask`` and record registers and the participant's ``refused_time_q`` and ``last_batch_q`` (−314.8 ps to −493.7 ps). The ACL stage has one endpoint below −300 ps, from a group's ``slot_enable_q`` into a way's row register (−351.4 ps), and bf_csr and bf_mem have the FIFOs of the item on bf_fifo above.
 - A gate net can reach more macros than a register bit. ``fanout.txt`` lists the widest gate net of each unit at the full size (``make synth UNIT=bf_top SIZE=full``): 148 macros in bf_nh, the whole group RAM, 32 in bf_mem, 30 in the host tables, 16 in bf_csr, 8 in the ACL stage and 2 in bf_build and in the route engine. At the reduced size (``make synth UNIT=bf_top``) the widest are 12 in bf_mem, 8 in the ACL stage, 6 in bf_nh, 4 in the host tables and 2 in bf_build and bf_csr.
-- bf_tpc meets 1.739 ns on the synthesis estimate at the reduced size by 16.2 ps (``make synth UNIT=bf_tpc``, 21,286 cells), with its worst path from the link's ``rx_q`` into ``tx_seq_q``, and its netlist slack is −241.8 ps in the link's ``now_q`` increment, −165.9 ps in the coordinator's ``timer_q`` increment and −75.3 ps from a delivered frame into the participant's ``last_decision_q``. Under the layout's port budgets (``make pnr UNIT=bf_tpc``) the estimate met the clock by 1.9 ps with a netlist slack of −216.2 ps, and the routed unit meets setup by 305.6 ps at WC and hold by 11.6 ps at BC.
+- bf_tpc meets 1.739 ns on the synthesis estimate by 16.2 ps at the reduced and at the full size alike (``make synth UNIT=bf_tpc``, also with ``SIZE=full``, 21,286 cells, 6,235 registers), with its worst path from the link's ``rx_q`` into ``tx_seq_q``, and its netlist slack is −241.8 ps in the link's ``now_q`` increment, −165.9 ps in the coordinator's ``timer_q`` increment and −75.3 ps from a delivered frame into the participant's ``last_decision_q``. Under the layout's port budgets (``make pnr UNIT=bf_tpc``) the estimate met the clock by 1.9 ps with a netlist slack of −216.2 ps, and the routed unit meets setup by 305.6 ps at WC and hold by 11.6 ps at BC.
+- bf_key misses 1.739 ns on the synthesis estimate by 100.8 ps at both sizes (``make synth UNIT=bf_key``, 25,445 cells, 4,678 registers, and the same with ``SIZE=full``). Every failing path runs from the epoch input ``tpc_key_epoch`` to the range overlap outputs ``key_build_overlap_src`` and ``key_build_overlap_dst`` (netlist slack −148.9 ps on 64 endpoints), because the overlap check for the builder selects the shadow ranges by the epoch and compares the indexed range with the other 31 of its port with no register between input and output. That path has only the 40 % of the cycle that the port budgets of ``syn/bf.sdc`` leave.
+- ``make synth UNIT=bf_host`` and ``make synth UNIT=bf_csr_frame`` end in an error after synthesis has written its reports, because the fan-out report (``syn/fanout.py``) does not read a list of failing endpoints that holds none, and neither unit has a failing endpoint. Those two runs give no ``fanout.txt``.
 - Register arrays of over 4,096 bits remain in the full-size netlist (``make synth UNIT=bf_top SIZE=full``): the split's three working nodes ``tri_node_q`` (5,278 bits, read by a two-bit index but written together in one cycle), the path cache ``c_node_q`` (10,578 bits) and its probe returns ``ret_word_q`` and ``raw_word_q`` (7,980 bits each), the six write queues (5,320 bits each), the sorter's keys (5,120 bits, moved between neighbouring cells) and bf_mem's node words to bf_tree (8,064 bits), which are kept per level and read at fixed places. The scrubber takes one of those node words by a one-hot select of its bank. The reduced netlist (``make synth UNIT=bf_top``) holds the same arrays, with 5,279 bits in ``tri_node_q``.
 
 Layout
