@@ -37,7 +37,7 @@ Layout
 - The whole block has not been laid out, and bf_acl only with 4 of its 16 tuples (``make pnr UNIT=bf_acl``, ``TUPLES=4``, one tuple group with the stage's top). That layout passes on its 500 um die with 6 um side halos, 64 RAM macros and 225,318 cells: setup +101.3 ps at WC and +630.5 ps at BC, hold +41.1 ps at WC and +13.4 ps at BC, recovery and removal met at both corners (removal +98.9 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The macro placer found arrangements with no wires too many between the macros, and global routing ended with 1,893 tracks of overflow, against 42,557 in the stopped 8-tuple run on a 680 um die with 2 um halos (128 macros, 277,035 cells after synthesis, setup missed by 676.1 ps at WC after the repair that follows global routing). The full stage of four groups has not been laid out, so the stage-level logic that grows with the group count (the bank choice of the scrubber and of the builder's read return, the error count over every bank and the second cycle of the reduction) is timed at a quarter of its size.
 - The route engine is laid out only part by part (``make pnr UNIT=bf_build_tree_<part>``). Its op sequencer with the leaf-run merge and the op queue (bf_build_tree_seq) and the multiplexers of bf_build_tree.sv onto the path cache and the write queues are not laid out, nor named in ``make pnr`` or ``pnr/bf_layout.sdc``, and bf_build_tree_fresh is laid out at its default level 1 only. Of the parts, only the write queues still take all six levels of node words from the path cache (``path_units_node``).
 - bf_build_tree_path misses WC setup by 499.0 ps (``make pnr UNIT=bf_build_tree_path``, 700 um die, 388,893 cells, 581 s and 6.4 GB for synthesis and layout on six cores). The span compares of the cached levels are made in the walk's start cycle against the pass key and registered in parts of 17 bits, so the choice of the deepest level starts from registers. The worst setup path runs from the walked node ``walk_node_q`` through the key compares into ``le_q``, a select across the pin-limited die with about 875 ps of wire before the compare, and 3,631 endpoints fail at WC, 38 of them by more than 400 ps, among them ``path_units_route``, ``ret_edge_expect_q``, ``ret_edge_result_q``, ``shift_node_q`` and ``c_node_q``. Hold is met at both corners (+40.0 ps at WC, +20.0 ps at BC) once the repair on the routed design (``pnr/route_hold.tcl``) has added 12,651 hold buffers on the routed BC miss of 1.3 ps, which ran from ``probe_return`` into ``raw_word_q``. Every net is routed with no router violation, BC setup is +241.0 ps, recovery +423.8 ps at WC and removal +126.1 ps at BC, and the routed netlist is proved equal to the RTL (396 s, 15.5 GB). Meeting the clock needs the node's key compares split over registered parts without slowing the cache writes into ``c_node_q``, which synthesis of such parts did.
-- The hold repair on the routed design (``pnr/route_hold.tcl``) is set for every unit, but only the layouts of bf_build_tree_path, bf_key, bf_build_tree_merge and bf_build_tree_wq_level have run with it, and of these only the path cache missed hold after routing. The other units' last layouts were made before it and met hold after routing, where the repair changes nothing.
+- The hold repair on the routed design (``pnr/route_hold.tcl``) is set for every unit, but only the layouts of bf_build_tree_path, bf_key, bf_build_tree_merge, bf_build_tree_wq_level, bf_build_tree_wq and bf_mem have run with it, and of these only the path cache missed hold after routing. bf_build_tree_wq (287 s, 4.0 GB on six cores, BC hold +7.5 ps) and bf_mem (278 s, 3.6 GB, BC hold +9.2 ps), the units with the least BC hold under their 10 ps margin, were laid out again on the current RTL with it and pass with the figures given below. The other units' last layouts were made before it and met hold after routing, where the repair changes nothing.
 - A span written into the path cache in the walk's start cycle is compared as written, and no test writes a span in that cycle, so that select is not exercised.
 - bf_build_tree_wq passes its fourth layout, the first on the path cache's named registered ports, with the figures of its third (``make pnr UNIT=bf_build_tree_wq``, 770 s and 4.0 GB), with 227,062 cells on its 620 um die. Setup slack is +232.1 ps at WC and +635.7 ps at BC, hold slack +16.6 ps at WC and +7.5 ps at BC, and recovery and removal are met at both corners (removal +25.4 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The worst setup path now runs from ``units_wq_push`` into the unit push's landing register ``unit_word_q``. The second layout, before each push waited a cycle in landing registers, missed setup by 224.0 ps at WC from the level bits of ``units_wq_push`` into the entries' ``word_q``.
 - bf_build_tree_shift passes its fourth layout (``make pnr UNIT=bf_build_tree_shift``), with 165,119 cells on its 300 um die. Setup slack is +137.3 ps at WC and +536.8 ps at BC, hold slack +15.8 ps at WC and +11.9 ps at BC, and recovery and removal from ``rst_n`` are met at both corners (removal +48.5 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. Since the path cache hands the shift registered views of its level, its ports fell from 32,969 to 18,476, and its pins now stand two tracks apart. The third layout, on the same RTL with the pins one track apart, again ended on one router short between neighbouring pins at the die edge (``path_shift_node[970]`` and ``shift_path_entry[1706]`` on M6), which extraction refused.
