@@ -197,21 +197,56 @@ module bf_build_tree
   path_write_t join_path_entry;
   path_parent_t join_path_parent;
 
-  // at most one unit writes the cache or pushes a node in a cycle
+  // unit outputs onto the shared cache, queue, probe and pool ports
   node_push_t units_wq_push;
-  always_comb begin
-    units_path_entry = slot_path_write;
-    if (merge_path_entry.valid) units_path_entry = merge_path_entry;
-    if (split_path_entry.valid) units_path_entry = split_path_entry;
-    if (shift_path_entry.valid) units_path_entry = shift_path_entry;
-    if (join_path_entry.valid) units_path_entry = join_path_entry;
-    if (sep_path_entry.valid) units_path_entry = sep_path_entry;
-    units_path_parent = split_path_parent;
-    if (shift_path_parent.valid) units_path_parent = shift_path_parent;
-    if (join_path_parent.valid) units_path_parent = join_path_parent;
-    units_wq_push = split_wq_push;
-    if (shift_wq_push.valid) units_wq_push = shift_wq_push;
-  end
+  logic units_path_probe;
+  logic units_path_drain;
+  logic [KEY_W-1:0] units_path_probe_key;
+  logic [LEVELS-1:1] fresh_set;
+
+  bf_build_tree_glue u_glue (
+    .merge_path_entry(merge_path_entry),
+    .slot_path_write(slot_path_write),
+    .split_path_entry(split_path_entry),
+    .shift_path_entry(shift_path_entry),
+    .join_path_entry(join_path_entry),
+    .sep_path_entry(sep_path_entry),
+    .units_path_entry(units_path_entry),
+    .split_path_parent(split_path_parent),
+    .shift_path_parent(shift_path_parent),
+    .join_path_parent(join_path_parent),
+    .units_path_parent(units_path_parent),
+    .split_wq_push(split_wq_push),
+    .shift_wq_push(shift_wq_push),
+    .units_wq_push(units_wq_push),
+    .seq_sep_active(seq_sep_active),
+    .shift_path_probe(shift_path_probe),
+    .shift_path_drain(shift_path_drain),
+    .shift_path_probe_key(shift_path_probe_key),
+    .sep_path_probe(sep_path_probe),
+    .sep_path_drain(sep_path_drain),
+    .sep_path_probe_key(sep_path_probe_key),
+    .units_path_probe(units_path_probe),
+    .units_path_drain(units_path_drain),
+    .units_path_probe_key(units_path_probe_key),
+    .path_seq_alloc(path_seq_alloc),
+    .split_seq_alloc(split_seq_alloc),
+    .shift_seq_alloc(shift_seq_alloc),
+    .alloc(alloc),
+    .path_seq_replace(path_seq_replace),
+    .path_seq_replace_index(path_seq_replace_index),
+    .split_seq_replace(split_seq_replace),
+    .split_seq_replace_index(split_seq_replace_index),
+    .shift_seq_replace(shift_seq_replace),
+    .shift_seq_replace_index(shift_seq_replace_index),
+    .join_seq_replace(join_seq_replace),
+    .join_seq_replace_index(join_seq_replace_index),
+    .replace(replace),
+    .replace_index(replace_index),
+    .alloc_valid(alloc_valid[LEVELS-1:1]),
+    .alloc_ok(alloc_ok[LEVELS-1:1]),
+    .fresh_set(fresh_set)
+  );
 
   // op sequencer, endpoint events and the open leaf run
   bf_build_tree_seq u_seq (
@@ -300,9 +335,9 @@ module bf_build_tree
     .wq_path_full(wq_units_full),
     .wq_path_empty(wq_path_empty),
     .path_seq_root_touched(path_seq_root_touched),
-    .shift_path_probe(shift_path_probe || sep_path_probe),
-    .shift_path_drain(shift_path_drain || sep_path_drain),
-    .shift_path_probe_key(seq_sep_active ? sep_path_probe_key : shift_path_probe_key),
+    .shift_path_probe(units_path_probe),
+    .shift_path_drain(units_path_drain),
+    .shift_path_probe_key(units_path_probe_key),
     .path_shift_probe_done(path_shift_probe_done),
     .probe(probe),
     .probe_taken(probe_taken),
@@ -635,22 +670,11 @@ module bf_build_tree
       .lookup(path_seq_ret_take[j]),
       .lookup_index(probe_return[j].addr),
       .fresh(seq_units_ret_fresh[j]),
-      .set(alloc_valid[j] && alloc_ok[j]),
+      .set(fresh_set[j]),
       .set_index(alloc_index[j]),
       .clear(retired_alloc[j]),
       .clear_index(retired_alloc_index[j])
     );
-  end
-
-  assign alloc = path_seq_alloc | split_seq_alloc | shift_seq_alloc;
-  assign replace = path_seq_replace | split_seq_replace | shift_seq_replace | join_seq_replace;
-  always_comb begin
-    for (int j = 0; j < LEVELS; j++) begin
-      replace_index[j] = ({PTR_W{path_seq_replace[j]}} & path_seq_replace_index[j])
-          | ({PTR_W{split_seq_replace[j]}} & split_seq_replace_index[j])
-          | ({PTR_W{shift_seq_replace[j]}} & shift_seq_replace_index[j])
-          | ({PTR_W{join_seq_replace[j]}} & join_seq_replace_index[j]);
-    end
   end
 
 endmodule

@@ -47,6 +47,7 @@ rtl/bf_build_tree_sep.sv
 rtl/bf_build_tree_join.sv
 rtl/bf_build_tree_fresh.sv
 rtl/bf_build_tree_seq.sv
+rtl/bf_build_tree_glue.sv
 rtl/bf_build_tree.sv
 rtl/bf_tpc_link.sv
 rtl/bf_tpc_part.sv
@@ -56,4 +57,5 @@ rtl/bf_crc32.sv
 rtl/bf_csr_frame.sv
 rtl/bf_csr.sv
 rtl/bf_scrub_passes.sv
+rtl/bf_top_glue.sv
 rtl/bf_top.sv

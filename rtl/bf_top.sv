@@ -379,8 +379,6 @@ module bf_top
     .passes_csr_count(passes_csr_count)
   );
 
-  assign init_done = mem_key_init_done && host_init_done && acl_init_done;
-
   // merge, member choice and next hop
   bf_nh u_nh (
     .clk(clk),
@@ -542,14 +540,21 @@ module bf_top
     .tpc_csr_irq_event(tpc_csr_irq_event)
   );
 
-  // interrupt events
-  always_comb begin
-    unit_csr_irq_event = tpc_csr_irq_event;
-    unit_csr_irq_event[IRQ_PREPARED] = build_csr_prepared_event;
-    unit_csr_irq_event[IRQ_FAILED] = build_csr_failed_event;
-    unit_csr_irq_event[IRQ_UNCORRECTABLE] = mem_csr_uncorrectable.valid | nh_csr_uncorrectable.valid |
-        acl_csr_uncorrectable.valid | host_csr_uncorrectable.valid;
-  end
+  // initialization and interrupt events of the units
+  bf_top_glue u_glue (
+    .mem_init_done(mem_key_init_done),
+    .host_init_done(host_init_done),
+    .acl_init_done(acl_init_done),
+    .init_done(init_done),
+    .tpc_csr_irq_event(tpc_csr_irq_event),
+    .build_csr_prepared_event(build_csr_prepared_event),
+    .build_csr_failed_event(build_csr_failed_event),
+    .mem_uncorrectable(mem_csr_uncorrectable.valid),
+    .nh_uncorrectable(nh_csr_uncorrectable.valid),
+    .acl_uncorrectable(acl_csr_uncorrectable.valid),
+    .host_uncorrectable(host_csr_uncorrectable.valid),
+    .unit_csr_irq_event(unit_csr_irq_event)
+  );
 
   // registers and change queue
   bf_csr u_csr (

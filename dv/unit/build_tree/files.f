@@ -17,6 +17,7 @@ rtl/bf_build_tree_sep.sv
 rtl/bf_build_tree_join.sv
 rtl/bf_build_tree_fresh.sv
 rtl/bf_build_tree_seq.sv
+rtl/bf_build_tree_glue.sv
 rtl/bf_build_tree.sv
 rtl/bf_build_tree_chk.sv
 rtl/bf_build_tree_fresh_chk.sv
