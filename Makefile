@@ -151,21 +151,30 @@ capacity:
 # layout outside CI, unit by unit at the reduced size (make pnr, or make pnr UNIT=bf_key), settings
 # in pnr/
 # The route engine is too large to lay out whole beside the other work, so its parts are units of
-# their own and the glue in bf_build_tree.sv is not laid out.
-ENGINE_PARTS = fresh merge wq_level wq slot sep join tri shift path split
+# their own, with the logic between them in bf_build_tree_glue. The top's own logic is laid out as
+# bf_rst_sync, bf_scrub_passes and bf_top_glue.
+FRESH_LEVELS = 1 2 3 4 5
+ENGINE_PARTS = seq glue $(addprefix fresh_level,$(FRESH_LEVELS)) merge wq_level wq slot sep join tri shift path split
 PNR_UNITS ?= bf_key bf_nh bf_tree bf_csr bf_csr_frame bf_host bf_sort bf_tpc bf_mem bf_build bf_acl \
-  $(addprefix bf_build_tree_,$(ENGINE_PARTS))
+  bf_rst_sync bf_scrub_passes bf_top_glue $(addprefix bf_build_tree_,$(ENGINE_PARTS))
 
 # The ACL stage is laid out with 4 of its 16 tuples, which is one tuple group with the stage's top.
 # The whole stage at the reduced size (563,361 cells, 256 RAM macros) has not been laid out.
 PNR_PARAMETERS_bf_acl ?= TUPLES=4
 
+# A unit may name a module laid out with other parameters under a name and in a folder of its
+# own, as bf_build_tree_fresh is at every level that bf_build_tree instances.
+$(foreach level,$(FRESH_LEVELS), \
+  $(eval PNR_MODULE_bf_build_tree_fresh_level$(level) = bf_build_tree_fresh) \
+  $(eval PNR_PARAMETERS_bf_build_tree_fresh_level$(level) ?= LEVEL=$(level)))
+pnr_module = $(or $(PNR_MODULE_$(1)),$(1))
+
 pnr: | $(BUILD)
 	@passed=0; failed=0; \
 	$(foreach unit,$(or $(UNIT),$(PNR_UNITS)), \
 	  $(if $(PNR_PARAMETERS_$(unit)),echo "$(unit) with $(PNR_PARAMETERS_$(unit))";) \
-	  $(call pnr_unit,$(unit),$(BUILD)/pnr/$(unit),BF_REDUCED $(PNR_PARAMETERS_$(unit))) > $(BUILD)/pnr_$(unit).txt 2>&1; \
-	  if python3 pnr/check.py $(unit) $(BUILD)/pnr/$(unit); then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi;) \
+	  $(call pnr_unit,$(call pnr_module,$(unit)),$(BUILD)/pnr/$(unit),BF_REDUCED $(PNR_PARAMETERS_$(unit))) > $(BUILD)/pnr_$(unit).txt 2>&1; \
+	  if python3 pnr/check.py $(call pnr_module,$(unit)) $(BUILD)/pnr/$(unit); then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi;) \
 	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
 # protocol models, outside CI
