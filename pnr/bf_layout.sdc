@@ -60,6 +60,11 @@ set relayed_outputs {
   bf_tree {tree_build_probe_return*}
 }
 
+# Every unit takes rst_n at 10% of the cycle, so the synchronizer's output must arrive by then.
+set reset_outputs {
+  bf_rst_sync {rst_n_sync}
+}
+
 proc unit_ports {table} {
   set ports {}
   if {[dict exists $table $::env(DESIGN_NAME)]} {
@@ -101,6 +106,11 @@ set outputs [unit_ports $relayed_outputs]
 if {[llength $outputs] > 0} {
   set_output_delay -clock clk_io -max [expr {(1 - $far_share) * $period}] $outputs
   set_output_delay -clock clk_io -min -20 $outputs
+}
+set outputs [unit_ports $reset_outputs]
+if {[llength $outputs] > 0} {
+  set_output_delay -clock clk_io -max [expr {(1 - $registered_share) * $period}] $outputs
+  set_output_delay -clock clk_io -min 0 $outputs
 }
 
 # Recovery and removal are left out until the reset nets are buffered after placement, so the
