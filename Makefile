@@ -164,9 +164,12 @@ pnr: | $(BUILD)
 	@passed=0; failed=0; \
 	$(foreach unit,$(or $(UNIT),$(PNR_UNITS)), \
 	  $(if $(PNR_PARAMETERS_$(unit)),echo "$(unit) with $(PNR_PARAMETERS_$(unit))";) \
+	  rm -rf $(BUILD)/pnr/$(unit); \
 	  $(call pnr_unit,$(unit),$(BUILD)/pnr/$(unit),BF_REDUCED $(PNR_PARAMETERS_$(unit))) > $(BUILD)/pnr_$(unit).txt 2>&1; \
-	  if python3 pnr/check.py $(unit) $(BUILD)/pnr/$(unit); then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi;) \
-	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+	  script=$$?; [ $$script -eq 0 ] || echo "$(unit): layout script exit $$script, log in $(BUILD)/pnr_$(unit).txt"; \
+	  if python3 pnr/check.py $(unit) $(BUILD)/pnr/$(unit) && [ $$script -eq 0 ]; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); fi;) \
+	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ] && [ $$passed -gt 0 ]
 
 # protocol models, outside CI
 model:
