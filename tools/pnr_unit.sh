@@ -6,6 +6,8 @@ set -u
 main() {
   unit=$1
   out=$(realpath -m "$2")
+  rm -rf "$out"
+  mkdir -p "$out/eq/in"
   shift 2
   defines=()
   parameters=()
@@ -19,8 +21,6 @@ main() {
   lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
   macro_libs=$(ls "$lib_dir"/fakeram7_*.lib)
   cell_libs=$(ls "$lib_dir"/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_nldm_2*.lib*)
-  rm -rf "$out"
-  mkdir -p "$out/eq/in"
   for tool in gatesyn laypnr eqcheck; do
     if ! command -v $tool > /dev/null; then
       echo "$tool is not installed" | tee "$out/status.txt"
