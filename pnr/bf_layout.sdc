@@ -60,11 +60,17 @@ set relayed_outputs {
   bf_tree {tree_build_probe_return*}
 }
 
+# A pattern that matches no port stops the run, because the port that it meant would keep the far
+# budget, which is looser.
 proc unit_ports {table} {
   set ports {}
   if {[dict exists $table $::env(DESIGN_NAME)]} {
     foreach pattern [dict get $table $::env(DESIGN_NAME)] {
-      lappend ports {*}[get_ports $pattern]
+      set matched [get_ports $pattern]
+      if {[llength $matched] == 0} {
+        error "no port of $::env(DESIGN_NAME) matches $pattern"
+      }
+      lappend ports {*}$matched
     }
   }
   return $ports
