@@ -65,11 +65,17 @@ set reset_outputs {
   bf_rst_sync {rst_n_sync}
 }
 
+# A pattern that matches no port stops the run, because the port that it meant would keep the far
+# budget, which is looser.
 proc unit_ports {table} {
   set ports {}
   if {[dict exists $table $::env(DESIGN_NAME)]} {
     foreach pattern [dict get $table $::env(DESIGN_NAME)] {
-      lappend ports {*}[get_ports $pattern]
+      set matched [get_ports $pattern]
+      if {[llength $matched] == 0} {
+        error "no port of $::env(DESIGN_NAME) matches $pattern"
+      }
+      lappend ports {*}$matched
     }
   }
   return $ports
