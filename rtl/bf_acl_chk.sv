@@ -3,9 +3,7 @@
 /* verilator lint_off SYNCASYNCNET */
 module bf_acl_chk
   import bf_pkg::*;
-#(
-    parameter int TUPLES = ACL_TUPLES
-) (
+(
     input logic                                          clk,
     input logic                                          rst_n,
     input token_t                                        key_tree_token_c1,
@@ -14,14 +12,14 @@ module bf_acl_chk
     input logic           [ACL_WAYS-1:0]                 acl_build_access_done,
     input acl_return_t    [ACL_WAYS-1:0]                 acl_build_return,
     input logic                                          acl_init_done,
-    input logic           [TUPLES-1:0][ACL_WAYS-1:0]     ram_enable,
-    input logic           [TUPLES-1:0][ACL_WAYS-1:0]     ram_write,
+    input logic           [ACL_TUPLES-1:0][ACL_WAYS-1:0] ram_enable,
+    input logic           [ACL_TUPLES-1:0][ACL_WAYS-1:0] ram_write,
     input logic           [5:2]                          slot_q,
     input logic           [7:2]                          valid_q
 );
 
 `ifndef SYNTHESIS
-  logic [TUPLES-1:0][ACL_WAYS-1:0] builder_write;
+  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0] builder_write;
 
   assign builder_write = acl_init_done ? (ram_enable & ram_write) : '0;
 
@@ -65,9 +63,8 @@ endmodule
 /* verilator lint_on SYNCASYNCNET */
 /* verilator lint_on UNUSEDSIGNAL */
 
-bind bf_acl bf_acl_chk #(
-    .TUPLES(TUPLES)
-) u_chk (
+// the slot and valid pipelines are the stage's
+bind bf_acl bf_acl_chk u_chk (
     .clk(clk),
     .rst_n(rst_n),
     .key_tree_token_c1(key_tree_token_c1),
@@ -78,6 +75,6 @@ bind bf_acl bf_acl_chk #(
     .acl_init_done(acl_init_done),
     .ram_enable(ram_enable),
     .ram_write(ram_write),
-    .slot_q(slot_q),
-    .valid_q(valid_q)
+    .slot_q(u_stage.slot_q),
+    .valid_q(u_stage.valid_q)
 );

@@ -1,20 +1,17 @@
 module bf_acl_group
   import bf_pkg::*;
   import bf_acl_pkg::*;
-#(
-    parameter int FIRST = 0
-) (
+(
     input  logic                                                  clk,
     input  logic                                                  rst_n,
     // builder and scrubber in the slot
-    input  logic           [ACL_WAYS-1:0]                         access_take_c4,
+    input  logic           [GROUP_TUPLES-1:0][ACL_WAYS-1:0]       build_take_c4,
     /* verilator lint_off UNUSEDSIGNAL */
     input  acl_access_t    [ACL_WAYS-1:0]                         build_acl_access,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic           [ACL_WAYS-1:0][ACL_ROW_CODE_W-1:0]     access_code,
-    input  logic                                                  scrub_read,
+    input  logic           [GROUP_TUPLES-1:0][ACL_WAYS-1:0]       scrub_take,
     input  logic                                                  scrub_write,
-    input  logic           [ACL_TUPLE_W+$clog2(ACL_WAYS)-1:0]     scrub_bank,
     input  logic           [ACL_BUCKET_W-1:0]                     scrub_bucket,
     input  logic           [ACL_ROW_CODE_W-1:0]                   scrub_code_q,
     // lookups
@@ -97,8 +94,8 @@ module bf_acl_group
         for (int w = 0; w < ACL_WAYS; w++) begin
           logic build_here;
           logic scrub_here;
-          build_here = access_take_c4[w] && build_acl_access[w].tuple == ACL_TUPLE_W'(FIRST + t);
-          scrub_here = (scrub_read || scrub_write) && int'(scrub_bank) == (FIRST + t) * ACL_WAYS + w;
+          build_here = build_take_c4[t][w];
+          scrub_here = scrub_take[t][w];
           slot_enable_q[t][w] <= sweep_next || build_here || scrub_here;
           slot_write_q[t][w] <= sweep_next || (build_here ? build_acl_access[w].write : scrub_here && scrub_write);
           if (sweep_next) begin

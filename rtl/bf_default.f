@@ -13,6 +13,7 @@ rtl/bf_key.sv
 rtl/bf_acl_tuple.sv
 rtl/bf_acl_group.sv
 rtl/bf_acl_reduce.sv
+rtl/bf_acl_stage.sv
 rtl/bf_acl.sv
 rtl/bf_tree_level.sv
 rtl/bf_tree.sv

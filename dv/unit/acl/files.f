@@ -9,6 +9,7 @@ rtl/bf_acl_tuple.sv
 rtl/bf_row_scrub.sv
 rtl/bf_acl_group.sv
 rtl/bf_acl_reduce.sv
+rtl/bf_acl_stage.sv
 rtl/bf_acl.sv
 rtl/bf_acl_chk.sv
 rtl/bf_row_scrub_chk.sv

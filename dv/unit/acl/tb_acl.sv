@@ -1523,14 +1523,14 @@ module tb_acl;
       end
     end
     @(negedge clk);
-    while (int'(dut.u_scrub.bank_q) != t * ACL_WAYS + w || int'(dut.u_scrub.bucket_q) != b) @(negedge clk);
+    while (int'(dut.u_stage.u_scrub.bank_q) != t * ACL_WAYS + w || int'(dut.u_stage.u_scrub.bucket_q) != b) @(negedge clk);
     flip_bit(t, w, b, 0, $urandom_range(0, GRANULE_CODE_W - 1));
-    while (!dut.u_scrub.pending_q) @(negedge clk);
+    while (!dut.u_stage.u_scrub.pending_q) @(negedge clk);
     saved = image[t][w][b];
     image[t][w][b].entry[free_entry].key.src_port = ~image[t][w][b].entry[free_entry].key.src_port;
     write_row(t, w, b);
     repeat (64) @(negedge clk);
-    check(!dut.u_scrub.pending_q, "scrub write-back still pending after a builder write to its row");
+    check(!dut.u_stage.u_scrub.pending_q, "scrub write-back still pending after a builder write to its row");
     row_access(t, w, b, 1'b0, '0, result);
     check(result.row == image[t][w][b] && !result.uncorrectable, "builder write lost to a scrub write-back");
     image[t][w][b] = saved;
