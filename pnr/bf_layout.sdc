@@ -12,6 +12,8 @@ create_clock -name clk_io -period $period
 # A unit's port leaves 30% of the cycle to the logic beyond it, as in synthesis. A port that the
 # whole block joins straight to a register of another unit leaves only 10%, the clock to output
 # or the setup time and the wire across the block. rst_n comes from the reset synchronizer.
+# The ACL stage is laid out as its top, a tuple group and a tuple, and bf_acl joins the inputs
+# named for them straight to a register of the neighbouring unit.
 # The route engine is laid out part by part, and bf_build_tree joins some inputs of a part straight
 # to a register of another part or to its own op register (op_q), so those take 10% as well. The
 # path cache's leaf view, leaf level and routes under each level's index are selects behind its
@@ -27,7 +29,11 @@ set registered_inputs {
   bf_tpc {csr_tpc_* build_tpc_batch* build_tpc_reason* frame_tpc_rx*}
   bf_mem {build_mem_batch_begin build_mem_retire build_mem_retire_commit csr_mem_scrub_enable}
   bf_build {tpc_build_epoch}
-  bf_acl {key_tree_token_c1* key_req_c1* key_acl_src_match_c2* key_acl_dst_match_c2* csr_acl_scrub_enable}
+  bf_acl_stage {key_tree_token_c1* key_req_c1* key_acl_src_match_c2* key_acl_dst_match_c2* csr_acl_scrub_enable
+    group_*}
+  bf_acl_group {valid_c4 possible_c4* hash_c4* raw_c5* epoch_c5 labels_c5* tuples* scrub_code_q*
+    read_c6* addr_c6* hit_c7* half_c7*}
+  bf_acl_tuple {ram_write* ram_wdata* lookup_c6 epoch_c6}
   bf_build_tree_path {seq_path_vrf* seq_path_family join_path_touched seq_path_ret_fresh*}
   bf_build_tree_slot {seq_slot_remove seq_slot_family seq_slot_low* seq_slot_high* seq_slot_result*
     seq_slot_cover* path_units_height* path_slot_*}
