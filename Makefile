@@ -153,12 +153,11 @@ capacity:
 # The route engine is too large to lay out whole beside the other work, so its parts are units of
 # their own and the glue in bf_build_tree.sv is not laid out.
 ENGINE_PARTS = fresh merge wq_level wq slot sep join tri shift path split
-PNR_UNITS ?= bf_key bf_nh bf_tree bf_csr bf_csr_frame bf_host bf_sort bf_tpc bf_mem bf_build bf_acl \
-  $(addprefix bf_build_tree_,$(ENGINE_PARTS))
-
-# The ACL stage is laid out with 4 of its 16 tuples, which is one tuple group with the stage's top.
-# The whole stage at the reduced size (563,361 cells, 256 RAM macros) has not been laid out.
-PNR_PARAMETERS_bf_acl ?= TUPLES=4
+# The ACL stage is laid out as its top, one of its four alike tuple groups and one of its 16 alike
+# tuples, and bf_acl.sv holds nothing but their wiring.
+ACL_PARTS = stage group tuple
+PNR_UNITS ?= bf_key bf_nh bf_tree bf_csr bf_csr_frame bf_host bf_sort bf_tpc bf_mem bf_build \
+  $(addprefix bf_acl_,$(ACL_PARTS)) $(addprefix bf_build_tree_,$(ENGINE_PARTS))
 
 pnr: | $(BUILD)
 	@passed=0; failed=0; \
