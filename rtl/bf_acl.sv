@@ -44,7 +44,11 @@ module bf_acl
   logic [ACL_TUPLES-1:0] lookup_c6;
   logic [GROUPS-1:0] epoch_c6;
   acl_key_t [ACL_TUPLES-1:0] key_c6;
-  acl_row_t [ACL_TUPLES-1:0][ACL_WAYS-1:0] row_c6;
+  logic [ACL_TUPLES-1:0][ACL_WAYS-1:0] slot_read_c6;
+  acl_row_t [ACL_TUPLES-1:0][ACL_WAYS-1:0] slot_row_c6;
+  acl_row_t [GROUPS-1:0][ACL_WAYS-1:0] way_row_c6;
+  logic [GROUPS-1:0][ACL_WAYS-1:0] way_corrected_c6;
+  logic [GROUPS-1:0][ACL_WAYS-1:0] way_uncorrectable_c6;
   logic [ACL_TUPLES-1:0][ACL_WAYS-1:0] row_corrected_c6;
   logic [ACL_TUPLES-1:0][ACL_WAYS-1:0] row_uncorrectable_c6;
   logic [ACL_TUPLES-1:0][ACL_WAYS-1:0] read_c6;
@@ -91,9 +95,9 @@ module bf_acl
       .raw_c5(raw_c5),
       .epoch_c5(epoch_c5),
       .labels_c5(labels_c5),
-      .row_c6(row_c6),
-      .row_corrected_c6(row_corrected_c6),
-      .row_uncorrectable_c6(row_uncorrectable_c6),
+      .way_row_c6(way_row_c6),
+      .way_corrected_c6(way_corrected_c6),
+      .way_uncorrectable_c6(way_uncorrectable_c6),
       .group_c8(group_c8),
       .group_uncorrectable_c7(group_uncorrectable_c7),
       .group_corrected_c7(group_corrected_c7),
@@ -130,12 +134,17 @@ module bf_acl
         .lookup_c6(lookup_c6[FIRST+:GROUP_TUPLES]),
         .epoch_c6(epoch_c6[g]),
         .key_c6(key_c6[FIRST+:GROUP_TUPLES]),
+        .slot_read_c6(slot_read_c6[FIRST+:GROUP_TUPLES]),
         .read_c6(read_c6[FIRST+:GROUP_TUPLES]),
         .addr_c6(addr_c6[FIRST+:GROUP_TUPLES]),
         .row_corrected_c6(row_corrected_c6[FIRST+:GROUP_TUPLES]),
         .row_uncorrectable_c6(row_uncorrectable_c6[FIRST+:GROUP_TUPLES]),
+        .slot_row_c6(slot_row_c6[FIRST+:GROUP_TUPLES]),
         .hit_c7(hit_c7[FIRST+:GROUP_TUPLES]),
         .half_c7(half_c7[FIRST+:GROUP_TUPLES]),
+        .way_row_c6(way_row_c6[g]),
+        .way_corrected_c6(way_corrected_c6[g]),
+        .way_uncorrectable_c6(way_uncorrectable_c6[g]),
         .candidate_c8(group_c8[g]),
         .uncorrectable_c7(group_uncorrectable_c7[g]),
         .corrected_c7(group_corrected_c7[g]),
@@ -156,7 +165,8 @@ module bf_acl
         .lookup_c6(lookup_c6[t]),
         .epoch_c6(epoch_c6[t/GROUP_TUPLES]),
         .key_c6(key_c6[t]),
-        .row_c6(row_c6[t]),
+        .slot_read_c6(slot_read_c6[t]),
+        .slot_row_c6(slot_row_c6[t]),
         .row_corrected_c6(row_corrected_c6[t]),
         .row_uncorrectable_c6(row_uncorrectable_c6[t]),
         .read_c6(read_c6[t]),

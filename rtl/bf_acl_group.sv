@@ -30,14 +30,19 @@ module bf_acl_group
     output logic           [GROUP_TUPLES-1:0]                     lookup_c6,
     output logic                                                  epoch_c6,
     output acl_key_t       [GROUP_TUPLES-1:0]                     key_c6,
+    output logic           [GROUP_TUPLES-1:0][ACL_WAYS-1:0]       slot_read_c6,
     // tuple results
     input  logic           [GROUP_TUPLES-1:0][ACL_WAYS-1:0]       read_c6,
     input  logic           [GROUP_TUPLES-1:0][ACL_WAYS-1:0][ACL_BUCKET_W-1:0] addr_c6,
     input  logic           [GROUP_TUPLES-1:0][ACL_WAYS-1:0]       row_corrected_c6,
     input  logic           [GROUP_TUPLES-1:0][ACL_WAYS-1:0]       row_uncorrectable_c6,
+    input  acl_row_t       [GROUP_TUPLES-1:0][ACL_WAYS-1:0]       slot_row_c6,
     input  logic           [GROUP_TUPLES-1:0]                     hit_c7,
     input  acl_half_t      [GROUP_TUPLES-1:0]                     half_c7,
     // group partials
+    output acl_row_t       [ACL_WAYS-1:0]                         way_row_c6,
+    output logic           [ACL_WAYS-1:0]                         way_corrected_c6,
+    output logic           [ACL_WAYS-1:0]                         way_uncorrectable_c6,
     output acl_candidate_t                                        candidate_c8,
     output logic                                                  uncorrectable_c7,
     output acl_error_place_t                                      corrected_c7,
@@ -106,6 +111,30 @@ module bf_acl_group
             slot_addr_q[t][w] <= scrub_bucket;
           end
         end
+      end
+    end
+  end
+
+  // The slot reads at most one bank of a way, because the scrubber leaves a way alone in a slot that
+  // the builder takes. Each tuple passes only the row that the slot read, so the rows of a way are
+  // joined by an OR here and in the stage, with no bank choice.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_read_c6 <= '0;
+    end else begin
+      slot_read_c6 <= slot_enable_q & ~slot_write_q;
+    end
+  end
+
+  always_comb begin
+    way_row_c6 = '0;
+    way_corrected_c6 = '0;
+    way_uncorrectable_c6 = '0;
+    for (int t = 0; t < GROUP_TUPLES; t++) begin
+      for (int w = 0; w < ACL_WAYS; w++) begin
+        way_row_c6[w] |= slot_row_c6[t][w];
+        way_corrected_c6[w] |= slot_read_c6[t][w] && row_corrected_c6[t][w];
+        way_uncorrectable_c6[w] |= slot_read_c6[t][w] && row_uncorrectable_c6[t][w];
       end
     end
   end

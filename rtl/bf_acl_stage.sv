@@ -40,10 +40,10 @@ module bf_acl_stage
     output acl_key_t                                               raw_c5,
     output logic                                                   epoch_c5,
     output logic           [ACL_TUPLES-1:0][2*ACL_LABEL_W-1:0]     labels_c5,
-    // decoded rows of every bank
-    input  acl_row_t       [ACL_TUPLES-1:0][ACL_WAYS-1:0]          row_c6,
-    input  logic           [ACL_TUPLES-1:0][ACL_WAYS-1:0]          row_corrected_c6,
-    input  logic           [ACL_TUPLES-1:0][ACL_WAYS-1:0]          row_uncorrectable_c6,
+    // rows that the slot read, per group and way
+    input  acl_row_t       [GROUPS-1:0][ACL_WAYS-1:0]              way_row_c6,
+    input  logic           [GROUPS-1:0][ACL_WAYS-1:0]              way_corrected_c6,
+    input  logic           [GROUPS-1:0][ACL_WAYS-1:0]              way_uncorrectable_c6,
     // group partials
     input  acl_candidate_t [GROUPS-1:0]                            group_c8,
     input  logic           [GROUPS-1:0]                            group_uncorrectable_c7,
@@ -235,10 +235,10 @@ module bf_acl_stage
   logic scrub_read_c5;
   logic scrub_read_c6;
   logic scrub_encode_q;
-  logic [$clog2(BANKS)-1:0] scrub_bank_q;
-  acl_row_t [BANKS-1:0] bank_row_c6;
-  logic [BANKS-1:0] bank_corrected_c6;
-  logic [BANKS-1:0] bank_uncorrectable_c6;
+  acl_row_t [ACL_WAYS-1:0] slot_row_c6;
+  logic [ACL_WAYS-1:0] slot_corrected_c6;
+  logic [ACL_WAYS-1:0] slot_uncorrectable_c6;
+  logic scrub_way_q;
   acl_row_t scrub_row_q;
   logic [ACL_ROW_CODE_W-1:0] scrub_code;
 
@@ -256,9 +256,17 @@ module bf_acl_stage
     end
   end
 
-  assign bank_row_c6 = row_c6;
-  assign bank_corrected_c6 = row_corrected_c6;
-  assign bank_uncorrectable_c6 = row_uncorrectable_c6;
+  // The slot reads at most one bank of each way, so the groups' rows of a way are joined by an OR.
+  always_comb begin
+    slot_row_c6 = '0;
+    slot_corrected_c6 = '0;
+    slot_uncorrectable_c6 = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      slot_row_c6 |= way_row_c6[g];
+      slot_corrected_c6 |= way_corrected_c6[g];
+      slot_uncorrectable_c6 |= way_uncorrectable_c6[g];
+    end
+  end
 
   bf_row_scrub #(
       .BANKS(BANKS),
@@ -272,7 +280,7 @@ module bf_acl_stage
       .build_write(scrub_build_write),
       .build_write_bucket(scrub_build_bucket),
       .return_valid(scrub_read_c6),
-      .return_corrected(bank_corrected_c6[scrub_bank_q] && !bank_uncorrectable_c6[scrub_bank_q]),
+      .return_corrected(slot_corrected_c6[scrub_way_q] && !slot_uncorrectable_c6[scrub_way_q]),
       .scrub_read(scrub_read),
       .scrub_write(scrub_write),
       .scrub_bank(scrub_bank),
@@ -300,10 +308,10 @@ module bf_acl_stage
   // write-back is never replaced, because the scrubber reads no row while one is pending.
   always_ff @(posedge clk) begin
     if (scrub_read) begin
-      scrub_bank_q <= scrub_bank;
+      scrub_way_q <= scrub_bank[0];
     end
     if (scrub_read_c6) begin
-      scrub_row_q <= bank_row_c6[scrub_bank_q];
+      scrub_row_q <= slot_row_c6[scrub_way_q];
     end
     if (scrub_encode_q) begin
       scrub_code_q <= scrub_code;
@@ -350,12 +358,12 @@ module bf_acl_stage
     end
   end
 
-  // the access is held until done, so its tuple still selects the bank here
+  // the access is held until done, so the row that the slot read is the one it names
   always_ff @(posedge clk) begin
     for (int w = 0; w < ACL_WAYS; w++) begin
       if (return_valid_c6[w]) begin
-        return_row_q[w] <= row_c6[build_acl_access[w].tuple][w];
-        return_uncorrectable_q[w] <= row_uncorrectable_c6[build_acl_access[w].tuple][w];
+        return_row_q[w] <= slot_row_c6[w];
+        return_uncorrectable_q[w] <= slot_uncorrectable_c6[w];
       end
     end
   end

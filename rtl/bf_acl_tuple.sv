@@ -10,7 +10,8 @@ module bf_acl_tuple
     input  logic                                          lookup_c6,
     input  logic                                          epoch_c6,
     input  acl_key_t                                      key_c6,
-    output acl_row_t    [ACL_WAYS-1:0]                    row_c6,
+    input  logic        [ACL_WAYS-1:0]                    slot_read_c6,
+    output acl_row_t    [ACL_WAYS-1:0]                    slot_row_c6,
     output logic        [ACL_WAYS-1:0]                    row_corrected_c6,
     output logic        [ACL_WAYS-1:0]                    row_uncorrectable_c6,
     output logic        [ACL_WAYS-1:0]                    read_c6,
@@ -21,6 +22,7 @@ module bf_acl_tuple
 
   localparam int ENTRIES = ACL_WAYS * ACL_SLOTS;
 
+  acl_row_t [ACL_WAYS-1:0] row_c6;
   logic [ACL_WAYS-1:0][ACL_ROW_CODE_W-1:0] code_c6;
   logic [ACL_WAYS-1:0][ACL_GRANULES-1:0] granule_corrected_c6;
   logic [ACL_WAYS-1:0][ACL_GRANULES-1:0] granule_uncorrectable_c6;
@@ -53,6 +55,7 @@ module bf_acl_tuple
     end
 
     assign row_c6[w] = acl_row_t'(data);
+    assign slot_row_c6[w] = slot_read_c6[w] ? row_c6[w] : '0;
     assign row_corrected_c6[w] = |granule_corrected_c6[w];
     assign row_uncorrectable_c6[w] = |granule_uncorrectable_c6[w];
   end
