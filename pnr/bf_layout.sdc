@@ -33,7 +33,7 @@ set registered_inputs {
     group_*}
   bf_acl_group {valid_c4 possible_c4* hash_c4* raw_c5* epoch_c5 labels_c5* tuples* scrub_code_q*
     read_c6* addr_c6* hit_c7* half_c7*}
-  bf_acl_tuple {ram_write* ram_wdata* lookup_c6 epoch_c6}
+  bf_acl_tuple {ram_write* ram_wdata* lookup_c6 epoch_c6 slot_read_c6*}
   bf_build_tree_path {seq_path_vrf* seq_path_family join_path_touched seq_path_ret_fresh*}
   bf_build_tree_slot {seq_slot_remove seq_slot_family seq_slot_low* seq_slot_high* seq_slot_result*
     seq_slot_cover* path_units_height* path_slot_*}

@@ -2,11 +2,12 @@ export PLACE_DENSITY = 0.60
 
 # The four groups of the stage are one module without parameters, because the stage decodes the
 # slot's tuple and bank for every group, so this layout stands for all four.
-# The write code that the group drives to each of its eight banks, the builder's rows and codes
-# and the masked keys of its tuples give it 26,751 ports and only 27,271 cells, so the die is set
-# by the pins that its edge must hold on M4 to M7, as for the path cache.
-export DIE_AREA = 0 0 400 400
-export CORE_AREA = 2 2 398 398
+# The write code that the group drives to each of its eight banks, the rows that its tuples read
+# in the slot, the builder's rows and codes and the masked keys of its tuples give it 43,403 ports
+# and 30,636 cells, so the die is set by the pins that its edge must hold on M4 to M7, as for the
+# path cache.
+export DIE_AREA = 0 0 660 660
+export CORE_AREA = 2 2 658 658
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 

@@ -1,10 +1,12 @@
 export PLACE_DENSITY = 0.60
 
-# The decoded rows of all 32 banks, for the scrubber's and the builder's bank choice, and the
-# codes and lookups to the groups give the stage's top 70,577 ports and only 145,938 cells, so
-# the die is set by the pins that its edge must hold on M4 to M7, as for the path cache.
-export DIE_AREA = 0 0 1060 1060
-export CORE_AREA = 2 2 1058 1058
+# The rows that the slot read, one per group and way, the builder's rows, and the codes and
+# lookups to the groups give the stage's top 30,593 ports and 83,925 cells, so the die is set by
+# the pins that its edge must hold on M4 to M7, as for the path cache. On a 1,060 um die, with the
+# rows of all 32 banks at its ports and the bank choice in the stage, the choice missed setup by
+# 915.5 ps at WC, most of it in the select's buffers around the die.
+export DIE_AREA = 0 0 470 470
+export CORE_AREA = 2 2 468 468
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 
