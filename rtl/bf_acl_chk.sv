@@ -14,6 +14,7 @@ module bf_acl_chk
     input logic                                          acl_init_done,
     input logic           [ACL_TUPLES-1:0][ACL_WAYS-1:0] ram_enable,
     input logic           [ACL_TUPLES-1:0][ACL_WAYS-1:0] ram_write,
+    input logic           [ACL_TUPLES-1:0][ACL_WAYS-1:0] slot_read_c6,
     input logic           [5:2]                          slot_q,
     input logic           [7:2]                          valid_q
 );
@@ -36,6 +37,18 @@ module bf_acl_chk
   assert property (@(posedge clk) disable iff (!rst_n) |builder_write |-> slot_q[5]);
   a_no_lookup_before_init :
   assert property (@(posedge clk) disable iff (!rst_n) key_tree_token_c1.valid |-> acl_init_done);
+
+  // the rows of a way are joined by an OR, so the slot reads at most one bank of each
+  for (genvar w = 0; w < ACL_WAYS; w++) begin : g_slot_way
+    logic [ACL_TUPLES-1:0] way_read;
+
+    for (genvar t = 0; t < ACL_TUPLES; t++) begin : g_tuple
+      assign way_read[t] = slot_read_c6[t][w];
+    end
+
+    a_one_slot_read :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(way_read));
+  end
 
   // builder access, held until done, at most two slot accesses per frame
   for (genvar w = 0; w < ACL_WAYS; w++) begin : g_way
@@ -75,6 +88,7 @@ bind bf_acl bf_acl_chk u_chk (
     .acl_init_done(acl_init_done),
     .ram_enable(ram_enable),
     .ram_write(ram_write),
+    .slot_read_c6(slot_read_c6),
     .slot_q(u_stage.slot_q),
     .valid_q(u_stage.valid_q)
 );
