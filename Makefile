@@ -155,12 +155,12 @@ capacity:
 # bf_rst_sync, bf_scrub_passes and bf_top_glue.
 FRESH_LEVELS = 1 2 3 4 5
 ENGINE_PARTS = seq glue $(addprefix fresh_level,$(FRESH_LEVELS)) merge wq_level wq slot sep join tri shift path split
-PNR_UNITS ?= bf_key bf_nh bf_tree bf_csr bf_csr_frame bf_host bf_sort bf_tpc bf_mem bf_build bf_acl \
-  bf_rst_sync bf_scrub_passes bf_top_glue $(addprefix bf_build_tree_,$(ENGINE_PARTS))
-
-# The ACL stage is laid out with 4 of its 16 tuples, which is one tuple group with the stage's top.
-# The whole stage at the reduced size (563,361 cells, 256 RAM macros) has not been laid out.
-PNR_PARAMETERS_bf_acl ?= TUPLES=4
+# The ACL stage is laid out as its top, one of its four alike tuple groups and one of its 16 alike
+# tuples, and bf_acl.sv holds nothing but their wiring.
+ACL_PARTS = stage group tuple
+PNR_UNITS ?= bf_key bf_nh bf_tree bf_csr bf_csr_frame bf_host bf_sort bf_tpc bf_mem bf_build \
+  $(addprefix bf_acl_,$(ACL_PARTS)) bf_rst_sync bf_scrub_passes bf_top_glue \
+  $(addprefix bf_build_tree_,$(ENGINE_PARTS))
 
 # A unit may name a module laid out with other parameters under a name and in a folder of its
 # own, as bf_build_tree_fresh is at every level that bf_build_tree instances.
