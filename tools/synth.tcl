@@ -12,8 +12,8 @@ foreach word [lrange $argv 3 end] {
 file mkdir $out
 
 # file list
-# Files of the list that are not there yet are left out, and modules that the list lacks come
-# from rtl/ by name, so a unit can be built before the whole design has landed.
+# A file of the list that is not there stops the run, so that no unit is built from a partial list.
+# Modules that the list lacks still come from rtl/ by name.
 proc read_list {name} {
   global defines
   set files {}
@@ -30,7 +30,7 @@ proc read_list {name} {
     } elseif {[file exists $word]} {
       lappend files $word
     } else {
-      puts "synth: $word is not there, left out"
+      error "synth: $word of $name is not there"
     }
   }
   return $files
