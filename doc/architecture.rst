@@ -274,6 +274,8 @@ Cycle       Work
 
 An entry holds the masked key (308 bits) and one half per epoch of 48 bits: valid, 14-bit priority, action, 14-bit count index and the redirect target. Four entries make 1,616 data bits, stored as 26 granules of 72,64 SECDED, 1,872 bits a row. The descriptors and the default action are registers with a copy per epoch, and the 32 + 32 port ranges stay in bf_key, which also gives the builder the overlaps of one shadow range with the others of its port for the batch-end check.
 
+bf_acl joins bf_acl_stage, four bf_acl_group and 16 bf_acl_tuple. The stage holds the descriptors, the request pipeline, labels, hashes, write code, reset sweep, scrubber, builder return, error counts and the reduction. A tuple holds its two banks with their decoders and compare, and a group the slot registers, first hits and error counts of its four tuples. The slot reads at most one bank of each way, because the scrubber leaves alone a way that the builder takes, so each tuple passes on only the row that the slot read, the rows of a way are joined by an OR across tuples and groups, and the stage chooses a way only for the scrubber.
+
 The builder's bank port takes at most one access per way in each slot cycle, aimed at one tuple, and returns the corrected row two cycles later. The write code, the scrubber's choice of row and every bank's enable, write and address for the slot are registered a cycle before the banks, so an access is taken only when it was already offered in the cycle before the slot reaches them. bf_build_acl takes a copy of every ACL record from the parser before it decodes it, because the parser's head and body registers also drive the sorter and the host installers. A rule then reads its tuple's shadow descriptor in one cycle and is checked against it in the next, before it reaches the installer, whose accept enables several hundred key registers. It runs the project's cuckoo installer (bf_build_cuckoo) for ACL adds and deletes, one rule at a time, with its own copy of the hash two cycles behind the installer's key. Each installer, for the ACL rows and the two host tables, keeps the shadow epoch of an op from its accept, because the epoch reaches every bit of the rows it writes, and the epoch never flips while an op is open (the bound checker asserts it). It marks the rows the installer wrote in the batch in a RAM word per bank, with a bit per bucket row, and keeps a valid flop per bank. A word whose flop is clear reads as zero, so the RAM needs no reset sweep and a bank is cleared by clearing its flop. A touch reads its bank's word and writes it back with the row's bit set in the next cycle. Touches come from slot accesses, at most one a frame, so a touch always ends before the next one. At replay the banks are scanned in order. An unmarked bank takes one cycle, and a marked bank has its word read into a register in two cycles before its buckets are walked in order. Each marked row is synced once, copying the active halves to the shadow halves in two frames a row. The word read adds two cycles for every marked bank, at most 64 cycles a replay. The entry count of a tuple follows every row write: the entries in use in the written row less those in the same row as the installer last read it.
 
 Epochs and recovery
@@ -308,10 +310,12 @@ Layout
 
 The block is laid out unit by unit at the reduced size (``make pnr``), because the whole block holds about 1.7 million cells. Each unit is synthesized, placed and routed under the stock OpenROAD-flow-scripts for ASAP7 at the WC and BC corners, and its routed netlist is proved equal to its RTL. The settings common to every unit are in ``pnr/config.mk``, each unit's floorplan is in ``pnr/units/``, and the constraints are in ``pnr/bf_layout.sdc``.
 
-The units are bf_key, bf_nh, bf_tree, bf_csr, bf_csr_frame, bf_host, bf_sort, bf_tpc, bf_mem, bf_build and bf_acl. The route engine (685,290 cells after synthesis, ``make synth UNIT=bf_build_tree``) is laid out by its parts, bf_build_tree_fresh (at level 1 only), _merge, _wq_level, _wq, _slot, _sep, _join, _tri, _shift, _path and _split. The sequencer (bf_build_tree_seq) and the multiplexers of bf_build_tree.sv onto the path cache and the write queues are not laid out. bf_acl is laid out with 4 of its 16 tuples (``TUPLES=4``, a parameter that bf_top leaves at 16), which is one tuple group with the stage's top, because the whole stage holds 563,361 cells and 256 RAM macros at the reduced size.
+The units are bf_key, bf_nh, bf_tree, bf_csr, bf_csr_frame, bf_host, bf_sort, bf_tpc, bf_mem and bf_build, each laid out whole. The route engine (685,290 cells after synthesis, ``make synth UNIT=bf_build_tree``) is laid out by its parts, bf_build_tree_seq, _glue, _merge, _wq_level, _wq, _slot, _sep, _join, _tri, _shift, _path and _split, and bf_build_tree_fresh once at each of its levels 1 to 5. The ACL stage is laid out as bf_acl_stage, one bf_acl_group and one bf_acl_tuple, because its four groups are the same module with no parameter, and so are its 16 tuples. The logic of bf_top outside its units is laid out as bf_rst_sync, bf_scrub_passes and bf_top_glue. bf_top, bf_build_tree and bf_acl hold nothing but the wiring of their units, so every cell of the block lies in a unit that ``make pnr`` lays out.
+
+Most units have their pins on the die edge, on M4 to M7 where the edge is long. The path cache has 48,118 port bits, which would need a 700 um die with cells on 6 to 9 % of its core, so its ports stand on a grid of M7 pins over the core of a 320 um die instead (``pnr/core_pins.tcl``). The flow routes signals on M2 to M7, and the technology has M8 and M9 above them, from which the wires of the block would reach those pins.
 
 A data port leaves 30 % of the cycle to the logic beyond it. A port that the block joins straight to a register of another unit leaves 10 %, and these ports are listed by hand in ``pnr/bf_layout.sdc``. In the route engine a part input that bf_build_tree joins straight to a register of another part, or to its op register, leaves 10 %, and so does the write queues' probe match, which the path cache registers without logic. The path cache's selects from its cache registers (the leaf with its level, index and bounds, and each level's result under its slot index) are far inputs of the parts that read them, with 30 %.
 
-Recovery and removal are timed from the clock tree on, once the reset nets are buffered (``pnr/reset_timing.tcl``). In every unit with a clock except bf_key, bf_nh, bf_csr, bf_csr_frame, bf_sort and bf_tpc, a hook after the clock tree (``pnr/cts_repair.tcl``) times each port from the clock pins of the soonest and latest registers of each corner instead of one port latency for both corners. It also repairs hold without the flow's cap of hold buffers at a fifth of the instances. The join datapath (bf_build_tree_merge) has no clock. In every unit a hook after detailed routing (``pnr/route_hold.tcl``) times the routed design on extracted parasitics and, where hold slack is negative at either corner, repairs hold again to the unit's margin and routes the changed nets, for up to three rounds, because the routed wires can move hold by more than the margin of the repairs before routing. A unit that meets hold after routing keeps its routed design as it is.
+Recovery and removal are timed from the clock tree on, once the reset nets are buffered (``pnr/reset_timing.tcl``). In every unit with a clock except bf_key, bf_nh, bf_csr, bf_csr_frame, bf_sort and bf_tpc, a hook after the clock tree (``pnr/cts_repair.tcl``) times each port from the clock pins of the soonest and latest registers of each corner instead of one port latency for both corners. It also repairs hold without the flow's cap of hold buffers at a fifth of the instances. The join datapath (bf_build_tree_merge) and the two glue units (bf_build_tree_glue and bf_top_glue) have no clock. In every unit a hook after detailed routing (``pnr/route_hold.tcl``) times the routed design on extracted parasitics and, where hold slack is negative at either corner, repairs hold again to the unit's margin and routes the changed nets, for up to three rounds, because the routed wires can move hold by more than the margin of the repairs before routing. A unit that meets hold after routing keeps its routed design as it is.
 
-A unit passes when every net is routed, the router reports no DRC violation, setup, hold, recovery and removal slack are not negative at either corner at 1.739 ns, and the routed netlist is proved equal. ``pnr/check.py`` prints one line per unit, and ``make pnr`` ends with ``N passed, N failed``.
+A unit passes when its layout script runs to the end, every net is routed, the router reports no DRC violation, setup, hold, recovery and removal slack are not negative at either corner at 1.739 ns, and the routed netlist is proved equal. The constraints written with the routed design must give both clocks 1.739 ns and every port other than the clock a minimum and a maximum delay, and must hold no other command, so a timing exception fails the unit. A pattern of the port lists in ``pnr/bf_layout.sdc`` that matches no port stops the layout. The unit's folder is cleared before each run, and a report that is missing or holds a line that is not understood fails the unit. ``pnr/check.py`` prints one line per unit, and ``make pnr`` ends with ``N passed, N failed`` and fails when any unit fails or none was laid out.

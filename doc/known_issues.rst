@@ -14,12 +14,13 @@ Timing
 
 - bf_mem misses 1.739 ns on the synthesis estimate by 4.1 ps at the reduced size (``make synth UNIT=bf_mem``, 129,712 cells, 21,706 registers, 45 RAM macros), on the path from the builder's ``build_mem_replace`` input through 14 full adders into the batch credit ``credit_q`` of level 2's pool. At the full size (``make synth UNIT=bf_mem SIZE=full``, 218,542 cells, 27,653 registers, 2,591 RAM macros) it meets the estimate by 10.5 ps, from the leaf bank's row register through an inverter with 98 loads and the syndrome into ``mem_tree_uncorrectable``. At the reduced size every bank is one group of macros, and the netlist slack with ideal clocks and unbuffered nets is −551.3 ps at 176 failing endpoints, from the leaf bank's read strobe input onto the chip enables of its 12 macros, where a gate of the smallest size drives 6 loads (33 fF) and takes 689 ps alone. At the full size it is −5,719.1 ps at 87,139 failing endpoints, from ``out_count_q`` of level 5's returned-node FIFO onto the address pins of its 24 macros (the item on bf_fifo below), where an inverter of the smallest size drives 44 loads (147 fF) and takes 2,886 ps alone. Of the other paths at the full size only the ends and slack are known. The read strobe input of each group reaches the chip enables of its own macros at down to −5,148.7 ps (the first group of the root bank), and the scrubber enable ``csr_mem_scrub_enable``, which goes into one ready term a bank, reaches the chip enables of the root bank, bank 4 and the leaf bank at down to −4,659.6 ps and their write enables at down to −2,515.1 ps.
 - The tree's read strobe arrives with the read cycle and must reach the chip enable, write enable and address of the bank's macros within that cycle, and registering it in bf_mem would add a cycle to every level. bf_tree computes the strobe, slot and address of levels 1 to 5 a cycle early, in the level above, and loads a copy for each group of at most 32 macros of the bank (``read_q``, ``slot_q`` and ``addr_q`` in bf_tree_level), which carry keep so that synthesis does not join them. bf_mem forms the enables and address of each group from that group's copy. The root bank takes one strobe, slot and address for all its groups (10 at the full size), gated from the key unit's token registers. In ``make synth UNIT=bf_mem`` the copies are input ports with the budget of 30 % of the cycle, so those runs time each group's strobe from a port, and only the whole block (``make synth UNIT=bf_top``) times it from the copies' registers.
-- The ACL stage meets 1.739 ns on the synthesis estimate by 2.7 ps (``make synth UNIT=bf_acl``, 563,361 cells, 32,547 registers), but its netlist slack is −350.9 ps on 1,313 endpoints: a group's slot enable ``slot_enable_q`` into the read row register of a bank's RAM wrapper (−350.9 ps), the compare of a read row into ``half_c7`` (−308.7 ps), the group's best candidate (−227.7 ps), the tuple hashes (−223.6 ps) and the group's error counts from the decoded rows (−203.2 ps). Each group of four tuples has its own copies of the write code, the reset sweep and the slot registers (15,188 register bits, 14,976 of them the write code), so no register bit reaches more than the 8 macros of one bank through buffers and inverters (``fanout.txt``), but the builder's read return and the scrubber's row select still take the rows of all 32 banks at the stage level.
-- The whole block meets 1.739 ns on the synthesis estimate at the reduced size by 73.7 ps (``make synth UNIT=bf_top``), with 1,659,314 cells, 255,954 registers and 330 RAM macros, in 4.57 GB and 233 s on two threads. Its worst estimate path runs through 34 cells in the sibling shift, from ``push_q`` into ``lift_push_q``. Its netlist slack with ideal clocks and unbuffered nets is −2,329.2 ps at 13,106 failing endpoints, from bf_mem's ``init_done_q`` onto the chip enables of the leaf bank, and no register bit reaches more than 8 macros through buffers and inverters (``fanout.txt``).
+- The ACL stage meets 1.739 ns on the synthesis estimate by 5.8 ps (``make synth UNIT=bf_acl``, 521,718 cells, 32,575 registers, 256 RAM macros), from a group's ``epoch_q`` into a tuple's ``half_c7``, but its netlist slack is −360.0 ps on 1,405 endpoints. The worst run from a group's slot enable ``slot_enable_q`` into the read row register of a bank's RAM wrapper (−360.0 ps), from a group's best candidate into the stage's reduction (−354.5 ps) and from a tuple's ``half_c7`` into the group's candidate (−276.0 ps). Each group of four tuples has its own copies of the write code, the reset sweep and the slot registers, so no register bit reaches more than the 8 macros of one bank through buffers and inverters (``fanout.txt``).
+- The whole block meets 1.739 ns on the synthesis estimate at the reduced size by 60.2 ps (``make synth UNIT=bf_top``), with 1,620,703 cells, 255,982 registers and 330 RAM macros, in 4.38 GB and 589 s on two threads. Its worst estimate path runs from the read data of a RAM macro of ACL tuple 4 into ``half_c7``. Its netlist slack with ideal clocks and unbuffered nets is −2,349.8 ps at 14,030 failing endpoints, from the replay's ``state_q`` in bf_build onto the chip enables of bf_mem's leaf bank, and no register bit reaches more than 8 macros through buffers and inverters (``fanout.txt``).
 - The route engine meets 1.739 ns on the synthesis estimate by 98.5 ps as a whole (``make synth UNIT=bf_build_tree``), at 685,290 cells and 148,799 registers, with its worst estimate path in the sibling shift from ``push_q`` into ``lift_push_q``. Its netlist slack with ideal clocks and unbuffered nets is −252.9 ps on 4,278 endpoints, from the shift's direction ``right_q`` into the join's merged node ``merged_node_q`` (1,660 endpoints). That path runs through 30 cells after the register, with nets of up to 84 loads. Separator removal's ``lifted_q`` follows at −210.3 ps, the three-way split's lift from ``tri_cover_q`` into ``tri_lift_q`` at −181.7 ps and the shift's ``sib_key_q`` at −164.2 ps. The path cache's ``hi_parts_q`` is at −107.1 ps from the split's ``split_level_q``, and the slot pass at −51.6 ps.
 - Alone (``make synth UNIT=bf_build_tree_<part>``), every part of the route engine meets the synthesis estimate. The write queues (wq) with their registered pushes meet it by 6.7 ps with a netlist slack of +142.8 ps, one level (wq_level) by 28.3 ps (+176.8 ps), the join datapath (merge) by 2.9 ps (+94.3 ps), the slot pass (slot) by 34.4 ps (+50.6 ps) and the record of the nodes allocated in the open batch (fresh, at its default level 1) by 84.2 ps (+151.1 ps), and none of them has a failing endpoint. The others have a negative netlist slack: separator removal (sep) meets the estimate by 21.7 ps (−17.7 ps), the sibling shift (shift), split into three files, by 21.4 ps (−140.9 ps), the path cache (path) by 61.4 ps (−139.6 ps), joins and root lowering (join) by 3.7 ps (−147.1 ps), the splits (split) by 4.6 ps (−230.7 ps) and the three-way split datapath (tri) by 2.8 ps (−306.9 ps). The worst of these runs from ``total_q`` to the output ``second`` of the three-way split datapath, and that of the splits from the input ``shift_units_right`` into ``all_result_q``.
-- The whole block meets 1.739 ns on the synthesis estimate at the full size by 46.6 ps (``make synth UNIT=bf_top SIZE=full``), with 1,781,424 cells, 265,496 registers and 3,239 RAM macros, in 5.03 GB and 246 s on two threads. Its worst estimate path runs through 26 cells in bf_mem's read-and-correct stage, from the row register of the leaf bank's RAM through an inverter with 100 loads and the syndrome into ``mem_tree_uncorrectable``. No register bit reaches more than 32 macros through buffers and inverters (``fanout.txt``): 32 in bf_nh, 24 in bf_mem, 8 in the ACL stage and in bf_csr, 2 in bf_build and 1 in the route engine. The netlist slack with ideal clocks and unbuffered nets is −5,438.5 ps, from a write copy of bf_nh into the row register of its next-hop RAM, and at least 100,000 endpoints fail, the limit of the report, which lists them down to −13.7 ps.
-- The worst netlist slack of each unit, by the unit of the endpoint and with ideal clocks and unbuffered nets, at the full size (``make synth UNIT=bf_top SIZE=full``) is as follows: bf_nh −5,438.5 ps, bf_mem −4,465.5 ps, the host tables −2,359.0 ps, bf_csr −1,605.2 ps, the ACL stage −793.5 ps, bf_tree −762.1 ps, the route engine −536.4 ps, bf_tpc −439.0 ps and bf_build −370.9 ps. bf_key and bf_csr_frame have no endpoint below −13.7 ps. At the reduced size (``make synth UNIT=bf_top``), where the report lists every failing endpoint, it is as follows: bf_mem −2,329.2 ps, the route engine −741.3 ps, bf_build −550.7 ps, bf_csr −499.7 ps, bf_tpc −494.2 ps, the ACL stage −351.4 ps, bf_nh −239.8 ps, the host tables −100.3 ps and bf_tree −88.9 ps. bf_key and bf_csr_frame have no failing endpoint there.
+- The whole block meets 1.739 ns on the synthesis estimate at the full size by 75.5 ps (``make synth UNIT=bf_top SIZE=full``), with 1,734,225 cells, 265,524 registers and 3,239 RAM macros, in 4.93 GB and 464 s on two threads. Its worst estimate path runs in bf_mem's read-and-correct stage, from the row register of the leaf bank's RAM into ``mem_tree_uncorrectable``. No register bit reaches more than 32 macros through buffers and inverters (``fanout.txt``): 32 in bf_nh, 24 in bf_mem, 8 in the ACL stage and in bf_csr, 2 in bf_build and 1 in the route engine. The netlist slack with ideal clocks and unbuffered nets is −5,354.1 ps, from a write copy of bf_nh into the row register of its next-hop RAM, and at least 100,000 endpoints fail, the limit of the report.
+- The worst netlist slack of each unit, by the unit of the endpoint and with ideal clocks and unbuffered nets, at the full size (``make synth UNIT=bf_top SIZE=full``) is as follows: bf_nh −5,354.1 ps, bf_mem −4,872.5 ps, bf_csr −3,622.9 ps, the host tables −2,407.4 ps, bf_tree −1,173.4 ps, the ACL stage −830.1 ps, bf_build −663.3 ps, the route engine −629.8 ps and bf_tpc −462.2 ps. The other units have no endpoint in the report, whose least negative slack is −89.0 ps. At the reduced size (``make synth UNIT=bf_top``), where the report lists every failing endpoint, it is as follows: bf_mem −2,349.8 ps, the route engine −473.8 ps, bf_csr −429.5 ps, bf_tpc −427.7 ps, bf_build −404.1 ps, the ACL stage −341.4 ps, bf_nh −144.5 ps and the scrub pass counter −6.1 ps. The other units have no failing endpoint there.
+- The items from here to the one on gate nets give single paths of the whole block's synthesis on the RTL before the ACL stage was split into units and its slot rows were joined by an OR. They were not measured again, and the figures of the current runs are in the items above.
 - In the RAM form of bf_fifo the read or write decision is made from ``out_count_q`` and ``in_flight_q`` in the cycle of the access and selects the RAM address between the two pointers, so one select reaches every address pin of the FIFO's macros. At the full size (``make synth UNIT=bf_top SIZE=full``) ``out_count_q`` reaches the address pins of the 24 macros of level 5's returned-node FIFO in bf_mem at −2,517.5 ps, and those of the 16 macros of bf_csr's change queue at −1,605.2 ps, the worst endpoint of bf_csr. The same decision into the FIFO's own pointers and counts gives −397.1 ps to −1,440.5 ps in the change queue, −368.2 ps to −1,329.5 ps in the returned-node FIFO, −303.5 ps to −401.6 ps in bf_mem's node logs and −325.1 ps to −370.9 ps in host log A of bf_build. At the reduced size (``make synth UNIT=bf_top``) it gives −479.5 ps to −499.7 ps in the change queue, whose macros are at −326.0 ps, −324.7 ps to −422.9 ps in the returned-node FIFOs and −298.8 ps in the replay log.
 - The chip enables of bf_mem's banks hold the unit's worst netlist endpoints at the full size (``make synth UNIT=bf_top SIZE=full``), because the enable of each group joins the tree's read, the builder's write valid and the scrubber's ready terms in logic in front of its macros. The write valid arrives unregistered from the route engine's write queues (−4,465.5 ps from level 5's ``taken_q`` onto all 312 macros of the root bank) and from the replay's ``state_q`` in bf_build (−4,092.8 ps in bank 4). The scrubber's ready terms are decoded once per bank and reach the groups from ``scrub_q`` (−4,042.8 ps) and from ``scrub_bank_q`` (−3,797.3 ps on 888 macros of the leaf bank), and the tree's read copies ``read_q`` of each group reach them at −4,098.6 ps. Of these paths the report gives only the one from ``taken_q`` in full, in which a gate of the smallest size, ten cells after the register, drives 33 loads (175 fF) and takes 3,356 ps alone. The write enables of the same banks are at −1,426.2 ps to −2,295.2 ps.
 - bf_nh holds the worst netlist path of the block at the full size (``make synth UNIT=bf_top SIZE=full``). The write copy ``nh_write_q[0]`` drives the write pins of its 32 macros and the load of the read-row register on one net, an inverter of the smallest size with 33 loads (175 fF) that takes 3,364 ps alone, and ends in the RAM's row register ``row_q`` at −5,438.5 ps. The replay's ``state_q`` in bf_build reaches the chip enables of all 148 macros of the group RAM (−3,286.5 ps) and their write data (−1,728.7 ps on 1,288 endpoints), because the builder's next-hop access is selected between the replay and the parser in front of that RAM, which has no group copies. The member select of an ECMP lookup ends on the address pins of the next-hop RAM's 64 macros, from ``product_carry_c28`` at −2,834.2 ps on 704 endpoints.
@@ -34,19 +35,24 @@ Timing
 Layout
 ------
 
-- The whole block has not been laid out, and bf_acl only with 4 of its 16 tuples (``make pnr UNIT=bf_acl``, ``TUPLES=4``, one tuple group with the stage's top). That layout passes on its 500 um die with 6 um side halos, 64 RAM macros and 225,318 cells: setup +101.3 ps at WC and +630.5 ps at BC, hold +41.1 ps at WC and +13.4 ps at BC, recovery and removal met at both corners (removal +98.9 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The macro placer found arrangements with no wires too many between the macros, and global routing ended with 1,893 tracks of overflow, against 42,557 in the stopped 8-tuple run on a 680 um die with 2 um halos (128 macros, 277,035 cells after synthesis, setup missed by 676.1 ps at WC after the repair that follows global routing). The full stage of four groups has not been laid out, so the stage-level logic that grows with the group count (the bank choice of the scrubber and of the builder's read return, the error count over every bank and the second cycle of the reduction) is timed at a quarter of its size.
-- The route engine is laid out only part by part (``make pnr UNIT=bf_build_tree_<part>``). Its op sequencer with the leaf-run merge and the op queue (bf_build_tree_seq) and the multiplexers of bf_build_tree.sv onto the path cache and the write queues are not laid out, nor named in ``make pnr`` or ``pnr/bf_layout.sdc``, and bf_build_tree_fresh is laid out at its default level 1 only. Of the parts, only the write queues still take all six levels of node words from the path cache (``path_units_node``).
-- bf_build_tree_path misses WC setup by 499.0 ps (``make pnr UNIT=bf_build_tree_path``, 700 um die, 388,893 cells, 581 s and 6.4 GB for synthesis and layout on six cores). The span compares of the cached levels are made in the walk's start cycle against the pass key and registered in parts of 17 bits, so the choice of the deepest level starts from registers. The worst setup path runs from the walked node ``walk_node_q`` through the key compares into ``le_q``, a select across the pin-limited die with about 875 ps of wire before the compare, and 3,631 endpoints fail at WC, 38 of them by more than 400 ps, among them ``path_units_route``, ``ret_edge_expect_q``, ``ret_edge_result_q``, ``shift_node_q`` and ``c_node_q``. Hold is met at both corners (+40.0 ps at WC, +20.0 ps at BC) once the repair on the routed design (``pnr/route_hold.tcl``) has added 12,651 hold buffers on the routed BC miss of 1.3 ps, which ran from ``probe_return`` into ``raw_word_q``. Every net is routed with no router violation, BC setup is +241.0 ps, recovery +423.8 ps at WC and removal +126.1 ps at BC, and the routed netlist is proved equal to the RTL (396 s, 15.5 GB). Meeting the clock needs the node's key compares split over registered parts without slowing the cache writes into ``c_node_q``, which synthesis of such parts did.
-- The hold repair on the routed design (``pnr/route_hold.tcl``) is set for every unit, but only the layouts of bf_build_tree_path, bf_key, bf_build_tree_merge, bf_build_tree_wq_level, bf_build_tree_wq and bf_mem have run with it, and of these only the path cache missed hold after routing. bf_build_tree_wq (287 s, 4.0 GB on six cores, BC hold +7.5 ps) and bf_mem (278 s, 3.6 GB, BC hold +9.2 ps), the units with the least BC hold under their 10 ps margin, were laid out again on the current RTL with it and pass with the figures given below. The other units' last layouts were made before it and met hold after routing, where the repair changes nothing.
+- The whole block has not been laid out. ``make pnr`` lays out its 33 units one by one, and every unit passed on the current design, but no single call of ``make pnr`` has laid them all out. bf_build_tree_path was laid out on a commit whose RTL, constraints and settings for that unit are those of the current design (520 s and 4.5 GB for synthesis and layout, 669 s and 15.7 GB for the proof), and ``pnr/check.py`` of the current design passes its folder. bf_mem, bf_sort, bf_tpc, bf_rst_sync, bf_scrub_passes, bf_top_glue, bf_build_tree_seq, bf_build_tree_glue and bf_build_tree_fresh at level 1 were laid out before the ACL stage was split, which changes none of their files. The other 23 units were laid out on the current RTL and constraints, before the last change to the synthesis script, which only stops a run on a listed file that is not there.
+- bf_build_tree_path has its 48,118 port bits on a grid of M7 pins over the core of a 320 um die (``pnr/core_pins.tcl``). With the pins on the edge the die was 700 um, its cells filled 6 to 9 % of the core, and WC setup was missed by 499.0 ps on 3,631 endpoints, most of them selects and write enables of the cached words that ran across the die. No layout of the block shows that its wires can reach those pins from M8 and M9 within the port budgets, which assume the wire beyond a port lies in the neighbour's share. The unit meets WC setup by 259.4 ps from ``slot_path_route`` into ``c_node_q``, and the key compares into ``le_q``, a ripple of 33 cells taking about 1,150 ps at WC, meet it by 325.0 ps.
+- The equivalence proof of bf_build_tree_path holds about 16 GB. Beside other jobs it was once ended by the kernel at 14.3 GB, which fails the unit as undecided, so ``make pnr`` needs the machine to itself.
+- The ACL stage is laid out as bf_acl_stage, one bf_acl_group and one bf_acl_tuple, and bf_acl holds only their wiring. The slot rows of a way are joined by an OR across tuples and groups, which is right only while the scrubber leaves alone a way that the builder takes. The checker asserts that the slot reads at most one bank of each way (``a_one_slot_read``) in simulation, and no proof covers it. The builder's read return now follows the tuple named when the slot took the access, which equals the old choice two cycles later only while the builder holds its access until done, as ``a_access_held`` asserts in simulation. bf_acl_group's 660 um die is set by its 43,403 ports, of which 3,328 are builder row inputs that it does not use.
+- bf_build_tree_fresh is laid out at each of levels 1 to 5, but at the reduced size levels 1 to 4 give the same netlist of 694 cells, so four of those layouts repeat one design. Level 5 has 2,160 cells.
+- The hold repair on the routed design (``pnr/route_hold.tcl``) is set for every unit and ran in every layout above, and none of them missed hold after routing, so it changed none of them. Only the path cache's earlier layout on its 700 um die missed hold after routing and was repaired by it.
 - A span written into the path cache in the walk's start cycle is compared as written, and no test writes a span in that cycle, so that select is not exercised.
-- bf_build_tree_wq passes its fourth layout, the first on the path cache's named registered ports, with the figures of its third (``make pnr UNIT=bf_build_tree_wq``, 770 s and 4.0 GB), with 227,062 cells on its 620 um die. Setup slack is +232.1 ps at WC and +635.7 ps at BC, hold slack +16.6 ps at WC and +7.5 ps at BC, and recovery and removal are met at both corners (removal +25.4 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The worst setup path now runs from ``units_wq_push`` into the unit push's landing register ``unit_word_q``. The second layout, before each push waited a cycle in landing registers, missed setup by 224.0 ps at WC from the level bits of ``units_wq_push`` into the entries' ``word_q``.
+- bf_build_tree_wq passes its fourth layout, the first on the path cache's named registered ports, with the figures of its third (``make pnr UNIT=bf_build_tree_wq``, 751 s and 3.9 GB), with 227,062 cells on its 620 um die. Setup slack is +232.1 ps at WC and +635.7 ps at BC, hold slack +16.6 ps at WC and +7.5 ps at BC, and recovery and removal are met at both corners (removal +25.4 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. The worst setup path now runs from ``units_wq_push`` into the unit push's landing register ``unit_word_q``. The second layout, before each push waited a cycle in landing registers, missed setup by 224.0 ps at WC from the level bits of ``units_wq_push`` into the entries' ``word_q``.
 - bf_build_tree_shift passes its fourth layout (``make pnr UNIT=bf_build_tree_shift``), with 165,119 cells on its 300 um die. Setup slack is +137.3 ps at WC and +536.8 ps at BC, hold slack +15.8 ps at WC and +11.9 ps at BC, and recovery and removal from ``rst_n`` are met at both corners (removal +48.5 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. Since the path cache hands the shift registered views of its level, its ports fell from 32,969 to 18,476, and its pins now stand two tracks apart. The third layout, on the same RTL with the pins one track apart, again ended on one router short between neighbouring pins at the die edge (``path_shift_node[970]`` and ``shift_path_entry[1706]`` on M6), which extraction refused.
 - bf_mem passes on the design's RTL with its register copies and RAM wrapper (``make pnr UNIT=bf_mem``), with 181,376 cells and 45 RAM macros on its 460 um die. Setup slack is +117.0 ps at WC and +515.2 ps at BC, hold slack +27.5 ps at WC and +9.2 ps at BC, and recovery and removal from ``rst_n`` are met at both corners (removal +169.1 ps at BC). Every net is routed, the router reports no violation and the routed netlist is proved equal. With the 2 um macro halos of the earlier layouts the macro placer put bank macros against the die edges, and global routing stopped with 9,578 tracks of overflow, most of it between those macros and the pins at the right edge. The macros now have 6 um side and 4 um top and bottom halos, which left 1,238 tracks of overflow after global routing, all of it within tracks that detailed routing could still use. An earlier layout, before the port clock followed each corner's clock tree, missed hold by 213.2 ps at WC on the builder's write words into ``write_code_q``, which did not recur once its ports were timed against each corner's own clock tree (``pnr/cts_repair.tcl``).
-- bf_build passes its layout (``make pnr UNIT=bf_build``, 680 um die, pins on M4 to M7, 4 RAM macros, 241,141 cells, 939 s and 4.7 GB) with setup +181.8 ps at WC and +437.8 ps at BC, hold +28.8 ps at WC and +10.4 ps at BC, and recovery and removal met at both corners. The routed netlist is proved equal to the RTL.
-- bf_key, bf_nh, bf_csr, bf_csr_frame, bf_sort, bf_tpc and the route engine's merge part are laid out with one port-clock latency for both corners, which makes their input hold at WC, output hold at BC and port-to-port paths pessimistic by the gap between the two corners' clock trees. The other units time their ports against each corner's soonest and latest registers after the clock tree (``pnr/cts_repair.tcl``). That timing takes a port against the unit's own registers, not the neighbouring unit's, and takes the common-path credit between the reference register and the capturing register (1 ps in a test design).
-- Units are laid out alone with budgets at their ports, so a path that crosses two units with logic at both ends can take up to 70 % of the cycle in each, and only a layout of the whole block can show that it meets the clock. The registered ports of bf_tpc, bf_mem, bf_build and bf_acl in ``pnr/bf_layout.sdc`` are only the inputs whose driver in the other unit was read in the RTL and found to be a register (the CSR fields, the key unit's tokens and match vectors, the builder's batch number, reason and retirement pulses, the frame unit's received frame and the epoch), and for bf_tree the node words and uncorrectable flags from bf_mem. Each registered input of a route engine part was read in the RTL of the part that drives it and in bf_build_tree.sv. The other ports, and the outputs of a route engine part that feed another part's register, keep the 30 % budget because they were not traced, so some of them are timed more tightly than they need to be.
+- bf_build passes its layout (``make pnr UNIT=bf_build``, 680 um die, pins on M4 to M7, 4 RAM macros, 241,141 cells, 1,215 s and 4.6 GB) with setup +181.8 ps at WC and +437.8 ps at BC, hold +28.8 ps at WC and +10.4 ps at BC, and recovery and removal met at both corners. The routed netlist is proved equal to the RTL.
+- bf_key, bf_nh, bf_csr, bf_csr_frame, bf_sort, bf_tpc, the route engine's merge part and the two glue units are laid out with one port-clock latency for both corners, which makes their input hold at WC, output hold at BC and port-to-port paths pessimistic by the gap between the two corners' clock trees. The other units time their ports against each corner's soonest and latest registers after the clock tree (``pnr/cts_repair.tcl``). That timing takes a port against the unit's own registers, not the neighbouring unit's, and takes the common-path credit between the reference register and the capturing register (1 ps in a test design).
+- Units are laid out alone with budgets at their ports, so a path that crosses two units with logic at both ends can take up to 70 % of the cycle in each, and only a layout of the whole block can show that it meets the clock. The registered ports of bf_tpc, bf_mem, bf_build and bf_acl in ``pnr/bf_layout.sdc`` are only the inputs whose driver in the other unit was read in the RTL and found to be a register (the CSR fields, the key unit's tokens and match vectors, the builder's batch number, reason and retirement pulses, the frame unit's received frame and the epoch), and for bf_tree the node words and uncorrectable flags from bf_mem. Each registered input of a route engine part was read in the RTL of the part that drives it and in bf_build_tree.sv. The other ports, and the outputs of a route engine part that feed another part's register, keep the 30 % budget because they were not traced, so some of them are timed more tightly than they need to be. The glue units are combinational stages with the far budget at both ends, between parts whose ports already take it, and the ACL stage's row path runs from a tuple through a group's OR into the stage's OR and register across three units, so such paths are only checked in parts. bf_rst_sync's output is timed against the 10 % at which every unit takes ``rst_n``.
 - The feed-through from bf_mem's word registers through bf_tree to the builder's probe returns is timed in bf_tree against the spread of bf_tree's own clock tree (``make pnr UNIT=bf_tree``), not against the tree that joins bf_mem and the builder in the block, which no layout has built. Its 10 % input budget rests on reading bf_mem's RTL, where the words leave from the read registers, while bf_mem's own layout times that output with 30 % of the cycle beyond it.
 - The layout of bf_key times the range-overlap check from ``tpc_key_epoch`` as a data input with 30 % of the cycle beyond it. In the block that input is ``epoch_q ^ flip`` of the commit participant, so the path from the flip logic through the overlap compares into the builder's row register is only checked in part.
+- ``pnr/check.py`` takes equivalence from the checker's exit status alone, and does not look for register endpoints that no clock reaches. The recovery and removal figures of ``pnr/unit_report.tcl`` are those of the first path the timer returns, which on the units checked was the worst one, rather than the least over all paths.
+- ``syn/bf.sdc`` keeps ``rst_n`` out of timing, which is right for the whole block, where it reaches only the synchronizer's asynchronous pins. In ``make synth UNIT=<unit>`` the unit's ``rst_n`` is the synchronized reset and also feeds logic (the AXI-Lite readies of bf_csr, bf_csr_frame and the RAM wrapper bf_mem_array), so those paths are not timed in the unit runs. The layout's constraints time them. The switch ``BF_RESETS_BUFFERED`` of that file is set nowhere.
+- Synthesis may use cells that the platform's don't-use list keeps from the layout's repairs (for example INVxp33), because only the layout applies that list.
 
 Route engine
 ------------
@@ -62,7 +68,7 @@ Route engine
 - The view registers of the path cache (about 12,000 bits) load in every cycle, without an enable. The split and the shift each keep their own select of the parent node, about 1,100 registers that one shared view would save.
 - The route engine as a whole has not been synthesized on the RTL with the registered views, and its parts only under the constraints of their own layouts. There the path cache's synthesis estimate meets 1.739 ns by 76.8 ps from ``walk_key_q`` into ``le_q``, with a netlist slack of −75.3 ps on 69 endpoints from ``walk_node_q`` into ``child_hi_q``. ``bf_build_tree_path`` has 48,118 port bits, because it hands the whole node and address arrays to the write queues as well as the views, and the six parts that read the views have 61,451 port bits.
 - The slot, separator, split and join parts read the leaf view, its level, index and bounds, and each level's result under its slot index, which are selects from the path cache's registers and take 30 % of the cycle in ``pnr/bf_layout.sdc``. Under that budget slot, sep, join, split and wq pass their layouts (``make pnr UNIT=bf_build_tree_<part>``), with WC setup slack of +314.9, +174.8, +197.3, +129.0 and +232.1 ps, in 128, 155, 398, 827 and 770 s at peaks of 0.8, 1.3, 1.5, 3.1 and 4.0 GB, and every routed netlist is proved equal.
-- ``bf_build_tree_path.sv`` holds 850 lines of logic and ``bf_build_tree.sv`` 626, past the specification's limit of about 600, because the path cache holds the registered views of the parts. The other engine files hold at most 597.
+- ``bf_build_tree_path.sv`` holds 850 lines of logic and ``bf_build_tree.sv`` 650 lines of wiring, past the specification's limit of about 600, because the path cache holds the registered views of the parts and the engine's parts have wide ports. The other engine files hold at most 597.
 - The child of a lowered root is still written once by the flush of its operation, which costs one write slot of its bank.
 - One VRF holding all 64K IPv6 routes needs a seventh level if every node falls to half fill.
 - The guaranteed delete batch of the reduced build is 4 route deletes, not one sorter chunk of 64, because a chunk can need 256 copies at level 5, and the reduced level 5 would then keep half of its 512 nodes in reserve and leave 256 leaves for trees such as those of ``top_update_rate_loaded``, which hold about 2,000 routes after its timed batch. The default size keeps the guaranteed batch of 64 deletes that the interface specification gives.
@@ -81,7 +87,7 @@ Tables and replay
 - A host route that the parser holds when its batch fails is still taken by the installer during the discard, and the restore waits for it, which at the search bound adds up to about 95 frames. The route is undone by the replay.
 - The installer's search is a random walk with one victim per bucket read, not a breadth-first search, and a bucket whose four entries are all on the path ends the search as a bound failure.
 - The replay copies each logged host row with one read and one write, and a row written several times in a batch is logged and copied that many times. The host log holds 2,048 rows a table at the default size (256 reduced), and an overflow fails the batch with reason 5.
-- The ACL stage is large: 563,361 cells at the reduced size (``make synth UNIT=bf_acl``), about half of them in the 832 granule decoders of its 32 banks, which every lookup reads.
+- The ACL stage is large: 521,718 cells at the reduced size (``make synth UNIT=bf_acl``), about half of them in the 832 granule decoders of its 32 banks, which every lookup reads.
 - A sync in the ACL replay that meets a double-bit error leaves that row's shadow halves as they were, and the replay goes on. Only the error counters show it.
 - ACL adds and deletes go through the installer one at a time, and the parser waits for each. Adds follow each other every three or four frames in ``top_acl_capacity`` (``make test``), and route records wait behind them.
 
