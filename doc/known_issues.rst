@@ -182,7 +182,7 @@ Two survivors are neither killed nor proved equivalent (59 and 70), which the re
 CI and test runner
 ------------------
 
-- ``.ci/run`` misses the requirements' aim of half an hour. Its last run on this machine, with nothing else running, took 38.7 minutes (2,323 s). The longest rows were ``top_restore_vote_pool`` (821 s at 7.9 GB, because it fills a pool level on a line card of the five-card testbench), ``unit_mem`` (556 s), ``card_library_default`` (548 s on four cores), ``ci_lint`` (467 s) and ``top_nack_pool`` (346 s). The 36 five-card rows take about 7.5 GB each in the simulator, so at most two of them run at once, and they set the run's length more than its cores do.
+- ``.ci/run`` misses the requirements' aim of half an hour. Its last run on this machine, with nothing else running, took 53.4 minutes (3,202 s), against 38.7 minutes on the run before, and why it took longer was not traced. The longest rows were ``card_library_default`` (994 s at 4.8 GB), ``unit_mem`` (866 s), ``ci_lint`` (722 s), ``unit_build_tree_reserve`` (656 s) and ``top_restore_vote_pool`` (547 s at 8.0 GB, because it fills a pool level on a line card of the five-card testbench). The 36 five-card rows take about 7.5 GB each in the simulator, so at most two of them run at once, and they set the run's length more than its cores do.
 - The unit testbenches ``tb_build`` and ``tb_cuckoo`` keep loop unrolling off under Verilator, because their inlined tasks unrolled into functions that the compiler could not build within 5 GB.
 - The five-card top-level rows peak at 2 GB to 3 GB in some runs and at 6 GB to 8.4 GB in others with the same seed, and the memory is taken by the simulator's code builder, a second thread that builds faster code for the running simulation, not by the testbench. In a run of the whole suite sampled every 5 s, the five-card rows gained 65.9 GB of resident memory in the 645 samples in which that thread ran against 1.2 GB in the 551 in which it was idle (``top_acl_churn`` reached 7.6 GB, against at most 2.6 GB while the thread was idle), and with the thread turned off ``top_duplicate_commit`` held 3.2 GB after 76 s, still in its first batch, which the default run reached in 10 s at 1.7 GB. The cause inside the builder and any simulator setting that bounds it are not found, so ``dv/tests.figures`` keeps the largest peak measured for each row. In single runs of ``top_silent_card_lossy`` on the loaded machine, the peak was 7.8 GB and 7.3 GB with one builder thread, 5.3 GB with two and 6.5 GB with four, too few runs to choose a setting. ``dv/run_tests.sh`` therefore starts a row only when the machine has the row's memory free at that moment as well as within its budget, and ``dv/tests.figures`` keeps the largest peak of each row, so that one five-card row counts as about 8 GB.
 - Each simulation takes a second core while its code builder runs, but ``dv/run_tests.sh`` counts one core a row, so the machine is oversubscribed when rows run side by side.
