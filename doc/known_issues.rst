@@ -176,6 +176,7 @@ Two survivors are neither killed nor proved equivalent (59 and 70), which the re
 - mutant ``97``: proved equivalent by eqy (``mutants/equiv/97.eqy``), because the leaf merge's changed bound on the right node's places can only differ at a place that the unsigned index never takes.
 - mutant ``100``: proved equivalent by eqy (``mutants/equiv/100.eqy``), because bf_csr takes the four uncorrectable sources into interrupt 6 itself beside the top's event, so the top's term only repeats them. ``top_ecc`` injects double-bit errors into the next-hop, group, host and ACL tables one at a time and checks interrupt 6 for each, and passes with this row applied.
 - mutant ``101``: proved equivalent by eqy (``mutants/equiv/101.eqy``) for the same reason as mutant 100.
+- Rows 100 and 101 now sit in bf_top_glue.sv, which ``mutants/joined.txt`` does not name, so ``make mutants`` reports them as not run (its last CI run: 94 killed, 15 listed survivors, 2 not run). Their equivalence configs were run by hand on the moved lines and passed.
 - mutant ``102``: proved equivalent by eqy (``mutants/equiv/102.eqy``), because the two added elements of the top's write array between the route engine and bf_build are neither driven nor read.
 - mutant ``103``: proved equivalent by eqy (``mutants/equiv/103.eqy``), for the same reason as mutant 102, on the top's write array into bf_mem.
 
